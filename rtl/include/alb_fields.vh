@@ -39,7 +39,7 @@ localparam ALB_FAULT_DISABLED = 4'd6;
 // PTE bits
 localparam ALB_PTE_V = 0;
 localparam ALB_PTE_R = 1;
-localparam ALB_PTE_W = 2;
+localparam ALB_PTE_WRITE = 2;
 localparam ALB_PTE_X = 3;
 localparam ALB_PTE_U = 4;
 localparam ALB_PTE_G = 5;
@@ -199,3 +199,25 @@ localparam ALB_WCP_S2_L32 = 3'd4;
 localparam ALB_WCP_S2_L1 = 3'd5;
 localparam ALB_WCP_S2_L0 = 3'd6;
 localparam ALB_WCP_S2_GT = 3'd7;
+
+// Table-line buffer answers (alb_line_buf)
+localparam ALB_LB_ST_W = 2;
+localparam ALB_LB_HIT = 2'd0;
+localparam ALB_LB_WAIT = 2'd1;
+localparam ALB_LB_RETRY = 2'd2;
+
+// Walk engine restart points, earliest first (alb_walk_engine)
+localparam ALB_RP_W = 3;
+localparam ALB_RP_CTX = 3'd0;
+localparam ALB_RP_START = 3'd1;
+localparam ALB_RP_L4 = 3'd2;
+localparam ALB_RP_L3 = 3'd3;
+localparam ALB_RP_L2 = 3'd4;
+localparam ALB_RP_L1 = 3'd5;
+localparam ALB_RP_L0 = 3'd6;
+localparam ALB_RP_S2 = 3'd7;
+
+// Specification: fixed AXI attributes of every transaction
+localparam ALB_AXI_CACHE = 4'b0011;
+localparam ALB_AXI_PROT = 3'b001;
+localparam ALB_AXI_LEN_LINE = 8'd3;

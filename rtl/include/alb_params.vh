@@ -99,3 +99,8 @@ localparam ALB_HASH_LOG2_MAX = 24;
 // APB register file
 localparam ALB_APB_ADDR_W = 12;
 localparam ALB_APB_DATA_W = 32;
+
+// Widths of unit ports seen at the top level
+localparam ALB_CC_ST_W = 2;
+localparam ALB_AMO_CNT_W = ALB_WALK_W + 1;
+localparam ALB_CMDQ_CODE_W = 4;

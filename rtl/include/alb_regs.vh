@@ -82,3 +82,9 @@ localparam ALB_CCFG_WEIGHT_LO = 8;
 localparam ALB_CCFG_WEIGHT_HI = 11;
 localparam ALB_CCFG_LIMIT_RESET = 4'd4;
 localparam ALB_CCFG_WEIGHT_RESET = 4'd1;
+
+// Specification: reset values and limits not listed above
+localparam ALB_CLIENT_EN_RESET = 16'hFFFF;
+localparam ALB_CMDQ_LOG2_RESET = 5'd2;
+localparam ALB_FQ_LOG2_RESET = 5'd1;
+localparam ALB_CTX_NUM_MAX = 65536;

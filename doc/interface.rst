@@ -1,0 +1,2089 @@
+=====================================
+Alberta-PTW interface specification
+=====================================
+
+The design
+==========
+
+Alberta-PTW is a page-table walk coprocessor for an accelerator whose 16
+compute clusters keep their own TLB slices and share virtual memory with a
+RISC-V host. Each cluster (a client) sends its TLB misses on a request port
+and receives one response per request. The block holds up to 64 requests,
+runs up to 16 walks at once and reads the tables over one AXI master. Another
+agent may rewrite any table while traffic runs. A snoop port tells the block
+when a line that it has read is written, and a command ring in memory carries
+software invalidations, SYNC and the shootdowns that the block forwards to the
+clients.
+
+::
+
+    16 request ports  --> intake --> pending buffer (64) --> dispatch --> walk engine (16 walks)
+    16 response ports <----------------'     ^    |            |           |            |
+    16 shootdown ports <-- command queue ----'    |      context cache  walk cache  line buffer
+                                |       fault queue <'          |                     |
+    APB4 --> registers          '------------+------------------+----- memory master -'--> AXI4/AXI5
+    snoop AC/CR --> snoop unit --> line buffer, walk cache, context cache, walks, fills
+
+Translation is chosen per context at run time. The first stage is bare,
+Sv39, Sv48, Sv57 or the block's own hashed format, and it may run over a
+second stage of Sv39x4, Sv48x4 or Sv57x4. Pages are 4 KiB, 64 KiB (Svnapot),
+2 MiB, 1 GiB and 512 GiB. The block keeps a 64-entry context cache, a
+256-entry walk cache of non-leaf entries and a 32-line buffer of table lines.
+None of these caches is visible at the ports except through timing, because
+every line they hold is kept coherent by snoops.
+
+The block has one clock (``clk``, 333 MHz) and one active-low asynchronous
+reset (``rst_n``). It is a single clock and reset domain. Stall and resume of
+recoverable faults, translation prefetch, MSI interrupts, parity and
+performance counters are not part of this release.
+
+Conventions
+-----------
+
+Per-client signals are packed vectors. Client ``i`` of a field of width ``W``
+is at bits ``[i*W +: W]``. Bit 0 of a memory structure is bit 0 of its lowest
+byte, and every structure in memory is little-endian. A PPN is a 4 KiB page
+number. A line is 64 bytes, aligned. A beat is 16 bytes. A handshake on a
+valid/ready pair happens on a rising edge of ``clk`` at which both are high.
+For every valid/ready pair, the side that drives ``valid`` holds it and its
+payload stable from the cycle it rises until the handshake, and ``valid`` never
+depends on ``ready``.
+
+Ports
+=====
+
+The widths below are those of the first release. Every name is exactly as in
+the top-level module ``alb_top``.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock. Every port is sampled on its rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset. Assertion is asynchronous. Deassertion must be
+       synchronous to ``clk``.
+
+Client request ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``cl_req_valid``
+     - in
+     - 16
+     - Request valid, one bit per client.
+   * - ``cl_req_ready``
+     - out
+     - 16
+     - Request ready, one bit per client. It may depend on ``cl_req_valid``.
+   * - ``cl_req_ctxid``
+     - in
+     - 16 x 16
+     - Context ID. It indexes the device-context table.
+   * - ``cl_req_va``
+     - in
+     - 16 x 64
+     - Virtual address. Bits 11:0 are ignored.
+   * - ``cl_req_acc``
+     - in
+     - 16 x 2
+     - Access type: 0 read, 1 write, 2 execute. Code 3 is reserved and is
+       handled as a read.
+   * - ``cl_req_tag``
+     - in
+     - 16 x 8
+     - Client tag, returned unchanged with the response.
+
+A request is accepted on the handshake of ``cl_req_valid[i]`` and
+``cl_req_ready[i]``. The block accepts at most one request per cycle over all
+clients, granted by weighted round-robin. A client keeps the grant for up to
+its weight (``CLIENT_CFG.WEIGHT``) of consecutive acceptances while it keeps
+requesting. Because ``cl_req_ready`` may depend on ``cl_req_valid``, you must
+keep ``valid`` and the request fields stable until the handshake.
+
+Request credits limit what one client can hold in the block. A request is
+outstanding from its handshake until its response is sent. ``cl_req_ready[i]``
+is low while client ``i`` has ``CLIENT_CFG.LIMIT`` requests outstanding (4
+after reset, so a limit of 0 stops the client), and for every client while the
+pending buffer is full. A credit taken back by a response can be used from the
+cycle after that response. Tags need not be unique, but a client that reuses a
+tag while it is outstanding cannot tell the two responses apart.
+
+Client response ports
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``cl_rsp_valid``
+     - out
+     - 16
+     - Response valid for one cycle, one bit per client. There is no ready.
+   * - ``cl_rsp_tag``
+     - out
+     - 16 x 8
+     - Tag of the request that is answered.
+   * - ``cl_rsp_fault``
+     - out
+     - 16 x 4
+     - Fault cause (see `Fault causes`_). 0 is a translation.
+   * - ``cl_rsp_ppn``
+     - out
+     - 16 x 44
+     - Physical page number of the requested 4 KiB page.
+   * - ``cl_rsp_size``
+     - out
+     - 16 x 3
+     - Size code at which you may cache the translation.
+   * - ``cl_rsp_span``
+     - out
+     - 16 x 3
+     - Size code of the first-stage leaf. You match shootdowns by VA against
+       this size.
+   * - ``cl_rsp_perm``
+     - out
+     - 16 x 8
+     - Permissions ``{D, A, G, U, X, W, R, V}``, bit 0 is V.
+   * - ``cl_rsp_credit``
+     - in
+     - 16
+     - Response credit. Each cycle high returns one credit.
+
+The response ports are credit based. The block holds a response credit count
+per client, which is zero after reset. Each cycle in which
+``cl_rsp_credit[i]`` is high adds one credit, and each response sent to client
+``i`` takes one. The block sends a response only while it holds a credit, and a
+credit returned in cycle t can be used from cycle t+1. A response is a single
+cycle of ``cl_rsp_valid[i]`` with its fields, and it is committed in the cycle
+it is sent. You return one credit for each free slot of your response buffer,
+so after reset you pulse ``cl_rsp_credit`` once per slot, and later once for
+each slot that you free. At most 15 credits may be held by the block. A pulse
+that would raise the count above 15 is ignored.
+
+A client may receive one response per cycle. Responses to one client leave in
+any order and are matched by tag. The fields of ``cl_rsp_*`` are don't-care
+while ``cl_rsp_valid`` is low.
+
+Response fields
+~~~~~~~~~~~~~~~
+
+For a translation, ``cl_rsp_fault`` is 0 and the other fields are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Field
+     - Value
+   * - ``ppn``
+     - Physical page number of the 4 KiB page that holds the requested VA, not
+       rounded to ``size``.
+   * - ``size``
+     - The page size you may cache. For a single-stage walk it is the leaf's
+       size. For a nested walk it is the smaller of the two stages' leaf
+       sizes.
+   * - ``span``
+     - The size of the first-stage leaf. It equals ``size`` for a
+       single-stage walk and for a context with a bare first stage.
+   * - ``perm``
+     - ``R``, ``W`` and ``X`` are the AND of both stages' leaf bits. ``U``
+       and ``G`` are the first-stage leaf bits. ``A`` is 1. ``D`` is the
+       first-stage D AND the second-stage D, after any A/D update. ``V`` is
+       1. Without a second stage, the second-stage bits count as all ones.
+
+A bare first stage counts as a leaf with ``V``, ``R``, ``W``, ``X``, ``A``
+and ``D`` set, ``G`` clear and ``U`` equal to the context's ``UMODE``. For a
+context whose two stages are both bare, ``ppn`` is ``VA[55:12]``, ``size``
+and ``span`` are 4 KiB, and ``perm`` holds those bits. For a bare first stage
+over a second stage, ``size`` and ``span`` are the second-stage leaf's size.
+
+On a fault, ``ppn``, ``size``, ``span`` and ``perm`` are zero.
+
+Size codes
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 60
+
+   * - Code
+     - Size
+     - VA shift
+     - Where it comes from
+   * - 0
+     - 4 KiB
+     - 12
+     - Leaf at level 0
+   * - 1
+     - 64 KiB
+     - 16
+     - Svnapot leaf at level 0, or a hashed entry of size 1
+   * - 2
+     - 2 MiB
+     - 21
+     - Leaf at level 1
+   * - 3
+     - 1 GiB
+     - 30
+     - Leaf at level 2
+   * - 4
+     - 512 GiB
+     - 39
+     - Leaf at level 3
+
+Codes 5 to 7 are never sent.
+
+Shootdown ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``cl_sd_valid``
+     - out
+     - 16
+     - Shootdown valid, one bit per client.
+   * - ``cl_sd_ready``
+     - in
+     - 16
+     - Shootdown ready, one bit per client.
+   * - ``cl_sd_scope``
+     - out
+     - 16 x 3
+     - INVAL scope (see `INVAL scopes`_).
+   * - ``cl_sd_ctxid``
+     - out
+     - 16 x 16
+     - Context ID field of the INVAL command.
+   * - ``cl_sd_asid``
+     - out
+     - 16 x 16
+     - ASID field of the INVAL command.
+   * - ``cl_sd_vmid``
+     - out
+     - 16 x 14
+     - VMID field of the INVAL command.
+   * - ``cl_sd_va``
+     - out
+     - 16 x 64
+     - VA field of the INVAL command.
+   * - ``cl_sd_ack``
+     - in
+     - 16
+     - Shootdown acknowledge, one pulse per shootdown.
+
+Each INVAL command is sent to every client enabled in ``CLIENT_EN`` as one
+shootdown, a valid/ready transfer that carries the command's fields unchanged.
+Fields that the scope does not use are don't-care. You answer every
+shootdown, in the order received, with one cycle of ``cl_sd_ack``, at the
+earliest in the cycle after its handshake. Before you ack a shootdown you must
+have dropped every translation in its scope that you received before the
+shootdown's handshake. You may drop more than the scope. An ack with no
+shootdown outstanding is ignored.
+
+The block keeps up to 4 shootdowns per client that are queued or awaiting
+their ack. The command ring stalls while any enabled client has 4, so a slow
+client delays later INVALs and SYNCs but never a response.
+
+AXI master
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_arvalid``
+     - out
+     - 1
+     - Read address valid.
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - Read address ready.
+   * - ``m_axi_arid``
+     - out
+     - 6
+     - Read ID, 0 to 31.
+   * - ``m_axi_araddr``
+     - out
+     - 56
+     - Read address.
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Burst length minus one. Always 3.
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Beat size. Always 4 (16 bytes).
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Burst type. WRAP for table line reads, INCR for context and command
+       fetches.
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - Memory type. Always ``4'b0011`` (normal, non-cacheable, bufferable).
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - Protection. Always ``3'b001`` (privileged, secure, data).
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     - Read data valid.
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - Read data ready. High at all times out of reset.
+   * - ``m_axi_rid``
+     - in
+     - 6
+     - Read data ID.
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - Read data.
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response.
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_awvalid``
+     - out
+     - 1
+     - Write address valid.
+   * - ``m_axi_awready``
+     - in
+     - 1
+     - Write address ready.
+   * - ``m_axi_awid``
+     - out
+     - 6
+     - Write ID. 0 to 31 for an AtomicCompare, 32 for a plain write.
+   * - ``m_axi_awaddr``
+     - out
+     - 56
+     - Write address.
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Burst length minus one, 0 or 1.
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Beat size. Always 4 (16 bytes).
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Burst type, INCR or WRAP.
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Memory type. Always ``4'b0011``.
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Protection. Always ``3'b001``.
+   * - ``m_axi_awatop``
+     - out
+     - 6
+     - Atomic operation. ``6'b110001`` (AtomicCompare) or ``6'b000000``.
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     - Write data valid.
+   * - ``m_axi_wready``
+     - in
+     - 1
+     - Write data ready.
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - Write data.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - Write strobes.
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     - Write response valid.
+   * - ``m_axi_bready``
+     - out
+     - 1
+     - Write response ready. High at all times out of reset.
+   * - ``m_axi_bid``
+     - in
+     - 6
+     - Write response ID.
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response.
+
+The port follows the AXI4 handshake rules, and AXI5 for the atomic
+transactions. The block issues only the transactions in the table below. Each
+read and each AtomicCompare takes an ID from a pool of 32 (0 to 31) that is
+never shared by two outstanding transactions, so the memory may return reads
+in any order and interleave the beats of different IDs. At most 32 reads and
+AtomicCompares are outstanding together, and 4 of the IDs are kept for context
+and command fetches. Plain writes all use ID 32 and complete in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 8 8 8 10 32
+
+   * - Transaction
+     - Address
+     - ID
+     - LEN
+     - SIZE
+     - BURST
+     - Data
+   * - Table line read (PTE or hashed bucket)
+     - The 16-byte beat that holds the PTE, or the bucket's first beat
+     - 0-31
+     - 3
+     - 4
+     - WRAP
+     - One 64-byte line
+   * - Context fetch
+     - The entry's first beat
+     - 0-31
+     - 3
+     - 4
+     - INCR
+     - The 64-byte entry, beat 0 first
+   * - Command fetch
+     - The first beat of a ring line
+     - 0-31
+     - 3
+     - 4
+     - INCR
+     - Four commands
+   * - AtomicCompare (A/D update)
+     - The 8-byte PTE or hashed-entry word
+     - 0-31
+     - 0
+     - 4
+     - INCR if address bit 3 is 0, WRAP if it is 1
+     - See `A/D update by AtomicCompare`_
+   * - SYNC completion write
+     - The completion address with bits 3:0 cleared
+     - 32
+     - 0
+     - 4
+     - INCR
+     - 4 bytes at the completion address, ``WSTRB`` set for those 4 bytes only
+   * - Fault record write
+     - ``FQ_BASE`` + 32 x ``FQ_TAIL``
+     - 32
+     - 1
+     - 4
+     - INCR
+     - 32 bytes, every strobe set
+
+A read response of SLVERR or DECERR on any beat makes the whole read an
+error. EXOKAY is never expected and is treated as OKAY. What an error does
+depends on the reader (see `Errors`_). The block never issues exclusive,
+narrow or FIXED transactions.
+
+Snoop port
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``snp_ac_valid``
+     - in
+     - 1
+     - Snoop address valid.
+   * - ``snp_ac_ready``
+     - out
+     - 1
+     - Snoop address ready.
+   * - ``snp_ac_addr``
+     - in
+     - 56
+     - Physical address of the snooped line. Bits 5:0 are ignored.
+   * - ``snp_ac_kind``
+     - in
+     - 1
+     - 0 observe, 1 invalidate.
+   * - ``snp_cr_valid``
+     - out
+     - 1
+     - Snoop response valid. The response carries no data and no status.
+   * - ``snp_cr_ready``
+     - in
+     - 1
+     - Snoop response ready.
+
+The snoop port is modeled on the AC and CR channels of ACE but is not ACE.
+See `Snooping and coherence`_ for its rules.
+
+APB4 register port
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel``
+     - in
+     - 1
+     - Select.
+   * - ``apb_penable``
+     - in
+     - 1
+     - Enable, high in the access phase.
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - 1 write, 0 read.
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte offset of the register. An offset with bits 1:0 set is
+       unmapped.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Byte strobes of a write. A byte whose strobe is clear is not written.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Protection. Ignored.
+   * - ``apb_pready``
+     - out
+     - 1
+     - Ready. High in every access phase out of reset, so there are no wait
+       states.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase of a read.
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error, high in the access phase of an access to an unmapped offset.
+
+Every access completes in its first access phase. A read of an unmapped
+offset returns 0 and a write to one changes nothing, and both signal
+``apb_pslverr``. A write to a read-only register or field is ignored without
+an error. A register write takes effect at the end of its access phase.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``irq_cmd``
+     - out
+     - 1
+     - Command interrupt, ``IRQ_STATUS.CMD`` and ``IRQ_ENABLE.CMD``.
+   * - ``irq_fault``
+     - out
+     - 1
+     - Fault-queue interrupt, ``IRQ_STATUS.FAULT`` and ``IRQ_ENABLE.FAULT``.
+   * - ``irq_error``
+     - out
+     - 1
+     - Error interrupt, ``IRQ_STATUS.ERROR`` and ``IRQ_ENABLE.ERROR``.
+
+The interrupts are level signals, driven from registers.
+
+Reset
+=====
+
+``rst_n`` resets the whole block, which is its only clock and reset domain.
+While ``rst_n`` is low, no port accepts or starts a transfer. Every valid and
+every ready output is low (``cl_req_ready``, ``cl_rsp_valid``,
+``cl_sd_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready``, ``snp_ac_ready``, ``snp_cr_valid``,
+``apb_pready``), and so are ``apb_pslverr`` and the three interrupts. Inputs
+are ignored, credit pulses and acks included.
+
+Reset returns every register to its reset value and empties every internal
+structure: the pending buffer, the walks, the context cache, the walk cache,
+the line buffer, the command processor, the shootdown queues and the fault
+queue's writes in flight. Response credits are zero. Memory is not touched, so
+the context table, the page tables and both rings keep their contents. After
+reset you program the registers again.
+
+A reset in the middle of traffic drops everything in flight without a
+response, a CR, an ack or an AXI completion. The block keeps no record of what
+it had issued, so the agents on its ports (the clients, the AXI interconnect
+and memory, and the snoop source) must drop their outstanding transfers with
+the block, being reset with it or in the same cycles. In particular, an R or B
+beat for a transaction issued before reset must not reach the block after it.
+
+The first rising edge of ``clk`` after ``rst_n`` rises can complete a
+transfer. In the cycle that ends at that edge:
+
+* ``cl_req_ready`` can be high, and a request is accepted if its valid is
+  high (every client then has 0 outstanding against a limit of 4),
+* an APB access phase completes with ``apb_pready`` high, so you can read or
+  write any register,
+* ``snp_ac_ready`` can be high and a snoop is accepted,
+* ``m_axi_rready`` and ``m_axi_bready`` are high,
+* a ``cl_rsp_credit`` pulse is counted.
+
+A request accepted before ``CTRL.EN`` is set is answered with a disabled
+fault, so the first useful request follows the APB write that sets
+``CTRL.EN``.
+
+A translation
+=============
+
+A request goes through these steps:
+
+#. It is accepted and takes an entry of the 64-entry pending buffer, which it
+   keeps until its response is sent.
+#. Dispatch reads ``CTRL.EN``. With ``EN`` clear the request is answered with
+   a disabled fault.
+#. Dispatch finds the context by its ID, in the context cache or by a fetch
+   of the device-context entry. A bad entry gives a context fault.
+#. A context whose two stages are bare is answered at once. VA bits 63:56
+   must be zero, otherwise the answer is an access fault.
+#. Otherwise the request joins a walk in flight for the same context ID and
+   ``VA[63:12]`` whose leaf has not yet been checked, or it starts a walk of
+   its own when one of the 16 walk contexts is free.
+#. The walk reads the tables, starting at the deepest walk-cache hit. It
+   checks every PTE, checks the leaf against each attached request and, where
+   needed, sets A and D by AtomicCompare.
+#. Each attached request gets its own response as soon as the block holds a
+   credit for its client. Faults are also written to the fault queue.
+
+Joins
+-----
+
+Two requests join when they carry the same context ID and the same
+``VA[63:12]``, whatever their clients and access types. A request joins a
+walk only while that walk has not checked its leaf. A request that finds a
+walk past that point starts its own. Every request attached to a walk is
+checked against the leaf with its own access type, so a read that joined a
+refused write can still succeed. Whether a request joins or walks alone is
+free and never changes what a response may contain (see `Invariants`_).
+
+Device-context table
+====================
+
+The device-context table is an array of 64-byte entries at ``CTX_BASE``.
+Entry ``i`` is at ``CTX_BASE + 64*i`` and describes context ID ``i``. Beat 0
+(bytes 0 to 15) holds every field that a radix walk needs to start, and the
+fetch returns it first. Beat 1 (bytes 16 to 31) holds the hashed-table fields.
+Bytes 32 to 63 are reserved and ignored.
+
+.. list-table:: Beat 0 (bit numbers from byte 0)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``V``
+     - Entry valid.
+   * - 3:1
+     - ``S1MODE``
+     - First stage: 0 bare, 1 Sv39, 2 Sv48, 3 Sv57, 4 hashed. 5 to 7 are
+       reserved.
+   * - 5:4
+     - ``S2MODE``
+     - Second stage: 0 bare, 1 Sv39x4, 2 Sv48x4, 3 Sv57x4.
+   * - 6
+     - ``S1ADUE``
+     - Hardware A/D update enabled for first-stage leaves.
+   * - 7
+     - ``S2ADUE``
+     - Hardware A/D update enabled for second-stage leaves.
+   * - 23:8
+     - ``ASID``
+     - Address-space ID, matched by INVAL.
+   * - 37:24
+     - ``VMID``
+     - Virtual-machine ID, matched by INVAL when ``S2MODE`` is not bare.
+   * - 81:38
+     - ``S1ROOT``
+     - PPN of the first-stage root table (guest-physical under a second
+       stage). Unused when ``S1MODE`` is bare or hashed.
+   * - 125:82
+     - ``S2ROOT``
+     - PPN of the 16 KiB second-stage root table. Bits 1:0 are ignored and
+       taken as zero.
+   * - 126
+     - ``UMODE``
+     - 1: client accesses are user accesses. 0: supervisor accesses.
+   * - 127
+     - reserved
+     - Must be 0.
+
+.. list-table:: Beat 1 (bit numbers from byte 16)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43:0
+     - ``HBASE``
+     - PPN of bucket 0 of the hashed table (guest-physical under a second
+       stage).
+   * - 48:44
+     - ``HLOG2``
+     - Log2 of the number of buckets, 0 to 24.
+   * - 52:49
+     - ``HBOUND``
+     - Most buckets read in one probe, 1 to 8.
+   * - 55:53
+     - ``HNPROBE``
+     - Number of page sizes probed, 1 to 5.
+   * - 70:56
+     - ``HORDER``
+     - Five 3-bit size codes. Code ``k`` is at bits ``56+3k +: 3`` and is
+       probed ``k``-th.
+   * - 127:71
+     - reserved
+     - Ignored.
+
+Beat 1 is checked only when ``S1MODE`` is hashed.
+
+The effective VMID of a context is its ``VMID`` when ``S2MODE`` is not bare,
+and 0 when it is. INVAL commands match contexts by ASID and effective VMID.
+
+Context faults
+--------------
+
+A request gets a context fault when:
+
+* its context ID is not below ``CTX_NUM``,
+* the fetch of its entry returns an AXI error,
+* ``V`` is 0,
+* ``S1MODE`` is above 4,
+* bit 127 is set,
+* ``S1MODE`` is hashed and ``HLOG2`` is above 24, ``HBOUND`` is 0 or above
+  8, ``HNPROBE`` is 0 or above 5, or one of the first ``HNPROBE`` codes of
+  ``HORDER`` is above 4.
+
+A faulting entry is not kept in the context cache, so the next request for
+that ID fetches it again. Every request waiting for the same fetch gets the
+fault.
+
+You must change ``CTX_BASE`` and ``CTX_NUM`` only while no request is
+outstanding (``STATUS.BUSY`` clear), and then issue INVAL ALL. A rewrite of
+an entry in memory is seen through the snoop port like any table write.
+
+Radix translation
+=================
+
+Modes and addresses
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 20 56
+
+   * - Mode
+     - Levels
+     - Input address
+     - Index at level L
+   * - Sv39
+     - 2 to 0
+     - VA, canonical at bit 38
+     - ``VA[12+9L +: 9]``
+   * - Sv48
+     - 3 to 0
+     - VA, canonical at bit 47
+     - ``VA[12+9L +: 9]``
+   * - Sv57
+     - 4 to 0
+     - VA, canonical at bit 56
+     - ``VA[12+9L +: 9]``
+   * - Sv39x4
+     - 2 to 0
+     - GPA, 41 bits
+     - As Sv39, except ``GPA[40:30]`` at level 2
+   * - Sv48x4
+     - 3 to 0
+     - GPA, 50 bits
+     - As Sv48, except ``GPA[49:39]`` at level 3
+   * - Sv57x4
+     - 4 to 0
+     - GPA, 59 bits
+     - As Sv57, except ``GPA[58:48]`` at level 4
+
+The PTE for level L is at ``table_ppn * 4096 + 8 * index``, where the root
+table is ``S1ROOT`` or ``S2ROOT`` and each lower table is the PPN of the
+non-leaf PTE above it. The x4 root tables are 16 KiB, so their index is 11
+bits.
+
+The VA must be canonical for the first-stage mode: ``VA[63:39]`` equal to
+``VA[38]`` for Sv39, ``VA[63:48]`` equal to ``VA[47]`` for Sv48, and
+``VA[63:57]`` equal to ``VA[56]`` for Sv57 and hashed. Otherwise the request
+gets a page fault and nothing is read. With a bare first stage over a second
+stage, the VA is the GPA and its bits at and above 41, 50 or 59 (for Sv39x4,
+Sv48x4 and Sv57x4) must be zero, otherwise the request gets a guest-page
+fault. Every other GPA (a table address or a first-stage leaf's page) must
+also fit the second-stage width, otherwise it is a guest-page fault.
+
+PTE format and checks
+---------------------
+
+PTEs follow the RISC-V privileged architecture, with these bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Use
+   * - 0
+     - ``V``
+     - Valid
+   * - 1, 2, 3
+     - ``R``, ``W``, ``X``
+     - Permissions. All zero marks a non-leaf PTE.
+   * - 4
+     - ``U``
+     - User page
+   * - 5
+     - ``G``
+     - Global. Returned in ``perm``, ignored by INVAL.
+   * - 6, 7
+     - ``A``, ``D``
+     - Accessed and dirty
+   * - 9:8
+     - ``RSW``
+     - Ignored
+   * - 53:10
+     - ``PPN``
+     - Next table or page
+   * - 60:54
+     - reserved
+     - Must be zero
+   * - 62:61
+     - ``PBMT``
+     - Must be zero (Svpbmt is not supported)
+   * - 63
+     - ``N``
+     - Svnapot
+
+Each PTE is checked in this order. The first failure ends the walk with a
+page fault (a guest-page fault in a second-stage walk).
+
+#. The read returned an AXI error: access fault.
+#. ``V`` is 0.
+#. ``W`` is 1 and ``R`` is 0.
+#. A reserved bit 60:54 is set, or ``PBMT`` is not zero.
+#. A non-leaf PTE (``R``, ``W`` and ``X`` all 0) at level 0, or with ``A``,
+   ``D``, ``U`` or ``N`` set. Otherwise the walk goes to the next level.
+#. A leaf at level 4 (the 256 TiB page of Sv57 and Sv57x4, which the clients
+   cannot hold).
+#. A leaf with ``N`` set, unless it is at level 0 with ``PPN[3:0]`` equal to
+   ``4'b1000`` (a 64 KiB page).
+#. A leaf at level L above 0 whose ``PPN[9L-1:0]`` is not zero (misaligned
+   superpage).
+
+The leaf is then checked for each attached request:
+
+#. Privilege. In the first stage, ``U`` must be 1 when the context's
+   ``UMODE`` is 1 and 0 when it is 0. There is no SUM and no MXR. In the
+   second stage, ``U`` must be 1.
+#. Permission. A read needs ``R``, a write needs ``W``, an execute needs
+   ``X``.
+#. ``A`` must be 1, and ``D`` must be 1 for a write. If not, and the stage's
+   ADUE bit is set, the block sets them (see `A/D update by AtomicCompare`_).
+   With ADUE clear the request gets a page fault (guest-page fault in the
+   second stage).
+
+A walk-cache hit never changes a result. A walk that starts below the root
+reaches the same leaf, and a misaligned superpage found at a level reached by
+skipping still faults.
+
+Pages
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Leaf
+     - Size
+     - Physical page of the request
+   * - Level 0
+     - 4 KiB
+     - ``PPN``
+   * - Level 0, ``N`` = 1
+     - 64 KiB
+     - ``{PPN[43:4], VA[15:12]}``
+   * - Level 1
+     - 2 MiB
+     - ``{PPN[43:9], VA[20:12]}``
+   * - Level 2
+     - 1 GiB
+     - ``{PPN[43:18], VA[29:12]}``
+   * - Level 3
+     - 512 GiB
+     - ``{PPN[43:27], VA[38:12]}``
+
+In the second stage the GPA takes the place of the VA.
+
+Nested walks
+------------
+
+With a second stage, every guest-physical address that the first stage uses
+is translated by a second-stage walk before it is read: the first-stage root,
+each next-level table pointer, each hashed bucket, and finally the leaf's
+guest-physical page. A fully nested Sv48 over Sv48x4 walk with every cache
+empty makes 24 dependent reads.
+
+The second-stage leaf of a table address must have ``V``, ``R`` and ``U`` set
+and ``A`` set (or set by update). The second-stage leaf of the final page is
+checked for each request like a first-stage leaf, with ``U`` required to be
+1. Any failure in a second-stage walk, including during a first-stage table
+fetch, is a guest-page fault, and its fault record carries the GPA that was
+being translated. An AXI error on a second-stage read is an access fault.
+
+The first-stage leaf is checked before the final page is translated. Its A/D
+update, if any, is made next, and the final second-stage walk follows. A
+guest-page fault on the final page can therefore leave the first-stage ``A``
+(and ``D``) already set, as RISC-V allows.
+
+A first-stage A/D update writes to a guest table page, so the second-stage
+leaf of that page must have ``W`` set and ``D`` set. If ``D`` is clear and
+``S2ADUE`` is set, the block walks that page again as a write, sets its
+second-stage ``D`` by AtomicCompare and then makes the first-stage update. The
+update faults (guest-page fault) only when that leaf's ``W`` is clear, or
+when its ``D`` is clear and ``S2ADUE`` is clear.
+
+A/D update by AtomicCompare
+---------------------------
+
+A leaf whose ``A`` is clear, or whose ``D`` is clear while a write attached to
+the walk passes its check, is updated when its stage's ADUE bit is set. The
+update is one AXI5 AtomicCompare on the PTE. The compare value is the PTE as
+read and the swap value is the same PTE with ``A`` set, and ``D`` set if a
+passing write is attached. The update covers every attached request that
+passes its check (``A`` for any access, ``D`` for a write), and it completes
+before any attached request is answered.
+
+For an 8-byte compare at an 8-byte aligned address ``P`` the transaction is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``AWATOP``
+     - ``6'b110001`` (AtomicCompare)
+   * - ``AWADDR``
+     - ``P``
+   * - ``AWSIZE``, ``AWLEN``
+     - 4 (16 bytes of compare and swap data), 0 (one beat)
+   * - ``AWBURST``
+     - INCR when ``P[3]`` is 0, WRAP when ``P[3]`` is 1
+   * - ``WDATA``
+     - ``P[3]`` = 0: compare in ``[63:0]``, swap in ``[127:64]``.
+       ``P[3]`` = 1: swap in ``[63:0]``, compare in ``[127:64]``. The compare
+       value is always in the lanes that ``P`` addresses.
+   * - ``WSTRB``, ``WLAST``
+     - ``16'hFFFF``, 1
+   * - R
+     - One beat with the same ID, carrying the old 8-byte value in the lanes
+       that ``P`` addresses (``RDATA[64*P[3] +: 64]``) and ``RLAST`` set
+   * - B
+     - One response with the same ID
+
+The block waits for both R and B. The update succeeded when neither response
+is an error and the old value equals the compare value. If the old value
+differs, the walk restarts from the level of that PTE and reads it again. If R
+or B is an error, the walk ends with an access fault. Every AtomicCompare
+response, success or failure, invalidates a valid line-buffer copy of its line
+and poisons a filling one, because the block's own writes are not snooped
+back to it. No read of the line is issued while the AtomicCompare is
+outstanding.
+
+A hashed entry is updated the same way, on its low 8 bytes.
+
+Hashed tables
+=============
+
+The hashed format is the block's own. A hashed table is an array of
+``2^HLOG2`` buckets of 64 bytes, one line each, and bucket ``i`` is at
+``HBASE * 4096 + 64*i``. Overflow buckets may follow the array, because a
+chain pointer can name any bucket up to ``2^24 - 1``. Under a second stage,
+``HBASE`` is guest-physical and each bucket's page is translated before it is
+read.
+
+Entries
+-------
+
+A bucket holds four 16-byte entries. Entry ``e`` is at byte ``16*e`` of the
+bucket.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``V``
+     - Entry valid
+   * - 1, 2, 3
+     - ``R``, ``W``, ``X``
+     - Permissions
+   * - 4, 5
+     - ``U``, ``G``
+     - User and global, as in a PTE
+   * - 6, 7
+     - ``A``, ``D``
+     - Accessed and dirty
+   * - 10:8
+     - ``SIZE``
+     - Size code of the page, 0 to 4
+   * - 11
+     - reserved
+     - Must be zero in a hit entry
+   * - 55:12
+     - ``PPN``
+     - PPN of the page, aligned to its size
+   * - 63:56
+     - ``NEXT``
+     - One byte of the bucket's overflow pointer
+   * - 79:64
+     - ``CTXID``
+     - Context ID that owns the entry
+   * - 124:80
+     - ``TAG``
+     - ``VA[56:shift]`` for the entry's size, zero-extended
+   * - 127:125
+     - reserved
+     - Must be zero in a hit entry
+
+The overflow pointer is 32 bits gathered from the ``NEXT`` bytes of entries 0
+to 3, with entry 0 holding bits 7:0 and entry 3 holding bits 31:24. Bit 31 is
+valid and bits 23:0 are the next bucket index. Bits 30:24 are ignored. The
+``NEXT`` bytes are part of the entries' low 8 bytes, so the chain is valid
+whatever the state of the entries that carry it.
+
+Index
+-----
+
+``fold(x)`` is the XOR of the consecutive ``HLOG2``-bit chunks of ``x``,
+starting at bit 0. With ``HLOG2`` = 0 it is 0. For the size being probed,
+with its VA shift ``s`` (12, 16, 21, 30 or 39), the probe uses
+
+* ``vpn_s = VA[56:s]``,
+* ``index = fold(vpn_s) XOR fold(ctxid)``.
+
+For example, take ``HLOG2`` = 10, context ID ``0x0123`` and VA
+``0x0000_0012_3456_7000``, probed at 4 KiB. Then ``vpn_s`` is ``0x1234567``.
+Its 10-bit chunks from bit 0 are ``0x167``, ``0x0D1`` and ``0x012``, so
+``fold(vpn_s)`` is ``0x167 XOR 0x0D1 XOR 0x012 = 0x1A4``. ``fold(0x0123)`` is
+``0x123``. The index is ``0x1A4 XOR 0x123 = 0x087`` and the bucket is at
+``HBASE * 4096 + 0x21C0``. At 2 MiB the same VA gives ``vpn_s`` = ``0x91A2``,
+``fold`` = ``0x1A2 XOR 0x024 = 0x186`` and index ``0x186 XOR 0x123 = 0x0A5``.
+
+Probe
+-----
+
+For each size code in ``HORDER[0]`` to ``HORDER[HNPROBE-1]``, in that order,
+the block runs one probe:
+
+#. Read the bucket at ``index``.
+#. Compare the four entries. An entry hits when ``V`` is 1, ``CTXID`` equals
+   the context ID, ``SIZE`` equals the probed size and ``TAG`` equals
+   ``vpn_s``. If several hit, the lowest-numbered entry is used and the walk
+   goes on to the leaf checks.
+#. With no hit and the overflow pointer's valid bit clear, the probe ends and
+   the next size is probed.
+#. With no hit and the pointer valid, the chain goes on to the next bucket.
+   If the probe has already read ``HBOUND`` buckets, or the next index equals
+   the index of a bucket already read in this probe, the walk ends with a
+   hashed-chain fault. Otherwise the next bucket is read and compared from
+   step 2.
+
+A hashed-chain fault ends the whole walk, so a looping chain never hangs. No
+hit in any probed size is a page fault. An AXI error on a bucket read is an
+access fault.
+
+A hit entry is checked like a leaf PTE. ``W`` set with ``R`` clear, bit 11
+set, a bit of 127:125 set, or a ``PPN`` whose low bits below the size are not
+zero (``PPN[3:0]`` for 64 KiB, ``PPN[8:0]`` for 2 MiB, and so on) is a page
+fault. Then come the privilege, permission and A/D checks of a leaf, with the
+update made on the entry's low 8 bytes. The request's page is the ``PPN``
+with the VA bits below the size added, as for a radix leaf, and ``span`` is
+the entry's size. A hashed walk that must restart (a snoop, or a failed
+AtomicCompare) starts again from its first probe.
+
+Command ring
+============
+
+Software invalidates the block's state and the clients' TLBs through a
+command ring in memory. The ring has ``2^CMDQ_LOG2`` slots of 16 bytes, and
+slot ``i`` is at ``CMDQ_BASE + 16*i``. ``CMDQ_HEAD`` is the slot of the oldest
+command that the block has not yet completed, and ``CMDQ_TAIL`` is the slot
+that software writes next. The ring is empty when they are equal. To issue
+commands you write them into the slots from ``CMDQ_TAIL`` on, and then write
+``CMDQ_TAIL`` past them, modulo the ring size. You must leave at least one
+slot free, so the tail never reaches the head by wrapping.
+
+While ``CMDQ_CTRL.EN`` is set and no error is flagged, the block reads the
+commands between head and tail, four to a line and up to two lines ahead, and
+executes them one after another in ring order. It reads a command only after
+the tail write that covers it, so you can write a slot of a line that the
+block has already read. It may read slots beyond the tail and ignore them.
+``CMDQ_HEAD`` moves past an INVAL once the INVAL has been applied inside the
+block and queued for every enabled client, and past a SYNC once the SYNC has
+completed. You may reuse a slot once the head has moved past it.
+
+Clearing ``CMDQ_CTRL.EN`` stops the fetch of new commands. A command already
+started completes, a SYNC included. Writing ``CMDQ_LOG2`` sets ``CMDQ_HEAD``
+and ``CMDQ_TAIL`` to zero. Change ``CMDQ_BASE`` and ``CMDQ_LOG2`` only while
+``CMDQ_CTRL.EN`` is clear and ``CMDQ_STATUS.BUSY`` is clear.
+
+Command formats
+---------------
+
+.. list-table:: INVAL (opcode ``0x01``)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``OP``
+     - ``0x01``
+   * - 10:8
+     - ``SCOPE``
+     - 0 VA, 1 ASID, 2 VMID, 3 context, 4 all
+   * - 31:16
+     - ``CTXID``
+     - Context ID (scope context)
+   * - 47:32
+     - ``ASID``
+     - ASID (scopes VA, ASID and context)
+   * - 61:48
+     - ``VMID``
+     - VMID (scopes VA, ASID, VMID and context)
+   * - 127:64
+     - ``VA``
+     - Virtual address (scope VA). Bits 11:0 are ignored.
+
+For scope context, put the context's own ASID and effective VMID in the
+command, because they select its walk-cache entries.
+
+.. list-table:: SYNC (opcode ``0x02``)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``OP``
+     - ``0x02``
+   * - 8
+     - ``WR``
+     - Write ``DATA`` to ``ADDR`` on completion
+   * - 9
+     - ``IRQ``
+     - Set ``IRQ_STATUS.CMD`` on completion
+   * - 63:32
+     - ``DATA``
+     - 32-bit completion value
+   * - 127:64
+     - ``ADDR``
+     - Completion address. Bits 1:0 and 63:56 are ignored.
+
+Bits not named in these tables are reserved and ignored. An opcode other than
+``0x01`` and ``0x02``, or an INVAL scope above 4, is an illegal command.
+
+INVAL scopes
+------------
+
+An INVAL is applied to every holder inside the block in one step, and then
+queued as a shootdown for every enabled client. In the table, a context
+matches by its ASID and effective VMID, and "the largest leaf of its mode" is
+1 GiB for Sv39 and 512 GiB for Sv48, Sv57 and hashed (for a bare first stage,
+the same for the second-stage mode).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 17 14 13 24 22
+
+   * - Scope
+     - Walk cache
+     - Context cache
+     - Line buffer
+     - Walks in flight
+     - Done entries (unsent responses)
+   * - VA
+     - First-stage entries of that ASID and VMID whose range covers the VA
+     - none
+     - none
+     - That ASID and VMID, with the VA inside the largest leaf of its mode
+     - That ASID and VMID, with the VA inside the ``span`` page of a
+       translation, or inside the largest leaf of its mode for a fault
+   * - ASID
+     - First-stage entries of that ASID and VMID
+     - none
+     - none
+     - That ASID and VMID
+     - That ASID and VMID
+   * - VMID
+     - Entries of both stages with that VMID
+     - none
+     - none
+     - That effective VMID
+     - That effective VMID
+   * - Context
+     - First-stage entries of that ASID and VMID
+     - That context ID
+     - none
+     - That context ID
+     - That context ID
+   * - All
+     - All
+     - All
+     - All
+     - All
+     - All
+
+A walk in scope restarts from its context lookup and fills no walk-cache
+entry before it does. A done entry in scope goes back to dispatch, keeping its
+pending-buffer entry and its request credit, so a response built before the
+INVAL is replayed, never sent. A context fetch in flight for an invalidated
+context is issued again, and a filling line hit by INVAL ALL is poisoned (see
+`Snooping and coherence`_). ``G`` is ignored, so an INVAL by VA or ASID also
+removes global translations. A queued context fault or disabled fault has no
+ASID or VMID, so only scopes context and all match it. The block may replay
+more than the scope, never less.
+
+SYNC
+----
+
+A SYNC completes when:
+
+* every INVAL ahead of it has been applied inside the block,
+* every client that is enabled has acked the shootdown of each of those
+  INVALs, and
+* every AtomicCompare issued before those INVALs were applied has had its R
+  and B responses.
+
+A client that is disabled in ``CLIENT_EN`` receives no shootdowns and is not
+waited for. If you clear its bit while it has shootdowns outstanding, the
+block stops waiting for them and drops its queued ones.
+
+On completion, a SYNC with ``WR`` set writes ``DATA`` to ``ADDR``, and one
+with ``IRQ`` set then sets ``IRQ_STATUS.CMD``. With both set, the interrupt is
+raised after the write's B response. A SYNC with neither set completes
+silently. The block executes no command after a SYNC until the SYNC has
+completed. A SYNC never waits for a response to be sent, because unsent
+responses in scope were turned back into requests, so a client that holds no
+credits cannot stall it.
+
+Command errors
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Code
+     - Error
+     - Effect
+   * - 1
+     - Fetch error: an AXI error on a command read
+     - Nothing of the line is executed.
+   * - 2
+     - Illegal command
+     - The command is not executed.
+   * - 3
+     - Completion write error
+     - The SYNC has not completed and its interrupt is not raised.
+
+On an error the processor stops, ``CMDQ_HEAD`` stays at the failing command,
+``CMDQ_STATUS.ERR`` is set with the code in ``CMDQ_STATUS.CODE``, and
+``IRQ_STATUS.ERROR`` is set. To resume, you fix or replace the command (a
+SYNC with neither flag is a no-op) and write 1 to ``CMDQ_STATUS.ERR``. The
+block then reads the command again from memory and goes on.
+
+Fault queue
+===========
+
+Every fault response except a disabled fault is reported by one 32-byte
+record written to the fault ring. The ring has ``2^FQ_LOG2`` slots, and slot
+``i`` is at ``FQ_BASE + 32*i``. The block writes a record at ``FQ_TAIL`` after
+the fault response has been sent, and advances ``FQ_TAIL`` when the write's B
+response returns OKAY. Records are written in the order in which the
+responses were sent. You read the records from ``FQ_HEAD`` up to ``FQ_TAIL``
+and then write ``FQ_HEAD`` past them. ``IRQ_STATUS.FAULT`` is set while the
+two differ.
+
+The ring is full when advancing the tail would make it equal to the head. A
+record that finds the ring full, or that arrives while the block's own queue
+of record writes is full, is dropped and ``FQ_STATUS.OVF`` is set. Faults are
+always answered, so a full fault queue never delays a response. While
+``FQ_CTRL.EN`` is clear no record is written and none is counted as dropped.
+A record whose write returns an error is lost, ``FQ_TAIL`` does not move,
+``FQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set, and later records are
+still written. Writing ``FQ_LOG2`` sets ``FQ_HEAD`` and ``FQ_TAIL`` to zero.
+
+Fault record
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``CAUSE``
+     - Fault cause, as sent to the client
+   * - 5:4
+     - ``ACC``
+     - Access type of the request
+   * - 6
+     - ``S2``
+     - The fault was found in a second-stage walk. ``GPA`` is valid.
+   * - 11:8
+     - ``CLIENT``
+     - Client number
+   * - 14:12
+     - ``LEVEL``
+     - Level of the PTE that failed, or 0
+   * - 23:16
+     - ``TAG``
+     - Request tag
+   * - 47:32
+     - ``CTXID``
+     - Context ID of the request
+   * - 127:64
+     - ``VA``
+     - VA of the request with bits 11:0 zero
+   * - 191:128
+     - ``GPA``
+     - With ``S2`` set, the guest-physical address being translated: the
+       guest PTE or bucket address during a table fetch, or the final page
+       with bits 11:0 zero. Otherwise 0.
+   * - 255:192
+     - ``ADDR``
+     - Physical address of the PTE, hashed entry or context entry that
+       failed its check or whose read failed. For a hashed-chain fault it is
+       the address of the last bucket read. It is 0 when there is none (a
+       canonical-address fault, a context ID beyond ``CTX_NUM``, a bare
+       access fault, or a hash miss).
+
+Bits not named are zero.
+
+Fault causes
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 60 12
+
+   * - Code
+     - Cause
+     - Raised by
+     - Record
+   * - 0
+     - none
+     - A translation
+     - no
+   * - 1
+     - page fault
+     - A failed first-stage PTE or hashed-entry check, a permission or
+       privilege failure, a non-canonical VA, A or D clear with update
+       disabled, or a hashed miss on every size
+     - yes
+   * - 2
+     - guest-page fault
+     - Any failure in a second-stage walk, including the width check of a
+       GPA and a first-stage A/D update through a page whose second-stage W
+       is clear
+     - yes
+   * - 3
+     - access fault
+     - An AXI error on a table read or an AtomicCompare, or VA bits 63:56 set
+       with both stages bare
+     - yes
+   * - 4
+     - context fault
+     - See `Context faults`_
+     - yes
+   * - 5
+     - hashed-chain fault
+     - A chain over ``HBOUND`` or a loop
+     - yes
+   * - 6
+     - disabled fault
+     - ``CTRL.EN`` clear at dispatch
+     - no
+
+Snooping and coherence
+======================
+
+Any line that the block has read may be written by another agent. The
+system in which you place the block must meet two requirements:
+
+(a) every write by another agent to a line that the block has read is
+    snooped on the snoop port with an invalidating snoop before the write
+    completes, and
+(b) any read that the block issues after its snoop response returns data no
+    older than that write.
+
+The block's own AtomicCompare writes need not be snooped back to it. If they
+are, they are handled like any other snoop.
+
+Handshake
+---------
+
+A snoop is accepted on the handshake of ``snp_ac_valid`` and
+``snp_ac_ready``, one per cycle at most. Every snoop gets exactly one
+response, a handshake of ``snp_cr_valid`` and ``snp_cr_ready``, and the
+responses come in the order of the snoops. An observe snoop changes nothing.
+An invalidating snoop gets its response only after every holder of table
+state has applied it. The block holds the line of each invalidating snoop from
+its AC handshake to its CR handshake, up to 4 at once, and keeps
+``snp_ac_ready`` low while 4 are held. It issues no read to a held line until
+the CR handshake, because a read issued earlier could return the data as it
+was before the write. The snoop path waits on no AXI channel, so a snoop
+completes while the memory is stalled.
+
+Holders
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Holder
+     - On an invalidating snoop of its line
+   * - Line buffer, valid line
+     - Invalidated.
+   * - Line buffer, filling line
+     - Poisoned. The read completes on AXI but its data is neither kept nor
+       given to a walk. When its last beat arrives, the same line and read ID
+       issue the read again for the walks that still wait.
+   * - Context-cache entry
+     - Invalidated when the entry lies in the snooped line.
+   * - Context fetch in flight
+     - Poisoned and issued again the same way.
+   * - Walk-cache entry
+     - Invalidated when its PTE came from the snooped line, and then every
+       entry reached through it.
+   * - Walk in flight
+     - Replays from the earliest point at which it consumed the line, or used
+       an invalidated walk-cache entry. A hashed walk replays from its first
+       probe.
+   * - Command fetch in flight, fetched commands
+     - Not affected. Commands are read only after the tail write that covers
+       them.
+
+Matching is by exact line address, so a snoop to a line that a walk never
+used does not make it replay. A walk stops tracking its lines at its commit
+point, the last read it consumes or its last successful AtomicCompare. Its
+result was then valid in memory at that instant. A walk whose own lines are
+rewritten forever by another agent has no progress guarantee, because each
+rewrite may change its answer. Every other walk completes.
+
+Registers
+=========
+
+The registers are 32 bits wide at the byte offsets below. Fields not listed
+read as 0 and ignore writes. Access is RW (read and write), RO (read only) or
+W1C (read, and writing 1 clears).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - Identification, ``0x414C4201``
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Block enable
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Busy and error summary
+   * - 0x010
+     - ``CTX_BASE_LO``
+     - RW
+     - Context table base, PA bits 31:6
+   * - 0x014
+     - ``CTX_BASE_HI``
+     - RW
+     - Context table base, PA bits 55:32
+   * - 0x018
+     - ``CTX_NUM``
+     - RW
+     - Number of context entries
+   * - 0x020
+     - ``CMDQ_BASE_LO``
+     - RW
+     - Command ring base, PA bits 31:6
+   * - 0x024
+     - ``CMDQ_BASE_HI``
+     - RW
+     - Command ring base, PA bits 55:32
+   * - 0x028
+     - ``CMDQ_LOG2``
+     - RW
+     - Log2 of the command ring's slot count
+   * - 0x02C
+     - ``CMDQ_HEAD``
+     - RO
+     - Command ring head
+   * - 0x030
+     - ``CMDQ_TAIL``
+     - RW
+     - Command ring tail
+   * - 0x034
+     - ``CMDQ_CTRL``
+     - RW
+     - Command processor enable
+   * - 0x038
+     - ``CMDQ_STATUS``
+     - RO, W1C
+     - Command processor state and error
+   * - 0x040
+     - ``FQ_BASE_LO``
+     - RW
+     - Fault ring base, PA bits 31:6
+   * - 0x044
+     - ``FQ_BASE_HI``
+     - RW
+     - Fault ring base, PA bits 55:32
+   * - 0x048
+     - ``FQ_LOG2``
+     - RW
+     - Log2 of the fault ring's slot count
+   * - 0x04C
+     - ``FQ_HEAD``
+     - RW
+     - Fault ring head
+   * - 0x050
+     - ``FQ_TAIL``
+     - RO
+     - Fault ring tail
+   * - 0x054
+     - ``FQ_CTRL``
+     - RW
+     - Fault queue enable
+   * - 0x058
+     - ``FQ_STATUS``
+     - W1C
+     - Fault queue flags
+   * - 0x060
+     - ``IRQ_STATUS``
+     - RO, W1C
+     - Interrupt causes
+   * - 0x064
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables
+   * - 0x070
+     - ``CLIENT_EN``
+     - RW
+     - Shootdown enable per client
+   * - 0x080 + 4i
+     - ``CLIENT_CFG0`` to ``CLIENT_CFG15``
+     - RW
+     - Request limit and weight of client i
+
+Every other offset is unmapped.
+
+Fields
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 12 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``ID``
+     - 31:0
+     - ``ID``
+     - RO
+     - 0x414C4201
+     - Block identification and version
+   * - ``CTRL``
+     - 0
+     - ``EN``
+     - RW
+     - 0
+     - Translation enable. Read at dispatch. With ``EN`` clear, requests are
+       accepted and answered with a disabled fault.
+   * - ``STATUS``
+     - 0
+     - ``BUSY``
+     - RO
+     - 0
+     - A request is outstanding, or ``CMDQ_STATUS.BUSY`` is set
+   * - ``STATUS``
+     - 1
+     - ``CMDQ_ERR``
+     - RO
+     - 0
+     - Copy of ``CMDQ_STATUS.ERR``
+   * - ``STATUS``
+     - 2
+     - ``FQ_OVF``
+     - RO
+     - 0
+     - Copy of ``FQ_STATUS.OVF``
+   * - ``STATUS``
+     - 3
+     - ``FQ_ERR``
+     - RO
+     - 0
+     - Copy of ``FQ_STATUS.ERR``
+   * - ``CTX_BASE_LO``
+     - 31:6
+     - ``ADDR``
+     - RW
+     - 0
+     - PA bits 31:6 of entry 0
+   * - ``CTX_BASE_HI``
+     - 23:0
+     - ``ADDR``
+     - RW
+     - 0
+     - PA bits 55:32 of entry 0
+   * - ``CTX_NUM``
+     - 16:0
+     - ``NUM``
+     - RW
+     - 0
+     - Context IDs below ``NUM`` are valid, 0 to 65536. A write of a larger
+       value stores 65536.
+   * - ``CMDQ_BASE_LO``, ``FQ_BASE_LO``
+     - 31:6
+     - ``ADDR``
+     - RW
+     - 0
+     - PA bits 31:6 of slot 0
+   * - ``CMDQ_BASE_HI``, ``FQ_BASE_HI``
+     - 23:0
+     - ``ADDR``
+     - RW
+     - 0
+     - PA bits 55:32 of slot 0
+   * - ``CMDQ_LOG2``
+     - 4:0
+     - ``LOG2``
+     - RW
+     - 2
+     - Slot count is ``2^LOG2``, 2 to 16. A write outside the range stores
+       the nearest limit. A write sets ``CMDQ_HEAD`` and ``CMDQ_TAIL`` to 0.
+   * - ``CMDQ_HEAD``
+     - 15:0
+     - ``INDEX``
+     - RO
+     - 0
+     - Oldest command not completed
+   * - ``CMDQ_TAIL``
+     - 15:0
+     - ``INDEX``
+     - RW
+     - 0
+     - Next slot that software writes. The block uses bits ``LOG2-1:0``
+       only.
+   * - ``CMDQ_CTRL``
+     - 0
+     - ``EN``
+     - RW
+     - 0
+     - Command processor enable
+   * - ``CMDQ_STATUS``
+     - 0
+     - ``ERR``
+     - W1C
+     - 0
+     - Error, processor stopped. Clearing it clears ``CODE`` and resumes.
+   * - ``CMDQ_STATUS``
+     - 1
+     - ``BUSY``
+     - RO
+     - 0
+     - A command is being fetched or executed
+   * - ``CMDQ_STATUS``
+     - 11:8
+     - ``CODE``
+     - RO
+     - 0
+     - Error code: 0 none, 1 fetch, 2 illegal command, 3 completion write
+   * - ``FQ_LOG2``
+     - 4:0
+     - ``LOG2``
+     - RW
+     - 1
+     - Slot count is ``2^LOG2``, 1 to 16. A write outside the range stores
+       the nearest limit. A write sets ``FQ_HEAD`` and ``FQ_TAIL`` to 0.
+   * - ``FQ_HEAD``
+     - 15:0
+     - ``INDEX``
+     - RW
+     - 0
+     - Next record that software reads. The block uses bits ``LOG2-1:0``
+       only.
+   * - ``FQ_TAIL``
+     - 15:0
+     - ``INDEX``
+     - RO
+     - 0
+     - Next slot that the block writes
+   * - ``FQ_CTRL``
+     - 0
+     - ``EN``
+     - RW
+     - 0
+     - Fault record enable
+   * - ``FQ_STATUS``
+     - 0
+     - ``OVF``
+     - W1C
+     - 0
+     - A record was dropped
+   * - ``FQ_STATUS``
+     - 1
+     - ``ERR``
+     - W1C
+     - 0
+     - A record write returned an error
+   * - ``IRQ_STATUS``
+     - 0
+     - ``CMD``
+     - W1C
+     - 0
+     - A SYNC with ``IRQ`` set completed
+   * - ``IRQ_STATUS``
+     - 1
+     - ``FAULT``
+     - RO
+     - 0
+     - ``FQ_HEAD`` differs from ``FQ_TAIL``
+   * - ``IRQ_STATUS``
+     - 2
+     - ``ERROR``
+     - W1C
+     - 0
+     - Set when ``CMDQ_STATUS.ERR`` or ``FQ_STATUS.ERR`` is set by an error
+   * - ``IRQ_ENABLE``
+     - 2:0
+     - ``CMD``, ``FAULT``, ``ERROR``
+     - RW
+     - 0
+     - Enable of each interrupt, bit order as in ``IRQ_STATUS``
+   * - ``CLIENT_EN``
+     - 15:0
+     - ``EN``
+     - RW
+     - 0xFFFF
+     - Bit i set: client i receives shootdowns and SYNC waits for its acks
+   * - ``CLIENT_CFGi``
+     - 3:0
+     - ``LIMIT``
+     - RW
+     - 4
+     - Most requests outstanding for client i, 0 to 15. 0 stops its
+       requests.
+   * - ``CLIENT_CFGi``
+     - 11:8
+     - ``WEIGHT``
+     - RW
+     - 1
+     - Consecutive grants in turn for client i. 0 acts as 1.
+
+``CLIENT_EN`` controls shootdowns only. A disabled client's requests are
+still accepted and answered, so set its ``LIMIT`` to 0 to stop them. Lowering
+``LIMIT`` below a client's outstanding count keeps its ready low until the
+count falls below the new limit.
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 28 36
+
+   * - Error
+     - Response to the client
+     - Other effect
+   * - Invalid or misformed PTE or hashed entry, privilege, permission,
+       non-canonical VA, A or D clear with update disabled
+     - page fault
+     - fault record
+   * - Any failure in a second-stage walk, including during a first-stage
+       table fetch, and a GPA too wide for the second stage
+     - guest-page fault
+     - fault record with the GPA
+   * - Hashed miss on every probed size
+     - page fault
+     - fault record
+   * - Hashed chain over ``HBOUND``, or a loop
+     - hashed-chain fault
+     - fault record
+   * - AXI error on a table read or an AtomicCompare
+     - access fault
+     - fault record. The line is not kept.
+   * - VA bits 63:56 set with both stages bare
+     - access fault
+     - fault record
+   * - Context ID not below ``CTX_NUM``, bad context entry, or AXI error on
+       its fetch
+     - context fault
+     - fault record
+   * - ``CTRL.EN`` clear at dispatch
+     - disabled fault
+     - none
+   * - AXI error on a command fetch, illegal command, or error on a
+       completion write
+     - none
+     - command processor stops, ``CMDQ_STATUS.ERR`` and code,
+       ``irq_error``
+   * - Fault ring full, or record writes backed up
+     - the fault is still answered
+     - record dropped, ``FQ_STATUS.OVF``
+   * - AXI error on a fault record write
+     - the fault is still answered
+     - record lost, ``FQ_STATUS.ERR``, ``irq_error``
+   * - More than 15 response credits returned
+     - none
+     - the extra credits are ignored
+   * - Shootdown ack with none outstanding
+     - none
+     - ignored
+   * - APB access to an unmapped offset
+     - none
+     - ``apb_pslverr``, read data 0, no write
+
+Ordering
+========
+
+This table gives the outcome wherever two operations can meet on one address
+or resource. Where it says the order is free, every listed outcome is
+correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operations that meet
+     - Outcome
+   * - Two requests for the same context and ``VA[63:12]``, from one or two
+       clients
+     - The later one joins the earlier walk if that walk has not checked its
+       leaf, and starts its own walk otherwise. Each is checked with its own
+       access type. The order of the two responses is free.
+   * - Two requests for different pages, from one client
+     - Responses in any order, matched by tag.
+   * - Invalidating snoop against a read of the same line that the block has
+       not issued yet
+     - The read is held until the CR handshake.
+   * - Invalidating snoop against a fill in flight (read issued, data not
+       complete)
+     - The fill is poisoned and issued again with the same ID after its last
+       beat. No walk uses its data.
+   * - Invalidating snoop against an AtomicCompare in flight to the same
+       line
+     - The walk that consumed the line replays from that level whatever the
+       atomic's outcome, and the atomic's response still invalidates the
+       line. Whether the other agent's write or the atomic came first in
+       memory is free.
+   * - Invalidating snoop against a walk that consumed the line
+     - Before the walk's commit point, the walk replays from the level at
+       which it consumed the line. After it, the result stands.
+   * - Invalidating snoop against a walk-cache fill from the same line
+     - The fill is dropped or invalidated, never kept.
+   * - INVAL against a walk in flight
+     - A walk in scope restarts from its context lookup.
+   * - INVAL against a queued response (not yet sent)
+     - A response in scope goes back to dispatch and is built again.
+   * - INVAL against a response already sent
+     - The response stands. The client receives it before the shootdown and
+       must drop it before it acks.
+   * - INVAL against a request not yet dispatched
+     - Not affected. It reads the state after the INVAL.
+   * - SYNC against shootdowns
+     - The SYNC completes only after every enabled client has acked every
+       earlier shootdown.
+   * - SYNC against AtomicCompares in flight
+     - The SYNC completes only after every AtomicCompare issued before the
+       INVALs ahead of it were applied has had its responses.
+   * - SYNC against responses waiting for credits
+     - Independent. The SYNC never waits for a response.
+   * - Two fills of one walk-cache set
+     - The order is free and not visible at the ports. A fill that finds an
+       identical valid entry updates it, and a fill that finds no free way is
+       dropped.
+   * - Two walks missing on one line
+     - One read is issued. Both walks take the PTE from it.
+   * - Invalidating snoop against requests waiting for a context fetch of
+       the snooped line
+     - The fetch is poisoned and issued again, and the requests get the
+       entry as it is after the write.
+   * - Invalidating snoop and INVAL applied in the same cycle
+     - Both take effect. Their order is free.
+   * - APB write of ``CTRL.EN`` against traffic
+     - ``EN`` is read when a request is dispatched. A request accepted after
+       the write's access phase sees the new value. A request accepted
+       before it may see either value. A walk already started completes
+       normally when ``EN`` is cleared.
+   * - APB write of ``CMDQ_TAIL`` against a command fetch
+     - Commands are read only after the tail write that covers them.
+   * - APB write of ``FQ_HEAD`` against a record write
+     - A record is dropped only if the ring was full when the block checked
+       it.
+   * - Credit pulse and response in the same cycle for one client
+     - Both count. A credit returned in a cycle is usable from the next.
+   * - Reset against traffic
+     - Everything in flight is dropped without an answer (see `Reset`_).
+
+Invariants
+==========
+
+Verification checks these properties at the ports.
+
+#. Every response equals the walk, by the rules of this specification, over
+   the memory image as it stood at some instant between the request's
+   acceptance and its response. The image includes the block's own A/D
+   updates.
+#. Every accepted request gets exactly one response.
+#. After SYNC, nothing derived from covered state reaches a client. For
+   every INVAL that completed before a SYNC, a response in its scope that is
+   sent to a client after that client's shootdown handshake equals a walk
+   over memory as it stood at some instant after the tail write that issued
+   the INVAL. A response is in scope when its context matches and, for scope
+   VA, the VA lies inside its ``span`` page (or inside the largest leaf of
+   its mode for a fault).
+#. An A/D update is only made for a leaf that an attached request passed
+   with the stage's ADUE bit set, and it changes only ``A`` and ``D``.
+#. Every snoop gets exactly one CR, in AC order.
+#. The block holds no more than 15 response credits per client and never
+   sends a response without one.
+
+Performance targets
+===================
+
+The targets assume a memory whose read latency is 100 cycles from the AR
+handshake to the first R beat, with the beats of a burst on consecutive
+cycles, and tables whose ``A`` and ``D`` bits are already set, so that no
+measured walk needs an AtomicCompare. The clients return credits at once and
+every ready is held high by the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Value
+     - How it is measured
+   * - Throughput
+     - one walk per 8 cycles or better
+     - 20,000 random single-stage walks, mixing Sv39, Sv48 and Sv57
+       contexts, from all 16 clients, with distinct pages (no joins) over a
+       set of leaf tables whose pointers stay in the walk cache, so each walk
+       makes one table read. The figure is the number of cycles from the
+       first request handshake to the last response, divided by 20,000.
+   * - Cold nested latency
+     - at most 2,600 cycles
+     - One Sv48 over Sv48x4 request with every cache empty (after reset, or
+       after INVAL ALL and SYNC), the context cache included. Cycles from the
+       request handshake to ``cl_rsp_valid``.
+   * - SYNC latency
+     - at most 64 cycles
+     - An INVAL followed by a SYNC, made visible by one tail write, with no
+       walks in flight, with the INVAL in the last slot of a line and also
+       across the ring's wrap. Cycles from the last client ack to the
+       handshake of the completion write's last W beat, or to ``irq_cmd``
+       rising for a SYNC with only ``IRQ`` set.
+
+The throughput of nested walks and the figures with A/D updates (tables with
+``A`` and ``D`` clear) are measured and reported without a target. A nested
+walk makes at least two dependent reads even when both stages hit, so 16 walk
+contexts cannot reach one walk per 8 cycles at this latency.

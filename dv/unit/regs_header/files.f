@@ -1,0 +1,2 @@
+dv/unit/regs_header/tb_regs_header.sv
+dv/unit/regs_header/regs_header.c

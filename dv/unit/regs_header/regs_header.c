@@ -1,0 +1,303 @@
+/* Register header values for the testbench */
+
+#include <string.h>
+
+#include "../../../sw/include/alb_regs.h"
+
+/* Keep C names when the simulator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+struct alb_hdr_entry {
+  const char *name;
+  long long value;
+  int checked;
+};
+
+#define ALB_HDR(n) {#n, (long long)(n), 0}
+
+static struct alb_hdr_entry alb_hdr_table[] = {
+    /* Register offsets */
+    ALB_HDR(ALB_REG_ID),
+    ALB_HDR(ALB_REG_CTRL),
+    ALB_HDR(ALB_REG_STATUS),
+    ALB_HDR(ALB_REG_CTX_BASE_LO),
+    ALB_HDR(ALB_REG_CTX_BASE_HI),
+    ALB_HDR(ALB_REG_CTX_NUM),
+    ALB_HDR(ALB_REG_CMDQ_BASE_LO),
+    ALB_HDR(ALB_REG_CMDQ_BASE_HI),
+    ALB_HDR(ALB_REG_CMDQ_LOG2),
+    ALB_HDR(ALB_REG_CMDQ_HEAD),
+    ALB_HDR(ALB_REG_CMDQ_TAIL),
+    ALB_HDR(ALB_REG_CMDQ_CTRL),
+    ALB_HDR(ALB_REG_CMDQ_STATUS),
+    ALB_HDR(ALB_REG_FQ_BASE_LO),
+    ALB_HDR(ALB_REG_FQ_BASE_HI),
+    ALB_HDR(ALB_REG_FQ_LOG2),
+    ALB_HDR(ALB_REG_FQ_HEAD),
+    ALB_HDR(ALB_REG_FQ_TAIL),
+    ALB_HDR(ALB_REG_FQ_CTRL),
+    ALB_HDR(ALB_REG_FQ_STATUS),
+    ALB_HDR(ALB_REG_IRQ_STATUS),
+    ALB_HDR(ALB_REG_IRQ_ENABLE),
+    ALB_HDR(ALB_REG_CLIENT_EN),
+    ALB_HDR(ALB_REG_CLIENT_CFG0),
+    ALB_HDR(ALB_REG_CLIENT_CFG_STRIDE),
+    ALB_HDR(ALB_ID_VALUE),
+
+    /* Register fields */
+    ALB_HDR(ALB_CTRL_EN_SHIFT),
+    ALB_HDR(ALB_CTRL_EN_MASK),
+    ALB_HDR(ALB_STATUS_BUSY_SHIFT),
+    ALB_HDR(ALB_STATUS_BUSY_MASK),
+    ALB_HDR(ALB_STATUS_CMDQ_ERR_SHIFT),
+    ALB_HDR(ALB_STATUS_CMDQ_ERR_MASK),
+    ALB_HDR(ALB_STATUS_FQ_OVF_SHIFT),
+    ALB_HDR(ALB_STATUS_FQ_OVF_MASK),
+    ALB_HDR(ALB_STATUS_FQ_ERR_SHIFT),
+    ALB_HDR(ALB_STATUS_FQ_ERR_MASK),
+    ALB_HDR(ALB_BASE_LO_MASK),
+    ALB_HDR(ALB_BASE_HI_MASK),
+    ALB_HDR(ALB_CTX_NUM_MASK),
+    ALB_HDR(ALB_CTX_NUM_MAX),
+    ALB_HDR(ALB_RING_LOG2_MASK),
+    ALB_HDR(ALB_CMDQ_LOG2_MIN),
+    ALB_HDR(ALB_CMDQ_LOG2_MAX),
+    ALB_HDR(ALB_CMDQ_LOG2_RESET),
+    ALB_HDR(ALB_FQ_LOG2_MIN),
+    ALB_HDR(ALB_FQ_LOG2_MAX),
+    ALB_HDR(ALB_FQ_LOG2_RESET),
+    ALB_HDR(ALB_RING_INDEX_MASK),
+    ALB_HDR(ALB_QCTRL_EN_SHIFT),
+    ALB_HDR(ALB_QCTRL_EN_MASK),
+    ALB_HDR(ALB_CMDQ_STATUS_ERR_SHIFT),
+    ALB_HDR(ALB_CMDQ_STATUS_ERR_MASK),
+    ALB_HDR(ALB_CMDQ_STATUS_BUSY_SHIFT),
+    ALB_HDR(ALB_CMDQ_STATUS_BUSY_MASK),
+    ALB_HDR(ALB_CMDQ_STATUS_CODE_SHIFT),
+    ALB_HDR(ALB_CMDQ_STATUS_CODE_MASK),
+    ALB_HDR(ALB_CMDQ_ERR_NONE),
+    ALB_HDR(ALB_CMDQ_ERR_FETCH),
+    ALB_HDR(ALB_CMDQ_ERR_OPCODE),
+    ALB_HDR(ALB_CMDQ_ERR_WRITE),
+    ALB_HDR(ALB_FQ_STATUS_OVF_SHIFT),
+    ALB_HDR(ALB_FQ_STATUS_OVF_MASK),
+    ALB_HDR(ALB_FQ_STATUS_ERR_SHIFT),
+    ALB_HDR(ALB_FQ_STATUS_ERR_MASK),
+    ALB_HDR(ALB_IRQ_CMD_SHIFT),
+    ALB_HDR(ALB_IRQ_CMD_MASK),
+    ALB_HDR(ALB_IRQ_FAULT_SHIFT),
+    ALB_HDR(ALB_IRQ_FAULT_MASK),
+    ALB_HDR(ALB_IRQ_ERROR_SHIFT),
+    ALB_HDR(ALB_IRQ_ERROR_MASK),
+    ALB_HDR(ALB_CLIENT_EN_MASK),
+    ALB_HDR(ALB_CLIENT_EN_RESET),
+    ALB_HDR(ALB_CCFG_LIMIT_SHIFT),
+    ALB_HDR(ALB_CCFG_LIMIT_MASK),
+    ALB_HDR(ALB_CCFG_WEIGHT_SHIFT),
+    ALB_HDR(ALB_CCFG_WEIGHT_MASK),
+    ALB_HDR(ALB_CCFG_LIMIT_RESET),
+    ALB_HDR(ALB_CCFG_WEIGHT_RESET),
+
+    /* Encodings */
+    ALB_HDR(ALB_ACC_READ),
+    ALB_HDR(ALB_ACC_WRITE),
+    ALB_HDR(ALB_ACC_EXEC),
+    ALB_HDR(ALB_S1_BARE),
+    ALB_HDR(ALB_S1_SV39),
+    ALB_HDR(ALB_S1_SV48),
+    ALB_HDR(ALB_S1_SV57),
+    ALB_HDR(ALB_S1_HASHED),
+    ALB_HDR(ALB_S2_BARE),
+    ALB_HDR(ALB_S2_SV39X4),
+    ALB_HDR(ALB_S2_SV48X4),
+    ALB_HDR(ALB_S2_SV57X4),
+    ALB_HDR(ALB_SIZE_4K),
+    ALB_HDR(ALB_SIZE_64K),
+    ALB_HDR(ALB_SIZE_2M),
+    ALB_HDR(ALB_SIZE_1G),
+    ALB_HDR(ALB_SIZE_512G),
+    ALB_HDR(ALB_FAULT_NONE),
+    ALB_HDR(ALB_FAULT_PAGE),
+    ALB_HDR(ALB_FAULT_GUEST_PAGE),
+    ALB_HDR(ALB_FAULT_ACCESS),
+    ALB_HDR(ALB_FAULT_CONTEXT),
+    ALB_HDR(ALB_FAULT_HASH_CHAIN),
+    ALB_HDR(ALB_FAULT_DISABLED),
+    ALB_HDR(ALB_OP_INVAL),
+    ALB_HDR(ALB_OP_SYNC),
+    ALB_HDR(ALB_SCOPE_VA),
+    ALB_HDR(ALB_SCOPE_ASID),
+    ALB_HDR(ALB_SCOPE_VMID),
+    ALB_HDR(ALB_SCOPE_CTX),
+    ALB_HDR(ALB_SCOPE_ALL),
+
+    /* Device-context entry */
+    ALB_HDR(ALB_CTX_ENTRY_BYTES),
+    ALB_HDR(ALB_CTX_V_LSB),
+    ALB_HDR(ALB_CTX_V_WIDTH),
+    ALB_HDR(ALB_CTX_S1MODE_LSB),
+    ALB_HDR(ALB_CTX_S1MODE_WIDTH),
+    ALB_HDR(ALB_CTX_S2MODE_LSB),
+    ALB_HDR(ALB_CTX_S2MODE_WIDTH),
+    ALB_HDR(ALB_CTX_S1ADUE_LSB),
+    ALB_HDR(ALB_CTX_S1ADUE_WIDTH),
+    ALB_HDR(ALB_CTX_S2ADUE_LSB),
+    ALB_HDR(ALB_CTX_S2ADUE_WIDTH),
+    ALB_HDR(ALB_CTX_ASID_LSB),
+    ALB_HDR(ALB_CTX_ASID_WIDTH),
+    ALB_HDR(ALB_CTX_VMID_LSB),
+    ALB_HDR(ALB_CTX_VMID_WIDTH),
+    ALB_HDR(ALB_CTX_S1ROOT_LSB),
+    ALB_HDR(ALB_CTX_S1ROOT_WIDTH),
+    ALB_HDR(ALB_CTX_S2ROOT_LSB),
+    ALB_HDR(ALB_CTX_S2ROOT_WIDTH),
+    ALB_HDR(ALB_CTX_UMODE_LSB),
+    ALB_HDR(ALB_CTX_UMODE_WIDTH),
+    ALB_HDR(ALB_CTX_RSVD0_LSB),
+    ALB_HDR(ALB_CTX_RSVD0_WIDTH),
+    ALB_HDR(ALB_CTX_HBASE_LSB),
+    ALB_HDR(ALB_CTX_HBASE_WIDTH),
+    ALB_HDR(ALB_CTX_HLOG2_LSB),
+    ALB_HDR(ALB_CTX_HLOG2_WIDTH),
+    ALB_HDR(ALB_CTX_HBOUND_LSB),
+    ALB_HDR(ALB_CTX_HBOUND_WIDTH),
+    ALB_HDR(ALB_CTX_HNPROBE_LSB),
+    ALB_HDR(ALB_CTX_HNPROBE_WIDTH),
+    ALB_HDR(ALB_CTX_HORDER_LSB),
+    ALB_HDR(ALB_CTX_HORDER_WIDTH),
+    ALB_HDR(ALB_CTX_HORDER_CODE_WIDTH),
+
+    /* Hashed table */
+    ALB_HDR(ALB_HASH_LOG2_MAX),
+    ALB_HDR(ALB_HASH_BOUND_MAX),
+    ALB_HDR(ALB_HASH_PROBE_MAX),
+    ALB_HDR(ALB_HBUCKET_BYTES),
+    ALB_HDR(ALB_HE_BYTES),
+    ALB_HDR(ALB_HE_V_LSB),
+    ALB_HDR(ALB_HE_R_LSB),
+    ALB_HDR(ALB_HE_W_LSB),
+    ALB_HDR(ALB_HE_X_LSB),
+    ALB_HDR(ALB_HE_U_LSB),
+    ALB_HDR(ALB_HE_G_LSB),
+    ALB_HDR(ALB_HE_A_LSB),
+    ALB_HDR(ALB_HE_D_LSB),
+    ALB_HDR(ALB_HE_SIZE_LSB),
+    ALB_HDR(ALB_HE_SIZE_WIDTH),
+    ALB_HDR(ALB_HE_RSVD0_LSB),
+    ALB_HDR(ALB_HE_PPN_LSB),
+    ALB_HDR(ALB_HE_PPN_WIDTH),
+    ALB_HDR(ALB_HE_NEXT_LSB),
+    ALB_HDR(ALB_HE_NEXT_WIDTH),
+    ALB_HDR(ALB_HE_CTXID_LSB),
+    ALB_HDR(ALB_HE_CTXID_WIDTH),
+    ALB_HDR(ALB_HE_TAG_LSB),
+    ALB_HDR(ALB_HE_TAG_WIDTH),
+    ALB_HDR(ALB_HE_RSVD1_LSB),
+    ALB_HDR(ALB_HE_RSVD1_WIDTH),
+    ALB_HDR(ALB_HNEXT_IDX_SHIFT),
+    ALB_HDR(ALB_HNEXT_IDX_MASK),
+    ALB_HDR(ALB_HNEXT_V_SHIFT),
+    ALB_HDR(ALB_HNEXT_V_MASK),
+
+    /* Commands */
+    ALB_HDR(ALB_CMD_BYTES),
+    ALB_HDR(ALB_CMD_OP_LSB),
+    ALB_HDR(ALB_CMD_OP_WIDTH),
+    ALB_HDR(ALB_CMD_SCOPE_LSB),
+    ALB_HDR(ALB_CMD_SCOPE_WIDTH),
+    ALB_HDR(ALB_CMD_CTXID_LSB),
+    ALB_HDR(ALB_CMD_CTXID_WIDTH),
+    ALB_HDR(ALB_CMD_ASID_LSB),
+    ALB_HDR(ALB_CMD_ASID_WIDTH),
+    ALB_HDR(ALB_CMD_VMID_LSB),
+    ALB_HDR(ALB_CMD_VMID_WIDTH),
+    ALB_HDR(ALB_CMD_VA_LSB),
+    ALB_HDR(ALB_CMD_VA_WIDTH),
+    ALB_HDR(ALB_CMD_SYNC_WR_LSB),
+    ALB_HDR(ALB_CMD_SYNC_IRQ_LSB),
+    ALB_HDR(ALB_CMD_SYNC_DATA_LSB),
+    ALB_HDR(ALB_CMD_SYNC_DATA_WIDTH),
+    ALB_HDR(ALB_CMD_SYNC_ADDR_LSB),
+    ALB_HDR(ALB_CMD_SYNC_ADDR_WIDTH),
+
+    /* Fault record */
+    ALB_HDR(ALB_FREC_BYTES),
+    ALB_HDR(ALB_FR_CAUSE_LSB),
+    ALB_HDR(ALB_FR_CAUSE_WIDTH),
+    ALB_HDR(ALB_FR_ACC_LSB),
+    ALB_HDR(ALB_FR_ACC_WIDTH),
+    ALB_HDR(ALB_FR_S2_LSB),
+    ALB_HDR(ALB_FR_S2_WIDTH),
+    ALB_HDR(ALB_FR_CLIENT_LSB),
+    ALB_HDR(ALB_FR_CLIENT_WIDTH),
+    ALB_HDR(ALB_FR_LEVEL_LSB),
+    ALB_HDR(ALB_FR_LEVEL_WIDTH),
+    ALB_HDR(ALB_FR_TAG_LSB),
+    ALB_HDR(ALB_FR_TAG_WIDTH),
+    ALB_HDR(ALB_FR_CTXID_LSB),
+    ALB_HDR(ALB_FR_CTXID_WIDTH),
+    ALB_HDR(ALB_FR_VA_LSB),
+    ALB_HDR(ALB_FR_VA_WIDTH),
+    ALB_HDR(ALB_FR_GPA_LSB),
+    ALB_HDR(ALB_FR_GPA_WIDTH),
+    ALB_HDR(ALB_FR_ADDR_LSB),
+    ALB_HDR(ALB_FR_ADDR_WIDTH),
+};
+
+#define ALB_HDR_N ((int)(sizeof(alb_hdr_table) / sizeof(alb_hdr_table[0])))
+
+/* Look up one value by name and mark it checked */
+int alb_hdr_lookup(const char *name, long long *value) {
+  int i;
+  for (i = 0; i < ALB_HDR_N; i++) {
+    if (strcmp(alb_hdr_table[i].name, name) == 0) {
+      alb_hdr_table[i].checked = 1;
+      *value = alb_hdr_table[i].value;
+      return 1;
+    }
+  }
+  *value = 0;
+  return 0;
+}
+
+/* Count the table entries */
+int alb_hdr_total(void) { return ALB_HDR_N; }
+
+/* Name an entry that no check asked for, or return an empty string */
+const char *alb_hdr_unchecked_name(int index) {
+  if (index < 0 || index >= ALB_HDR_N || alb_hdr_table[index].checked) {
+    return "";
+  }
+  return alb_hdr_table[index].name;
+}
+
+/* Write and read back fields across word boundaries, return the failures */
+int alb_hdr_bits_selftest(void) {
+  unsigned long long words[4];
+  int failures = 0;
+
+  /* Check a context entry with every field at its maximum */
+  memset(words, 0, sizeof(words));
+  ALB_BITS_SET(words, ALB_CTX_S1ROOT_LSB, ALB_CTX_S1ROOT_WIDTH, 0xABCDEF12345ull);
+  ALB_BITS_SET(words, ALB_CTX_VMID_LSB, ALB_CTX_VMID_WIDTH, 0x3FFFull);
+  ALB_BITS_SET(words, ALB_CTX_S2ROOT_LSB, ALB_CTX_S2ROOT_WIDTH, 0x123456789ABull);
+  ALB_BITS_SET(words, ALB_CTX_HORDER_CODE_LSB(4), ALB_CTX_HORDER_CODE_WIDTH, 4ull);
+  if (ALB_BITS_GET(words, ALB_CTX_S1ROOT_LSB, ALB_CTX_S1ROOT_WIDTH) != 0xABCDEF12345ull) failures++;
+  if (ALB_BITS_GET(words, ALB_CTX_VMID_LSB, ALB_CTX_VMID_WIDTH) != 0x3FFFull) failures++;
+  if (ALB_BITS_GET(words, ALB_CTX_S2ROOT_LSB, ALB_CTX_S2ROOT_WIDTH) != 0x123456789ABull) failures++;
+  if (ALB_BITS_GET(words, ALB_CTX_HORDER_LSB + 12, 3) != 4ull) failures++;
+  if (words[0] != ((0x3FFFull << 24) | (0xABCDEF12345ull << 38))) failures++;
+  if (words[1] != ((0xABCDEF12345ull >> 26) | (0x123456789ABull << 18))) failures++;
+
+  /* Check a whole 64-bit field */
+  ALB_BITS_SET(words, ALB_FR_GPA_LSB, ALB_FR_GPA_WIDTH, 0xFEDCBA9876543210ull);
+  if (words[2] != 0xFEDCBA9876543210ull) failures++;
+  if (ALB_BITS_GET(words, ALB_FR_GPA_LSB, ALB_FR_GPA_WIDTH) != 0xFEDCBA9876543210ull) failures++;
+  return failures;
+}
+
+#ifdef __cplusplus
+}
+#endif
