@@ -1,0 +1,44 @@
+# Tool commands for simulation, elaboration check, synthesis and equivalence
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+EQCHECK ?= eqcheck
+LAYPNR ?= laypnr
+
+# Simulator of the test target
+SIM ?= poppy
+
+# Run a unit test: $(1) unit name, $(2) seed
+define sim_unit_poppy
+	$(POPPY) sim -Irtl/include -Isw/include -f dv/unit/$(1)/files.f --top tb_$(1) --seed $(2) +SEED=$(2)
+endef
+
+# Run a top-level test: $(1) test name, $(2) seed, $(3) extra plusargs
+define sim_top_poppy
+	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f --top tb --seed $(2) +TEST=$(1) +SEED=$(2) $(3)
+endef
+
+# Run a top-level test from a random start state of the design
+define sim_top_poppy_random
+	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
+endef
+
+# Check the design for latches, loops, undriven and multiply driven nets
+define elab_check
+	$(GATESYN) lint --top alb_top --rules chip --no-latches -I rtl/include -f rtl/alb.f
+endef
+
+# Synthesize the top to the slow-corner library
+define synth_top
+	$(GATESYN) tools/synth.tcl $(1)
+endef
+
+tools-versions:
+	@$(GATESYN) --version
+	@$(POPPY) --version 2>&1 | head -1
+	@$(EQCHECK) --version 2>&1 | head -1
+	@$(LAYPNR) -version 2>&1 | head -1
+
+# Fail when a tool of the flow is missing
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do command -v $$tool >/dev/null || { echo "tools: $$tool not found"; exit 1; }; done
