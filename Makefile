@@ -1,0 +1,72 @@
+# Alberta-PTW build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+UNIT ?=
+TEST ?=
+ARGS ?=
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include
+VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab synth model unit top top-random regress clean
+
+all: lint test
+
+# Lint every shipped file list
+lint:
+	@echo "lint: verilator -Wall on rtl/alb.f"
+	$(VERILATOR) $(VL_LINT_FLAGS) -f rtl/alb.f --top-module alb_top
+	@echo "lint: slang on rtl/alb.f"
+	$(SLANG) -q -Irtl/include -f rtl/alb.f --top alb_top
+	@echo "lint: clean"
+
+# Run every unit and top-level test
+test:
+	bash dv/scripts/regress.sh
+
+# Check the elaborated design
+elab:
+	@echo "elab: latch, loop and driver check of alb_top"
+	$(call elab_check)
+
+# Synthesize the full top at the stated clock
+synth:
+	mkdir -p $(BUILD)/synth
+	$(call synth_top,$(BUILD)/synth)
+
+# Check the protocol models
+model:
+	$(MAKE) -C model check
+
+# One unit test: make unit UNIT=name [SEED=n]
+unit:
+ifeq ($(SIM),verilator)
+	mkdir -p $(BUILD)/vl
+	$(VERILATOR) $(VL_SIM_FLAGS) -f dv/unit/$(UNIT)/files.f --top-module tb_$(UNIT) -Mdir $(BUILD)/vl/unit_$(UNIT) -o sim > $(BUILD)/vl_unit_$(UNIT).log
+	$(BUILD)/vl/unit_$(UNIT)/sim +SEED=$(SEED)
+else
+	$(call sim_unit_$(SIM),$(UNIT),$(SEED))
+endif
+
+# One top-level test: make top TEST=name [SEED=n] [ARGS=+PLUSARGS]
+top:
+ifeq ($(SIM),verilator)
+	mkdir -p $(BUILD)/vl
+	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/alb.f -f dv/tb/files.f --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(ARGS)
+else
+	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))
+endif
+
+# One top-level test from a random start state
+top-random:
+	$(call sim_top_$(SIM)_random,$(TEST),$(SEED),$(ARGS))
+
+clean:
+	rm -rf $(BUILD)
