@@ -1,0 +1,230 @@
+// Memory master checker
+
+module alb_axi_master_chk #(
+    parameter int ID_W = 6,
+    parameter int ADDR_W = 56,
+    parameter int DATA_W = 128,
+    parameter int STRB_W = 16,
+    parameter int LINE_W = 50,
+    parameter int LINE_SHIFT = 6,
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int RD_IDS = 32,
+    parameter int WALK_IDS = 28,
+    parameter int WR_ID = 32,
+    parameter int WIN_N = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [ID_W-1:0] m_axi_arid,
+    input logic [ADDR_W-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [ID_W-1:0] m_axi_rid,
+    input logic m_axi_rlast,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [ID_W-1:0] m_axi_awid,
+    input logic [ADDR_W-1:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic [5:0] m_axi_awatop,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [DATA_W-1:0] m_axi_wdata,
+    input logic [STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [ID_W-1:0] m_axi_bid,
+    input logic lb_ax_rd_valid,
+    input logic ax_lb_rd_ready,
+    input logic [ADDR_W-1:0] lb_ax_rd_addr,
+    input logic cc_ax_rd_valid,
+    input logic ax_cc_rd_ready,
+    input logic [ADDR_W-1:0] cc_ax_rd_addr,
+    input logic cq_ax_rd_valid,
+    input logic ax_cq_rd_ready,
+    input logic [ADDR_W-1:0] cq_ax_rd_addr,
+    input logic ax_lb_r_valid,
+    input logic ax_lb_r_last,
+    input logic we_ax_amo_valid,
+    input logic ax_we_amo_ready,
+    input logic [WALK_W-1:0] we_ax_amo_walk,
+    input logic [ADDR_W-1:0] we_ax_amo_addr,
+    input logic ax_we_amo_done,
+    input logic [WALK_W-1:0] ax_we_amo_done_walk,
+    input logic ax_lb_inv_valid,
+    input logic [LINE_W-1:0] ax_lb_inv_line,
+    input logic [WIN_N-1:0] sn_ax_win_valid,
+    input logic [WIN_N*LINE_W-1:0] sn_ax_win_line
+);
+
+  // Hold AXI payloads until the handshake
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_arvalid && !m_axi_arready) |=>
+      (m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  )));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_awvalid && !m_axi_awready) |=>
+      (m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awatop}
+  )));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_axi_wvalid && !m_axi_wready) |=>
+      (m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  )));
+
+  // Keep rready and bready high from the first cycle after reset
+  a_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (m_axi_rready && m_axi_bready));
+
+  // Keep rready and bready low in reset
+  a_rready_reset :
+  assert property (@(posedge clk) (!rst_n && !$isunknown({m_axi_rready, m_axi_bready})) |->
+      (!m_axi_rready && !m_axi_bready));
+
+  // Line reads are four 16-byte beats
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      (m_axi_arlen == 8'd3) && (m_axi_arsize == 3'd4) && (m_axi_arid < RD_IDS));
+
+  // Track IDs in use
+  bit rd_out[RD_IDS];
+  bit amo_r_out[RD_IDS];
+  bit amo_b_out[RD_IDS];
+  int rd_beats[RD_IDS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < RD_IDS; i++) begin
+        rd_out[i] <= 1'b0;
+        amo_r_out[i] <= 1'b0;
+        amo_b_out[i] <= 1'b0;
+        rd_beats[i] <= 0;
+      end
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        a_ar_id_free :
+        assert (!rd_out[m_axi_arid] && !amo_r_out[m_axi_arid] && !amo_b_out[m_axi_arid])
+        else $error("read ID %0d issued while in use", m_axi_arid);
+        rd_out[m_axi_arid]   <= 1'b1;
+        rd_beats[m_axi_arid] <= 0;
+      end
+      if (m_axi_awvalid && m_axi_awready && (m_axi_awid != WR_ID)) begin
+        a_aw_id_free :
+        assert ((m_axi_awid < RD_IDS) && !rd_out[m_axi_awid] && !amo_r_out[m_axi_awid] &&
+                !amo_b_out[m_axi_awid])
+        else $error("AtomicCompare ID %0d issued while in use", m_axi_awid);
+        amo_r_out[m_axi_awid] <= 1'b1;
+        amo_b_out[m_axi_awid] <= 1'b1;
+      end
+      if (m_axi_rvalid) begin
+        a_r_known :
+        assert ((m_axi_rid < RD_IDS) && (rd_out[m_axi_rid] || amo_r_out[m_axi_rid]))
+        else $error("R beat for ID %0d not outstanding", m_axi_rid);
+        if (rd_out[m_axi_rid]) begin
+          a_r_four :
+          assert (m_axi_rlast == (rd_beats[m_axi_rid] == 3))
+          else $error("read ID %0d: last on beat %0d", m_axi_rid, rd_beats[m_axi_rid] + 1);
+          rd_beats[m_axi_rid] <= rd_beats[m_axi_rid] + 1;
+          if (m_axi_rlast) rd_out[m_axi_rid] <= 1'b0;
+        end else if (amo_r_out[m_axi_rid]) begin
+          a_r_amo_last :
+          assert (m_axi_rlast)
+          else $error("AtomicCompare ID %0d: R without last", m_axi_rid);
+          amo_r_out[m_axi_rid] <= 1'b0;
+        end
+      end
+      if (m_axi_bvalid && (m_axi_bid != WR_ID)) begin
+        a_b_known :
+        assert ((m_axi_bid < RD_IDS) && amo_b_out[m_axi_bid])
+        else $error("B for ID %0d not outstanding", m_axi_bid);
+        if (m_axi_bid < RD_IDS) amo_b_out[m_axi_bid] <= 1'b0;
+      end
+    end
+  end
+
+  // Count IDs held by the line buffer and AtomicCompares
+  int walk_ids;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_ids <= 0;
+    end else begin
+      walk_ids <= walk_ids + int'(lb_ax_rd_valid && ax_lb_rd_ready) +
+          int'(we_ax_amo_valid && ax_we_amo_ready) - int'(ax_lb_r_valid && ax_lb_r_last) -
+          int'(ax_we_amo_done);
+      a_walk_ids :
+      assert (walk_ids <= WALK_IDS)
+      else $error("%0d line-buffer and AtomicCompare IDs held", walk_ids);
+    end
+  end
+
+  // Track AtomicCompares from acceptance to completion
+  bit amo_busy[WALK_N];
+  logic [LINE_W-1:0] amo_line[WALK_N];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WALK_N; i++) begin
+        amo_busy[i] <= 1'b0;
+        amo_line[i] <= '0;
+      end
+    end else begin
+      if (ax_we_amo_done) begin
+        a_done_busy :
+        assert (amo_busy[ax_we_amo_done_walk])
+        else $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
+        a_done_inv :
+        assert (ax_lb_inv_valid && (ax_lb_inv_line == amo_line[ax_we_amo_done_walk]))
+        else $error("AtomicCompare done without its line invalidation");
+        amo_busy[ax_we_amo_done_walk] <= 1'b0;
+      end
+      if (we_ax_amo_valid && ax_we_amo_ready) begin
+        amo_busy[we_ax_amo_walk] <= 1'b1;
+        amo_line[we_ax_amo_walk] <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
+      end
+    end
+  end
+
+  // Issue no read to a held line
+  function automatic bit held(input logic [LINE_W-1:0] line);
+    bit h;
+    h = 1'b0;
+    for (int i = 0; i < WALK_N; i++) begin
+      if (amo_busy[i] && !(ax_we_amo_done && (ax_we_amo_done_walk == i)) && (amo_line[i] == line))
+        h = 1'b1;
+    end
+    for (int i = 0; i < WIN_N; i++) begin
+      if (sn_ax_win_valid[i] && (sn_ax_win_line[i*LINE_W+:LINE_W] == line)) h = 1'b1;
+    end
+    return h;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_lb_not_held :
+      assert (!(lb_ax_rd_valid && ax_lb_rd_ready && held(lb_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
+      else $error("line-buffer read issued to a held line");
+      a_cc_not_held :
+      assert (!(cc_ax_rd_valid && ax_cc_rd_ready && held(cc_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
+      else $error("context read issued to a held line");
+      a_cq_not_held :
+      assert (!(cq_ax_rd_valid && ax_cq_rd_ready && held(cq_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
+      else $error("command read issued to a held line");
+    end
+  end
+
+  c_walk_ids_full :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_ids == WALK_IDS);
+
+endmodule

@@ -1,0 +1,150 @@
+// Table-line buffer checker
+
+module alb_line_buf_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic we_lb_req_valid,
+    input logic [3:0] we_lb_req_walk,
+    input logic lb_we_rsp_valid,
+    input logic [3:0] lb_we_rsp_walk,
+    input logic [1:0] lb_we_rsp_status,
+    input logic lb_we_beat_valid,
+    input logic [15:0] lb_we_beat_walks,
+    input logic lb_ax_rd_valid,
+    input logic ax_lb_rd_ready,
+    input logic ax_lb_r_valid,
+    input logic [4:0] ax_lb_r_tag,
+    input logic ax_lb_r_last,
+    input logic ax_lb_r_err,
+    input logic [31:0] lb_valid,
+    input logic [31:0] lb_fill,
+    input logic [31:0] lb_alloc_oh,
+    input logic lb_want_s0,
+    input logic lb_r_full,
+    input logic [15:0] lb_wait_v,
+    input logic [49:0] lb_tag[32]
+);
+
+  localparam int WAIT_LIMIT = 20000;
+
+  // Answer exactly two cycles after each request
+  property p_answer_delay;
+    @(posedge clk) disable iff (!rst_n) we_lb_req_valid |-> ##2 lb_we_rsp_valid;
+  endproperty
+  a_answer_delay :
+  assert property (p_answer_delay);
+
+  property p_answer_walk;
+    @(posedge clk) disable iff (!rst_n) we_lb_req_valid |-> ##2 (lb_we_rsp_walk == $past(
+        we_lb_req_walk, 2
+    ));
+  endproperty
+  a_answer_walk :
+  assert property (p_answer_walk);
+
+  property p_no_stray_answer;
+    @(posedge clk) disable iff (!rst_n) lb_we_rsp_valid |-> $past(
+        we_lb_req_valid, 2
+    );
+  endproperty
+  a_no_stray_answer :
+  assert property (p_no_stray_answer);
+
+  // Never evict a filling line
+  a_no_evict_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill) == 32'd0);
+
+  // Allocate only when asked, and only one line
+  a_alloc_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lb_alloc_oh));
+
+  // A line is never valid and filling at once
+  a_valid_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0);
+
+  // RETRY only when every line is filling
+  a_retry_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lb_want_s0 && (lb_alloc_oh == 32'd0)) |-> (lb_fill == 32'hffff_ffff));
+
+  // A line becomes valid only after a clean burst of four beats
+  int burst_beats[32];
+  bit burst_bad  [32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 32; i++) begin
+        burst_beats[i] <= 0;
+        burst_bad[i]   <= 1'b0;
+      end
+    end else begin
+      for (int i = 0; i < 32; i++) begin
+        if (lb_alloc_oh[i]) begin
+          burst_beats[i] <= 0;
+          burst_bad[i]   <= 1'b0;
+        end else if (ax_lb_r_valid && (ax_lb_r_tag == i)) begin
+          burst_beats[i] <= ax_lb_r_last ? 0 : burst_beats[i] + 1;
+          burst_bad[i]   <= ax_lb_r_last ? 1'b0 : (burst_bad[i] || ax_lb_r_err);
+          if (ax_lb_r_last) begin
+            a_burst_len :
+            assert (burst_beats[i] == 3)
+            else $error("line %0d burst ended after %0d beats", i, burst_beats[i] + 1);
+          end
+        end
+        if (lb_r_full && (ax_lb_r_tag == i)) begin
+          a_full_clean :
+          assert (!burst_bad[i] && !ax_lb_r_err && (burst_beats[i] == 3))
+          else $error("line %0d made valid from a bad burst", i);
+        end
+      end
+    end
+  end
+
+  // Beats arrive only for filling lines
+  a_beat_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag]);
+
+  // One fill per line: no two present lines share a tag
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 32; i++) begin
+        for (int j = i + 1; j < 32; j++) begin
+          a_one_copy :
+          assert (!((lb_valid[i] || lb_fill[i]) && (lb_valid[j] || lb_fill[j]) &&
+                    (lb_tag[i] == lb_tag[j])))
+          else $error("lines %0d and %0d hold the same tag", i, j);
+        end
+      end
+    end
+  end
+
+  // Every waiter is delivered or errored within a bound
+  int wait_age[16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < 16; w++) wait_age[w] <= 0;
+    end else begin
+      for (int w = 0; w < 16; w++) begin
+        wait_age[w] <= lb_wait_v[w] ? wait_age[w] + 1 : 0;
+        a_wait_bound :
+        assert (wait_age[w] < WAIT_LIMIT)
+        else $error("walk %0d waits longer than %0d cycles", w, WAIT_LIMIT);
+      end
+    end
+  end
+
+  // Read requests hold until taken
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lb_ax_rd_valid && !ax_lb_rd_ready) |=> lb_ax_rd_valid);
+
+  // Record what happened
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_we_rsp_valid && (lb_we_rsp_status == 2'd2));
+  c_beat_many :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid && !$onehot(
+      lb_we_beat_walks
+  ));
+
+endmodule

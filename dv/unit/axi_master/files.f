@@ -1,0 +1,5 @@
+rtl/common/alb_rr_arb.v
+rtl/common/alb_fifo.v
+rtl/alb_axi_master.v
+dv/checkers/alb_axi_master_chk.sv
+dv/unit/axi_master/tb_axi_master.sv

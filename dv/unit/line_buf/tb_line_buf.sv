@@ -1,0 +1,846 @@
+// Table-line buffer unit test
+
+
+module tb_line_buf;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  `include "alb_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int NW = ALB_WALK_N;
+  localparam int NL = ALB_LB_N;
+  localparam int POOL_N = 48;
+  localparam longint POOL_BASE = 64'h0000_0040_0000_0000 >> ALB_LINE_SHIFT;
+  localparam int RANDOM_CYCLES = 60000;
+  localparam int DRAIN_LIMIT = 30000;
+
+  // Walk states
+  localparam int W_IDLE = 0;
+  localparam int W_REQ = 1;
+  localparam int W_WAIT = 2;
+  localparam int W_RETRY = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Design ports
+  logic we_lb_req_valid;
+  logic [ALB_WALK_W-1:0] we_lb_req_walk;
+  logic [ALB_PA_W-1:0] we_lb_req_addr;
+  logic we_lb_req_bucket;
+  logic lb_we_rsp_valid;
+  logic [ALB_WALK_W-1:0] lb_we_rsp_walk;
+  logic [ALB_LB_ST_W-1:0] lb_we_rsp_status;
+  logic [ALB_PTE_W-1:0] lb_we_rsp_data;
+  logic lb_we_beat_valid;
+  logic [ALB_WALK_N-1:0] lb_we_beat_walks;
+  logic [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
+  logic lb_we_beat_err;
+  logic lb_we_retry_wake;
+  logic lb_ax_rd_valid;
+  logic ax_lb_rd_ready;
+  logic [ALB_PA_W-1:0] lb_ax_rd_addr;
+  logic [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
+  logic ax_lb_r_valid;
+  logic [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
+  logic [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
+  logic [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
+  logic ax_lb_r_last;
+  logic ax_lb_r_err;
+  logic ax_lb_inv_valid;
+  logic [ALB_LINE_W-1:0] ax_lb_inv_line;
+  logic sn_lb_inv_valid;
+  logic [ALB_LINE_W-1:0] sn_lb_inv_line;
+  logic cq_inv_all;
+
+  alb_line_buf u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we_lb_req_valid(we_lb_req_valid),
+      .we_lb_req_walk(we_lb_req_walk),
+      .we_lb_req_addr(we_lb_req_addr),
+      .we_lb_req_bucket(we_lb_req_bucket),
+      .lb_we_rsp_valid(lb_we_rsp_valid),
+      .lb_we_rsp_walk(lb_we_rsp_walk),
+      .lb_we_rsp_status(lb_we_rsp_status),
+      .lb_we_rsp_data(lb_we_rsp_data),
+      .lb_we_beat_valid(lb_we_beat_valid),
+      .lb_we_beat_walks(lb_we_beat_walks),
+      .lb_we_beat_data(lb_we_beat_data),
+      .lb_we_beat_err(lb_we_beat_err),
+      .lb_we_retry_wake(lb_we_retry_wake),
+      .lb_ax_rd_valid(lb_ax_rd_valid),
+      .ax_lb_rd_ready(ax_lb_rd_ready),
+      .lb_ax_rd_addr(lb_ax_rd_addr),
+      .lb_ax_rd_tag(lb_ax_rd_tag),
+      .ax_lb_r_valid(ax_lb_r_valid),
+      .ax_lb_r_tag(ax_lb_r_tag),
+      .ax_lb_r_data(ax_lb_r_data),
+      .ax_lb_r_beat(ax_lb_r_beat),
+      .ax_lb_r_last(ax_lb_r_last),
+      .ax_lb_r_err(ax_lb_r_err),
+      .ax_lb_inv_valid(ax_lb_inv_valid),
+      .ax_lb_inv_line(ax_lb_inv_line),
+      .sn_lb_inv_valid(sn_lb_inv_valid),
+      .sn_lb_inv_line(sn_lb_inv_line),
+      .cq_inv_all(cq_inv_all)
+  );
+
+  bind alb_line_buf alb_line_buf_chk u_chk (.*);
+
+  // Random numbers from one seeded generator shared by every process
+  int unsigned rng_state = 32'd1;
+
+  function automatic int unsigned rnd32();
+    rng_state = rng_state * 32'd1664525 + 32'd1013904223;
+    return {rng_state[31:16], rng_state[15:0] ^ (rng_state >> 17)};
+  endfunction
+
+  function automatic int rnd_range(input int a, input int b = 0);
+    int lo;
+    int hi;
+    lo = (a < b) ? a : b;
+    hi = (a < b) ? b : a;
+    return lo + int'(rnd32() % (hi - lo + 1));
+  endfunction
+
+  // Scoreboard
+  int passes = 0;
+  int fails = 0;
+  int cyc = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passes++;
+    else begin
+      fails++;
+      $display("[%0d] FAIL: %s", cyc, what);
+    end
+  endtask
+
+  // Memory contents: the low 48 bits name the address, the top 16 the line version
+  int ver[longint];
+  longint ver_end[longint];
+
+  function automatic longint hash48(input longint addr);
+    longint h;
+    h = (addr >> 3) * 64'h9E37_79B9_7F4A_7C15;
+    return (h ^ (h >> 29)) & 64'h0000_FFFF_FFFF_FFFF;
+  endfunction
+
+  function automatic int ver_of(input longint line);
+    return ver.exists(line) ? ver[line] : 0;
+  endfunction
+
+  function automatic logic [63:0] pte_of(input longint addr, input int v);
+    return {v[15:0], hash48(addr) [47:0]};
+  endfunction
+
+  function automatic logic [127:0] beat_of(input longint line, input int beat, input int v);
+    longint a;
+    a = (line << ALB_LINE_SHIFT) + beat * 16;
+    return {pte_of(a + 8, v), pte_of(a, v)};
+  endfunction
+
+  // Check a PTE against the memory; strict asks that its version was still current this cycle
+  task automatic check_pte(input longint addr, input logic [63:0] data, input bit strict,
+                           input string what);
+    longint line;
+    int v;
+    longint key;
+    bit ok;
+    line = addr >> ALB_LINE_SHIFT;
+    v = data[63:48];
+    ok = (data[47:0] == hash48(addr) [47:0]) && (v <= ver_of(line));
+    if (ok && (v != ver_of(line))) begin
+      key = (line << 16) | v;
+      ok  = ver_end.exists(key) && (strict ? (ver_end[key] > cyc) : (ver_end[key] >= cyc));
+    end
+    check(ok, $sformatf("%s: PTE %h at %h (version %0d, now %0d)", what, data, addr, v, ver_of(line)
+          ));
+  endtask
+
+  task automatic bump(input longint line, input int at);
+    longint key;
+    key = (line << 16) | ver_of(line);
+    ver_end[key] = at;
+    ver[line] = ver_of(line) + 1;
+  endtask
+
+  // Memory reads in flight
+  typedef struct {
+    int tag;
+    longint line;
+    int crit;
+    int v;
+    int ready_at;
+    int sent;
+    bit [3:0] err;
+  } rd_t;
+  rd_t rds[$];
+
+  int lat_min = 4;
+  int lat_max = 40;
+  int rd_ready_pct = 80;
+  int beat_pct = 80;
+  int err_pct = 0;
+  bit mem_hold = 0;
+  int reads_seen = 0;
+  int rd_tag_cyc[32];
+  int rd_tag_count[32];
+  int first_beat_cyc[32];
+  int first_beat_idx[32];
+
+  // Beat driven in the current cycle
+  bit drv_valid = 0;
+  int drv_tag;
+  longint drv_line;
+  int drv_beat;
+  bit drv_err;
+
+  // Walk models
+  int wstate[NW];
+  longint waddr[NW];
+  int wreq_cyc[NW];
+  int wretry_cyc[NW];
+  int ign_until[NW];
+  int last_status[NW];
+  int last_status_cyc[NW];
+  int deliveries[NW];
+  int errors[NW];
+  int last_deliv_cyc[NW];
+  int wdone[NW];
+  bit wrepeat[NW];
+
+  // Requests in flight, by cycle
+  bit hist_valid[8];
+  int hist_walk[8];
+
+  // Traffic controls
+  bit gen_en = 0;
+  int gen_pct = 60;
+  int abandon_pct = 0;
+  int inv_pct = 0;
+  int inv_all_pct = 0;
+  int rsp_count[4];
+  int wake_count = 0;
+  int inv_count = 0;
+
+  typedef struct {
+    int walk;
+    longint addr;
+    bit force_req;
+  } dreq_t;
+  dreq_t dq[$];
+
+  // Invalidation driven in the current cycle
+  bit drv_inv = 0;
+  longint drv_inv_line;
+
+  function automatic longint pool_line(input int i);
+    return POOL_BASE + i * 5;
+  endfunction
+
+  // Sample the design and drive the next cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Apply the memory write behind an invalidation of this cycle after the reads taken
+      // this cycle, so that they see the old line
+      if (lb_ax_rd_valid && ax_lb_rd_ready) begin
+        rd_t r;
+        bit  dup;
+        r.tag = lb_ax_rd_tag;
+        r.line = lb_ax_rd_addr >> ALB_LINE_SHIFT;
+        r.crit = lb_ax_rd_addr[5:4];
+        r.v = ver_of(r.line);
+        r.ready_at = cyc + rnd_range(lat_max, lat_min);
+        r.sent = 0;
+        for (int b = 0; b < 4; b++) r.err[b] = (rnd_range(99) < err_pct);
+        dup = 0;
+        foreach (rds[k]) if (rds[k].tag == r.tag) dup = 1;
+        check(!dup, $sformatf("read tag %0d issued twice", r.tag));
+        check(lb_ax_rd_addr[3:0] == 0, "read address not beat aligned");
+        rds.push_back(r);
+        if ($test$plusargs("trace"))
+          $display("[%0d] read tag %0d line %h crit %0d dup %0d", cyc, r.tag, r.line, r.crit, dup);
+        reads_seen++;
+        rd_tag_cyc[r.tag] = cyc;
+        rd_tag_count[r.tag]++;
+        first_beat_cyc[r.tag] = -1;
+      end
+      if (drv_inv) begin
+        bump(drv_inv_line, cyc);
+      end
+
+      // Answers
+      if (lb_we_rsp_valid) begin
+        int w;
+        w = lb_we_rsp_walk;
+        check(hist_valid[(cyc-2)%8] && (hist_walk[(cyc-2)%8] == w), $sformatf(
+              "answer for walk %0d without a request two cycles earlier", w));
+        check(wstate[w] == W_REQ, $sformatf("answer for walk %0d not asking", w));
+        rsp_count[lb_we_rsp_status]++;
+        if ($test$plusargs("trace"))
+          $display("[%0d] answer walk %0d status %0d addr %h", cyc, w, lb_we_rsp_status, waddr[w]);
+        last_status[w] = lb_we_rsp_status;
+        last_status_cyc[w] = cyc;
+        case (lb_we_rsp_status)
+          ALB_LB_HIT: begin
+            check_pte(waddr[w], lb_we_rsp_data, 1'b0, $sformatf("hit walk %0d", w));
+            wstate[w] = W_IDLE;
+            wdone[w]++;
+          end
+          ALB_LB_WAIT: wstate[w] = W_WAIT;
+          ALB_LB_RETRY: begin
+            wstate[w] = W_RETRY;
+            wretry_cyc[w] = cyc;
+          end
+          default: check(0, "bad answer status");
+        endcase
+      end
+
+      // Beat deliveries
+      check(!lb_we_beat_valid || drv_valid, "beat delivered with no beat from memory");
+      if (lb_we_beat_valid) begin
+        check(lb_we_beat_err == drv_err, "beat error flag differs from memory");
+        for (int w = 0; w < NW; w++) begin
+          if (lb_we_beat_walks[w]) begin
+            if (cyc <= ign_until[w] && wstate[w] != W_WAIT) begin
+              // old wait of a walk that moved on
+            end else begin
+              check(wstate[w] == W_WAIT, $sformatf(
+                    "beat for walk %0d not waiting (state %0d)", w, wstate[w]));
+              check((waddr[w] >> ALB_LINE_SHIFT) == drv_line, $sformatf(
+                    "beat for walk %0d from another line", w));
+              if (!drv_err) begin
+                check(waddr[w][5:4] == drv_beat, $sformatf(
+                      "beat %0d for walk %0d of beat %0d", drv_beat, w, waddr[w][5:4]));
+                check_pte(waddr[w], waddr[w][3] ? lb_we_beat_data[127:64] : lb_we_beat_data[63:0],
+                          1'b1, $sformatf("beat walk %0d", w));
+              end else begin
+                errors[w]++;
+              end
+              deliveries[w]++;
+              last_deliv_cyc[w] = cyc;
+              wstate[w] = W_IDLE;
+              wdone[w]++;
+            end
+          end
+        end
+      end
+      if (drv_valid && first_beat_cyc[drv_tag] < 0) begin
+        first_beat_cyc[drv_tag] = cyc;
+        first_beat_idx[drv_tag] = drv_beat;
+      end
+
+      // Wake retried walks
+      if (lb_we_retry_wake) begin
+        wake_count++;
+        for (int w = 0; w < NW; w++) begin
+          if (wstate[w] == W_RETRY && wretry_cyc[w] < cyc) begin
+            wstate[w]  = W_IDLE;
+            wrepeat[w] = 1;
+          end
+        end
+      end
+
+      // Walks that restart leave their fill behind
+      if (abandon_pct > 0 && rnd_range(99) < abandon_pct) begin
+        int w;
+        w = rnd_range(NW - 1);
+        if (wstate[w] == W_WAIT) begin
+          wstate[w] = W_IDLE;
+          ign_until[w] = 32'h7fff_ffff;
+          wrepeat[w] = 0;
+        end
+      end
+
+      // Next request
+      we_lb_req_valid <= 1'b0;
+      hist_valid[(cyc+1)%8] = 0;
+      if (dq.size() > 0) begin
+        dreq_t d;
+        d = dq[0];
+        if (wstate[d.walk] == W_IDLE || (d.force_req && wstate[d.walk] == W_WAIT)) begin
+          void'(dq.pop_front());
+          if (wstate[d.walk] == W_WAIT) ign_until[d.walk] = cyc + 1;
+          waddr[d.walk] = d.addr;
+          issue(d.walk);
+        end
+      end else if (repeat_walk() >= 0) begin
+        int w;
+        w = repeat_walk();
+        wrepeat[w] = 0;
+        issue(w);
+      end else if (gen_en && rnd_range(99) < gen_pct) begin
+        int w;
+        w = rnd_range(NW - 1);
+        if (wstate[w] == W_IDLE) begin
+          if (!wrepeat[w]) begin
+            waddr[w] = (pool_line(rnd_range(POOL_N - 1)) << ALB_LINE_SHIFT) + rnd_range(7) * 8;
+          end
+          wrepeat[w] = 0;
+          issue(w);
+        end
+      end
+
+      // Next read ready
+      ax_lb_rd_ready <= (rnd_range(99) < rd_ready_pct);
+
+      // Next beat: any ready read, so reads reorder and beats interleave
+      drv_valid = 0;
+      ax_lb_r_valid <= 1'b0;
+      if (!mem_hold && rds.size() > 0 && rnd_range(99) < beat_pct) begin
+        int cand[$];
+        cand.delete();
+        foreach (rds[k]) if (rds[k].ready_at <= cyc) cand.push_back(k);
+        if (cand.size() > 0) begin
+          int  k;
+          int  b;
+          rd_t x;
+          k = cand[rnd_range(cand.size()-1)];
+          x = rds[k];
+          b = (x.crit + x.sent) % 4;
+          drv_valid = 1;
+          drv_tag = x.tag;
+          drv_line = x.line;
+          drv_beat = b;
+          drv_err = x.err[x.sent];
+          ax_lb_r_valid <= 1'b1;
+          ax_lb_r_tag   <= x.tag[4:0];
+          ax_lb_r_beat  <= b[1:0];
+          ax_lb_r_data  <= beat_of(x.line, b, x.v);
+          ax_lb_r_err   <= drv_err;
+          ax_lb_r_last  <= (x.sent == 3);
+          if ($test$plusargs("trace"))
+            $display("[%0d] beat tag %0d beat %0d sent %0d", cyc + 1, x.tag, b, x.sent);
+          x.sent++;
+          if (x.sent == 4) rds.delete(k);
+          else rds[k] = x;
+        end
+      end
+
+      // Next invalidation
+      drv_inv = 0;
+      ax_lb_inv_valid <= 1'b0;
+      sn_lb_inv_valid <= 1'b0;
+      cq_inv_all <= 1'b0;
+      if (inv_pct > 0 && rnd_range(999) < inv_pct) begin
+        longint line;
+        line = pool_line(rnd_range(POOL_N - 1));
+        drv_inv = 1;
+        drv_inv_line = line;
+        inv_count++;
+        if (rnd_range(1)) begin
+          ax_lb_inv_valid <= 1'b1;
+          ax_lb_inv_line  <= line[ALB_LINE_W-1:0];
+        end else begin
+          sn_lb_inv_valid <= 1'b1;
+          sn_lb_inv_line  <= line[ALB_LINE_W-1:0];
+        end
+      end else if (inv_all_pct > 0 && rnd_range(9999) < inv_all_pct) begin
+        cq_inv_all <= 1'b1;
+      end
+    end
+    cyc++;
+  end
+
+  function automatic int repeat_walk();
+    for (int w = 0; w < NW; w++) if (wrepeat[w] && wstate[w] == W_IDLE) return w;
+    return -1;
+  endfunction
+
+  task automatic issue(input int w);
+    we_lb_req_valid <= 1'b1;
+    we_lb_req_walk  <= w[ALB_WALK_W-1:0];
+    we_lb_req_addr  <= waddr[w][ALB_PA_W-1:0];
+    if (ign_until[w] == 32'h7fff_ffff) ign_until[w] = cyc + 1;
+    wstate[w] = W_REQ;
+    wreq_cyc[w] = cyc + 1;
+    hist_valid[(cyc+1)%8] = 1;
+    hist_walk[(cyc+1)%8] = w;
+  endtask
+
+  // Directed helpers
+  task automatic tick(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic req(input int w, input longint addr, input bit force_req = 0);
+    dreq_t d;
+    d.walk = w;
+    d.addr = addr;
+    d.force_req = force_req;
+    dq.push_back(d);
+  endtask
+
+  task automatic wait_idle(input int limit, input string what);
+    int n;
+    n = 0;
+    while (n < limit) begin
+      bit busy;
+      busy = (dq.size() > 0);
+      for (int w = 0; w < NW; w++) if (wstate[w] != W_IDLE) busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      n++;
+    end
+    check(n < limit, $sformatf("%s: walks still busy after %0d cycles", what, limit));
+  endtask
+
+  task automatic inv_now(input longint line, input bit snoop);
+    @(negedge clk);
+    drv_inv = 1;
+    drv_inv_line = line;
+    if (snoop) begin
+      sn_lb_inv_valid = 1'b1;
+      sn_lb_inv_line  = line[ALB_LINE_W-1:0];
+    end else begin
+      ax_lb_inv_valid = 1'b1;
+      ax_lb_inv_line  = line[ALB_LINE_W-1:0];
+    end
+    @(posedge clk);
+  endtask
+
+  function automatic longint addr_of(input longint line, input int pte);
+    return (line << ALB_LINE_SHIFT) + pte * 8;
+  endfunction
+
+  // Directed tests
+  task automatic t_hit_miss();
+    longint line;
+    int tag;
+    $display("[%0d] test: miss with critical beat, then hits", cyc);
+    line = pool_line(0);
+    lat_min = 20;
+    lat_max = 20;
+    beat_pct = 100;
+    req(0, addr_of(line, 5));
+    wait_idle(200, "miss");
+    check(last_status[0] == ALB_LB_WAIT, "first access to a line answers WAIT");
+    tag = -1;
+    for (int t = 0; t < 32; t++) if (rd_tag_cyc[t] == wreq_cyc[0] + 1) tag = t;
+    check(tag >= 0, "read raised the cycle after the request and taken at once");
+    if (tag >= 0) begin
+      check(first_beat_idx[tag] == 2, "first beat of the fill is the critical beat");
+      check(first_beat_cyc[tag] == last_deliv_cyc[0],
+            "critical beat reaches the walk in the cycle it arrives");
+    end
+    tick(5);
+    req(1, addr_of(line, 0));
+    req(2, addr_of(line, 7));
+    req(3, addr_of(line, 5));
+    wait_idle(50, "hits");
+    check(
+        last_status[1] == ALB_LB_HIT && last_status[2] == ALB_LB_HIT &&
+          last_status[3] == ALB_LB_HIT,
+        "later accesses to a full line hit");
+  endtask
+
+  task automatic t_many_waiters();
+    longint line;
+    int reads_before;
+    $display("[%0d] test: several walks on one line and beat", cyc);
+    line = pool_line(1);
+    mem_hold = 1;
+    reads_before = reads_seen;
+    req(0, addr_of(line, 0));
+    req(1, addr_of(line, 2));
+    req(2, addr_of(line, 4));
+    req(3, addr_of(line, 7));
+    req(4, addr_of(line, 1));
+    req(5, addr_of(line, 6));
+    tick(30);
+    for (int w = 0; w < 6; w++) begin
+      check(wstate[w] == W_WAIT, $sformatf("walk %0d waits on the filling line", w));
+    end
+    check(reads_seen - reads_before == 1, "one fill for the line");
+    mem_hold = 0;
+    wait_idle(200, "waiters");
+    for (int w = 0; w < 6; w++) begin
+      check(last_deliv_cyc[w] > last_status_cyc[w], $sformatf("walk %0d got its beat", w));
+    end
+  endtask
+
+  task automatic t_retry();
+    int before_wake;
+    $display("[%0d] test: RETRY with every line filling, then wake", cyc);
+    mem_hold = 1;
+    rd_ready_pct = 100;
+    // Each walk leaves fills behind as it restarts
+    for (int i = 0; i < NL; i++) begin
+      req(i % NW, addr_of(pool_line(8 + i), 0), 1'b1);
+    end
+    tick(NL + 10);
+    req(NW - 1, addr_of(pool_line(8 + NL), 0), 1'b1);
+    tick(10);
+    check(last_status[NW-1] == ALB_LB_RETRY, "miss with every line filling answers RETRY");
+    before_wake = wake_count;
+    tick(20);
+    check(wstate[NW-1] == W_RETRY, "retried walk waits for a wake");
+    mem_hold = 0;
+    wait_idle(2000, "retry");
+    check(wake_count > before_wake, "wake pulsed when a line left filling");
+    check(last_status[NW-1] != ALB_LB_RETRY, "retried request accepted after the wake");
+  endtask
+
+  task automatic t_error();
+    longint line;
+    $display("[%0d] test: error beats", cyc);
+    line = pool_line(2);
+    mem_hold = 1;
+    err_pct = 100;
+    req(6, addr_of(line, 0));
+    req(7, addr_of(line, 7));
+    tick(10);
+    err_pct = 0;
+    tick(20);
+    mem_hold = 0;
+    wait_idle(200, "error");
+    check(errors[6] > 0 && errors[7] > 0, "every waiter of a failed line gets the error");
+    req(8, addr_of(line, 3));
+    wait_idle(200, "after error");
+    check(last_status[8] == ALB_LB_WAIT, "failed line is dropped and read again");
+  endtask
+
+  task automatic t_inv_valid(input bit snoop);
+    longint line;
+    $display("[%0d] test: %s invalidates a valid line", cyc,
+             snoop ? string'("snoop") : string'("AtomicCompare"));
+    line = pool_line(snoop ? 3 : 4);
+    req(9, addr_of(line, 1));
+    wait_idle(200, "fill");
+    tick(100);
+    req(9, addr_of(line, 2));
+    wait_idle(50, "hit");
+    check(last_status[9] == ALB_LB_HIT, "line valid before the invalidation");
+    inv_now(line, snoop);
+    req(10, addr_of(line, 2));
+    wait_idle(200, "refill");
+    check(last_status[10] == ALB_LB_WAIT, "invalidated line misses");
+  endtask
+
+  task automatic t_inv_fill(input bit snoop);
+    longint line;
+    int tag;
+    int count;
+    $display("[%0d] test: %s poisons a filling line", cyc,
+             snoop ? string'("snoop") : string'("AtomicCompare"));
+    line = pool_line(snoop ? 5 : 6);
+    mem_hold = 1;
+    req(11, addr_of(line, 3));
+    tick(10);
+    tag = -1;
+    for (int t = 0; t < 32; t++) if (rd_tag_cyc[t] > wreq_cyc[11]) tag = t;
+    check(tag >= 0, "fill issued");
+    count = (tag >= 0) ? rd_tag_count[tag] : 0;
+    inv_now(line, snoop);
+    tick(2);
+    mem_hold = 0;
+    wait_idle(300, "poisoned fill");
+    check(tag >= 0 && rd_tag_count[tag] == count + 1, "poisoned fill issued again on its tag");
+    check(errors[11] == 0, "poisoned fill gives no error");
+  endtask
+
+  // Poison every fill in flight: each line keeps its slot and tag and reads once more
+  task automatic t_poison_all();
+    int count[32];
+    int reads_before;
+    int retry_before;
+    $display("[%0d] test: every fill in flight poisoned", cyc);
+    mem_hold = 1;
+    rd_ready_pct = 100;
+    for (int w = 0; w < NW; w++) req(w, addr_of(pool_line(26 + w), w % 8));
+    tick(40);
+    for (int t = 0; t < 32; t++) count[t] = rd_tag_count[t];
+    reads_before = reads_seen;
+    retry_before = rsp_count[ALB_LB_RETRY];
+    for (int w = 0; w < NW; w++) inv_now(pool_line(26 + w), w % 2);
+    tick(2);
+    mem_hold = 0;
+    wait_idle(2000, "poisoned fills");
+    check(reads_seen - reads_before == NW, "each poisoned fill is read exactly once more");
+    for (int t = 0; t < 32; t++) begin
+      check(rd_tag_count[t] - count[t] <= 1, $sformatf("tag %0d read at most once more", t));
+    end
+    check(rsp_count[ALB_LB_RETRY] == retry_before, "no RETRY while fills are poisoned");
+    rd_ready_pct = 80;
+  endtask
+
+  task automatic t_inv_all();
+    $display("[%0d] test: INVAL ALL", cyc);
+    for (int i = 0; i < 4; i++) req(i, addr_of(pool_line(20 + i), 0));
+    wait_idle(300, "fills");
+    @(negedge clk);
+    cq_inv_all = 1'b1;
+    @(posedge clk);
+    for (int i = 0; i < 4; i++) req(4 + i, addr_of(pool_line(20 + i), 1));
+    wait_idle(300, "after INVAL ALL");
+    for (int i = 0; i < 4; i++) begin
+      check(last_status[4+i] == ALB_LB_WAIT, "every line missing after INVAL ALL");
+    end
+  endtask
+
+  task automatic t_random();
+    $display("[%0d] test: random traffic, %0d cycles", cyc, RANDOM_CYCLES);
+    lat_min = 2;
+    lat_max = 60;
+    beat_pct = 70;
+    rd_ready_pct = 70;
+    err_pct = 1;
+    abandon_pct = 2;
+    inv_pct = 20;
+    inv_all_pct = 5;
+    gen_en = 1;
+    for (int k = 0; k < RANDOM_CYCLES / 10000; k++) begin
+      tick(10000);
+      $display("[%0d] random: answers hit %0d wait %0d retry %0d, reads %0d, invalidations %0d",
+               cyc, rsp_count[0], rsp_count[1], rsp_count[2], reads_seen, inv_count);
+    end
+    gen_en = 0;
+    abandon_pct = 0;
+    inv_pct = 0;
+    inv_all_pct = 0;
+    wait_idle(DRAIN_LIMIT, "random drain");
+  endtask
+
+  task automatic t_retry_random();
+    $display("[%0d] test: random traffic over more lines than the buffer with slow memory", cyc);
+    lat_min = 100;
+    lat_max = 300;
+    abandon_pct = 10;
+    gen_en = 1;
+    gen_pct = 90;
+    tick(20000);
+    $display("[%0d] random: answers hit %0d wait %0d retry %0d, wakes %0d", cyc, rsp_count[0],
+             rsp_count[1], rsp_count[2], wake_count);
+    check(rsp_count[2] > 0, "RETRY seen under random traffic");
+    gen_en = 0;
+    abandon_pct = 0;
+    wait_idle(DRAIN_LIMIT, "slow drain");
+    lat_min = 4;
+    lat_max = 40;
+    gen_pct = 60;
+  endtask
+
+  // Reset in mid-traffic, then ask in the first cycle out of reset
+  task automatic t_reset();
+    longint line;
+    int w0;
+    $display("[%0d] test: reset under traffic", cyc);
+    lat_min = 2;
+    lat_max = 60;
+    gen_en = 1;
+    inv_pct = 20;
+    abandon_pct = 2;
+    tick(rnd_range(3000, 1000));
+    @(negedge clk);
+    rst_n = 1'b0;
+    gen_en = 0;
+    inv_pct = 0;
+    abandon_pct = 0;
+    err_pct = 0;
+    clear_inputs();
+    rds.delete();
+    dq.delete();
+    drv_valid = 0;
+    drv_inv   = 0;
+    for (int w = 0; w < NW; w++) begin
+      wstate[w] = W_IDLE;
+      wrepeat[w] = 0;
+      ign_until[w] = -1;
+    end
+    for (int i = 0; i < 8; i++) hist_valid[i] = 0;
+    repeat (3) @(negedge clk);
+    line = pool_line(0);
+    w0 = 3;
+    rst_n = 1'b1;
+    waddr[w0] = addr_of(line, 4);
+    we_lb_req_valid = 1'b1;
+    we_lb_req_walk = w0[ALB_WALK_W-1:0];
+    we_lb_req_addr = waddr[w0][ALB_PA_W-1:0];
+    wstate[w0] = W_REQ;
+    wreq_cyc[w0] = cyc;
+    hist_valid[cyc%8] = 1;
+    hist_walk[cyc%8] = w0;
+    @(posedge clk);
+    wait_idle(300, "first request after reset");
+    check(last_status[w0] == ALB_LB_WAIT, "first request after reset misses");
+    tick(100);
+    req(4, addr_of(line, 5));
+    wait_idle(100, "hit after reset");
+    check(last_status[4] == ALB_LB_HIT, "line filled after reset hits");
+    gen_en = 1;
+    tick(3000);
+    gen_en = 0;
+    wait_idle(DRAIN_LIMIT, "traffic after reset");
+  endtask
+
+  task automatic clear_inputs();
+    we_lb_req_valid = 0;
+    we_lb_req_walk = 0;
+    we_lb_req_addr = 0;
+    we_lb_req_bucket = 0;
+    ax_lb_rd_ready = 0;
+    ax_lb_r_valid = 0;
+    ax_lb_r_tag = 0;
+    ax_lb_r_data = 0;
+    ax_lb_r_beat = 0;
+    ax_lb_r_last = 0;
+    ax_lb_r_err = 0;
+    ax_lb_inv_valid = 0;
+    ax_lb_inv_line = 0;
+    sn_lb_inv_valid = 0;
+    sn_lb_inv_line = 0;
+    cq_inv_all = 0;
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("SEED=%d", seed)) rng_state = seed;
+    for (int w = 0; w < NW; w++) begin
+      wstate[w] = W_IDLE;
+      ign_until[w] = -1;
+      deliveries[w] = 0;
+      errors[w] = 0;
+      wdone[w] = 0;
+      wrepeat[w] = 0;
+      last_deliv_cyc[w] = -1;
+    end
+    for (int t = 0; t < 32; t++) begin
+      rd_tag_cyc[t] = -1;
+      rd_tag_count[t] = 0;
+      first_beat_cyc[t] = -1;
+    end
+    for (int i = 0; i < 8; i++) hist_valid[i] = 0;
+    for (int i = 0; i < 4; i++) rsp_count[i] = 0;
+    clear_inputs();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rd_ready_pct = 100;
+    t_hit_miss();
+    rd_ready_pct = 80;
+    beat_pct = 80;
+    lat_min = 4;
+    lat_max = 40;
+    t_many_waiters();
+    t_retry();
+    rd_ready_pct = 80;
+    t_error();
+    t_inv_valid(0);
+    t_inv_valid(1);
+    t_inv_fill(0);
+    t_inv_fill(1);
+    t_inv_all();
+    t_poison_all();
+    t_retry_random();
+    t_random();
+    t_reset();
+    $display("line_buf: %0d checks passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "line_buf failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,496 @@
+// Table-line buffer
+
+module alb_line_buf (
+    clk,
+    rst_n,
+    we_lb_req_valid,
+    we_lb_req_walk,
+    we_lb_req_addr,
+    we_lb_req_bucket,
+    lb_we_rsp_valid,
+    lb_we_rsp_walk,
+    lb_we_rsp_status,
+    lb_we_rsp_data,
+    lb_we_beat_valid,
+    lb_we_beat_walks,
+    lb_we_beat_data,
+    lb_we_beat_err,
+    lb_we_retry_wake,
+    lb_ax_rd_valid,
+    ax_lb_rd_ready,
+    lb_ax_rd_addr,
+    lb_ax_rd_tag,
+    ax_lb_r_valid,
+    ax_lb_r_tag,
+    ax_lb_r_data,
+    ax_lb_r_beat,
+    ax_lb_r_last,
+    ax_lb_r_err,
+    ax_lb_inv_valid,
+    ax_lb_inv_line,
+    sn_lb_inv_valid,
+    sn_lb_inv_line,
+    cq_inv_all
+);
+
+  // The shared include files define more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  `include "alb_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LB_BEAT_SHIFT = ALB_LINE_SHIFT - ALB_BEAT_IDX_W;
+  localparam LB_HALF_BIT = LB_BEAT_SHIFT - 1;
+  localparam LB_WAKE_DELAY = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Walk engine requests and answers
+  input wire we_lb_req_valid;
+  input wire [ALB_WALK_W-1:0] we_lb_req_walk;
+  input wire [ALB_PA_W-1:0] we_lb_req_addr;
+  // Bucket reads belong to the hashed walker, which is not attached yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire we_lb_req_bucket;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg lb_we_rsp_valid;
+  output reg [ALB_WALK_W-1:0] lb_we_rsp_walk;
+  output reg [ALB_LB_ST_W-1:0] lb_we_rsp_status;
+  output wire [ALB_PTE_W-1:0] lb_we_rsp_data;
+
+  // Beat delivery to waiting walks
+  output wire lb_we_beat_valid;
+  output wire [ALB_WALK_N-1:0] lb_we_beat_walks;
+  output wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
+  output wire lb_we_beat_err;
+  output wire lb_we_retry_wake;
+
+  // Line reads to the memory master
+  output reg lb_ax_rd_valid;
+  input wire ax_lb_rd_ready;
+  output reg [ALB_PA_W-1:0] lb_ax_rd_addr;
+  output reg [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
+  input wire ax_lb_r_valid;
+  input wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
+  input wire [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
+  input wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
+  input wire ax_lb_r_last;
+  input wire ax_lb_r_err;
+
+  // Invalidations
+  input wire ax_lb_inv_valid;
+  input wire [ALB_LINE_W-1:0] ax_lb_inv_line;
+  input wire sn_lb_inv_valid;
+  input wire [ALB_LINE_W-1:0] sn_lb_inv_line;
+  input wire cq_inv_all;
+
+  // Line state
+  reg [ALB_LB_N-1:0] lb_valid;
+  reg [ALB_LB_N-1:0] lb_fill;
+  reg [ALB_LB_N-1:0] lb_poison;
+  reg [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+  reg [ALB_BEAT_IDX_W-1:0] lb_crit[0:ALB_LB_N-1];
+  reg [ALB_BEATS-1:0] lb_done[0:ALB_LB_N-1];
+
+  // Waiting walks, one line and beat each
+  reg [ALB_WALK_N-1:0] lb_wait_v;
+  reg [ALB_LB_W-1:0] lb_wait_line[0:ALB_WALK_N-1];
+  reg [ALB_BEAT_IDX_W-1:0] lb_wait_beat[0:ALB_WALK_N-1];
+
+  // Read queue
+  reg [ALB_LB_N-1:0] lb_rd_pend;
+
+  // Stage 1 and 2 of the answer pipeline
+  reg lb_valid_s1;
+  reg [ALB_WALK_W-1:0] lb_walk_s1;
+  reg [ALB_LB_ST_W-1:0] lb_status_s1;
+  reg [ALB_LB_W-1:0] lb_idx_s1;
+  reg [ALB_BEAT_IDX_W-1:0] lb_beat_s1;
+  reg lb_half_s1;
+  reg [ALB_LINE_W-1:0] lb_line_s1;
+  reg [ALB_BEAT_IDX_W-1:0] lb_beat_s2;
+  reg lb_half_s2;
+  reg lb_bypass_s2;
+  reg [ALB_PTE_W-1:0] lb_bypass_data_s2;
+
+  reg [LB_WAKE_DELAY-1:0] lb_wake_pipe;
+
+  integer i;
+  genvar g;
+
+  // Request fields
+  wire [ALB_LINE_W-1:0] lb_req_line_s0;
+  wire [ALB_BEAT_IDX_W-1:0] lb_req_beat_s0;
+  wire [ALB_WALK_N-1:0] lb_req_walk_oh_s0;
+
+  assign lb_req_line_s0 = we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT];
+  assign lb_req_beat_s0 = we_lb_req_addr[ALB_LINE_SHIFT-1:LB_BEAT_SHIFT];
+  assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
+      {ALB_WALK_N{1'b0}};
+
+  // Match invalidations against every line and the request
+  wire [ALB_LB_N-1:0] lb_inv_hit;
+  wire lb_inv_req_s0;
+  wire lb_inv_s1;
+
+  generate
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_inv
+      assign lb_inv_hit[g] = (lb_valid[g] || lb_fill[g]) &&
+          (cq_inv_all || (ax_lb_inv_valid && (lb_tag[g] == ax_lb_inv_line)) ||
+           (sn_lb_inv_valid && (lb_tag[g] == sn_lb_inv_line)));
+    end
+  endgenerate
+
+  assign lb_inv_req_s0 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_req_line_s0)) ||
+      (sn_lb_inv_valid && (sn_lb_inv_line == lb_req_line_s0));
+  assign lb_inv_s1 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_line_s1)) ||
+      (sn_lb_inv_valid && (sn_lb_inv_line == lb_line_s1));
+
+  // Classify the arriving beat
+  wire lb_r_poison;
+  wire lb_r_good;
+  wire lb_r_bad;
+  wire [ALB_LB_N-1:0] lb_r_line_oh;
+
+  assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
+      {ALB_LB_N{1'b0}};
+  assign lb_r_poison = lb_poison[ax_lb_r_tag] || lb_inv_hit[ax_lb_r_tag];
+  assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
+  assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
+
+  // Compare tags and pick the answer
+  wire [ALB_LB_N-1:0] lb_match_s0;
+  wire [ALB_LB_N-1:0] lb_part_s0;
+  reg [ALB_LB_W-1:0] lb_match_idx_s0;
+  wire lb_match_valid_s0;
+  wire lb_match_fill_s0;
+  wire lb_hit_s0;
+  wire lb_attach_s0;
+  wire lb_want_s0;
+  wire lb_alloc_s0;
+  wire lb_retry_s0;
+
+  generate
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_match
+      assign lb_match_s0[g] = (lb_valid[g] || lb_fill[g]) && (lb_tag[g] == lb_req_line_s0);
+      assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] &&
+          (lb_done[g][lb_req_beat_s0] ||
+           (lb_r_good && lb_r_line_oh[g] && (ax_lb_r_beat == lb_req_beat_s0)));
+    end
+  endgenerate
+
+  always @(*) begin
+    lb_match_idx_s0 = {ALB_LB_W{1'b0}};
+    for (i = 0; i < ALB_LB_N; i = i + 1) begin
+      lb_match_idx_s0 = lb_match_idx_s0 | (lb_match_s0[i] ? i[ALB_LB_W-1:0] : {ALB_LB_W{1'b0}});
+    end
+  end
+
+  assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
+  assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
+  assign lb_hit_s0 = we_lb_req_valid && !lb_inv_req_s0 &&
+      (lb_match_valid_s0 || (|(lb_match_s0 & lb_part_s0)));
+  assign lb_attach_s0 = we_lb_req_valid && lb_match_fill_s0 && !lb_hit_s0;
+  assign lb_want_s0 = we_lb_req_valid && !lb_match_fill_s0 && !lb_hit_s0;
+
+  // Choose a victim, free lines first
+  wire [ALB_LB_N-1:0] lb_free;
+  wire [ALB_LB_N-1:0] lb_victim_req;
+  wire [ALB_LB_N-1:0] lb_victim_oh;
+  wire [ALB_LB_W-1:0] lb_victim_idx;
+  wire [ALB_LB_N-1:0] lb_alloc_oh;
+
+  assign lb_free = ~lb_fill & ~lb_valid;
+  assign lb_victim_req = (|lb_free) ? lb_free : ~lb_fill;
+  assign lb_alloc_s0 = lb_want_s0 && (|lb_victim_req);
+  assign lb_retry_s0 = lb_want_s0 && !(|lb_victim_req);
+  assign lb_alloc_oh = lb_alloc_s0 ? lb_victim_oh : {ALB_LB_N{1'b0}};
+
+  alb_rr_arb #(
+      .N  (ALB_LB_N),
+      .N_W(ALB_LB_W)
+  ) u_victim_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (lb_victim_req),
+      .advance  (lb_alloc_s0),
+      .grant    (lb_victim_oh),
+      .grant_idx(lb_victim_idx)
+  );
+
+  // Find the waiters of the arriving beat
+  wire lb_conv_s1;
+  wire lb_mask_s1;
+  wire [ALB_WALK_N-1:0] lb_walk_oh_s1;
+  reg [ALB_WALK_N-1:0] lb_wait_on_line;
+  reg [ALB_WALK_N-1:0] lb_wait_on_beat;
+  wire [ALB_WALK_N-1:0] lb_beat_walks;
+
+  always @(*) begin
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == ax_lb_r_tag);
+      lb_wait_on_beat[i] = lb_wait_on_line[i] && (lb_wait_beat[i] == ax_lb_r_beat);
+    end
+  end
+
+  // A walk attached in the previous cycle has not had its WAIT answer yet, so a beat for it is
+  // handed over as a HIT instead, and an error leaves it waiting for the reissued read.
+  assign lb_walk_oh_s1 = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_walk_s1;
+  assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == ax_lb_r_tag);
+  assign lb_conv_s1 = lb_mask_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
+
+  assign lb_beat_walks = (lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
+      {ALB_WALK_N{1'b0}}) & ~(lb_mask_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
+
+  assign lb_we_beat_valid = |lb_beat_walks;
+  assign lb_we_beat_walks = lb_beat_walks;
+  assign lb_we_beat_data = ax_lb_r_data;
+  assign lb_we_beat_err = ax_lb_r_err;
+
+  // Decide the end of a burst
+  wire [ALB_WALK_N-1:0] lb_wait_left;
+  reg lb_left_on_line;
+  wire lb_r_end;
+  wire lb_r_full;
+  wire lb_reissue;
+  wire lb_release;
+  wire [ALB_BEATS-1:0] lb_r_done_next;
+
+  assign lb_wait_left = lb_wait_v & ~lb_beat_walks & ~lb_req_walk_oh_s0;
+
+  always @(*) begin
+    lb_left_on_line = 1'b0;
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_line[i] == ax_lb_r_tag));
+    end
+  end
+
+  assign lb_r_done_next = lb_done[ax_lb_r_tag] |
+      (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
+  assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
+  assign lb_r_full = lb_r_end && !ax_lb_r_err && !lb_r_poison && (&lb_r_done_next);
+  assign lb_reissue = lb_r_end && !lb_r_full &&
+      (lb_left_on_line || (lb_attach_s0 && (lb_match_idx_s0 == ax_lb_r_tag)));
+  assign lb_release = lb_r_end && !lb_reissue;
+
+  // Update line state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_valid  <= {ALB_LB_N{1'b0}};
+      lb_fill   <= {ALB_LB_N{1'b0}};
+      lb_poison <= {ALB_LB_N{1'b0}};
+      for (i = 0; i < ALB_LB_N; i = i + 1) begin
+        lb_crit[i] <= {ALB_BEAT_IDX_W{1'b0}};
+        lb_done[i] <= {ALB_BEATS{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < ALB_LB_N; i = i + 1) begin
+        if (lb_alloc_oh[i]) begin
+          lb_valid[i]  <= 1'b0;
+          lb_fill[i]   <= 1'b1;
+          lb_poison[i] <= 1'b0;
+          lb_crit[i]   <= lb_req_beat_s0;
+          lb_done[i]   <= {ALB_BEATS{1'b0}};
+        end else if (lb_r_line_oh[i] && lb_r_end) begin
+          lb_valid[i]  <= lb_r_full;
+          lb_fill[i]   <= lb_reissue;
+          lb_poison[i] <= 1'b0;
+          lb_done[i]   <= {ALB_BEATS{1'b0}};
+        end else begin
+          if (lb_inv_hit[i]) begin
+            lb_valid[i] <= 1'b0;
+          end
+          if (lb_fill[i] && (lb_inv_hit[i] || (lb_r_line_oh[i] && ax_lb_r_err))) begin
+            lb_poison[i] <= 1'b1;
+          end
+          if (lb_r_line_oh[i] && lb_r_good) begin
+            lb_done[i] <= lb_r_done_next;
+          end
+        end
+      end
+    end
+  end
+
+  // Write tags of new lines
+  always @(posedge clk) begin
+    if (lb_alloc_s0) begin
+      lb_tag[lb_victim_idx] <= lb_req_line_s0;
+    end
+  end
+
+  // Register and release waiters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_wait_v <= {ALB_WALK_N{1'b0}};
+      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+        lb_wait_line[i] <= {ALB_LB_W{1'b0}};
+        lb_wait_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+        if (lb_req_walk_oh_s0[i]) begin
+          lb_wait_v[i] <= lb_attach_s0 || lb_alloc_s0;
+          lb_wait_line[i] <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
+          lb_wait_beat[i] <= lb_req_beat_s0;
+        end else if (lb_beat_walks[i] || (lb_conv_s1 && lb_walk_oh_s1[i])) begin
+          lb_wait_v[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queue line reads; a refused read is rotated to the back so that a read held by a hazard
+  // does not block the others
+  wire [ALB_LB_N-1:0] lb_pend_oh;
+  wire [ALB_LB_W-1:0] lb_pend_idx;
+  wire lb_pend_any;
+  wire lb_rd_accept;
+  wire lb_rd_load;
+  wire lb_rd_rotate;
+  wire lb_rd_from_pend;
+  reg [ALB_LB_N-1:0] lb_rd_back;
+
+  assign lb_pend_any = |lb_rd_pend;
+  assign lb_rd_accept = lb_ax_rd_valid && ax_lb_rd_ready;
+  assign lb_rd_load = !lb_ax_rd_valid || lb_rd_accept || lb_alloc_s0 || lb_pend_any;
+  assign lb_rd_rotate = lb_ax_rd_valid && !lb_rd_accept && lb_rd_load;
+  assign lb_rd_from_pend = lb_rd_load && !lb_alloc_s0 && lb_pend_any;
+
+  alb_rr_arb #(
+      .N  (ALB_LB_N),
+      .N_W(ALB_LB_W)
+  ) u_read_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (lb_rd_pend),
+      .advance  (lb_rd_from_pend),
+      .grant    (lb_pend_oh),
+      .grant_idx(lb_pend_idx)
+  );
+
+  always @(*) begin
+    lb_rd_back = {ALB_LB_N{1'b0}};
+    if (lb_rd_rotate) begin
+      lb_rd_back[lb_ax_rd_tag] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_rd_pend <= {ALB_LB_N{1'b0}};
+      lb_ax_rd_valid <= 1'b0;
+      lb_ax_rd_tag <= {ALB_RD_TAG_W{1'b0}};
+      lb_ax_rd_addr <= {ALB_PA_W{1'b0}};
+    end else begin
+      lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
+          lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}});
+      if (lb_rd_load) begin
+        lb_ax_rd_valid <= lb_alloc_s0 || lb_pend_any;
+        if (lb_alloc_s0) begin
+          lb_ax_rd_tag  <= lb_victim_idx;
+          lb_ax_rd_addr <= {lb_req_line_s0, lb_req_beat_s0, {LB_BEAT_SHIFT{1'b0}}};
+        end else begin
+          lb_ax_rd_tag  <= lb_pend_idx;
+          lb_ax_rd_addr <= {lb_tag[lb_pend_idx], lb_crit[lb_pend_idx], {LB_BEAT_SHIFT{1'b0}}};
+        end
+      end
+    end
+  end
+
+  // Carry the answer to stage 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_valid_s1 <= 1'b0;
+      lb_walk_s1 <= {ALB_WALK_W{1'b0}};
+      lb_status_s1 <= ALB_LB_HIT;
+      lb_idx_s1 <= {ALB_LB_W{1'b0}};
+      lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
+      lb_half_s1 <= 1'b0;
+      lb_line_s1 <= {ALB_LINE_W{1'b0}};
+    end else begin
+      lb_valid_s1 <= we_lb_req_valid;
+      if (we_lb_req_valid) begin
+        lb_walk_s1 <= we_lb_req_walk;
+        lb_status_s1 <= lb_hit_s0 ? ALB_LB_HIT : lb_retry_s0 ? ALB_LB_RETRY : ALB_LB_WAIT;
+        lb_idx_s1 <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
+        lb_beat_s1 <= lb_req_beat_s0;
+        lb_half_s1 <= we_lb_req_addr[LB_HALF_BIT];
+        lb_line_s1 <= lb_req_line_s0;
+      end
+    end
+  end
+
+  // Read the hit beat; a hit whose line is invalidated before its answer becomes a RETRY
+  wire lb_hit_s1;
+  wire lb_kill_s1;
+  wire [ALB_BEATS-1:0] lb_bank_rd_s1;
+  wire [ALB_BEATS*ALB_AXI_DATA_W-1:0] lb_bank_data_s2;
+
+  assign lb_hit_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_HIT);
+  assign lb_kill_s1 = lb_hit_s1 && lb_inv_s1;
+  assign lb_bank_rd_s1 = lb_hit_s1 ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_beat_s1) :
+      {ALB_BEATS{1'b0}};
+
+  generate
+    for (g = 0; g < ALB_BEATS; g = g + 1) begin : g_bank
+      alb_ram_1r1w #(
+          .DEPTH (ALB_LB_N),
+          .ADDR_W(ALB_LB_W),
+          .WIDTH (ALB_AXI_DATA_W)
+      ) u_bank (
+          .clk    (clk),
+          .wr_en  (lb_r_good && (ax_lb_r_beat == g)),
+          .wr_addr(ax_lb_r_tag),
+          .wr_data(ax_lb_r_data),
+          .rd_en  (lb_bank_rd_s1[g]),
+          .rd_addr(lb_idx_s1),
+          .rd_data(lb_bank_data_s2[g*ALB_AXI_DATA_W+:ALB_AXI_DATA_W])
+      );
+    end
+  endgenerate
+
+  // Carry the answer to stage 2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_we_rsp_valid <= 1'b0;
+      lb_we_rsp_walk <= {ALB_WALK_W{1'b0}};
+      lb_we_rsp_status <= ALB_LB_HIT;
+      lb_beat_s2 <= {ALB_BEAT_IDX_W{1'b0}};
+      lb_half_s2 <= 1'b0;
+      lb_bypass_s2 <= 1'b0;
+      lb_bypass_data_s2 <= {ALB_PTE_W{1'b0}};
+    end else begin
+      lb_we_rsp_valid <= lb_valid_s1;
+      if (lb_valid_s1) begin
+        lb_we_rsp_walk <= lb_walk_s1;
+        lb_we_rsp_status <= lb_kill_s1 ? ALB_LB_RETRY : lb_conv_s1 ? ALB_LB_HIT : lb_status_s1;
+        lb_beat_s2 <= lb_beat_s1;
+        lb_half_s2 <= lb_half_s1;
+        lb_bypass_s2 <= lb_conv_s1;
+        lb_bypass_data_s2 <= lb_half_s1 ? ax_lb_r_data[ALB_AXI_DATA_W-1:ALB_PTE_W] :
+            ax_lb_r_data[ALB_PTE_W-1:0];
+      end
+    end
+  end
+
+  // Select the PTE
+  wire [ALB_AXI_DATA_W-1:0] lb_beat_data_s2;
+
+  assign lb_beat_data_s2 = lb_bank_data_s2[lb_beat_s2*ALB_AXI_DATA_W+:ALB_AXI_DATA_W];
+  assign lb_we_rsp_data = lb_bypass_s2 ? lb_bypass_data_s2 :
+      lb_half_s2 ? lb_beat_data_s2[ALB_AXI_DATA_W-1:ALB_PTE_W] : lb_beat_data_s2[ALB_PTE_W-1:0];
+
+  // Wake retried walks after a line leaves filling or a hit is withdrawn, late enough to follow
+  // any RETRY answer that saw the old state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_wake_pipe <= {LB_WAKE_DELAY{1'b0}};
+    end else begin
+      lb_wake_pipe <= {lb_wake_pipe[LB_WAKE_DELAY-2:0], lb_release || lb_kill_s1};
+    end
+  end
+
+  assign lb_we_retry_wake = lb_wake_pipe[LB_WAKE_DELAY-1];
+
+endmodule
