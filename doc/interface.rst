@@ -1534,8 +1534,9 @@ Holders
      - Invalidated.
    * - Line buffer, filling line
      - Poisoned. The read completes on AXI but its data is neither kept nor
-       given to a walk. When its last beat arrives, the same line and read ID
-       issue the read again for the walks that still wait.
+       given to a walk. When its last beat arrives, the same line issues the
+       read again for the walks that still wait. The new read may carry any
+       free ID.
    * - Context-cache entry
      - Invalidated when the entry lies in the snooped line.
    * - Context fetch in flight
@@ -1967,8 +1968,8 @@ correct.
      - The read is held until the CR handshake.
    * - Invalidating snoop against a fill in flight (read issued, data not
        complete)
-     - The fill is poisoned and issued again with the same ID after its last
-       beat. No walk uses its data.
+     - The fill is poisoned and issued again, in the same line, after its
+       last beat. No walk uses its data.
    * - Invalidating snoop against an AtomicCompare in flight to the same
        line
      - The walk that consumed the line replays from that level whatever the
