@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/alb_regs.v
+dv/checkers/alb_regs_chk.sv
+dv/unit/regs/tb_regs.sv
