@@ -2088,3 +2088,94 @@ The throughput of nested walks and the figures with A/D updates (tables with
 ``A`` and ``D`` clear) are measured and reported without a target. A nested
 walk makes at least two dependent reads even when both stages hit, so 16 walk
 contexts cannot reach one walk per 8 cycles at this latency.
+
+Protocol rules from the models
+==============================
+
+The snoop, replay and SYNC protocol is checked by a message model and a
+cycle-by-cycle pipeline model (``make model``, described in Protocol
+models). The rules below complete `Snooping and coherence`_, `SYNC`_ and
+`Ordering`_. Each was needed to remove a counterexample that the models
+found, or was a choice that the specification left open. A design that
+breaks one of them can return a translation that no memory image ever held,
+or hang.
+
+Snoop order and the walk-cache cascade
+--------------------------------------
+
+#. Invalidating snoops are applied to the holders in AC order, and their CRs
+   are sent in AC order. The CR of a snoop waits until the cascade that its
+   own application started has reached every child. A second snoop to the
+   same line finds the entry already invalid and starts no cascade, so
+   without this order it could be answered while a child that the first
+   snoop must remove is still valid (test ``snoop_same_line_pair``).
+#. The cascade invalidates every child that is valid in the cycle in which
+   it reaches the child's depth, including a child written by a fill in the
+   cycle in which its parent was invalidated. A list of children taken when
+   the parent is invalidated is not enough (test
+   ``wc_fill_during_cascade``).
+#. A walk-cache hit counts only when every entry on its path is valid in
+   the lookup cycle. While a cascade is on its way, a child can be valid for
+   a cycle after its parent was invalidated. Such a hit is treated as a
+   miss at the child's depth. The cascade also replays every walk that used
+   the child, so the check saves a replay and keeps the statement that a
+   valid entry in use has its whole path present (test
+   ``wc_lookup_during_cascade``).
+
+Snoop application in the pipelines
+----------------------------------
+
+4. The match of a snoop may be computed in a cycle of its own, but its
+   application compares the snooped line against the holders as they stand
+   in the application cycle. Registers loaded in the match cycle or in the
+   application cycle itself are matched too: the line-buffer lookup and
+   data registers of the step pipeline, the walk-cache fill register, a
+   line whose last beat arrives in that cycle and the record of consumed
+   lines (test ``snoop_vs_step_lookup``).
+#. A PTE of the snooped line in the step pipeline is dropped, and its walk
+   replays from the level that reads that line. A walk-cache fill whose PTE
+   came from the snooped line is dropped.
+#. A walk waiting for a line wakes when the line turns valid and also when
+   it turns invalid, and then looks the line up again. An invalidating snoop
+   applied in the cycle in which a fill's last beat arrives leaves the line
+   invalid, and a walk that waited only for a valid line would never be
+   answered (test ``fill_last_beat_at_snoop``).
+#. A filling line whose read has not yet been issued on AR is not poisoned
+   by a snoop. Its read is held until the CR handshake, so it returns the
+   new data.
+#. A poisoned fill issues its read again under the same hold as any other
+   read: not while its line is held by a snoop or by an outstanding
+   AtomicCompare.
+#. A line-buffer miss that finds no free line and no evictable line answers
+   RETRY. The walk looks the line up again later, and other walks go on.
+
+AtomicCompare, INVAL and SYNC
+-----------------------------
+
+10. A walk that replays while its AtomicCompare is outstanding does not
+    wait for it. The AtomicCompare completes on its own: its response still
+    invalidates a valid copy of its line or poisons a filling one, frees its
+    ID, and counts toward any SYNC that waits for it. The replayed walk's
+    read of the line is held until that response.
+#. An INVAL applied in a cycle drops a result that leaves the final step in
+   the same cycle, as well as the results already in the result path, and
+   their requests go back to dispatch. A response sent in the INVAL's
+   application cycle counts as sent before the INVAL.
+#. Requests attached to a walk stay attached when it replays or restarts,
+   and all get the result of its final pass.
+
+Abstractions of the models
+--------------------------
+
+The models make these assumptions. The testbench's memory and snoop agent
+should produce at least the behavior they allow:
+
+* The other agent's write completes at the CR handshake. A read that the
+  memory has sampled before it returns the old data, whenever it returns.
+* Reads return in any order, and a read is sampled by the memory at any
+  instant between its AR and its last beat.
+* A PTE is reduced to a version per line, so a walk's result is the list of
+  versions on its path. Second stages, hashed tables, superpages, faults,
+  context fetches and INVAL scopes narrower than the page are not in the
+  models, and the tag and span matching of `INVAL scopes`_ is covered by
+  directed tests only.

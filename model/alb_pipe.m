@@ -1,0 +1,501 @@
+-- Alberta-PTW pipeline model
+
+-- Sizes and design choices
+const
+  NLINE  : 3;     -- line 0 root table, line 1 next table, line 2 leaf table
+  LEAF   : 2;
+  NENTRY : 2;     -- walk-cache entry e from line e, entry 1 linked below entry 0
+  NWRITE : 3;     -- writes by the other agent
+  NREQ   : 3;     -- requests the client makes, one at a time
+  NINVAL : 2;
+  APPLY_CURRENT : true;  -- snoop apply compares holders as they are in the apply cycle
+  DROP_STEP     : true;  -- snoop apply drops step-pipeline registers of its line
+  DROP_FILL     : true;  -- snoop apply drops a walk-cache fill from its line
+  CASCADE_LIVE  : true;  -- cascade takes children valid in the cascade cycle
+  FILL_PARENT_AT_WRITE : true; -- fill checks its parent in the write cycle
+  WAKE_ON_INVALID : true; -- a waiting walk also wakes when its line is invalidated
+  INVAL_RESULT  : true;  -- INVAL drops the result path and turns done entries back
+
+type
+  Line   : 0..NLINE-1;
+  Entry  : 0..NENTRY-1;
+  Ver    : 0..1;
+  Result : 0..7;
+  Epoch  : 0..NINVAL;
+  LineOpt : 0..NLINE;   -- NLINE is none
+
+  LineState : enum { LB_INVALID, LB_VALID, LB_FILLING, LB_POISONED };
+  LineRec : record
+    state  : LineState;
+    ver    : Ver;        -- data RAM, kept when the line is invalidated
+    issued : boolean;
+    readVer : Ver;       -- memory as the read first found it
+  end;
+
+  EntryRec : record
+    valid : boolean;
+    ver   : array [Line] of Ver;
+  end;
+
+  WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT };
+  WalkRec : record
+    state : WalkState;
+    next  : Line;
+    ver   : array [Line] of Ver;
+    cons  : array [Line] of boolean;
+    used  : array [Entry] of boolean;
+    epoch : Epoch;
+  end;
+
+  StepReg : record
+    valid : boolean;
+    line  : Line;
+    ver   : Ver;
+  end;
+
+  FillReg : record
+    valid : boolean;
+    entry : Entry;
+    ver   : array [Line] of Ver;
+  end;
+
+  ResultReg : record
+    valid  : boolean;
+    result : Result;
+    epoch  : Epoch;
+  end;
+
+  ReqState : enum { R_FREE, R_QUEUED, R_WALKING, R_DONE };
+  ReqRec : record
+    state  : ReqState;
+    result : Result;
+    epoch  : Epoch;
+  end;
+
+  SnoopStage : enum { S_IDLE, S_MATCH, S_APPLY, S_CASCADE, S_RESPOND };
+  SnoopRec : record
+    stage : SnoopStage;
+    line  : Line;
+    hitLine  : boolean;               -- registered matches of the match cycle
+    hitWalk  : boolean;
+    hitEntry : array [Entry] of boolean;
+    hitStep  : boolean;
+    hitFill  : boolean;
+    cascade  : array [Entry] of boolean;  -- children to take next cycle
+  end;
+
+  State : record
+    mem    : array [Line] of Ver;
+    lb     : array [Line] of LineRec;
+    wc     : array [Entry] of EntryRec;
+    walk   : WalkRec;
+    p1     : StepReg;      -- tag looked up, data read next cycle
+    p2     : StepReg;      -- PTE read, at the step next cycle
+    fill   : FillReg;
+    r1     : ResultReg;    -- final step to pending buffer
+    pend   : ReqRec;
+    snoop  : SnoopRec;
+    epoch  : Epoch;
+    writesLeft : 0..NWRITE;
+    reqsLeft   : 0..NREQ;
+    invalsLeft : 0..NINVAL;
+  end;
+
+var
+  s : State;
+
+function memResult(t : State) : Result;
+begin
+  return t.mem[0] * 4 + t.mem[1] * 2 + t.mem[2];
+end;
+
+procedure clearWalk(var w : WalkRec);
+begin
+  for l : Line do
+    w.cons[l] := false;
+    undefine w.ver[l];
+  endfor;
+  for e : Entry do w.used[e] := false; endfor;
+  undefine w.next;
+end;
+
+procedure dropStep(var t : State);
+begin
+  t.p1.valid := false;
+  undefine t.p1.line;
+  undefine t.p1.ver;
+  t.p2.valid := false;
+  undefine t.p2.line;
+  undefine t.p2.ver;
+end;
+
+-- Replay the walk from the step that reads line l
+procedure replayFrom(var t : State; l : Line);
+begin
+  for k : Line do
+    if k >= l then
+      t.walk.cons[k] := false;
+      undefine t.walk.ver[k];
+    endif;
+  endfor;
+  dropStep(t);
+  t.walk.next := l;
+  t.walk.state := W_ISSUE;
+end;
+
+procedure restartWalk(var t : State);
+begin
+  clearWalk(t.walk);
+  dropStep(t);
+  t.walk.state := W_LOOKUP;
+end;
+
+procedure killEntry(var t : State; e : Entry);
+begin
+  t.wc[e].valid := false;
+  undefine t.wc[e].ver;
+  if t.walk.state != W_IDLE & t.walk.used[e] then
+    restartWalk(t);
+  endif;
+end;
+
+-- One clock cycle of the whole block. Every register is computed from the
+-- state at the start of the cycle (o) into the next state (n).
+procedure cycle(ac : LineOpt; ret : LineOpt; late : boolean; crReady : boolean;
+                inval : boolean; request : boolean; credit : boolean);
+var o : State;
+var n : State;
+var l : Line;
+var hit : boolean;
+begin
+  o := s;
+  n := s;
+
+  -- memory master: issue reads to lines not held by a snoop
+  for k : Line do
+    if o.lb[k].state = LB_FILLING & !o.lb[k].issued
+       & !(o.snoop.stage != S_IDLE & o.snoop.line = k) then
+      n.lb[k].issued := true;
+      n.lb[k].readVer := o.mem[k];
+    endif;
+  endfor;
+
+  -- read data: the last beat this cycle, with memory as first read or as now
+  if ret != NLINE then
+    l := ret;
+    if o.lb[l].issued & (o.lb[l].state = LB_FILLING | o.lb[l].state = LB_POISONED) then
+      if o.lb[l].state = LB_FILLING then
+        n.lb[l].state := LB_VALID;
+        if late then n.lb[l].ver := o.mem[l]; else n.lb[l].ver := o.lb[l].readVer; endif;
+      else
+        n.lb[l].state := LB_FILLING;
+      endif;
+      n.lb[l].issued := false;
+      undefine n.lb[l].readVer;
+    endif;
+  endif;
+
+  -- walk-cache fill written, parent checked now or when the fill was made
+  if o.fill.valid then
+    if o.fill.entry = 0 | !FILL_PARENT_AT_WRITE | o.wc[0].valid then
+      n.wc[o.fill.entry].valid := true;
+      n.wc[o.fill.entry].ver := o.fill.ver;
+    endif;
+    n.fill.valid := false;
+    undefine n.fill.entry;
+    undefine n.fill.ver;
+  endif;
+
+  -- step pipeline: p2 to the walk, p1 to p2
+  if o.p2.valid then
+    l := o.p2.line;
+    n.walk.ver[l] := o.p2.ver;
+    n.walk.cons[l] := true;
+    n.p2.valid := false;
+    undefine n.p2.line;
+    undefine n.p2.ver;
+    if l < NENTRY then
+      if l = 0 | FILL_PARENT_AT_WRITE | o.wc[0].valid then
+        n.fill.valid := true;
+        n.fill.entry := l;
+        for k : Line do
+          if k <= l then n.fill.ver[k] := n.walk.ver[k]; else undefine n.fill.ver[k]; endif;
+        endfor;
+      endif;
+      n.walk.next := l + 1;
+      n.walk.state := W_ISSUE;
+    else
+      -- commit point: the result goes down the result path
+      if n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2] != memResult(o) then
+        error "walk committed a PTE that differs from memory";
+      endif;
+      n.r1.valid := true;
+      n.r1.result := n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2];
+      n.r1.epoch := o.walk.epoch;
+      clearWalk(n.walk);
+      n.walk.state := W_IDLE;
+    endif;
+  endif;
+  if o.p1.valid then
+    n.p2.valid := true;
+    n.p2.line := o.p1.line;
+    n.p2.ver := o.lb[o.p1.line].ver;
+    n.p1.valid := false;
+    undefine n.p1.line;
+  endif;
+
+  -- walk control
+  switch o.walk.state
+  case W_LOOKUP:
+    -- a hit counts only with its whole path valid
+    if o.wc[1].valid & o.wc[0].valid then
+      n.walk.ver[0] := o.wc[1].ver[0];
+      n.walk.ver[1] := o.wc[1].ver[1];
+      n.walk.used[0] := true;
+      n.walk.used[1] := true;
+      n.walk.next := 2;
+    elsif o.wc[0].valid then
+      n.walk.ver[0] := o.wc[0].ver[0];
+      n.walk.used[0] := true;
+      n.walk.next := 1;
+    else
+      n.walk.next := 0;
+    endif;
+    n.walk.state := W_ISSUE;
+  case W_ISSUE:
+    l := o.walk.next;
+    switch o.lb[l].state
+    case LB_VALID:
+      n.p1.valid := true;
+      n.p1.line := l;
+      n.walk.state := W_INFLIGHT;
+    case LB_INVALID:
+      n.lb[l].state := LB_FILLING;
+      n.lb[l].issued := false;
+      n.walk.state := W_WAIT;
+    else
+      n.walk.state := W_WAIT;
+    endswitch;
+  case W_WAIT:
+    -- wake on a valid line, and also on an invalidated one so that the walk
+    -- misses again instead of waiting for a fill that will never come
+    if o.lb[o.walk.next].state = LB_VALID
+       | WAKE_ON_INVALID & o.lb[o.walk.next].state = LB_INVALID then
+      n.walk.state := W_ISSUE;
+    endif;
+  else
+  endswitch;
+
+  -- result path: pending buffer written, then the response against a credit
+  if o.r1.valid then
+    n.pend.state := R_DONE;
+    n.pend.result := o.r1.result;
+    n.pend.epoch := o.r1.epoch;
+    n.r1.valid := false;
+    undefine n.r1.result;
+    undefine n.r1.epoch;
+  endif;
+  if o.pend.state = R_DONE & credit then
+    if o.pend.epoch != o.epoch then
+      error "response built before an INVAL sent after it was applied";
+    endif;
+    n.pend.state := R_FREE;
+    undefine n.pend.result;
+    undefine n.pend.epoch;
+  endif;
+  if o.pend.state = R_QUEUED & o.walk.state = W_IDLE & !o.r1.valid then
+    n.pend.state := R_WALKING;
+    n.walk.state := W_LOOKUP;
+    n.walk.epoch := o.epoch;
+  endif;
+  if request & o.pend.state = R_FREE & o.reqsLeft > 0 then
+    n.pend.state := R_QUEUED;
+    n.reqsLeft := o.reqsLeft - 1;
+  endif;
+
+  -- snoop pipeline
+  switch o.snoop.stage
+  case S_MATCH:
+    l := o.snoop.line;
+    n.snoop.hitLine := o.lb[l].state != LB_INVALID;
+    n.snoop.hitWalk := o.walk.state != W_IDLE & o.walk.cons[l];
+    n.snoop.hitStep := o.p1.valid & o.p1.line = l | o.p2.valid & o.p2.line = l;
+    n.snoop.hitFill := o.fill.valid & o.fill.entry = l;
+    for e : Entry do n.snoop.hitEntry[e] := o.wc[e].valid & e = l; endfor;
+    n.snoop.stage := S_APPLY;
+  case S_APPLY:
+    l := o.snoop.line;
+    if APPLY_CURRENT then
+      -- compare again on the holders as they are now
+      n.snoop.hitLine := o.lb[l].state != LB_INVALID | n.lb[l].state != LB_INVALID;
+      n.snoop.hitWalk := n.walk.state != W_IDLE & n.walk.cons[l];
+      n.snoop.hitStep := n.p1.valid & n.p1.line = l | n.p2.valid & n.p2.line = l;
+      n.snoop.hitFill := n.fill.valid & n.fill.entry = l;
+      for e : Entry do n.snoop.hitEntry[e] := (o.wc[e].valid | n.wc[e].valid) & e = l; endfor;
+    endif;
+    if n.snoop.hitLine then
+      switch n.lb[l].state
+      case LB_VALID:
+        n.lb[l].state := LB_INVALID;
+      case LB_FILLING:
+        if n.lb[l].issued then n.lb[l].state := LB_POISONED; endif;
+      else
+      endswitch;
+    endif;
+    if n.snoop.hitWalk then replayFrom(n, l); endif;
+    if DROP_STEP & n.snoop.hitStep & n.walk.state = W_INFLIGHT then
+      replayFrom(n, l);
+    endif;
+    if DROP_FILL & n.snoop.hitFill then
+      n.fill.valid := false;
+      undefine n.fill.entry;
+      undefine n.fill.ver;
+    endif;
+    for e : Entry do
+      n.snoop.cascade[e] := false;
+    endfor;
+    for e : Entry do
+      if n.snoop.hitEntry[e] then
+        killEntry(n, e);
+        for c : Entry do
+          if c > e & (CASCADE_LIVE | o.wc[c].valid) then n.snoop.cascade[c] := true; endif;
+        endfor;
+      endif;
+    endfor;
+    n.snoop.stage := S_CASCADE;
+  case S_CASCADE:
+    for c : Entry do
+      if o.snoop.cascade[c] & (n.wc[c].valid | o.wc[c].valid) then killEntry(n, c); endif;
+    endfor;
+    n.snoop.stage := S_RESPOND;
+  case S_RESPOND:
+    if crReady then
+      -- the other agent's write completes with the CR handshake
+      n.mem[o.snoop.line] := 1 - o.mem[o.snoop.line];
+      n.snoop.stage := S_IDLE;
+      undefine n.snoop.line;
+      undefine n.snoop.hitLine;
+      undefine n.snoop.hitWalk;
+      undefine n.snoop.hitStep;
+      undefine n.snoop.hitFill;
+      undefine n.snoop.hitEntry;
+      undefine n.snoop.cascade;
+    endif;
+  else
+  endswitch;
+  if ac != NLINE & o.snoop.stage = S_IDLE & o.writesLeft > 0 then
+    n.snoop.stage := S_MATCH;
+    n.snoop.line := ac;
+    n.writesLeft := o.writesLeft - 1;
+  endif;
+
+  -- INVAL applied in one cycle, after everything above
+  if inval & o.invalsLeft > 0 then
+    n.invalsLeft := o.invalsLeft - 1;
+    n.epoch := o.epoch + 1;
+    for e : Entry do
+      n.wc[e].valid := false;
+      undefine n.wc[e].ver;
+    endfor;
+    n.fill.valid := false;
+    undefine n.fill.entry;
+    undefine n.fill.ver;
+    if n.walk.state != W_IDLE then
+      restartWalk(n);
+      n.walk.epoch := n.epoch;
+    endif;
+    if INVAL_RESULT then
+      if n.r1.valid then
+        n.r1.valid := false;
+        undefine n.r1.result;
+        undefine n.r1.epoch;
+        n.pend.state := R_QUEUED;
+      endif;
+      if n.pend.state = R_DONE then
+        n.pend.state := R_QUEUED;
+        undefine n.pend.result;
+        undefine n.pend.epoch;
+      endif;
+    endif;
+  endif;
+
+  s := n;
+end;
+
+ruleset ac : LineOpt do
+ruleset ret : LineOpt do
+ruleset late : boolean do
+ruleset crReady : boolean do
+ruleset inval : boolean do
+ruleset request : boolean do
+ruleset credit : boolean do
+  rule "clock"
+    -- keep only inputs that can matter this cycle
+    (ac = NLINE | s.snoop.stage = S_IDLE & s.writesLeft > 0)
+    & (ret = NLINE | s.lb[ret].issued)
+    & (!late | ret != NLINE)
+    & (!crReady | s.snoop.stage = S_RESPOND)
+    & (!inval | s.invalsLeft > 0)
+    & (!request | s.pend.state = R_FREE & s.reqsLeft > 0)
+    & (!credit | s.pend.state = R_DONE)
+  ==>
+  begin
+    cycle(ac, ret, late, crReady, inval, request, credit);
+  end;
+endruleset; endruleset; endruleset; endruleset; endruleset; endruleset; endruleset;
+
+startstate "reset"
+begin
+  for l : Line do
+    s.mem[l] := 0;
+    s.lb[l].state := LB_INVALID;
+    s.lb[l].ver := 0;
+    s.lb[l].issued := false;
+    undefine s.lb[l].readVer;
+  endfor;
+  for e : Entry do
+    s.wc[e].valid := false;
+    undefine s.wc[e].ver;
+  endfor;
+  s.walk.state := W_IDLE;
+  clearWalk(s.walk);
+  s.walk.epoch := 0;
+  s.p1.valid := false;
+  s.p2.valid := false;
+  s.fill.valid := false;
+  s.r1.valid := false;
+  s.pend.state := R_FREE;
+  s.snoop.stage := S_IDLE;
+  s.epoch := 0;
+  s.writesLeft := NWRITE;
+  s.reqsLeft := NREQ;
+  s.invalsLeft := NINVAL;
+end;
+
+-- Properties
+
+invariant "no stale line survives a CR"
+  forall l : Line do s.lb[l].state = LB_VALID -> s.lb[l].ver = s.mem[l] endforall;
+
+invariant "no stale walk-cache entry survives a CR"
+  forall e : Entry do
+    s.wc[e].valid -> forall k : Line do k <= e -> s.wc[e].ver[k] = s.mem[k] endforall
+  endforall;
+
+invariant "no stale walk-cache fill survives a CR"
+  s.fill.valid -> forall k : Line do k <= s.fill.entry -> s.fill.ver[k] = s.mem[k] endforall;
+
+invariant "no stale PTE in the step pipeline survives a CR"
+  s.p2.valid & s.walk.state = W_INFLIGHT -> s.p2.ver = s.mem[s.p2.line];
+
+invariant "no consumed PTE of a walk differs from memory"
+  forall l : Line do s.walk.cons[l] -> s.walk.ver[l] = s.mem[l] endforall;
+
+invariant "walk-cache child has its parent outside a cascade"
+  s.wc[1].valid -> s.wc[0].valid | s.snoop.stage = S_CASCADE;
+
+liveness "every request is answered"
+  s.pend.state = R_FREE;
+
+liveness "every snoop gets its CR"
+  s.snoop.stage = S_IDLE;
