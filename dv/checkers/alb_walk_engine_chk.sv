@@ -1,0 +1,169 @@
+// Walk engine checker
+
+module alb_walk_engine_chk #(
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int SLOT_N = 256
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pb_we_start_valid,
+    input logic [WALK_W-1:0] pb_we_start_walk,
+    input logic [WALK_N-1:0] we_pb_free,
+    input logic pb_we_join_valid,
+    input logic [WALK_W-1:0] pb_we_join_walk,
+    input logic we_pb_join_ok,
+    input logic we_pb_res_valid,
+    input logic [WALK_W-1:0] we_pb_res_walk,
+    input logic [3:0] we_pb_res_fault,
+    input logic [43:0] we_pb_res_ppn,
+    input logic [7:0] we_pb_res_perm,
+    input logic we_lb_req_valid,
+    input logic lb_we_rsp_valid,
+    input logic [WALK_W-1:0] lb_we_rsp_walk,
+    input logic lb_we_beat_valid,
+    input logic [WALK_N-1:0] lb_we_beat_walks,
+    input logic wc_we_lk_valid,
+    input logic [WALK_W-1:0] wc_we_lk_walk,
+    input logic wc_we_fill_done,
+    input logic [WALK_W-1:0] wc_we_fill_walk,
+    input logic ax_we_amo_done,
+    input logic [WALK_W-1:0] ax_we_amo_done_walk,
+    input logic we_ax_amo_valid,
+    input logic ax_we_amo_ready,
+    input logic [WALK_W-1:0] we_ax_amo_walk,
+    input logic [3:0] wk_state[WALK_N],
+    input logic [1:0] wk_fill_count[WALK_N],
+    input logic [WALK_N-1:0] ev_rsp,
+    input logic [WALK_N-1:0] chk_grant,
+    input logic chk_fire,
+    input logic chk_leaf,
+    input logic chk_next,
+    input logic chk_direct,
+    input logic [WALK_W-1:0] chk_idx,
+    input logic rec_alloc_ready,
+    input logic [WALK_W-1:0] we_lb_req_walk,
+    input logic [SLOT_N-1:0] slot_valid,
+    input logic [WALK_W-1:0] slot_walk[SLOT_N]
+);
+
+  localparam logic [3:0] ST_FREE = 4'd0;
+  localparam logic [3:0] ST_LK_WAIT = 4'd2;
+  localparam logic [3:0] ST_LB_WAIT = 4'd4;
+  localparam logic [3:0] ST_BEAT = 4'd5;
+  localparam logic [3:0] ST_AMO_WAIT = 4'd9;
+
+  logic [WALK_N-1:0] started;
+  logic [WALK_N-1:0] answered;
+  logic [WALK_N-1:0] closed;
+  logic [WALK_N-1:0] free_q;
+  logic [WALK_N-1:0] beat_ok;
+  logic [WALK_N-1:0] slot_owner;
+
+  // Track each walk from start to result to free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started  <= '0;
+      answered <= '0;
+      closed   <= '0;
+      free_q   <= '1;
+    end else begin
+      free_q <= we_pb_free;
+      for (int w = 0; w < WALK_N; w++) begin
+        if (pb_we_start_valid && pb_we_start_walk == w) begin
+          started[w]  <= 1'b1;
+          answered[w] <= 1'b0;
+          closed[w]   <= 1'b0;
+        end else begin
+          if (we_pb_res_valid && we_pb_res_walk == w) answered[w] <= 1'b1;
+          if (chk_fire && chk_grant[w] && chk_leaf) closed[w] <= 1'b1;
+          if (we_pb_free[w] && !free_q[w]) started[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Start only a free context
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pb_we_start_valid |-> we_pb_free[pb_we_start_walk]);
+
+  // One result per started walk, and none after it
+  a_result_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_pb_res_valid |-> started[we_pb_res_walk] && !answered[we_pb_res_walk]);
+
+  generate
+    for (genvar w = 0; w < WALK_N; w++) begin : gen_walk
+      a_free_after_result :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (we_pb_free[w] && !free_q[w]) |-> answered[w] || !started[w]);
+
+      // Pooled and context slots go with their walk
+      always_comb begin
+        slot_owner[w] = 1'b0;
+        for (int s = 0; s < SLOT_N; s++) begin
+          if (slot_valid[s] && slot_walk[s] == w) slot_owner[w] = 1'b1;
+        end
+      end
+      a_free_no_slots :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (wk_state[w] == ST_FREE) |-> !slot_owner[w]);
+
+      // Beats only for walks waiting on one
+      assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
+          (wk_state[w] == ST_LB_WAIT && ev_rsp[w]);
+    end
+  endgenerate
+
+  // No join after the leaf check
+  a_join_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok |-> pb_we_join_valid && !closed[pb_we_join_walk] &&
+        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf));
+
+  // Answers only for walks waiting on them
+  a_lb_rsp_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT);
+  a_lb_beat_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
+  a_wc_lk_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT);
+  a_wc_fill_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0);
+  a_amo_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ax_we_amo_done |-> wk_state[ax_we_amo_done_walk] == ST_AMO_WAIT);
+
+  // AtomicCompare request held until taken
+  a_amo_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_ax_amo_valid && !ax_we_amo_ready |=> we_ax_amo_valid && $stable(
+      we_ax_amo_walk
+  ));
+
+  // A checked pointer issues its next read in the same cycle when a slot is free
+  a_step_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_fire && chk_next && rec_alloc_ready |-> we_lb_req_valid && we_lb_req_walk == chk_idx);
+
+  // A leaf with no A/D update, or a fault, answers in the next cycle
+  a_result_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_direct |=> we_pb_res_valid && we_pb_res_walk == $past(
+      chk_idx
+  ));
+
+  // Pool within its size
+  a_pool_size :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N);
+
+  // A fault carries no translation
+  a_fault_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_pb_res_valid && we_pb_res_fault != 4'd0 |-> we_pb_res_ppn == '0 && we_pb_res_perm == '0);
+
+endmodule

@@ -1,0 +1,1589 @@
+// Walk engine unit test
+
+module walk_env #(
+    parameter int SLOTS = 256,
+    parameter int SLOT_W = 8,
+    parameter bit POOL_TEST = 1'b0,
+    parameter int SEED = 1
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output int   passed,
+    output int   failed,
+    output logic finished
+);
+
+  localparam int WALK_N = 16;
+  localparam logic [2:0] SV39 = 3'd1;
+  localparam logic [2:0] SV48 = 3'd2;
+  localparam logic [2:0] SV57 = 3'd3;
+  localparam logic [7:0] F_V = 8'h01;
+  localparam logic [7:0] F_R = 8'h02;
+  localparam logic [7:0] F_W = 8'h04;
+  localparam logic [7:0] F_X = 8'h08;
+  localparam logic [7:0] F_U = 8'h10;
+  localparam logic [7:0] F_A = 8'h40;
+  localparam logic [7:0] F_D = 8'h80;
+  localparam logic [7:0] F_RWX = F_V | F_R | F_W | F_X | F_A | F_D;
+  localparam logic [3:0] FAULT_NONE = 4'd0;
+  localparam logic [3:0] FAULT_PAGE = 4'd1;
+  localparam logic [3:0] FAULT_ACCESS = 4'd3;
+  localparam logic [55:0] CTX_BASE = 56'h80_0000_0000;
+
+  typedef struct {
+    logic [15:0] ctxid;
+    logic [2:0]  mode;
+    logic [15:0] asid;
+    logic [13:0] vmid;
+    logic [43:0] root;
+    logic        adue;
+    logic        umode;
+  } ctx_t;
+
+  typedef struct {
+    logic [3:0]  fault;
+    logic [43:0] ppn;
+    logic [2:0]  size;
+    logic [7:0]  perm;
+    logic [2:0]  level;
+    bit          ad_missing;
+    logic [7:0]  need;
+  } ref_t;
+
+  typedef struct {
+    int          walk;
+    logic [55:0] addr;
+    longint      due;
+    bit          err;
+  } beat_t;
+
+  typedef struct {
+    int          walk;
+    logic [55:0] addr;
+    logic [63:0] swap;
+    logic [63:0] cmp;
+    longint      due;
+  } amo_t;
+
+  // DUT ports
+  logic pb_we_start_valid;
+  logic [3:0] pb_we_start_walk;
+  logic [15:0] pb_we_start_ctxid;
+  logic [63:0] pb_we_start_va;
+  logic [1:0] pb_we_start_acc;
+  logic [198:0] pb_we_start_ctx;
+  logic [49:0] pb_we_start_ctx_line;
+  logic [15:0] we_pb_free;
+  logic [15:0] we_pb_open;
+  logic pb_we_join_valid;
+  logic [3:0] pb_we_join_walk;
+  logic [1:0] pb_we_join_acc;
+  logic we_pb_join_ok;
+  logic we_pb_res_valid;
+  logic [3:0] we_pb_res_walk;
+  logic we_pb_res_kind;
+  logic [3:0] we_pb_res_fault;
+  logic [43:0] we_pb_res_ppn;
+  logic [2:0] we_pb_res_size;
+  logic [2:0] we_pb_res_span;
+  logic [7:0] we_pb_res_perm;
+  logic [7:0] we_pb_res_perm2;
+  logic [58:0] we_pb_res_gpa;
+  logic [2:0] we_pb_res_level;
+  logic we_lb_req_valid;
+  logic [3:0] we_lb_req_walk;
+  logic [55:0] we_lb_req_addr;
+  logic we_lb_req_bucket;
+  logic lb_we_rsp_valid;
+  logic [3:0] lb_we_rsp_walk;
+  logic [1:0] lb_we_rsp_status;
+  logic [63:0] lb_we_rsp_data;
+  logic lb_we_beat_valid;
+  logic [15:0] lb_we_beat_walks;
+  logic [127:0] lb_we_beat_data;
+  logic lb_we_beat_err;
+  logic lb_we_retry_wake;
+  logic we_wc_lk_valid;
+  logic [3:0] we_wc_lk_walk;
+  logic we_wc_lk_stage;
+  logic [2:0] we_wc_lk_mode;
+  logic [15:0] we_wc_lk_asid;
+  logic [13:0] we_wc_lk_vmid;
+  logic [43:0] we_wc_lk_root;
+  logic [1:0] we_wc_lk_s2mode;
+  logic [43:0] we_wc_lk_s2root;
+  logic [63:0] we_wc_lk_addr;
+  logic we_wc_lk_gt_ok;
+  logic wc_we_lk_valid;
+  logic [3:0] wc_we_lk_walk;
+  logic wc_we_lk_hit;
+  logic [2:0] wc_we_lk_level;
+  logic [43:0] wc_we_lk_ppn;
+  logic [7:0] wc_we_lk_index;
+  logic we_wc_fill_valid;
+  logic [3:0] we_wc_fill_walk;
+  logic [2:0] we_wc_fill_part;
+  logic [2:0] we_wc_fill_level;
+  logic we_wc_fill_stage;
+  logic [2:0] we_wc_fill_mode;
+  logic [15:0] we_wc_fill_asid;
+  logic [13:0] we_wc_fill_vmid;
+  logic [43:0] we_wc_fill_root;
+  logic [1:0] we_wc_fill_s2mode;
+  logic [43:0] we_wc_fill_s2root;
+  logic [63:0] we_wc_fill_addr;
+  logic [43:0] we_wc_fill_ppn;
+  logic [7:0] we_wc_fill_perm;
+  logic [2:0] we_wc_fill_size;
+  logic [49:0] we_wc_fill_line;
+  logic we_wc_fill_parent_v;
+  logic [7:0] we_wc_fill_parent;
+  logic we_wc_fill_gt_v;
+  logic [7:0] we_wc_fill_gt;
+  logic wc_we_fill_done;
+  logic [3:0] wc_we_fill_walk;
+  logic wc_we_fill_ok;
+  logic [7:0] wc_we_fill_index;
+  logic we_wc_rel_valid;
+  logic [3:0] we_wc_rel_walk;
+  logic [15:0] wc_we_replay;
+  logic we_ax_amo_valid;
+  logic ax_we_amo_ready;
+  logic [3:0] we_ax_amo_walk;
+  logic [55:0] we_ax_amo_addr;
+  logic [63:0] we_ax_amo_cmp;
+  logic [63:0] we_ax_amo_swap;
+  logic ax_we_amo_done;
+  logic [3:0] ax_we_amo_done_walk;
+  logic ax_we_amo_done_ok;
+  logic ax_we_amo_done_err;
+  logic cq_inv_valid;
+  logic [2:0] cq_inv_scope;
+  logic [15:0] cq_inv_ctxid;
+  logic [15:0] cq_inv_asid;
+  logic [13:0] cq_inv_vmid;
+  logic [63:0] cq_inv_va;
+  logic sn_we_inv_valid;
+  logic [49:0] sn_we_inv_line;
+
+  alb_walk_engine #(
+      .REC_SLOTS (SLOTS),
+      .REC_SLOT_W(SLOT_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pb_we_start_valid(pb_we_start_valid),
+      .pb_we_start_walk(pb_we_start_walk),
+      .pb_we_start_ctxid(pb_we_start_ctxid),
+      .pb_we_start_va(pb_we_start_va),
+      .pb_we_start_acc(pb_we_start_acc),
+      .pb_we_start_ctx(pb_we_start_ctx),
+      .pb_we_start_ctx_line(pb_we_start_ctx_line),
+      .we_pb_free(we_pb_free),
+      .we_pb_open(we_pb_open),
+      .pb_we_join_valid(pb_we_join_valid),
+      .pb_we_join_walk(pb_we_join_walk),
+      .pb_we_join_acc(pb_we_join_acc),
+      .we_pb_join_ok(we_pb_join_ok),
+      .we_pb_res_valid(we_pb_res_valid),
+      .we_pb_res_walk(we_pb_res_walk),
+      .we_pb_res_kind(we_pb_res_kind),
+      .we_pb_res_fault(we_pb_res_fault),
+      .we_pb_res_ppn(we_pb_res_ppn),
+      .we_pb_res_size(we_pb_res_size),
+      .we_pb_res_span(we_pb_res_span),
+      .we_pb_res_perm(we_pb_res_perm),
+      .we_pb_res_perm2(we_pb_res_perm2),
+      .we_pb_res_gpa(we_pb_res_gpa),
+      .we_pb_res_level(we_pb_res_level),
+      .we_lb_req_valid(we_lb_req_valid),
+      .we_lb_req_walk(we_lb_req_walk),
+      .we_lb_req_addr(we_lb_req_addr),
+      .we_lb_req_bucket(we_lb_req_bucket),
+      .lb_we_rsp_valid(lb_we_rsp_valid),
+      .lb_we_rsp_walk(lb_we_rsp_walk),
+      .lb_we_rsp_status(lb_we_rsp_status),
+      .lb_we_rsp_data(lb_we_rsp_data),
+      .lb_we_beat_valid(lb_we_beat_valid),
+      .lb_we_beat_walks(lb_we_beat_walks),
+      .lb_we_beat_data(lb_we_beat_data),
+      .lb_we_beat_err(lb_we_beat_err),
+      .lb_we_retry_wake(lb_we_retry_wake),
+      .we_wc_lk_valid(we_wc_lk_valid),
+      .we_wc_lk_walk(we_wc_lk_walk),
+      .we_wc_lk_stage(we_wc_lk_stage),
+      .we_wc_lk_mode(we_wc_lk_mode),
+      .we_wc_lk_asid(we_wc_lk_asid),
+      .we_wc_lk_vmid(we_wc_lk_vmid),
+      .we_wc_lk_root(we_wc_lk_root),
+      .we_wc_lk_s2mode(we_wc_lk_s2mode),
+      .we_wc_lk_s2root(we_wc_lk_s2root),
+      .we_wc_lk_addr(we_wc_lk_addr),
+      .we_wc_lk_gt_ok(we_wc_lk_gt_ok),
+      .wc_we_lk_valid(wc_we_lk_valid),
+      .wc_we_lk_walk(wc_we_lk_walk),
+      .wc_we_lk_hit(wc_we_lk_hit),
+      .wc_we_lk_level(wc_we_lk_level),
+      .wc_we_lk_ppn(wc_we_lk_ppn),
+      .wc_we_lk_index(wc_we_lk_index),
+      .wc_we_lk_gt(1'b0),
+      .wc_we_lk_perm(8'h00),
+      .wc_we_lk_size(3'd0),
+      .we_wc_fill_valid(we_wc_fill_valid),
+      .we_wc_fill_walk(we_wc_fill_walk),
+      .we_wc_fill_part(we_wc_fill_part),
+      .we_wc_fill_level(we_wc_fill_level),
+      .we_wc_fill_stage(we_wc_fill_stage),
+      .we_wc_fill_mode(we_wc_fill_mode),
+      .we_wc_fill_asid(we_wc_fill_asid),
+      .we_wc_fill_vmid(we_wc_fill_vmid),
+      .we_wc_fill_root(we_wc_fill_root),
+      .we_wc_fill_s2mode(we_wc_fill_s2mode),
+      .we_wc_fill_s2root(we_wc_fill_s2root),
+      .we_wc_fill_addr(we_wc_fill_addr),
+      .we_wc_fill_ppn(we_wc_fill_ppn),
+      .we_wc_fill_perm(we_wc_fill_perm),
+      .we_wc_fill_size(we_wc_fill_size),
+      .we_wc_fill_line(we_wc_fill_line),
+      .we_wc_fill_parent_v(we_wc_fill_parent_v),
+      .we_wc_fill_parent(we_wc_fill_parent),
+      .we_wc_fill_gt_v(we_wc_fill_gt_v),
+      .we_wc_fill_gt(we_wc_fill_gt),
+      .wc_we_fill_done(wc_we_fill_done),
+      .wc_we_fill_walk(wc_we_fill_walk),
+      .wc_we_fill_ok(wc_we_fill_ok),
+      .wc_we_fill_index(wc_we_fill_index),
+      .we_wc_rel_valid(we_wc_rel_valid),
+      .we_wc_rel_walk(we_wc_rel_walk),
+      .wc_we_replay(wc_we_replay),
+      .we_ax_amo_valid(we_ax_amo_valid),
+      .ax_we_amo_ready(ax_we_amo_ready),
+      .we_ax_amo_walk(we_ax_amo_walk),
+      .we_ax_amo_addr(we_ax_amo_addr),
+      .we_ax_amo_cmp(we_ax_amo_cmp),
+      .we_ax_amo_swap(we_ax_amo_swap),
+      .ax_we_amo_done(ax_we_amo_done),
+      .ax_we_amo_done_walk(ax_we_amo_done_walk),
+      .ax_we_amo_done_ok(ax_we_amo_done_ok),
+      .ax_we_amo_done_err(ax_we_amo_done_err),
+      .cq_inv_valid(cq_inv_valid),
+      .cq_inv_scope(cq_inv_scope),
+      .cq_inv_ctxid(cq_inv_ctxid),
+      .cq_inv_asid(cq_inv_asid),
+      .cq_inv_vmid(cq_inv_vmid),
+      .cq_inv_va(cq_inv_va),
+      .sn_we_inv_valid(sn_we_inv_valid),
+      .sn_we_inv_line(sn_we_inv_line)
+  );
+
+  // Checks
+  task automatic check(input bit cond, input string msg);
+    if (cond) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0t] FAIL: %s", $time, msg);
+    end
+  endtask
+
+  // Memory image
+  logic [63:0] mem[longint unsigned];
+  longint unsigned next_page;
+  bit err_addr[longint unsigned];
+  bit amo_err_addr[longint unsigned];
+  logic [63:0] amo_mutate[longint unsigned];
+  bit hold_addr[longint unsigned];
+  longint cyc;
+
+  function automatic logic [63:0] mem_rd(input logic [55:0] addr);
+    longint unsigned key = longint'(addr) >> 3;
+    return mem.exists(key) ? mem[key] : 64'd0;
+  endfunction
+
+  function automatic void mem_wr(input logic [55:0] addr, input logic [63:0] data);
+    mem[longint'(addr)>>3] = data;
+  endfunction
+
+  function automatic logic [43:0] new_page();
+    next_page++;
+    return 44'(next_page);
+  endfunction
+
+  function automatic int top_level(input logic [2:0] mode);
+    return (mode == SV39) ? 2 : (mode == SV48) ? 3 : 4;
+  endfunction
+
+  function automatic logic [8:0] vpn(input logic [63:0] va, input int level);
+    return va[12+9*level+:9];
+  endfunction
+
+  function automatic logic [55:0] pte_addr(input logic [43:0] table_ppn, input logic [63:0] va,
+                                           input int level);
+    return {table_ppn, vpn(va, level), 3'b000};
+  endfunction
+
+  function automatic logic [63:0] make_pte(input logic [43:0] ppn, input logic [7:0] flags);
+    return {10'd0, ppn, 2'b00, flags};
+  endfunction
+
+  // Build the path to a leaf and return the leaf PTE address
+  function automatic logic [55:0] map(input ctx_t c, input logic [63:0] va, input int leaf_level,
+                                      input logic [63:0] leaf);
+    logic [43:0] table_ppn = c.root;
+    logic [63:0] pte;
+    for (int level = top_level(c.mode); level > leaf_level; level--) begin
+      pte = mem_rd(pte_addr(table_ppn, va, level));
+      if (!(pte[0] && pte[3:1] == 3'b000)) begin
+        pte = make_pte(new_page(), F_V);
+        mem_wr(pte_addr(table_ppn, va, level), pte);
+      end
+      table_ppn = pte[53:10];
+    end
+    mem_wr(pte_addr(table_ppn, va, leaf_level), leaf);
+    return pte_addr(table_ppn, va, leaf_level);
+  endfunction
+
+  // Address of the PTE read at a level, following valid pointers
+  function automatic logic [55:0] path_addr(input ctx_t c, input logic [63:0] va, input int level);
+    logic [43:0] table_ppn = c.root;
+    logic [63:0] pte;
+    for (int l = top_level(c.mode); l > level; l--) begin
+      pte = mem_rd(pte_addr(table_ppn, va, l));
+      table_ppn = pte[53:10];
+    end
+    return pte_addr(table_ppn, va, level);
+  endfunction
+
+  function automatic logic [198:0] bundle(input ctx_t c);
+    logic [198:0] b = '0;
+    b[0] = 1'b1;
+    b[3:1] = c.mode;
+    b[6] = c.adue;
+    b[23:8] = c.asid;
+    b[37:24] = c.vmid;
+    b[81:38] = c.root;
+    b[126] = c.umode;
+    return b;
+  endfunction
+
+  // Reference walk from the behaviour rules, over the memory as it stands
+  function automatic ref_t ref_walk(input ctx_t c, input logic [63:0] va, input logic [2:0] acc);
+    ref_t r;
+    logic [43:0] table_ppn = c.root;
+    int top = top_level(c.mode);
+    int sign_bit = (c.mode == SV39) ? 38 : (c.mode == SV48) ? 47 : 56;
+    logic [63:0] pte;
+    logic [43:0] ppn;
+    logic [55:0] addr;
+    bit pr, pw, px, uok;
+    r = '{
+        fault: FAULT_PAGE,
+        ppn: 0,
+        size: 0,
+        perm: 0,
+        level: 3'(top),
+        ad_missing: 0,
+        need: 0
+    };
+    for (int b = sign_bit + 1; b < 64; b++) begin
+      if (va[b] != va[sign_bit]) return r;
+    end
+    for (int level = top; level >= 0; level--) begin
+      r.level = 3'(level);
+      addr = pte_addr(table_ppn, va, level);
+      if (err_addr.exists(longint'(addr))) begin
+        r.fault = FAULT_ACCESS;
+        return r;
+      end
+      pte = mem_rd(addr);
+      ppn = pte[53:10];
+      if (!pte[0] || pte[60:54] != 0 || pte[62:61] != 0) return r;
+      if (pte[3:1] == 3'b000) begin
+        if (pte[7] || pte[6] || pte[4] || pte[63] || level == 0) return r;
+        table_ppn = ppn;
+        continue;
+      end
+      if (pte[2] && !pte[1]) return r;
+      if (level == 4) return r;
+      if (pte[63] && !(level == 0 && ppn[3:0] == 4'b1000)) return r;
+      if (level > 0 && (ppn & ((44'd1 << (9 * level)) - 1)) != 0) return r;
+      uok = (pte[4] == c.umode);
+      pr = acc[0] && pte[1] && uok;
+      pw = acc[1] && pte[2] && uok;
+      px = acc[2] && pte[3] && uok;
+      r.need = ((pr || pw || px) ? F_A : 8'h00) | (pw ? F_D : 8'h00);
+      if (c.adue && (((pr || pw || px) && !pte[6]) || (pw && !pte[7]))) begin
+        if (amo_err_addr.exists(longint'(addr))) begin
+          r.fault = FAULT_ACCESS;
+          return r;
+        end
+        r.ad_missing = 1;
+      end
+      r.fault = FAULT_NONE;
+      r.perm  = pte[7:0];
+      if (level == 0 && pte[63]) begin
+        r.ppn  = {ppn[43:4], va[15:12]};
+        r.size = 3'd1;
+      end else if (level == 0) begin
+        r.ppn  = ppn;
+        r.size = 3'd0;
+      end else begin
+        r.ppn = (ppn & ~((44'd1 << (9 * level)) - 1)) | 44'(va[12+:36] & ((36'd1 << (9 * level)) - 1));
+        r.size = 3'(level + 1);
+      end
+      return r;
+    end
+    return r;
+  endfunction
+
+  // Walk bookkeeping on the pending-buffer side
+  ctx_t w_ctx[WALK_N];
+  logic [63:0] w_va[WALK_N];
+  logic [2:0] w_acc[WALK_N];
+  bit w_active[WALK_N];
+  bit w_expect_redo[WALK_N];
+  int w_hit_level[WALK_N];
+  int w_replays[WALK_N];
+  int w_results[WALK_N];
+  logic w_last_kind[WALK_N];
+  int w_amos[WALK_N];
+  int w_lookups[WALK_N];
+  int lb_count[longint unsigned];
+  int w_pins[WALK_N];
+  int w_fills[WALK_N];
+  int w_fills_out[WALK_N];
+  int w_start_level[WALK_N];
+  bit w_dropped[WALK_N];
+  int w_par_kind[WALK_N][5];
+  logic [7:0] w_par_index[WALK_N][5];
+  int total_results;
+  int lb_hit_pct;
+  logic [49:0] recent_lines[$];
+  bit disturb_en;
+  int disturbs;
+  int lb_wait_pct;
+  int lb_wait_max;
+  int lb_wait_min;
+  int wc_drop_pct;
+  int amo_ready_pct;
+  bit join_en;
+  int force_join_walk;
+  logic [1:0] force_join_acc;
+  int joins_ok;
+  int start_order[$];
+  int pool_oldest;
+  bit pool_oldest_replayed;
+  logic [7:0] wc_next_index;
+
+  // Line-buffer model: answers two cycles after the request
+  logic rq1_valid;
+  logic [3:0] rq1_walk;
+  logic [55:0] rq1_addr;
+  beat_t beats[$];
+  longint wakes[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq1_valid <= 1'b0;
+      lb_we_rsp_valid <= 1'b0;
+      lb_we_beat_valid <= 1'b0;
+      lb_we_retry_wake <= 1'b0;
+      lb_we_rsp_walk <= '0;
+      lb_we_rsp_status <= '0;
+      lb_we_rsp_data <= '0;
+      lb_we_beat_walks <= '0;
+      lb_we_beat_data <= '0;
+      lb_we_beat_err <= 1'b0;
+    end else begin
+      rq1_valid <= we_lb_req_valid;
+      rq1_walk  <= we_lb_req_walk;
+      rq1_addr  <= we_lb_req_addr;
+      if (we_lb_req_valid) begin
+        automatic longint unsigned key = {8'd0, we_lb_req_addr} >> 6;
+        check(we_lb_req_addr[2:0] == 0 && !we_lb_req_bucket, "line-buffer request aligned");
+        lb_count[key] = lb_count.exists(key) ? lb_count[key] + 1 : 1;
+        recent_lines.push_back(50'(key));
+        if (recent_lines.size() > 32) recent_lines.pop_front();
+      end
+
+      // Answer the request of two cycles ago
+      lb_we_rsp_valid <= rq1_valid;
+      lb_we_rsp_walk  <= rq1_walk;
+      lb_we_rsp_data  <= 'x;
+      if (rq1_valid) begin
+        automatic int pick = $urandom_range(99);
+        automatic longint unsigned key = longint'(rq1_addr);
+        if (err_addr.exists(
+                key
+            ) || hold_addr.exists(
+                key
+            ) || (pick >= lb_hit_pct && pick < lb_hit_pct + lb_wait_pct)) begin
+          lb_we_rsp_status <= 2'd1;
+          beats.push_back('{walk: int'(rq1_walk), addr: rq1_addr,
+                          due: cyc + 2 + lb_wait_min + $urandom_range(lb_wait_max),
+                          err: err_addr.exists(key)});
+        end else if (pick < lb_hit_pct) begin
+          lb_we_rsp_status <= 2'd0;
+          lb_we_rsp_data   <= mem_rd(rq1_addr);
+        end else begin
+          lb_we_rsp_status <= 2'd2;
+          wakes.push_back(cyc + $urandom_range(8));
+        end
+      end
+
+      // Deliver one beat, with every walk waiting on the same 16 bytes
+      lb_we_beat_valid <= 1'b0;
+      lb_we_beat_walks <= '0;
+      lb_we_beat_data  <= 'x;
+      lb_we_beat_err   <= 1'b0;
+      begin
+        automatic int first = -1;
+        automatic logic [15:0] walks = '0;
+        for (int i = 0; i < beats.size(); i++) begin
+          if (beats[i].due <= cyc && !hold_addr.exists(longint'(beats[i].addr))) begin
+            if (first < 0) first = i;
+            if (beats[i].addr[55:4] == beats[first].addr[55:4] &&
+                beats[i].err == beats[first].err) begin
+              walks[beats[i].walk] = 1'b1;
+            end
+          end
+        end
+        if (first >= 0) begin
+          automatic logic [55:0] base = {beats[first].addr[55:4], 4'b0000};
+          lb_we_beat_valid <= 1'b1;
+          lb_we_beat_walks <= walks;
+          lb_we_beat_err   <= beats[first].err;
+          lb_we_beat_data  <= {mem_rd(base + 56'd8), mem_rd(base)};
+          for (int i = beats.size() - 1; i >= 0; i--) begin
+            if (walks[beats[i].walk] && beats[i].addr[55:4] == base[55:4]) beats.delete(i);
+          end
+        end
+      end
+
+      // Wake retried walks
+      lb_we_retry_wake <= 1'b0;
+      for (int i = wakes.size() - 1; i >= 0; i--) begin
+        if (wakes[i] <= cyc) begin
+          lb_we_retry_wake <= 1'b1;
+          wakes.delete(i);
+        end
+      end
+    end
+  end
+
+  // Walk-cache model: hits at the level chosen for the walk, fills checked against the links
+  logic lk1_valid;
+  logic [3:0] lk1_walk;
+  logic fl1_valid;
+  logic [3:0] fl1_walk;
+  logic [2:0] fl1_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk1_valid <= 1'b0;
+      fl1_valid <= 1'b0;
+      wc_we_lk_valid <= 1'b0;
+      wc_we_fill_done <= 1'b0;
+      wc_we_lk_walk <= '0;
+      wc_we_lk_hit <= 1'b0;
+      wc_we_lk_level <= '0;
+      wc_we_lk_ppn <= '0;
+      wc_we_lk_index <= '0;
+      wc_we_fill_walk <= '0;
+      wc_we_fill_ok <= 1'b0;
+      wc_we_fill_index <= '0;
+      wc_next_index <= 8'd1;
+    end else begin
+      lk1_valid <= we_wc_lk_valid;
+      lk1_walk  <= we_wc_lk_walk;
+      if (we_wc_lk_valid) begin
+        automatic int w = int'(we_wc_lk_walk);
+        check(
+            we_wc_lk_stage == 0 && we_wc_lk_mode == w_ctx[w].mode &&
+              we_wc_lk_asid == w_ctx[w].asid && we_wc_lk_vmid == 0 &&
+              we_wc_lk_root == w_ctx[w].root && we_wc_lk_addr == w_va[w] &&
+              we_wc_lk_s2mode == 0 && we_wc_lk_s2root == 0 && !we_wc_lk_gt_ok,
+            "walk-cache lookup tags");
+        w_lookups[w]++;
+      end
+
+      // Answer the lookup of two cycles ago
+      wc_we_lk_valid <= lk1_valid;
+      wc_we_lk_walk  <= lk1_walk;
+      if (lk1_valid) begin
+        automatic int w = int'(lk1_walk);
+        automatic int hl = w_hit_level[w];
+        automatic logic [55:0] addr;
+        automatic logic [63:0] pte;
+        automatic bit ok = (hl >= 0 && hl < top_level(w_ctx[w].mode));
+        automatic logic [43:0] table_ppn = w_ctx[w].root;
+        for (int l = top_level(w_ctx[w].mode); ok && l > hl; l--) begin
+          addr = pte_addr(table_ppn, w_va[w], l);
+          pte  = mem_rd(addr);
+          if (!(pte[0] && pte[3:1] == 0)) ok = 0;
+          table_ppn = pte[53:10];
+        end
+        for (int l = 0; l < 5; l++) w_par_kind[w][l] = 0;
+        w_fills[w] = 0;
+        w_dropped[w] = 0;
+        w_start_level[w] = ok ? hl : top_level(w_ctx[w].mode);
+        wc_we_lk_hit <= ok;
+        if (ok) begin
+          wc_we_lk_level <= 3'(hl);
+          wc_we_lk_ppn   <= table_ppn;
+          wc_we_lk_index <= wc_next_index;
+          w_par_kind[w][hl]  = 2;
+          w_par_index[w][hl] = wc_next_index;
+          wc_next_index <= wc_next_index + 8'd1;
+          w_pins[w]++;
+        end else begin
+          w_par_kind[w][top_level(w_ctx[w].mode)] = 1;
+        end
+      end
+
+      // Check a fill against the walk's links
+      fl1_valid <= we_wc_fill_valid;
+      fl1_walk  <= we_wc_fill_walk;
+      fl1_level <= we_wc_fill_level;
+      if (we_wc_fill_valid) begin
+        automatic int w = int'(we_wc_fill_walk);
+        automatic int l = int'(we_wc_fill_level) + 1;
+        automatic logic [55:0] addr = path_addr(w_ctx[w], w_va[w], l);
+        check(we_wc_fill_part == 3'(3 - int'(we_wc_fill_level)) && we_wc_fill_stage == 0,
+              "fill partition");
+        check(
+            we_wc_fill_asid == w_ctx[w].asid && we_wc_fill_root == w_ctx[w].root &&
+              we_wc_fill_mode == w_ctx[w].mode && we_wc_fill_vmid == 0 &&
+              we_wc_fill_addr == w_va[w] && !we_wc_fill_gt_v,
+            "fill tags");
+        check(we_wc_fill_line == addr[55:6] && we_wc_fill_ppn == mem_rd(addr) >> 10,
+              "fill source line and table");
+        w_fills[w]++;
+        w_fills_out[w]++;
+        check(w_par_kind[w][l] != 0, $sformatf("fill of walk %0d level %0d has a parent", w, l));
+        if (w_par_kind[w][l] == 1) begin
+          check(!we_wc_fill_parent_v, "fill from the root has no parent");
+        end else if (w_par_kind[w][l] == 2) begin
+          check(we_wc_fill_parent_v && we_wc_fill_parent == w_par_index[w][l], $sformatf(
+                "fill of walk %0d level %0d parent %0d expected %0d",
+                w,
+                l,
+                we_wc_fill_parent,
+                w_par_index[w][l]
+                ));
+        end
+      end
+
+      // Answer the fill of two cycles ago
+      wc_we_fill_done <= fl1_valid;
+      wc_we_fill_walk <= fl1_walk;
+      if (fl1_valid) begin
+        automatic int w = int'(fl1_walk);
+        automatic bit ok = ($urandom_range(99) >= wc_drop_pct);
+        w_fills_out[w]--;
+        wc_we_fill_ok <= ok;
+        wc_we_fill_index <= wc_next_index;
+        wc_next_index <= wc_next_index + 8'd1;
+        if (ok) begin
+          w_par_kind[w][fl1_level]  = 2;
+          w_par_index[w][fl1_level] = wc_next_index;
+          w_pins[w]++;
+        end else begin
+          for (int l = 0; l <= int'(fl1_level); l++) w_par_kind[w][l] = 0;
+          w_dropped[w] = 1;
+        end
+      end
+    end
+  end
+
+  // AtomicCompare model
+  amo_t amos[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ax_we_amo_ready <= 1'b0;
+      ax_we_amo_done <= 1'b0;
+      ax_we_amo_done_walk <= '0;
+      ax_we_amo_done_ok <= 1'b0;
+      ax_we_amo_done_err <= 1'b0;
+    end else begin
+      if (we_ax_amo_valid && ax_we_amo_ready) begin
+        automatic int w = int'(we_ax_amo_walk);
+        automatic logic [63:0] cmp = we_ax_amo_cmp;
+        automatic bit uok = (cmp[4] == w_ctx[w].umode);
+        automatic bit pw = w_acc[w][1] && cmp[2] && uok;
+        automatic bit pany = (w_acc[w][0] && cmp[1] && uok) || pw || (w_acc[w][2] && cmp[3] && uok);
+        check(we_ax_amo_swap == (cmp | (pany ? 64'(F_A) : 64'd0) | (pw ? 64'(F_D) : 64'd0)),
+              "AtomicCompare swap value");
+        check(w_ctx[w].adue, "AtomicCompare only with ADUE set");
+        amos.push_back('{walk: w, addr: we_ax_amo_addr, swap: we_ax_amo_swap, cmp: cmp,
+                       due: cyc + 3 + $urandom_range(12)});
+        w_amos[w]++;
+      end
+      ax_we_amo_ready <= ($urandom_range(99) < amo_ready_pct);
+      ax_we_amo_done  <= 1'b0;
+      if (amos.size() > 0 && amos[0].due <= cyc) begin
+        automatic longint unsigned key = longint'(amos[0].addr);
+        ax_we_amo_done <= 1'b1;
+        ax_we_amo_done_walk <= 4'(amos[0].walk);
+        if (amo_mutate.exists(key)) begin
+          mem_wr(amos[0].addr, amo_mutate[key]);
+          amo_mutate.delete(key);
+        end
+        if (amo_err_addr.exists(key)) begin
+          ax_we_amo_done_ok  <= 1'b0;
+          ax_we_amo_done_err <= 1'b1;
+        end else if (mem_rd(amos[0].addr) == amos[0].cmp) begin
+          mem_wr(amos[0].addr, amos[0].swap);
+          ax_we_amo_done_ok  <= 1'b1;
+          ax_we_amo_done_err <= 1'b0;
+        end else begin
+          ax_we_amo_done_ok  <= 1'b0;
+          ax_we_amo_done_err <= 1'b0;
+        end
+        amos.pop_front();
+      end
+    end
+  end
+
+  // INVAL scope as the pending buffer sees a walk in flight
+  function automatic bit inv_scope(input int w);
+    logic [63:0] va = w_va[w];
+    bit va_hit = (w_ctx[w].mode == SV39) ? (va[63:30] == cq_inv_va[63:30]) :
+        (va[63:39] == cq_inv_va[63:39]);
+    case (cq_inv_scope)
+      3'd0: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == 0) && va_hit;
+      3'd1: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == 0);
+      3'd2: return (cq_inv_vmid == 0);
+      3'd3: return (w_ctx[w].ctxid == cq_inv_ctxid);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Pending-buffer side: joins, INVAL bookkeeping and result checks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_we_join_valid <= 1'b0;
+      pb_we_join_walk <= '0;
+      pb_we_join_acc <= '0;
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+      if (pb_we_join_valid && we_pb_join_ok) begin
+        check(w_active[pb_we_join_walk] && w_results[pb_we_join_walk] >= 0, "join to a live walk");
+        w_acc[pb_we_join_walk] = w_acc[pb_we_join_walk] | (3'b001 << pb_we_join_acc);
+        joins_ok++;
+      end
+      pb_we_join_valid <= 1'b0;
+      if (force_join_walk >= 0) begin
+        pb_we_join_valid <= 1'b1;
+        pb_we_join_walk  <= 4'(force_join_walk);
+        pb_we_join_acc   <= force_join_acc;
+        force_join_walk = -1;
+      end else if (join_en && $urandom_range(3) == 0) begin
+        pb_we_join_valid <= 1'b1;
+        pb_we_join_walk  <= 4'($urandom_range(WALK_N - 1));
+        pb_we_join_acc   <= 2'($urandom_range(2));
+      end
+
+      if (cq_inv_valid) begin
+        for (int w = 0; w < WALK_N; w++) begin
+          if (w_active[w] && inv_scope(w)) w_expect_redo[w] = 1;
+        end
+      end
+
+      if (we_pb_res_valid) begin
+        automatic int w = int'(we_pb_res_walk);
+        check(w_active[w], $sformatf("result for walk %0d in flight", w));
+        check(we_wc_rel_valid && we_wc_rel_walk == we_pb_res_walk, "release with the result");
+        w_last_kind[w] = we_pb_res_kind;
+        if (w_expect_redo[w]) begin
+          check(we_pb_res_kind == 1'b1, $sformatf("walk %0d answers REDO", w));
+        end else begin
+          automatic ref_t r = ref_walk(w_ctx[w], w_va[w], w_acc[w]);
+          // Another walk may set A or D after this walk read the leaf
+          automatic
+          bit
+          perm_ok = (we_pb_res_perm == r.perm) ||
+              (((we_pb_res_perm ^ r.perm) & ~(F_A | F_D)) == 0 &&
+               (we_pb_res_perm & ~r.perm & (F_A | F_D)) == 0 &&
+               (!w_ctx[w].adue || (we_pb_res_perm & r.need) == r.need));
+          check(we_pb_res_kind == 1'b0, $sformatf("walk %0d answers DONE", w));
+          check(
+              we_pb_res_fault == r.fault && we_pb_res_ppn == r.ppn && we_pb_res_size == r.size &&
+                we_pb_res_span == r.size && perm_ok &&
+                we_pb_res_level == r.level,
+              $sformatf(
+              "walk %0d va %h: fault %0d ppn %h size %0d perm %h level %0d, expected %0d %h %0d %h %0d",
+              w,
+              w_va[w],
+              we_pb_res_fault,
+              we_pb_res_ppn,
+              we_pb_res_size,
+              we_pb_res_perm,
+              we_pb_res_level,
+              r.fault,
+              r.ppn,
+              r.size,
+              r.perm,
+              r.level
+              ));
+          check(!r.ad_missing, $sformatf("walk %0d A/D updated before the result", w));
+          if (r.fault == FAULT_NONE && !w_dropped[w]) begin
+            check(w_fills[w] >= w_start_level[w] - int'(r.level), $sformatf(
+                  "walk %0d filled every pointer it read (%0d from level %0d to %0d)",
+                  w,
+                  w_fills[w],
+                  w_start_level[w],
+                  r.level
+                  ));
+          end
+          check(we_pb_res_perm2 == 8'hff && we_pb_res_gpa == 0, "single-stage result fields");
+        end
+        w_active[w] = 0;
+        w_results[w]++;
+        w_pins[w] = 0;
+        total_results++;
+        for (int i = 0; i < start_order.size(); i++) begin
+          if (start_order[i] == w) begin
+            start_order.delete(i);
+            break;
+          end
+        end
+      end else if (we_wc_rel_valid) begin
+        automatic int w = int'(we_wc_rel_walk);
+        check(w_fills_out[w] == 0, $sformatf("walk %0d replays with no fill outstanding", w));
+        w_replays[w]++;
+        w_pins[w] = 0;
+        if (POOL_TEST && w == pool_oldest) pool_oldest_replayed = 1;
+      end
+    end
+  end
+
+  // Start a walk on a free context
+  task automatic start_walk(input ctx_t c, input logic [63:0] va, input logic [1:0] acc,
+                            input int hit_level, output int walk, input bit with_inval = 0);
+    walk = -1;
+    while (walk < 0) begin
+      @(negedge clk);
+      for (int w = 0; w < WALK_N; w++) begin
+        if (walk < 0 && we_pb_free[w] && !w_active[w]) walk = w;
+      end
+    end
+    w_ctx[walk] = c;
+    w_va[walk] = va;
+    w_acc[walk] = 3'b001 << acc;
+    w_active[walk] = 1;
+    w_expect_redo[walk] = 0;
+    w_hit_level[walk] = hit_level;
+    start_order.push_back(walk);
+    pb_we_start_valid = 1'b1;
+    pb_we_start_walk = 4'(walk);
+    pb_we_start_ctxid = c.ctxid;
+    pb_we_start_va = va;
+    pb_we_start_acc = acc;
+    pb_we_start_ctx = bundle(c);
+    pb_we_start_ctx_line = 50'((CTX_BASE >> 6) + 56'(c.ctxid));
+    if (with_inval) begin
+      cq_inv_valid = 1'b1;
+      cq_inv_scope = 3'd4;
+    end
+    @(negedge clk);
+    pb_we_start_valid = 1'b0;
+    cq_inv_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit, input string what);
+    int n = 0;
+    bit busy = 1;
+    while (busy && n < limit) begin
+      @(negedge clk);
+      n++;
+      busy = 0;
+      for (int w = 0; w < WALK_N; w++) busy |= w_active[w];
+    end
+    check(!busy, $sformatf("%s finishes within %0d cycles", what, limit));
+    for (int w = 0; w < WALK_N; w++) w_active[w] = 0;
+  endtask
+
+  task automatic walk_one(input ctx_t c, input logic [63:0] va, input logic [1:0] acc,
+                          input int hit_level, input string what);
+    int w;
+    start_walk(c, va, acc, hit_level, w);
+    wait_idle(2000, what);
+  endtask
+
+  task automatic inval(input logic [2:0] scope, input logic [15:0] ctxid, input logic [15:0] asid,
+                       input logic [63:0] va);
+    @(negedge clk);
+    cq_inv_valid = 1'b1;
+    cq_inv_scope = scope;
+    cq_inv_ctxid = ctxid;
+    cq_inv_asid = asid;
+    cq_inv_vmid = '0;
+    cq_inv_va = va;
+    @(negedge clk);
+    cq_inv_valid = 1'b0;
+  endtask
+
+  task automatic snoop(input logic [49:0] line);
+    @(negedge clk);
+    sn_we_inv_valid = 1'b1;
+    sn_we_inv_line  = line;
+    @(negedge clk);
+    sn_we_inv_valid = 1'b0;
+  endtask
+
+  function automatic ctx_t new_ctx(input logic [15:0] ctxid, input logic [2:0] mode, input bit adue,
+                                   input bit umode);
+    ctx_t c;
+    c.ctxid = ctxid;
+    c.mode  = mode;
+    c.asid  = ctxid + 16'h100;
+    c.vmid  = 14'h5;
+    c.root  = new_page();
+    c.adue  = adue;
+    c.umode = umode;
+    return c;
+  endfunction
+
+  function automatic logic [63:0] canon(input logic [2:0] mode, input logic [63:0] va);
+    int s = (mode == SV39) ? 38 : (mode == SV48) ? 47 : 56;
+    logic [63:0] v = va;
+    for (int b = s + 1; b < 64; b++) v[b] = v[s];
+    return {v[63:12], 12'h000};
+  endfunction
+
+  function automatic logic [63:0] leaf_pte(input int level, input logic [7:0] flags);
+    logic [43:0] ppn = {12'h001, 32'($urandom())};
+    ppn = ppn & ~((44'd1 << (9 * level)) - 1);
+    return make_pte(ppn, flags);
+  endfunction
+
+  // Page sizes, with hits and waits and with walk-cache skips
+  task automatic test_sizes();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] napot;
+    $display("[%0t] test: page sizes", $time);
+    for (int mode = 1; mode <= 3; mode++) begin
+      for (int level = 0; level <= top_level(3'(mode)) && level < 4; level++) begin
+        for (int variant = 0; variant < 4; variant++) begin
+          c  = new_ctx(16'(mode * 16 + level), 3'(mode), variant[0], 1'b0);
+          va = canon(3'(mode), {$urandom(), $urandom()});
+          void'(map(c, va, level, leaf_pte(level, F_RWX)));
+          lb_hit_pct  = variant[1] ? 0 : 100;
+          lb_wait_pct = variant[1] ? 100 : 0;
+          walk_one(c, va, 2'($urandom_range(2)), variant[0] ? level : -1, $sformatf(
+                   "mode %0d leaf level %0d variant %0d", mode, level, variant));
+        end
+      end
+      // Svnapot 64 KiB
+      c = new_ctx(16'(mode * 16 + 9), 3'(mode), 1'b0, 1'b1);
+      va = canon(3'(mode), {$urandom(), $urandom()});
+      napot = make_pte({40'(next_page + 64'h1000), 4'b1000}, F_RWX | F_U);
+      napot[63] = 1'b1;
+      void'(map(c, va, 0, napot));
+      walk_one(c, va, 2'd0, -1, "Svnapot 64 KiB");
+    end
+  endtask
+
+  // Every PTE fault, at the leaf and on the way
+  task automatic test_faults();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] bad[$];
+    int lvl[$];
+    $display("[%0t] test: PTE faults", $time);
+    lb_hit_pct  = 50;
+    lb_wait_pct = 50;
+    bad.push_back(make_pte(44'h1234, F_R | F_A));
+    lvl.push_back(0);  // V clear
+    bad.push_back(make_pte(44'h1234, F_V | F_W | F_A | F_D));
+    lvl.push_back(0);  // W without R
+    bad.push_back(make_pte(44'h1234, F_RWX) | (64'd1 << 54));
+    lvl.push_back(0);  // reserved
+    bad.push_back(make_pte(44'h1234, F_RWX) | (64'd1 << 60));
+    lvl.push_back(1);  // reserved
+    bad.push_back(make_pte(44'h1234, F_RWX) | (64'd1 << 61));
+    lvl.push_back(0);  // PBMT
+    bad.push_back(make_pte(44'h1234, F_V) | (64'd2 << 61));
+    lvl.push_back(1);  // PBMT pointer
+    bad.push_back(make_pte(new_page(), F_V | F_A));
+    lvl.push_back(1);  // pointer A
+    bad.push_back(make_pte(new_page(), F_V | F_D));
+    lvl.push_back(2);  // pointer D
+    bad.push_back(make_pte(new_page(), F_V | F_U));
+    lvl.push_back(1);  // pointer U
+    bad.push_back(make_pte(new_page(), F_V) | (64'd1 << 63));
+    lvl.push_back(1);  // pointer N
+    bad.push_back(make_pte(new_page(), F_V));
+    lvl.push_back(0);  // pointer at level 0
+    bad.push_back(make_pte(44'h1201, F_RWX));
+    lvl.push_back(1);  // misaligned 2 MiB
+    bad.push_back(make_pte(44'h40200, F_RWX));
+    lvl.push_back(2);  // misaligned 1 GiB
+    bad.push_back(make_pte(44'h8000100, F_RWX));
+    lvl.push_back(3);  // misaligned 512 GiB
+    bad.push_back(make_pte(44'h1208, F_RWX) | (64'd1 << 63));
+    lvl.push_back(1);  // N above 0
+    bad.push_back(make_pte(44'h1204, F_RWX) | (64'd1 << 63));
+    lvl.push_back(0);  // bad N
+    for (int i = 0; i < bad.size(); i++) begin
+      c  = new_ctx(16'(200 + i), (lvl[i] == 3) ? SV57 : SV48, 1'b0, 1'b0);
+      va = canon(c.mode, {$urandom(), $urandom()});
+      void'(map(c, va, lvl[i], bad[i]));
+      walk_one(c, va, 2'd0, -1, $sformatf("fault case %0d", i));
+    end
+
+    // Sv57 leaf at level 4
+    c  = new_ctx(16'(240), SV57, 1'b0, 1'b0);
+    va = canon(SV57, {$urandom(), $urandom()});
+    void'(map(c, va, 4, make_pte(44'h0, F_RWX)));
+    walk_one(c, va, 2'd0, -1, "Sv57 level-4 leaf");
+
+    // Non-canonical VAs
+    for (int mode = 1; mode <= 3; mode++) begin
+      c  = new_ctx(16'(241 + mode), 3'(mode), 1'b0, 1'b0);
+      va = canon(3'(mode), {$urandom(), $urandom()}) ^ (64'd1 << 63);
+      walk_one(c, va, 2'd0, -1, "non-canonical VA");
+    end
+
+    // Misaligned superpage found at a level reached by skipping
+    c  = new_ctx(16'(250), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 1, make_pte(44'h3_0007, F_RWX)));
+    walk_one(c, va, 2'd0, 1, "misaligned 2 MiB reached by skipping");
+    c  = new_ctx(16'(251), SV57, 1'b0, 1'b0);
+    va = canon(SV57, {$urandom(), $urandom()});
+    void'(map(c, va, 2, make_pte(44'h3_0200, F_RWX)));
+    walk_one(c, va, 2'd0, 2, "misaligned 1 GiB reached by skipping");
+
+    // Access fault on a beat error
+    c  = new_ctx(16'(252), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    err_addr[longint'(path_addr(c, va, 2))] = 1;
+    walk_one(c, va, 2'd0, -1, "beat error");
+  endtask
+
+  // A/D update, compare failure, errors and ADUE clear
+  task automatic test_ad();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] leaf;
+    int w;
+    int amos_before;
+    $display("[%0t] test: A/D update", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+    for (int acc = 0; acc < 3; acc++) begin
+      c  = new_ctx(16'(300 + acc), SV39, 1'b1, 1'b0);
+      va = canon(SV39, {$urandom(), $urandom()});
+      void'(map(c, va, 0, leaf_pte(0, F_V | F_R | F_W | F_X)));
+      walk_one(c, va, 2'(acc), -1, "A/D set by AtomicCompare");
+    end
+
+    // Write refused, joined read passes: A only
+    lb_hit_pct = 0;
+    lb_wait_pct = 100;
+    lb_wait_max = 60;
+    c = new_ctx(16'(310), SV39, 1'b1, 1'b0);
+    va = canon(SV39, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R));
+    start_walk(c, va, 2'd1, -1, w);
+    repeat (4) @(negedge clk);
+    force_join_acc  = 2'd0;
+    force_join_walk = w;
+    wait_idle(2000, "joined read sets A");
+    check((mem_rd(leaf) & 64'(F_A | F_D)) == 64'(F_A), "A set and D clear after a refused write");
+
+    // Compare failure restarts from the leaf level
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    c = new_ctx(16'(311), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    leaf = map(c, va, 1, leaf_pte(1, F_V | F_R | F_W));
+    amo_mutate[longint'(leaf)] = leaf_pte(1, F_V | F_R | F_W);
+    amos_before = w_amos.sum();
+    walk_one(c, va, 2'd1, -1, "compare failure");
+    check(w_amos.sum() - amos_before == 2, "compare failure sends a second AtomicCompare");
+
+    // AtomicCompare error
+    c = new_ctx(16'(312), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W));
+    amo_err_addr[longint'(leaf)] = 1;
+    walk_one(c, va, 2'd0, 1, "AtomicCompare error");
+
+    // ADUE clear leaves A/D alone
+    c = new_ctx(16'(313), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W));
+    amos_before = w_amos.sum();
+    walk_one(c, va, 2'd1, -1, "ADUE clear");
+    check(w_amos.sum() == amos_before, "no AtomicCompare with ADUE clear");
+  endtask
+
+  // INVAL turns walks in scope into REDO
+  task automatic test_inval();
+    ctx_t c[6];
+    logic [63:0] va[6];
+    logic [55:0] hold[6];
+    int w[6];
+    $display("[%0t] test: INVAL", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+    for (int scope = 0; scope < 5; scope++) begin
+      for (int i = 0; i < 6; i++) begin
+        c[i]  = new_ctx(16'(400 + i), (i % 2) ? SV39 : SV48, 1'b0, 1'b0);
+        va[i] = canon(c[i].mode, {$urandom(), $urandom()});
+        void'(map(c[i], va[i], 0, leaf_pte(0, F_RWX)));
+        hold[i] = path_addr(c[i], va[i], 0);
+        hold_addr[longint'(hold[i])] = 1;
+        start_walk(c[i], va[i], 2'd0, -1, w[i]);
+      end
+      repeat (30) @(negedge clk);
+      case (scope)
+        0: inval(3'(scope), 16'd0, c[1].asid, va[1] ^ 64'h1000_0000);
+        1: inval(3'(scope), 16'd0, c[2].asid, 64'd0);
+        3: inval(3'(scope), c[3].ctxid, 16'd0, 64'd0);
+        default: inval(3'(scope), 16'd0, 16'd0, 64'd0);
+      endcase
+      repeat (5) @(negedge clk);
+      for (int i = 0; i < 6; i++) hold_addr.delete(longint'(hold[i]));
+      wait_idle(2000, $sformatf("INVAL scope %0d", scope));
+      for (int i = 0; i < 6; i++) begin
+        automatic
+        bit
+        in_scope = (scope == 2) || (scope == 4) || (scope == 0 && i == 1) ||
+            (scope == 1 && i == 2) || (scope == 3 && i == 3);
+        check(w_last_kind[w[i]] == in_scope, $sformatf(
+              "INVAL scope %0d walk %0d (context %0d) kind %0d", scope, i, w[i], w_last_kind[w[i]]
+              ));
+      end
+    end
+  endtask
+
+  // INVAL swept across a walk's final step and result
+  task automatic test_inval_timing();
+    ctx_t c;
+    logic [63:0] va;
+    int w;
+    int redo = 0;
+    int done = 0;
+    $display("[%0t] test: INVAL against the final step", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      c  = new_ctx(16'(450 + offset), SV39, 1'b0, 1'b0);
+      va = canon(SV39, {$urandom(), $urandom()});
+      void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+      start_walk(c, va, 2'd0, -1, w);
+      repeat (offset) @(negedge clk);
+      inval(3'd0, 16'd0, c.asid, va);
+      wait_idle(2000, "INVAL against the final step");
+      if (w_last_kind[w]) redo++;
+      else done++;
+    end
+    check(redo > 0 && done > 0, $sformatf("INVAL sweep gives REDO (%0d) and DONE (%0d)", redo, done
+          ));
+
+    // INVAL in the cycle of the start
+    c  = new_ctx(16'(470), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    start_walk(c, va, 2'd0, -1, w, 1'b1);
+    wait_idle(2000, "INVAL with the start");
+    check(w_last_kind[w] == 1'b1, "INVAL in the start cycle answers REDO");
+  endtask
+
+  // Walk-cache replay and snoops
+  task automatic test_replay_snoop();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] a2;
+    logic [55:0] a1;
+    int w;
+    int replays;
+    int lookups;
+    int count;
+    $display("[%0t] test: replay and snoop", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+
+    // Replay from the start on wc_we_replay
+    c = new_ctx(16'(500), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 0);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, 1, w);
+    replays = w_replays[w];
+    lookups = w_lookups[w];
+    repeat (20) @(negedge clk);
+    wc_we_replay[w] = 1'b1;
+    @(negedge clk);
+    wc_we_replay = '0;
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "replay");
+    check(w_replays[w] == replays + 1 && w_lookups[w] == lookups + 1,
+          "replay restarts from a lookup");
+
+    // Snoop of a consumed pointer line restarts from its level
+    c  = new_ctx(16'(501), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a2 = path_addr(c, va, 2);
+    a1 = path_addr(c, va, 1);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a2)>>6];
+    mem_wr(a2, make_pte(new_page(), F_V));
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    snoop(a2[55:6]);
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "snoop of a consumed line");
+    check(lb_count[longint'(a2)>>6] == count + 1, "snoop restarts at the level of the line");
+
+    // Snoop of an unrelated line changes nothing
+    c  = new_ctx(16'(502), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a2 = path_addr(c, va, 2);
+    a1 = path_addr(c, va, 1);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a2)>>6];
+    snoop(a2[55:6] ^ 50'h1);
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "snoop of another line");
+    check(lb_count[longint'(a2)>>6] == count, "no restart on an unrelated snoop");
+
+    // Snoop of the context line answers REDO
+    c  = new_ctx(16'(503), SV39, 1'b0, 1'b0);
+    va = canon(SV39, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 0);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    repeat (20) @(negedge clk);
+    w_expect_redo[w] = 1;
+    snoop(50'((CTX_BASE >> 6) + 56'(c.ctxid)));
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "snoop of the context line");
+    check(w_last_kind[w] == 1'b1, "context-line snoop answers REDO");
+  endtask
+
+  // Snoop recently read lines and replay walks while random walks run
+  task automatic disturb();
+    while (disturb_en) begin
+      repeat ($urandom_range(40, 10)) @(negedge clk);
+      if (!disturb_en) break;
+      if ($urandom_range(1) && recent_lines.size() > 0) begin
+        sn_we_inv_valid = 1'b1;
+        sn_we_inv_line  = recent_lines[$urandom_range(recent_lines.size()-1)];
+      end else begin
+        wc_we_replay[$urandom_range(WALK_N-1)] = 1'b1;
+      end
+      disturbs++;
+      @(negedge clk);
+      sn_we_inv_valid = 1'b0;
+      wc_we_replay = '0;
+    end
+  endtask
+
+  // Random walks, 16 in flight, with joins, retries and dropped fills
+  task automatic test_random(input int count);
+    ctx_t ctxs[8];
+    logic [63:0] vas[8][$];
+    int peak = 0;
+    $display("[%0t] test: %0d random walks", $time, count);
+    for (int i = 0; i < 8; i++) begin
+      ctxs[i] = new_ctx(16'(600 + i), 3'(1 + i % 3), i[0], i[1]);
+      for (int j = 0; j < 24; j++) begin
+        int level = $urandom_range(top_level(ctxs[i].mode) - 1);
+        logic [7:0] flags = F_V | F_R | 8'($urandom_range(
+            1
+        ) ? F_W : 0) | 8'($urandom_range(
+            1
+        ) ? F_X : 0) | (ctxs[i].umode ? F_U : 0) | 8'($urandom_range(
+            1
+        ) ? F_A : 0) | 8'($urandom_range(
+            1
+        ) ? F_D : 0);
+        logic [63:0] va = canon(ctxs[i].mode, {$urandom(), $urandom()});
+        if ($urandom_range(9) == 0) flags = flags ^ F_U;
+        void'(map(ctxs[i], va, level, leaf_pte(level, flags)));
+        vas[i].push_back(va);
+      end
+    end
+    lb_hit_pct = 40;
+    lb_wait_pct = 50;
+    lb_wait_max = 120;
+    wc_drop_pct = 10;
+    join_en = 1;
+    disturb_en = 1;
+    fork
+      disturb();
+    join_none
+    for (int n = 0; n < count; n++) begin
+      int i = $urandom_range(7);
+      int w;
+      int busy = 0;
+      start_walk(ctxs[i], vas[i][$urandom_range(23)], 2'($urandom_range(2)), $urandom_range(4) - 1,
+                 w);
+      for (int k = 0; k < WALK_N; k++) busy += w_active[k];
+      if (busy > peak) peak = busy;
+    end
+    wait_idle(20000, "random walks");
+    disturb_en = 0;
+    repeat (30) @(negedge clk);
+    join_en = 0;
+    $display("[%0t] random walks: %0d snoops and replays, %0d replays seen", $time, disturbs,
+             w_replays.sum());
+    wc_drop_pct = 0;
+    check(peak == WALK_N, $sformatf("16 walks in flight at once (peak %0d)", peak));
+    check(joins_ok > 0, $sformatf("joins accepted (%0d)", joins_ok));
+  endtask
+
+  // Throughput with the walk cache hitting the leaf table and a fixed read latency
+  task automatic test_throughput(input int count, input int latency);
+    ctx_t c;
+    logic [63:0] vas[$];
+    longint t0;
+    longint t1;
+    int first;
+    int w;
+    $display("[%0t] test: throughput, %0d walks at %0d-cycle latency", $time, count, latency);
+    c = new_ctx(16'(800), SV48, 1'b0, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      logic [63:0] va = canon(SV48, {$urandom(), $urandom()});
+      void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+      vas.push_back(va);
+    end
+    lb_hit_pct = 0;
+    lb_wait_pct = 100;
+    lb_wait_max = 0;
+    lb_wait_min = latency;
+    first = total_results;
+    t0 = cyc;
+    for (int n = 0; n < count; n++) start_walk(c, vas[n%64], 2'd0, 0, w);
+    wait_idle(20000, "throughput walks");
+    t1 = cyc;
+    lb_wait_min = 0;
+    $display("[%0t] throughput: %0d walks in %0d cycles, %0.2f cycles a walk", $time,
+             total_results - first, t1 - t0, real'(t1 - t0) / real'(total_results - first));
+    check(real'(t1 - t0) / real'(total_results - first) <= 8.0, "one walk per 8 cycles or better");
+  endtask
+
+  // Pool exhaustion replays the youngest walk
+  task automatic test_pool();
+    ctx_t c;
+    logic [63:0] va;
+    int w;
+    int replays;
+    $display("[%0t] test: pool exhaustion with %0d slots", $time, SLOTS);
+    lb_hit_pct  = 0;
+    lb_wait_pct = 100;
+    lb_wait_max = 80;
+    for (int round = 0; round < 4; round++) begin
+      replays = w_replays.sum();
+      for (int i = 0; i < 4; i++) begin
+        c  = new_ctx(16'(700 + i), SV48, 1'b0, 1'b0);
+        va = canon(SV48, {$urandom(), $urandom()});
+        void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+        start_walk(c, va, 2'd0, -1, w);
+        if (i == 0) pool_oldest = w;
+      end
+      wait_idle(20000, "pool exhaustion");
+      check(w_replays.sum() > replays, $sformatf(
+            "pool exhaustion replays a walk (%0d replays)", w_replays.sum() - replays));
+      check(!pool_oldest_replayed, "the oldest walk is never replayed");
+      pool_oldest_replayed = 0;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed * 7 + SEED));
+    passed = 0;
+    failed = 0;
+    finished = 0;
+    next_page = 64'h10000 + 64'(SEED) * 64'h100000;
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_max = 20;
+    lb_wait_min = 0;
+    wc_drop_pct = 0;
+    amo_ready_pct = 70;
+    join_en = 0;
+    disturb_en = 0;
+    disturbs = 0;
+    force_join_walk = -1;
+    force_join_acc = 0;
+    joins_ok = 0;
+    total_results = 0;
+    pool_oldest = -1;
+    pool_oldest_replayed = 0;
+    pb_we_start_valid = 0;
+    pb_we_start_walk = 0;
+    pb_we_start_ctxid = 0;
+    pb_we_start_va = 0;
+    pb_we_start_acc = 0;
+    pb_we_start_ctx = 0;
+    pb_we_start_ctx_line = 0;
+    cq_inv_valid = 0;
+    cq_inv_scope = 0;
+    cq_inv_ctxid = 0;
+    cq_inv_asid = 0;
+    cq_inv_vmid = 0;
+    cq_inv_va = 0;
+    sn_we_inv_valid = 0;
+    sn_we_inv_line = 0;
+    wc_we_replay = 0;
+    for (int w = 0; w < WALK_N; w++) begin
+      w_active[w] = 0;
+      w_replays[w] = 0;
+      w_results[w] = 0;
+      w_amos[w] = 0;
+      w_lookups[w] = 0;
+      w_pins[w] = 0;
+      w_fills_out[w] = 0;
+      w_hit_level[w] = -1;
+      w_ctx[w] = new_ctx(16'd0, SV39, 1'b0, 1'b0);
+      w_va[w] = 0;
+      w_acc[w] = 0;
+    end
+    @(posedge rst_n);
+    repeat (3) @(negedge clk);
+    if (POOL_TEST) begin
+      test_pool();
+    end else begin
+      test_sizes();
+      test_faults();
+      test_ad();
+      test_inval();
+      test_inval_timing();
+      test_replay_snoop();
+      test_random(600);
+      test_throughput(400, 100);
+    end
+    repeat (10) @(negedge clk);
+    check(we_pb_free == '1, "every walk context free at the end");
+    finished = 1;
+  end
+
+endmodule
+
+module tb_walk_engine;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   main_passed;
+  int   main_failed;
+  logic main_done;
+  int   pool_passed;
+  int   pool_failed;
+  logic pool_done;
+
+  always #5 clk = ~clk;
+
+  walk_env #(
+      .SLOTS(256),
+      .SLOT_W(8),
+      .POOL_TEST(1'b0),
+      .SEED(1)
+  ) u_main (
+      .clk(clk),
+      .rst_n(rst_n),
+      .passed(main_passed),
+      .failed(main_failed),
+      .finished(main_done)
+  );
+
+  walk_env #(
+      .SLOTS(22),
+      .SLOT_W(5),
+      .POOL_TEST(1'b1),
+      .SEED(2)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .passed(pool_passed),
+      .failed(pool_failed),
+      .finished(pool_done)
+  );
+
+  bind alb_walk_engine alb_walk_engine_chk #(
+      .WALK_N(16),
+      .WALK_W(4),
+      .SLOT_N(REC_SLOTS)
+  ) u_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pb_we_start_valid(pb_we_start_valid),
+      .pb_we_start_walk(pb_we_start_walk),
+      .we_pb_free(we_pb_free),
+      .pb_we_join_valid(pb_we_join_valid),
+      .pb_we_join_walk(pb_we_join_walk),
+      .we_pb_join_ok(we_pb_join_ok),
+      .we_pb_res_valid(we_pb_res_valid),
+      .we_pb_res_walk(we_pb_res_walk),
+      .we_pb_res_fault(we_pb_res_fault),
+      .we_pb_res_ppn(we_pb_res_ppn),
+      .we_pb_res_perm(we_pb_res_perm),
+      .we_lb_req_valid(we_lb_req_valid),
+      .lb_we_rsp_valid(lb_we_rsp_valid),
+      .lb_we_rsp_walk(lb_we_rsp_walk),
+      .lb_we_beat_valid(lb_we_beat_valid),
+      .lb_we_beat_walks(lb_we_beat_walks),
+      .wc_we_lk_valid(wc_we_lk_valid),
+      .wc_we_lk_walk(wc_we_lk_walk),
+      .wc_we_fill_done(wc_we_fill_done),
+      .wc_we_fill_walk(wc_we_fill_walk),
+      .ax_we_amo_done(ax_we_amo_done),
+      .ax_we_amo_done_walk(ax_we_amo_done_walk),
+      .we_ax_amo_valid(we_ax_amo_valid),
+      .ax_we_amo_ready(ax_we_amo_ready),
+      .we_ax_amo_walk(we_ax_amo_walk),
+      .wk_state(wk_state),
+      .wk_fill_count(wk_fill_count),
+      .ev_rsp(ev_rsp),
+      .chk_grant(chk_grant),
+      .chk_fire(chk_fire),
+      .chk_leaf(chk_leaf),
+      .chk_next(chk_next),
+      .chk_direct(chk_direct),
+      .chk_idx(chk_idx),
+      .rec_alloc_ready(rec_alloc_ready),
+      .we_lb_req_walk(we_lb_req_walk),
+      .slot_valid(u_record.slot_valid),
+      .slot_walk(u_record.slot_walk)
+  );
+
+  initial begin
+    static int limit = 400000;
+    static int timeouts = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!(main_done && pool_done) && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (limit == 0) begin
+      $display("walk_engine: time-out, main %0d pool %0d", main_done, pool_done);
+      timeouts++;
+    end
+    $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed,
+             main_failed + pool_failed + timeouts);
+    if (main_failed + pool_failed + timeouts != 0) $fatal(1, "walk_engine: failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,623 @@
+// Walk context
+
+module alb_walk_ctx (
+    clk,
+    rst_n,
+    start_valid,
+    start_any,
+    start_walk,
+    start_ctxid,
+    start_va,
+    start_acc,
+    start_mode,
+    start_asid,
+    start_vmid,
+    start_root,
+    start_s2mode,
+    start_s2root,
+    start_adue,
+    start_umode,
+    start_canon,
+    start_inv,
+    join_valid,
+    join_acc,
+    lk_grant,
+    lk_answer,
+    lk_hit,
+    lk_level,
+    lk_ppn,
+    lk_index,
+    step_grant,
+    step_addr,
+    rsp_valid,
+    rsp_status,
+    rsp_data,
+    beat_valid,
+    beat_data,
+    beat_err,
+    retry_wake,
+    chk_grant,
+    chk_next,
+    chk_leaf,
+    chk_update,
+    chk_fast,
+    chk_direct,
+    chk_fault,
+    chk_ppn,
+    chk_size,
+    chk_perm,
+    chk_next_level,
+    chk_next_addr,
+    chk_table,
+    amo_grant,
+    amo_done,
+    amo_ok,
+    amo_err,
+    out_grant,
+    fill_pending,
+    fill_sent,
+    fill_level,
+    fill_done,
+    fill_ok,
+    fill_index,
+    inv_hit,
+    snoop_hit,
+    snoop_point,
+    snoop_table,
+    replay,
+    victim,
+    wk_state,
+    wk_free,
+    wk_open,
+    wk_closing,
+    wk_rsp,
+    wk_free_slots,
+    wk_free_point,
+    wk_chk_req,
+    wk_step_req,
+    wk_lk_req,
+    wk_amo_req,
+    wk_out_req,
+    wk_ctxid,
+    wk_va,
+    wk_acc,
+    wk_mode,
+    wk_asid,
+    wk_vmid,
+    wk_root,
+    wk_s2mode,
+    wk_s2root,
+    wk_adue,
+    wk_umode,
+    wk_level,
+    wk_table,
+    wk_addr,
+    wk_pte,
+    wk_arrive_pte,
+    wk_arrive_err,
+    wk_send,
+    wk_kind,
+    wk_res_fault,
+    wk_res_ppn,
+    wk_res_size,
+    wk_res_perm,
+    wk_res_level,
+    wk_rs_valid,
+    wk_par_valid,
+    wk_par_root,
+    wk_par_index,
+    wk_fill_count,
+    wk_fill_level,
+    wk_older
+);
+
+  // The shared include files define more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  `include "alb_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Walk states
+  localparam ST_W = 4;
+  localparam ST_FREE = 4'd0;
+  localparam ST_LOOKUP = 4'd1;
+  localparam ST_LK_WAIT = 4'd2;
+  localparam ST_STEP = 4'd3;
+  localparam ST_LB_WAIT = 4'd4;
+  localparam ST_BEAT = 4'd5;
+  localparam ST_RETRY = 4'd6;
+  localparam ST_CHECK = 4'd7;
+  localparam ST_AMO = 4'd8;
+  localparam ST_AMO_WAIT = 4'd9;
+  localparam ST_RESULT = 4'd10;
+
+  // Result kinds
+  localparam KIND_DONE = 1'b0;
+  localparam KIND_REDO = 1'b1;
+
+  localparam ACC_N = 3;
+  localparam LEVEL_N = 5;
+  localparam POINT_NONE = 4'd8;
+  localparam HALF_SEL = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Start and join
+  input wire start_valid;
+  input wire start_any;
+  input wire [ALB_WALK_W-1:0] start_walk;
+  input wire [ALB_CTXID_W-1:0] start_ctxid;
+  input wire [ALB_VA_W-1:0] start_va;
+  input wire [ACC_N-1:0] start_acc;
+  input wire [ALB_S1MODE_W-1:0] start_mode;
+  input wire [ALB_ASID_W-1:0] start_asid;
+  input wire [ALB_VMID_W-1:0] start_vmid;
+  input wire [ALB_PPN_W-1:0] start_root;
+  input wire [ALB_S2MODE_W-1:0] start_s2mode;
+  input wire [ALB_PPN_W-1:0] start_s2root;
+  input wire start_adue;
+  input wire start_umode;
+  input wire start_canon;
+  input wire start_inv;
+  input wire join_valid;
+  input wire [ACC_N-1:0] join_acc;
+
+  // Walk-cache lookup
+  input wire lk_grant;
+  input wire lk_answer;
+  input wire lk_hit;
+  input wire [ALB_LEVEL_W-1:0] lk_level;
+  input wire [ALB_PPN_W-1:0] lk_ppn;
+  input wire [ALB_WC_W-1:0] lk_index;
+
+  // Line buffer
+  input wire step_grant;
+  input wire [ALB_PA_W-1:0] step_addr;
+  input wire rsp_valid;
+  input wire [ALB_LB_ST_W-1:0] rsp_status;
+  input wire [ALB_PTE_W-1:0] rsp_data;
+  input wire beat_valid;
+  input wire [ALB_AXI_DATA_W-1:0] beat_data;
+  input wire beat_err;
+  input wire retry_wake;
+
+  // Check stage
+  input wire chk_grant;
+  input wire chk_next;
+  input wire chk_leaf;
+  input wire chk_update;
+  input wire chk_fast;
+  input wire chk_direct;
+  input wire [ALB_FAULT_W-1:0] chk_fault;
+  input wire [ALB_PPN_W-1:0] chk_ppn;
+  input wire [ALB_SIZE_W-1:0] chk_size;
+  input wire [ALB_PERM_W-1:0] chk_perm;
+  input wire [ALB_LEVEL_W-1:0] chk_next_level;
+  input wire [ALB_PA_W-1:0] chk_next_addr;
+  input wire [ALB_PPN_W-1:0] chk_table;
+
+  // AtomicCompare, result and fill stages
+  input wire amo_grant;
+  input wire amo_done;
+  input wire amo_ok;
+  input wire amo_err;
+  input wire out_grant;
+  input wire fill_pending;
+  input wire fill_sent;
+  input wire [ALB_LEVEL_W-1:0] fill_level;
+  input wire fill_done;
+  input wire fill_ok;
+  input wire [ALB_WC_W-1:0] fill_index;
+
+  // Restart sources
+  input wire inv_hit;
+  input wire snoop_hit;
+  input wire [ALB_RP_W-1:0] snoop_point;
+  input wire [ALB_PPN_W-1:0] snoop_table;
+  input wire replay;
+  input wire victim;
+
+  // Walk status
+  output reg [ST_W-1:0] wk_state;
+  output reg wk_free;
+  output reg wk_open;
+  output wire wk_closing;
+  wire wk_ending;
+  output wire wk_rsp;
+  output wire wk_free_slots;
+  output wire [ALB_RP_W-1:0] wk_free_point;
+  output wire wk_chk_req;
+  output wire wk_step_req;
+  output wire wk_lk_req;
+  output wire wk_amo_req;
+  output wire wk_out_req;
+
+  // Walk request
+  output reg [ALB_CTXID_W-1:0] wk_ctxid;
+  output reg [ALB_VA_W-1:0] wk_va;
+  output reg [ACC_N-1:0] wk_acc;
+  output reg [ALB_S1MODE_W-1:0] wk_mode;
+  output reg [ALB_ASID_W-1:0] wk_asid;
+  output reg [ALB_VMID_W-1:0] wk_vmid;
+  output reg [ALB_PPN_W-1:0] wk_root;
+  output reg [ALB_S2MODE_W-1:0] wk_s2mode;
+  output reg [ALB_PPN_W-1:0] wk_s2root;
+  output reg wk_adue;
+  output reg wk_umode;
+
+  // Walk progress
+  output reg [ALB_LEVEL_W-1:0] wk_level;
+  output reg [ALB_PPN_W-1:0] wk_table;
+  output reg [ALB_PA_W-1:0] wk_addr;
+  output reg [ALB_PTE_W-1:0] wk_pte;
+  output wire [ALB_PTE_W-1:0] wk_arrive_pte;
+  output wire wk_arrive_err;
+
+  // Walk result
+  output reg wk_send;
+  output reg wk_kind;
+  output reg [ALB_FAULT_W-1:0] wk_res_fault;
+  output reg [ALB_PPN_W-1:0] wk_res_ppn;
+  output reg [ALB_SIZE_W-1:0] wk_res_size;
+  output reg [ALB_PERM_W-1:0] wk_res_perm;
+  output reg [ALB_LEVEL_W-1:0] wk_res_level;
+  output reg wk_rs_valid;
+
+  // Walk-cache links and age
+  output reg [LEVEL_N-1:0] wk_par_valid;
+  output reg [LEVEL_N-1:0] wk_par_root;
+  output reg [LEVEL_N*ALB_WC_W-1:0] wk_par_index;
+  output reg [1:0] wk_fill_count;
+  output reg [ALB_LEVEL_W-1:0] wk_fill_level;
+  output reg [ALB_WALK_N-1:0] wk_older;
+
+  reg wk_err;
+  reg wk_noncanon;
+  reg [ALB_RP_W-1:0] wk_rs_point;
+  reg [ALB_PPN_W-1:0] wk_rs_table;
+  wire st_free;
+  wire st_check;
+  wire st_result;
+  wire ev_lookup;
+  wire ev_hit;
+  wire ev_beat;
+  wire ev_amo_done;
+  wire amo_fail;
+  wire quiet;
+  wire apply;
+  wire rq_accept;
+  wire rq_new;
+  reg [ALB_RP_W:0] rq_best;
+  reg [ALB_PPN_W-1:0] rq_table;
+  wire [ALB_PTE_W-1:0] beat_half;
+  wire [ALB_LEVEL_W-1:0] top;
+  wire [ALB_LEVEL_W-1:0] fill_parent_level;
+
+  // Top table level of the mode
+  assign top = (wk_mode == ALB_S1_SV39) ? 3'd2 : ((wk_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+
+  // Qualify answers by state
+  assign st_free = (wk_state == ST_FREE);
+  assign st_check = (wk_state == ST_CHECK);
+  assign st_result = (wk_state == ST_RESULT);
+  assign ev_lookup = lk_answer && (wk_state == ST_LK_WAIT);
+  assign wk_rsp = rsp_valid && (wk_state == ST_LB_WAIT);
+  assign ev_hit = wk_rsp && (rsp_status == ALB_LB_HIT);
+  assign ev_beat = beat_valid && ((wk_state == ST_BEAT) || (wk_rsp && (rsp_status == ALB_LB_WAIT)));
+  assign ev_amo_done = amo_done && (wk_state == ST_AMO_WAIT);
+  assign amo_fail = ev_amo_done && !amo_ok && !amo_err;
+
+  // Take the PTE half named by bit 3 of the PTE address
+  assign beat_half = wk_addr[HALF_SEL] ? beat_data[ALB_AXI_DATA_W-1:ALB_PTE_W] :
+                                         beat_data[ALB_PTE_W-1:0];
+  assign wk_arrive_pte = ev_beat ? beat_half : (ev_hit ? rsp_data : wk_pte);
+  assign wk_arrive_err = ev_beat ? beat_err : (ev_hit ? 1'b0 : wk_err);
+
+  // Close to joins when a leaf-like PTE or an error arrives
+  assign wk_closing = (ev_beat || ev_hit || st_check) &&
+                      (wk_arrive_err || (wk_arrive_pte[ALB_PTE_V] &&
+                                         (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
+                                          wk_arrive_pte[ALB_PTE_X])));
+
+  // Request the shared stages
+  assign wk_chk_req = !wk_rs_valid && (st_check || ev_hit || ev_beat);
+  assign wk_step_req = !wk_rs_valid && (wk_state == ST_STEP);
+  assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
+  assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
+  assign wk_out_req = !wk_rs_valid && st_result;
+
+  // Restart only with no answer or fill outstanding
+  assign quiet = ((wk_state == ST_LOOKUP) || (wk_state == ST_STEP) || (wk_state == ST_RETRY) ||
+                  st_check || (wk_state == ST_AMO) || st_result) &&
+                 (wk_fill_count == 2'd0) && !fill_pending;
+  assign apply = wk_rs_valid && quiet;
+  assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
+
+  // A REDO waiting to leave takes no further restart
+  assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO));
+  assign rq_new = rq_accept && (inv_hit || snoop_hit || replay || victim || amo_fail);
+
+  // Merge restart requests, earliest point first
+  always @(*) begin
+    rq_best  = POINT_NONE;
+    rq_table = wk_rs_table;
+    if (wk_rs_valid && !apply) begin
+      rq_best = {1'b0, wk_rs_point};
+    end
+    if (amo_fail && ({1'b0, ALB_RP_L0 - wk_level} < rq_best)) begin
+      rq_best  = {1'b0, ALB_RP_L0 - wk_level};
+      rq_table = wk_table;
+    end
+    if (snoop_hit && ({1'b0, snoop_point} < rq_best)) begin
+      rq_best  = {1'b0, snoop_point};
+      rq_table = snoop_table;
+    end
+    if ((replay || victim) && ({1'b0, ALB_RP_START} < rq_best)) begin
+      rq_best = {1'b0, ALB_RP_START};
+    end
+    if (inv_hit) begin
+      rq_best = {1'b0, ALB_RP_CTX};
+    end
+  end
+
+  // Release record slots at a restart or the end
+  assign wk_free_slots = wk_ending || rq_new;
+  assign wk_free_point = wk_ending ? ALB_RP_CTX : rq_best[ALB_RP_W-1:0];
+
+  // Free and open flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_free <= 1'b1;
+      wk_open <= 1'b0;
+    end else begin
+      wk_free <= !start_valid && st_free;
+      if (start_valid) begin
+        wk_open <= 1'b1;
+      end else if (wk_closing || wk_ending || (rq_new && (rq_best == {1'b0, ALB_RP_CTX}))) begin
+        wk_open <= 1'b0;
+      end
+    end
+  end
+
+  // Request fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_ctxid <= {ALB_CTXID_W{1'b0}};
+      wk_va <= {ALB_VA_W{1'b0}};
+      wk_acc <= {ACC_N{1'b0}};
+      wk_mode <= ALB_S1_BARE;
+      wk_asid <= {ALB_ASID_W{1'b0}};
+      wk_vmid <= {ALB_VMID_W{1'b0}};
+      wk_root <= {ALB_PPN_W{1'b0}};
+      wk_s2mode <= ALB_S2_BARE;
+      wk_s2root <= {ALB_PPN_W{1'b0}};
+      wk_adue <= 1'b0;
+      wk_umode <= 1'b0;
+      wk_noncanon <= 1'b0;
+      wk_older <= {ALB_WALK_N{1'b0}};
+    end else if (start_valid) begin
+      wk_ctxid <= start_ctxid;
+      wk_va <= start_va;
+      wk_acc <= start_acc;
+      wk_mode <= start_mode;
+      wk_asid <= start_asid;
+      wk_vmid <= start_vmid;
+      wk_root <= start_root;
+      wk_s2mode <= start_s2mode;
+      wk_s2root <= start_s2root;
+      wk_adue <= start_adue;
+      wk_umode <= start_umode;
+      wk_noncanon <= !start_canon;
+      wk_older <= {ALB_WALK_N{1'b0}};
+    end else begin
+      if (join_valid) begin
+        wk_acc <= wk_acc | join_acc;
+      end
+      if (start_any) begin
+        wk_older[start_walk] <= 1'b1;
+      end
+    end
+  end
+
+  // Pending restart
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_rs_valid <= 1'b0;
+      wk_rs_point <= ALB_RP_CTX;
+      wk_rs_table <= {ALB_PPN_W{1'b0}};
+    end else if (start_valid) begin
+      wk_rs_valid <= start_inv;
+      wk_rs_point <= ALB_RP_CTX;
+    end else begin
+      wk_rs_valid <= rq_accept && (rq_new || (wk_rs_valid && !apply));
+      wk_rs_point <= rq_best[ALB_RP_W-1:0];
+      wk_rs_table <= rq_table;
+    end
+  end
+
+  // Latch an arriving PTE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_pte <= {ALB_PTE_W{1'b0}};
+      wk_err <= 1'b0;
+    end else if (ev_beat || ev_hit) begin
+      wk_pte <= wk_arrive_pte;
+      wk_err <= wk_arrive_err;
+    end
+  end
+
+  // Walk-cache links and fills outstanding
+  assign fill_parent_level = wk_fill_level - 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_par_valid  <= {LEVEL_N{1'b0}};
+      wk_par_root   <= {LEVEL_N{1'b0}};
+      wk_par_index  <= {(LEVEL_N * ALB_WC_W) {1'b0}};
+      wk_fill_count <= 2'd0;
+      wk_fill_level <= {ALB_LEVEL_W{1'b0}};
+    end else if (start_valid) begin
+      wk_par_valid <= {LEVEL_N{1'b0}};
+      wk_par_root  <= {LEVEL_N{1'b0}};
+    end else begin
+      if (ev_lookup) begin
+        if (lk_hit) begin
+          wk_par_valid[lk_level] <= 1'b1;
+          wk_par_root[lk_level] <= 1'b0;
+          wk_par_index[lk_level*ALB_WC_W+:ALB_WC_W] <= lk_index;
+        end else begin
+          wk_par_valid[top] <= 1'b0;
+          wk_par_root[top]  <= 1'b1;
+        end
+      end
+      if (chk_grant && chk_next) begin
+        wk_par_valid[chk_next_level] <= 1'b0;
+        wk_par_root[chk_next_level]  <= 1'b0;
+      end
+      if (fill_done) begin
+        wk_par_valid[fill_parent_level] <= fill_ok;
+        wk_par_root[fill_parent_level] <= 1'b0;
+        wk_par_index[fill_parent_level*ALB_WC_W+:ALB_WC_W] <= fill_index;
+      end
+      if (fill_sent) begin
+        wk_fill_level <= fill_level;
+      end
+      if (fill_sent && !fill_done) begin
+        wk_fill_count <= wk_fill_count + 2'd1;
+      end else if (!fill_sent && fill_done) begin
+        wk_fill_count <= wk_fill_count - 2'd1;
+      end
+    end
+  end
+
+  // Walk state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_state <= ST_FREE;
+      wk_level <= {ALB_LEVEL_W{1'b0}};
+      wk_table <= {ALB_PPN_W{1'b0}};
+      wk_addr <= {ALB_PA_W{1'b0}};
+      wk_send <= 1'b0;
+      wk_kind <= KIND_DONE;
+      wk_res_fault <= ALB_FAULT_NONE;
+      wk_res_ppn <= {ALB_PPN_W{1'b0}};
+      wk_res_size <= ALB_SIZE_4K;
+      wk_res_perm <= {ALB_PERM_W{1'b0}};
+      wk_res_level <= {ALB_LEVEL_W{1'b0}};
+    end else if (start_valid) begin
+      wk_state <= start_canon ? ST_LK_WAIT : ST_RESULT;
+      wk_level <= (start_mode == ALB_S1_SV39) ? 3'd2 : ((start_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+      wk_table <= start_root;
+      wk_send <= 1'b1;
+      wk_kind <= KIND_DONE;
+      wk_res_fault <= start_canon ? ALB_FAULT_NONE : ALB_FAULT_PAGE;
+      wk_res_ppn <= {ALB_PPN_W{1'b0}};
+      wk_res_size <= ALB_SIZE_4K;
+      wk_res_perm <= {ALB_PERM_W{1'b0}};
+      wk_res_level <= (start_mode == ALB_S1_SV39) ? 3'd2 :
+                      ((start_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+    end else if (apply) begin
+      // Restart from the context lookup, the walk start or a level
+      if (wk_rs_point == ALB_RP_CTX) begin
+        wk_state <= ST_RESULT;
+        wk_send <= 1'b1;
+        wk_kind <= KIND_REDO;
+        wk_res_fault <= ALB_FAULT_NONE;
+      end else if ((wk_rs_point == ALB_RP_START) || (wk_rs_point == ALB_RP_S2)) begin
+        wk_state <= ST_RESULT;
+        wk_send  <= 1'b0;
+      end else begin
+        wk_state <= ST_STEP;
+        wk_level <= ALB_RP_L0 - wk_rs_point;
+        wk_table <= wk_rs_table;
+      end
+    end else if (chk_grant) begin
+      // Take the outcome of the check stage
+      wk_res_fault <= chk_fault;
+      wk_res_ppn   <= chk_ppn;
+      wk_res_size  <= chk_size;
+      wk_res_perm  <= chk_perm;
+      wk_res_level <= wk_level;
+      if (chk_next) begin
+        wk_state <= chk_fast ? ST_LB_WAIT : ST_STEP;
+        wk_level <= chk_next_level;
+        wk_table <= chk_table;
+        if (chk_fast) begin
+          wk_addr <= chk_next_addr;
+        end
+      end else if (chk_leaf && chk_update) begin
+        wk_state <= ST_AMO;
+      end else begin
+        wk_state <= ST_FREE;
+      end
+    end else begin
+      case (wk_state)
+        ST_LOOKUP: begin
+          if (wk_noncanon) begin
+            wk_state <= ST_RESULT;
+            wk_send  <= 1'b1;
+          end else if (lk_grant) begin
+            wk_state <= ST_LK_WAIT;
+          end
+        end
+        ST_LK_WAIT: begin
+          if (ev_lookup) begin
+            wk_state <= ST_STEP;
+            wk_level <= lk_hit ? lk_level : top;
+            wk_table <= lk_hit ? lk_ppn : wk_root;
+          end
+        end
+        ST_STEP: begin
+          if (step_grant) begin
+            wk_state <= ST_LB_WAIT;
+            wk_addr  <= step_addr;
+          end
+        end
+        ST_LB_WAIT: begin
+          if (ev_hit || ev_beat) begin
+            wk_state <= ST_CHECK;
+          end else if (wk_rsp && (rsp_status == ALB_LB_WAIT)) begin
+            wk_state <= ST_BEAT;
+          end else if (wk_rsp) begin
+            wk_state <= retry_wake ? ST_STEP : ST_RETRY;
+          end
+        end
+        ST_BEAT: begin
+          if (ev_beat) begin
+            wk_state <= ST_CHECK;
+          end
+        end
+        ST_RETRY: begin
+          if (retry_wake) begin
+            wk_state <= ST_STEP;
+          end
+        end
+        ST_AMO: begin
+          if (amo_grant) begin
+            wk_state <= ST_AMO_WAIT;
+          end
+        end
+        ST_AMO_WAIT: begin
+          if (ev_amo_done) begin
+            wk_state <= ST_RESULT;
+            wk_send  <= 1'b1;
+            if (amo_err) begin
+              wk_res_fault <= ALB_FAULT_ACCESS;
+              wk_res_ppn   <= {ALB_PPN_W{1'b0}};
+              wk_res_size  <= ALB_SIZE_4K;
+              wk_res_perm  <= {ALB_PERM_W{1'b0}};
+            end
+          end
+        end
+        ST_RESULT: begin
+          if (out_grant) begin
+            wk_state <= wk_send ? ST_FREE : ST_LOOKUP;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,898 @@
+// Walk engine
+
+module alb_walk_engine (
+    clk,
+    rst_n,
+    pb_we_start_valid,
+    pb_we_start_walk,
+    pb_we_start_ctxid,
+    pb_we_start_va,
+    pb_we_start_acc,
+    pb_we_start_ctx,
+    pb_we_start_ctx_line,
+    we_pb_free,
+    we_pb_open,
+    pb_we_join_valid,
+    pb_we_join_walk,
+    pb_we_join_acc,
+    we_pb_join_ok,
+    we_pb_res_valid,
+    we_pb_res_walk,
+    we_pb_res_kind,
+    we_pb_res_fault,
+    we_pb_res_ppn,
+    we_pb_res_size,
+    we_pb_res_span,
+    we_pb_res_perm,
+    we_pb_res_perm2,
+    we_pb_res_gpa,
+    we_pb_res_level,
+    we_lb_req_valid,
+    we_lb_req_walk,
+    we_lb_req_addr,
+    we_lb_req_bucket,
+    lb_we_rsp_valid,
+    lb_we_rsp_walk,
+    lb_we_rsp_status,
+    lb_we_rsp_data,
+    lb_we_beat_valid,
+    lb_we_beat_walks,
+    lb_we_beat_data,
+    lb_we_beat_err,
+    lb_we_retry_wake,
+    we_wc_lk_valid,
+    we_wc_lk_walk,
+    we_wc_lk_stage,
+    we_wc_lk_mode,
+    we_wc_lk_asid,
+    we_wc_lk_vmid,
+    we_wc_lk_root,
+    we_wc_lk_s2mode,
+    we_wc_lk_s2root,
+    we_wc_lk_addr,
+    we_wc_lk_gt_ok,
+    wc_we_lk_valid,
+    wc_we_lk_walk,
+    wc_we_lk_hit,
+    wc_we_lk_level,
+    wc_we_lk_ppn,
+    wc_we_lk_index,
+    wc_we_lk_gt,
+    wc_we_lk_perm,
+    wc_we_lk_size,
+    we_wc_fill_valid,
+    we_wc_fill_walk,
+    we_wc_fill_part,
+    we_wc_fill_level,
+    we_wc_fill_stage,
+    we_wc_fill_mode,
+    we_wc_fill_asid,
+    we_wc_fill_vmid,
+    we_wc_fill_root,
+    we_wc_fill_s2mode,
+    we_wc_fill_s2root,
+    we_wc_fill_addr,
+    we_wc_fill_ppn,
+    we_wc_fill_perm,
+    we_wc_fill_size,
+    we_wc_fill_line,
+    we_wc_fill_parent_v,
+    we_wc_fill_parent,
+    we_wc_fill_gt_v,
+    we_wc_fill_gt,
+    wc_we_fill_done,
+    wc_we_fill_walk,
+    wc_we_fill_ok,
+    wc_we_fill_index,
+    we_wc_rel_valid,
+    we_wc_rel_walk,
+    wc_we_replay,
+    we_ax_amo_valid,
+    ax_we_amo_ready,
+    we_ax_amo_walk,
+    we_ax_amo_addr,
+    we_ax_amo_cmp,
+    we_ax_amo_swap,
+    ax_we_amo_done,
+    ax_we_amo_done_walk,
+    ax_we_amo_done_ok,
+    ax_we_amo_done_err,
+    cq_inv_valid,
+    cq_inv_scope,
+    cq_inv_ctxid,
+    cq_inv_asid,
+    cq_inv_vmid,
+    cq_inv_va,
+    sn_we_inv_valid,
+    sn_we_inv_line
+);
+
+  // The shared include files define more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  `include "alb_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter REC_SLOTS = ALB_REC_N;
+  parameter REC_SLOT_W = ALB_REC_W;
+
+  // Walk states
+  localparam ST_W = 4;
+  localparam ST_FREE = 4'd0;
+
+  // Result kinds
+  localparam KIND_DONE = 1'b0;
+
+  // Attached access mask
+  localparam ACC_N = 3;
+
+  localparam LEVEL_N = 5;
+  localparam VPN_PART_W = 9;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Start and join
+  input wire pb_we_start_valid;
+  input wire [ALB_WALK_W-1:0] pb_we_start_walk;
+  input wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
+  input wire [ALB_VA_W-1:0] pb_we_start_va;
+  input wire [ALB_ACC_W-1:0] pb_we_start_acc;
+  input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
+  input wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
+  output wire [ALB_WALK_N-1:0] we_pb_free;
+  output wire [ALB_WALK_N-1:0] we_pb_open;
+  input wire pb_we_join_valid;
+  input wire [ALB_WALK_W-1:0] pb_we_join_walk;
+  input wire [ALB_ACC_W-1:0] pb_we_join_acc;
+  output wire we_pb_join_ok;
+
+  // Results
+  output wire we_pb_res_valid;
+  output wire [ALB_WALK_W-1:0] we_pb_res_walk;
+  output wire we_pb_res_kind;
+  output wire [ALB_FAULT_W-1:0] we_pb_res_fault;
+  output wire [ALB_PPN_W-1:0] we_pb_res_ppn;
+  output wire [ALB_SIZE_W-1:0] we_pb_res_size;
+  output wire [ALB_SIZE_W-1:0] we_pb_res_span;
+  output wire [ALB_PERM_W-1:0] we_pb_res_perm;
+  output wire [ALB_PERM_W-1:0] we_pb_res_perm2;
+  output wire [ALB_GPA_W-1:0] we_pb_res_gpa;
+  output wire [ALB_LEVEL_W-1:0] we_pb_res_level;
+
+  // Line buffer
+  output wire we_lb_req_valid;
+  output wire [ALB_WALK_W-1:0] we_lb_req_walk;
+  output wire [ALB_PA_W-1:0] we_lb_req_addr;
+  output wire we_lb_req_bucket;
+  input wire lb_we_rsp_valid;
+  input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
+  input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
+  input wire [ALB_PTE_W-1:0] lb_we_rsp_data;
+  input wire lb_we_beat_valid;
+  input wire [ALB_WALK_N-1:0] lb_we_beat_walks;
+  input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
+  input wire lb_we_beat_err;
+  input wire lb_we_retry_wake;
+
+  // Walk-cache lookup
+  output wire we_wc_lk_valid;
+  output wire [ALB_WALK_W-1:0] we_wc_lk_walk;
+  output wire we_wc_lk_stage;
+  output wire [ALB_S1MODE_W-1:0] we_wc_lk_mode;
+  output wire [ALB_ASID_W-1:0] we_wc_lk_asid;
+  output wire [ALB_VMID_W-1:0] we_wc_lk_vmid;
+  output wire [ALB_PPN_W-1:0] we_wc_lk_root;
+  output wire [ALB_S2MODE_W-1:0] we_wc_lk_s2mode;
+  output wire [ALB_PPN_W-1:0] we_wc_lk_s2root;
+  output wire [ALB_VA_W-1:0] we_wc_lk_addr;
+  output wire we_wc_lk_gt_ok;
+  input wire wc_we_lk_valid;
+  input wire [ALB_WALK_W-1:0] wc_we_lk_walk;
+  input wire wc_we_lk_hit;
+  input wire [ALB_LEVEL_W-1:0] wc_we_lk_level;
+  input wire [ALB_PPN_W-1:0] wc_we_lk_ppn;
+  input wire [ALB_WC_W-1:0] wc_we_lk_index;
+  input wire wc_we_lk_gt;
+  input wire [ALB_PERM_W-1:0] wc_we_lk_perm;
+  input wire [ALB_SIZE_W-1:0] wc_we_lk_size;
+
+  // Walk-cache fill and release
+  output wire we_wc_fill_valid;
+  output wire [ALB_WALK_W-1:0] we_wc_fill_walk;
+  output wire [ALB_WC_PART_W-1:0] we_wc_fill_part;
+  output wire [ALB_LEVEL_W-1:0] we_wc_fill_level;
+  output wire we_wc_fill_stage;
+  output wire [ALB_S1MODE_W-1:0] we_wc_fill_mode;
+  output wire [ALB_ASID_W-1:0] we_wc_fill_asid;
+  output wire [ALB_VMID_W-1:0] we_wc_fill_vmid;
+  output wire [ALB_PPN_W-1:0] we_wc_fill_root;
+  output wire [ALB_S2MODE_W-1:0] we_wc_fill_s2mode;
+  output wire [ALB_PPN_W-1:0] we_wc_fill_s2root;
+  output wire [ALB_VA_W-1:0] we_wc_fill_addr;
+  output wire [ALB_PPN_W-1:0] we_wc_fill_ppn;
+  output wire [ALB_PERM_W-1:0] we_wc_fill_perm;
+  output wire [ALB_SIZE_W-1:0] we_wc_fill_size;
+  output wire [ALB_LINE_W-1:0] we_wc_fill_line;
+  output wire we_wc_fill_parent_v;
+  output wire [ALB_WC_W-1:0] we_wc_fill_parent;
+  output wire we_wc_fill_gt_v;
+  output wire [ALB_WC_W-1:0] we_wc_fill_gt;
+  input wire wc_we_fill_done;
+  input wire [ALB_WALK_W-1:0] wc_we_fill_walk;
+  input wire wc_we_fill_ok;
+  input wire [ALB_WC_W-1:0] wc_we_fill_index;
+  output wire we_wc_rel_valid;
+  output wire [ALB_WALK_W-1:0] we_wc_rel_walk;
+  input wire [ALB_WALK_N-1:0] wc_we_replay;
+
+  // AtomicCompare
+  output wire we_ax_amo_valid;
+  input wire ax_we_amo_ready;
+  output wire [ALB_WALK_W-1:0] we_ax_amo_walk;
+  output wire [ALB_PA_W-1:0] we_ax_amo_addr;
+  output wire [ALB_PTE_W-1:0] we_ax_amo_cmp;
+  output wire [ALB_PTE_W-1:0] we_ax_amo_swap;
+  input wire ax_we_amo_done;
+  input wire [ALB_WALK_W-1:0] ax_we_amo_done_walk;
+  input wire ax_we_amo_done_ok;
+  input wire ax_we_amo_done_err;
+
+  // INVAL and snoop
+  input wire cq_inv_valid;
+  input wire [ALB_SCOPE_W-1:0] cq_inv_scope;
+  input wire [ALB_CTXID_W-1:0] cq_inv_ctxid;
+  input wire [ALB_ASID_W-1:0] cq_inv_asid;
+  input wire [ALB_VMID_W-1:0] cq_inv_vmid;
+  input wire [ALB_VA_W-1:0] cq_inv_va;
+  input wire sn_we_inv_valid;
+  input wire [ALB_LINE_W-1:0] sn_we_inv_line;
+
+  // Fill counts and line-buffer answers are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] wk_fill_count[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] ev_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk contexts
+  wire [ST_W-1:0] wk_state[0:ALB_WALK_N-1];
+  wire [ALB_CTXID_W-1:0] wk_ctxid[0:ALB_WALK_N-1];
+  wire [ALB_VA_W-1:0] wk_va[0:ALB_WALK_N-1];
+  wire [ACC_N-1:0] wk_acc[0:ALB_WALK_N-1];
+  wire [ALB_S1MODE_W-1:0] wk_mode[0:ALB_WALK_N-1];
+  wire [ALB_ASID_W-1:0] wk_asid[0:ALB_WALK_N-1];
+  wire [ALB_VMID_W-1:0] wk_vmid[0:ALB_WALK_N-1];
+  wire [ALB_PPN_W-1:0] wk_root[0:ALB_WALK_N-1];
+  wire [ALB_S2MODE_W-1:0] wk_s2mode[0:ALB_WALK_N-1];
+  wire [ALB_PPN_W-1:0] wk_s2root[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_adue;
+  wire [ALB_WALK_N-1:0] wk_umode;
+  wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
+  wire [ALB_PPN_W-1:0] wk_table[0:ALB_WALK_N-1];
+  wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
+  wire [ALB_PTE_W-1:0] wk_pte[0:ALB_WALK_N-1];
+  wire [LEVEL_N-1:0] wk_par_valid[0:ALB_WALK_N-1];
+  wire [LEVEL_N-1:0] wk_par_root[0:ALB_WALK_N-1];
+  wire [LEVEL_N*ALB_WC_W-1:0] wk_par_index[0:ALB_WALK_N-1];
+  wire [ALB_LEVEL_W-1:0] wk_fill_level[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_older[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_send;
+  wire [ALB_WALK_N-1:0] wk_kind;
+  wire [ALB_FAULT_W-1:0] wk_res_fault[0:ALB_WALK_N-1];
+  wire [ALB_PPN_W-1:0] wk_res_ppn[0:ALB_WALK_N-1];
+  wire [ALB_SIZE_W-1:0] wk_res_size[0:ALB_WALK_N-1];
+  wire [ALB_PERM_W-1:0] wk_res_perm[0:ALB_WALK_N-1];
+  wire [ALB_LEVEL_W-1:0] wk_res_level[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_rs_valid;
+  wire [ALB_PTE_W-1:0] arrive_pte[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] arrive_err;
+  wire [ALB_WALK_N-1:0] st_free;
+  wire [ALB_WALK_N-1:0] ev_fill_done;
+  wire [ALB_WALK_N-1:0] closing;
+  wire [ALB_WALK_N-1:0] inv_scope;
+  wire [ALB_WALK_N-1:0] inv_now;
+  reg [ALB_WALK_N-1:0] inv_prev;
+  wire [ALB_WALK_N-1:0] victim;
+
+  // Arbiters
+  wire [ALB_WALK_N-1:0] chk_req;
+  wire [ALB_WALK_N-1:0] chk_grant;
+  wire [ALB_WALK_W-1:0] chk_idx;
+  wire chk_fire;
+  wire [ALB_WALK_N-1:0] step_req;
+  wire [ALB_WALK_N-1:0] step_grant;
+  wire [ALB_WALK_W-1:0] step_idx;
+  wire step_fire;
+  wire [ALB_WALK_N-1:0] lk_req;
+  wire [ALB_WALK_N-1:0] lk_grant;
+  wire [ALB_WALK_W-1:0] lk_idx;
+  wire lk_fire;
+  wire [ALB_WALK_N-1:0] amo_req;
+  wire [ALB_WALK_N-1:0] amo_grant;
+  wire [ALB_WALK_W-1:0] amo_idx;
+  wire amo_fire;
+  wire [ALB_WALK_N-1:0] out_req;
+  wire [ALB_WALK_N-1:0] out_grant;
+  wire [ALB_WALK_W-1:0] out_idx;
+  wire out_fire;
+
+  // Check stage
+  wire [ALB_PTE_W-1:0] chk_pte;
+  wire chk_err;
+  wire chk_next;
+  wire chk_leaf;
+  wire [ALB_FAULT_W-1:0] chk_fault;
+  wire chk_update;
+  wire [ALB_PERM_W-1:0] chk_perm;
+  wire [ALB_PPN_W-1:0] chk_ppn;
+  wire [ALB_SIZE_W-1:0] chk_size;
+  wire [ALB_LEVEL_W-1:0] chk_next_level;
+  wire [ALB_PA_W-1:0] chk_next_addr;
+  wire [ALB_WC_PART_W-1:0] chk_part;
+  wire chk_direct;
+  wire chk_fast;
+  wire start_canon;
+
+  // Issue stage
+  wire start_lookup;
+  wire [ALB_PA_W-1:0] step_addr;
+  wire [ALB_LEVEL_W-1:0] issue_level;
+  wire rec_alloc_ready;
+  wire [ALB_WALK_N-1:0] rec_hit_walks;
+  wire [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
+  wire [ALB_LINE_W-1:0] rec_hit_line;
+  wire [ALB_WALK_N-1:0] rec_holds;
+  wire [ALB_WALK_N-1:0] rec_free_walks;
+  wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
+  wire need_slot;
+  wire [ALB_WALK_N-1:0] youngest;
+  wire [ALB_WALK_N-1:0] holders;
+  wire [ACC_N-1:0] start_acc;
+  wire [ACC_N-1:0] join_acc;
+  wire [ALB_S1MODE_W-1:0] start_mode;
+  wire [ALB_S2MODE_W-1:0] start_s2mode;
+  wire [ALB_VMID_W-1:0] start_vmid;
+  wire [ALB_PPN_W-1:0] start_s2root;
+  wire start_inv;
+
+  // Fill stage
+  reg fill_valid_q;
+  reg [ALB_WALK_W-1:0] fill_walk_q;
+  reg [ALB_LEVEL_W-1:0] fill_level_q;
+  reg [ALB_WC_PART_W-1:0] fill_part_q;
+  reg [ALB_PPN_W-1:0] fill_ppn_q;
+  reg [ALB_PERM_W-1:0] fill_perm_q;
+  reg [ALB_LINE_W-1:0] fill_line_q;
+  wire fill_bypass;
+  wire fill_root;
+  wire fill_parent_ok;
+  wire [ALB_WC_W-1:0] fill_parent;
+  wire fill_fire;
+
+  // Result stage
+  reg out_res_q;
+  reg out_rel_q;
+  reg [ALB_WALK_W-1:0] out_walk_q;
+  reg out_kind_q;
+  reg [ALB_FAULT_W-1:0] out_fault_q;
+  reg [ALB_PPN_W-1:0] out_ppn_q;
+  reg [ALB_SIZE_W-1:0] out_size_q;
+  reg [ALB_PERM_W-1:0] out_perm_q;
+  reg [ALB_LEVEL_W-1:0] out_level_q;
+
+  // AtomicCompare stage
+  reg amo_valid_q;
+  reg [ALB_WALK_W-1:0] amo_walk_q;
+  reg [ALB_PA_W-1:0] amo_addr_q;
+  reg [ALB_PTE_W-1:0] amo_cmp_q;
+  reg [ALB_PTE_W-1:0] amo_swap_q;
+  wire amo_load;
+
+  genvar g;
+
+  // Functions take whole fields and use the bits they need
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Decode an access type into the attached mask
+  function [ACC_N-1:0] acc_mask;
+    input [ALB_ACC_W-1:0] acc;
+    begin
+      case (acc)
+        ALB_ACC_READ: acc_mask = 3'b001;
+        ALB_ACC_WRITE: acc_mask = 3'b010;
+        ALB_ACC_EXEC: acc_mask = 3'b100;
+        default: acc_mask = 3'b000;
+      endcase
+    end
+  endfunction
+
+  // Restart point of a first-stage level
+  function [ALB_RP_W-1:0] level_point;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      level_point = ALB_RP_L0 - level;
+    end
+  endfunction
+
+  // VPN slice of a level
+  function [VPN_PART_W-1:0] vpn_at;
+    input [ALB_VA_W-1:0] va;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      case (level)
+        3'd0: vpn_at = va[ALB_PAGE_SHIFT+:VPN_PART_W];
+        3'd1: vpn_at = va[ALB_PAGE_SHIFT+VPN_PART_W+:VPN_PART_W];
+        3'd2: vpn_at = va[ALB_PAGE_SHIFT+2*VPN_PART_W+:VPN_PART_W];
+        3'd3: vpn_at = va[ALB_PAGE_SHIFT+3*VPN_PART_W+:VPN_PART_W];
+        default: vpn_at = va[ALB_PAGE_SHIFT+4*VPN_PART_W+:VPN_PART_W];
+      endcase
+    end
+  endfunction
+
+  // INVAL scope against one walk, with VAs matched at the largest leaf of the mode
+  function inv_match;
+    input [ALB_CTXID_W-1:0] ctxid;
+    input [ALB_ASID_W-1:0] asid;
+    input [ALB_VMID_W-1:0] vmid;
+    input [ALB_S1MODE_W-1:0] mode;
+    input [ALB_VA_W-1:0] va;
+    reg va_hit;
+    begin
+      va_hit = (va[ALB_VA_W-1:39] == cq_inv_va[ALB_VA_W-1:39]) &&
+               ((mode != ALB_S1_SV39) || (va[38:30] == cq_inv_va[38:30]));
+      case (cq_inv_scope)
+        ALB_SCOPE_VA: inv_match = (asid == cq_inv_asid) && (vmid == cq_inv_vmid) && va_hit;
+        ALB_SCOPE_ASID: inv_match = (asid == cq_inv_asid) && (vmid == cq_inv_vmid);
+        ALB_SCOPE_VMID: inv_match = (vmid == cq_inv_vmid);
+        ALB_SCOPE_CTX: inv_match = (ctxid == cq_inv_ctxid);
+        default: inv_match = 1'b1;
+      endcase
+    end
+  endfunction
+
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unpack the start bundle; stage-1 tags carry VMID and s2 root only under a second stage
+  assign start_acc = acc_mask(pb_we_start_acc);
+  assign join_acc = acc_mask(pb_we_join_acc);
+  assign start_mode = pb_we_start_ctx[ALB_CTX_S1MODE_HI:ALB_CTX_S1MODE_LO];
+  assign start_s2mode = pb_we_start_ctx[ALB_CTX_S2MODE_HI:ALB_CTX_S2MODE_LO];
+  assign start_vmid = (start_s2mode == ALB_S2_BARE) ? {ALB_VMID_W{1'b0}} :
+                      pb_we_start_ctx[ALB_CTX_VMID_HI:ALB_CTX_VMID_LO];
+  assign start_s2root = (start_s2mode == ALB_S2_BARE) ? {ALB_PPN_W{1'b0}} :
+                        pb_we_start_ctx[ALB_CTX_S2ROOT_HI:ALB_CTX_S2ROOT_LO];
+  assign start_inv = cq_inv_valid && inv_match(
+      pb_we_start_ctxid,
+      pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO],
+      start_vmid,
+      start_mode,
+      pb_we_start_va
+  );
+  assign start_lookup = pb_we_start_valid && start_canon;
+
+  // Walk contexts
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_walk
+      assign st_free[g] = (wk_state[g] == ST_FREE);
+      assign ev_fill_done[g] = wc_we_fill_done && (wc_we_fill_walk == g);
+      assign inv_scope[g] = inv_match(wk_ctxid[g], wk_asid[g], wk_vmid[g], wk_mode[g], wk_va[g]);
+      assign inv_now[g] = cq_inv_valid && inv_scope[g] && !st_free[g];
+
+      alb_walk_ctx u_ctx (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .start_valid   (pb_we_start_valid && (pb_we_start_walk == g)),
+          .start_any     (pb_we_start_valid),
+          .start_walk    (pb_we_start_walk),
+          .start_ctxid   (pb_we_start_ctxid),
+          .start_va      (pb_we_start_va),
+          .start_acc     (start_acc),
+          .start_mode    (start_mode),
+          .start_asid    (pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO]),
+          .start_vmid    (start_vmid),
+          .start_root    (pb_we_start_ctx[ALB_CTX_S1ROOT_HI:ALB_CTX_S1ROOT_LO]),
+          .start_s2mode  (start_s2mode),
+          .start_s2root  (start_s2root),
+          .start_adue    (pb_we_start_ctx[ALB_CTX_S1ADUE]),
+          .start_umode   (pb_we_start_ctx[ALB_CTX_UMODE]),
+          .start_canon   (start_canon),
+          .start_inv     (start_inv),
+          .join_valid    (we_pb_join_ok && (pb_we_join_walk == g)),
+          .join_acc      (join_acc),
+          .lk_grant      (lk_fire && lk_grant[g]),
+          .lk_answer     (wc_we_lk_valid && (wc_we_lk_walk == g)),
+          .lk_hit        (wc_we_lk_hit),
+          .lk_level      (wc_we_lk_level),
+          .lk_ppn        (wc_we_lk_ppn),
+          .lk_index      (wc_we_lk_index),
+          .step_grant    (step_fire && step_grant[g]),
+          .step_addr     (step_addr),
+          .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
+          .rsp_status    (lb_we_rsp_status),
+          .rsp_data      (lb_we_rsp_data),
+          .beat_valid    (lb_we_beat_valid && lb_we_beat_walks[g]),
+          .beat_data     (lb_we_beat_data),
+          .beat_err      (lb_we_beat_err),
+          .retry_wake    (lb_we_retry_wake),
+          .chk_grant     (chk_fire && chk_grant[g]),
+          .chk_next      (chk_next),
+          .chk_leaf      (chk_leaf),
+          .chk_update    (chk_update),
+          .chk_fast      (chk_fast),
+          .chk_direct    (chk_direct),
+          .chk_fault     (chk_fault),
+          .chk_ppn       (chk_ppn),
+          .chk_size      (chk_size),
+          .chk_perm      (chk_perm),
+          .chk_next_level(chk_next_level),
+          .chk_next_addr (chk_next_addr),
+          .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
+          .amo_grant     (amo_load && amo_grant[g]),
+          .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g)),
+          .amo_ok        (ax_we_amo_done_ok),
+          .amo_err       (ax_we_amo_done_err),
+          .out_grant     (out_fire && out_grant[g] && !chk_direct),
+          .fill_pending  (fill_valid_q && (fill_walk_q == g)),
+          .fill_sent     (fill_fire && (fill_walk_q == g)),
+          .fill_level    (fill_level_q),
+          .fill_done     (ev_fill_done[g]),
+          .fill_ok       (wc_we_fill_ok),
+          .fill_index    (wc_we_fill_index),
+          .inv_hit       (inv_now[g]),
+          .snoop_hit     (rec_hit_walks[g]),
+          .snoop_point   (rec_hit_points[g*ALB_RP_W+:ALB_RP_W]),
+          .snoop_table   (rec_hit_line[ALB_LINE_W-1:ALB_LINE_W-ALB_PPN_W]),
+          .replay        (wc_we_replay[g]),
+          .victim        (victim[g]),
+          .wk_state      (wk_state[g]),
+          .wk_free       (we_pb_free[g]),
+          .wk_open       (we_pb_open[g]),
+          .wk_closing    (closing[g]),
+          .wk_rsp        (ev_rsp[g]),
+          .wk_free_slots (rec_free_walks[g]),
+          .wk_free_point (rec_free_points[g*ALB_RP_W+:ALB_RP_W]),
+          .wk_chk_req    (chk_req[g]),
+          .wk_step_req   (step_req[g]),
+          .wk_lk_req     (lk_req[g]),
+          .wk_amo_req    (amo_req[g]),
+          .wk_out_req    (out_req[g]),
+          .wk_ctxid      (wk_ctxid[g]),
+          .wk_va         (wk_va[g]),
+          .wk_acc        (wk_acc[g]),
+          .wk_mode       (wk_mode[g]),
+          .wk_asid       (wk_asid[g]),
+          .wk_vmid       (wk_vmid[g]),
+          .wk_root       (wk_root[g]),
+          .wk_s2mode     (wk_s2mode[g]),
+          .wk_s2root     (wk_s2root[g]),
+          .wk_adue       (wk_adue[g]),
+          .wk_umode      (wk_umode[g]),
+          .wk_level      (wk_level[g]),
+          .wk_table      (wk_table[g]),
+          .wk_addr       (wk_addr[g]),
+          .wk_pte        (wk_pte[g]),
+          .wk_arrive_pte (arrive_pte[g]),
+          .wk_arrive_err (arrive_err[g]),
+          .wk_send       (wk_send[g]),
+          .wk_kind       (wk_kind[g]),
+          .wk_res_fault  (wk_res_fault[g]),
+          .wk_res_ppn    (wk_res_ppn[g]),
+          .wk_res_size   (wk_res_size[g]),
+          .wk_res_perm   (wk_res_perm[g]),
+          .wk_res_level  (wk_res_level[g]),
+          .wk_rs_valid   (wk_rs_valid[g]),
+          .wk_par_valid  (wk_par_valid[g]),
+          .wk_par_root   (wk_par_root[g]),
+          .wk_par_index  (wk_par_index[g]),
+          .wk_fill_count (wk_fill_count[g]),
+          .wk_fill_level (wk_fill_level[g]),
+          .wk_older      (wk_older[g])
+      );
+    end
+  endgenerate
+
+  // Choose the youngest walk that holds pooled slots when the pool is empty
+  assign holders = rec_holds & ~st_free;
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_age
+      assign youngest[g] = holders[g] && ((wk_older[g] & holders) == 0);
+    end
+  endgenerate
+  assign need_slot = !rec_alloc_ready && ((chk_fire && chk_next) || (step_req != 0));
+  assign victim = need_slot ? youngest : {ALB_WALK_N{1'b0}};
+
+  // Arbitrate the check stage
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_chk_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (chk_req),
+      .advance  (1'b1),
+      .grant    (chk_grant),
+      .grant_idx(chk_idx)
+  );
+  assign chk_fire = (chk_req != 0);
+  assign chk_pte  = arrive_pte[chk_idx];
+  assign chk_err  = arrive_err[chk_idx];
+
+  // Check the PTE
+  alb_radix_step u_step (
+      .rs_pte       (chk_pte),
+      .rs_err       (chk_err),
+      .rs_level     (wk_level[chk_idx]),
+      .rs_va        (wk_va[chk_idx]),
+      .rs_acc       (wk_acc[chk_idx]),
+      .rs_umode     (wk_umode[chk_idx]),
+      .rs_adue      (wk_adue[chk_idx]),
+      .rs_next      (chk_next),
+      .rs_leaf      (chk_leaf),
+      .rs_fault     (chk_fault),
+      .rs_update    (chk_update),
+      .rs_new_perm  (chk_perm),
+      .rs_ppn       (chk_ppn),
+      .rs_size      (chk_size),
+      .rs_next_level(chk_next_level),
+      .rs_next_addr (chk_next_addr),
+      .rs_fill_part (chk_part),
+      .cn_va        (pb_we_start_va),
+      .cn_mode      (start_mode),
+      .cn_ok        (start_canon)
+  );
+  assign chk_direct = chk_fire && !chk_next && !(chk_leaf && chk_update);
+  assign chk_fast   = chk_fire && chk_next && rec_alloc_ready;
+
+  // Arbitrate line-buffer requests, the step just checked first
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_step_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (step_req),
+      .advance  (step_fire),
+      .grant    (step_grant),
+      .grant_idx(step_idx)
+  );
+  assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
+  assign step_addr = {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
+  assign issue_level = chk_fast ? chk_next_level : wk_level[step_idx];
+
+  assign we_lb_req_valid = chk_fast || step_fire;
+  assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
+  assign we_lb_req_addr = chk_fast ? chk_next_addr : step_addr;
+  assign we_lb_req_bucket = 1'b0;
+
+  // Arbitrate walk-cache lookups, a start first
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_lk_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (lk_req),
+      .advance  (lk_fire),
+      .grant    (lk_grant),
+      .grant_idx(lk_idx)
+  );
+  assign lk_fire = !start_lookup && (lk_req != 0);
+
+  assign we_wc_lk_valid = start_lookup || lk_fire;
+  assign we_wc_lk_walk = start_lookup ? pb_we_start_walk : lk_idx;
+  assign we_wc_lk_stage = 1'b0;
+  assign we_wc_lk_mode = start_lookup ? start_mode : wk_mode[lk_idx];
+  assign we_wc_lk_asid = start_lookup ? pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO] :
+                                        wk_asid[lk_idx];
+  assign we_wc_lk_vmid = start_lookup ? start_vmid : wk_vmid[lk_idx];
+  assign we_wc_lk_root = start_lookup ? pb_we_start_ctx[ALB_CTX_S1ROOT_HI:ALB_CTX_S1ROOT_LO] :
+                                        wk_root[lk_idx];
+  assign we_wc_lk_s2mode = start_lookup ? start_s2mode : wk_s2mode[lk_idx];
+  assign we_wc_lk_s2root = start_lookup ? start_s2root : wk_s2root[lk_idx];
+  assign we_wc_lk_addr = start_lookup ? pb_we_start_va : wk_va[lk_idx];
+  assign we_wc_lk_gt_ok = 1'b0;
+
+  // Arbitrate AtomicCompares
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_amo_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (amo_req),
+      .advance  (amo_load),
+      .grant    (amo_grant),
+      .grant_idx(amo_idx)
+  );
+  assign amo_fire = (amo_req != 0);
+  assign amo_load = amo_fire && (!amo_valid_q || ax_we_amo_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_valid_q <= 1'b0;
+      amo_walk_q  <= {ALB_WALK_W{1'b0}};
+      amo_addr_q  <= {ALB_PA_W{1'b0}};
+      amo_cmp_q   <= {ALB_PTE_W{1'b0}};
+      amo_swap_q  <= {ALB_PTE_W{1'b0}};
+    end else if (amo_load) begin
+      amo_valid_q <= 1'b1;
+      amo_walk_q  <= amo_idx;
+      amo_addr_q  <= wk_addr[amo_idx];
+      amo_cmp_q   <= wk_pte[amo_idx];
+      amo_swap_q  <= {wk_pte[amo_idx][ALB_PTE_W-1:ALB_PERM_W], wk_res_perm[amo_idx]};
+    end else if (ax_we_amo_ready) begin
+      amo_valid_q <= 1'b0;
+    end
+  end
+  assign we_ax_amo_valid = amo_valid_q;
+  assign we_ax_amo_walk  = amo_walk_q;
+  assign we_ax_amo_addr  = amo_addr_q;
+  assign we_ax_amo_cmp   = amo_cmp_q;
+  assign we_ax_amo_swap  = amo_swap_q;
+
+  // Arbitrate the result stage, a direct result from the check stage first
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_out_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (out_req),
+      .advance  (out_fire && !chk_direct),
+      .grant    (out_grant),
+      .grant_idx(out_idx)
+  );
+  assign out_fire = (out_req != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_res_q   <= 1'b0;
+      out_rel_q   <= 1'b0;
+      out_walk_q  <= {ALB_WALK_W{1'b0}};
+      out_kind_q  <= KIND_DONE;
+      out_fault_q <= ALB_FAULT_NONE;
+      out_ppn_q   <= {ALB_PPN_W{1'b0}};
+      out_size_q  <= ALB_SIZE_4K;
+      out_perm_q  <= {ALB_PERM_W{1'b0}};
+      out_level_q <= {ALB_LEVEL_W{1'b0}};
+    end else if (chk_direct) begin
+      out_res_q   <= 1'b1;
+      out_rel_q   <= 1'b1;
+      out_walk_q  <= chk_idx;
+      out_kind_q  <= KIND_DONE;
+      out_fault_q <= chk_fault;
+      out_ppn_q   <= chk_ppn;
+      out_size_q  <= chk_size;
+      out_perm_q  <= chk_perm;
+      out_level_q <= wk_level[chk_idx];
+    end else if (out_fire) begin
+      out_res_q   <= wk_send[out_idx];
+      out_rel_q   <= 1'b1;
+      out_walk_q  <= out_idx;
+      out_kind_q  <= wk_kind[out_idx];
+      out_fault_q <= wk_res_fault[out_idx];
+      out_ppn_q   <= wk_res_ppn[out_idx];
+      out_size_q  <= wk_res_size[out_idx];
+      out_perm_q  <= wk_res_perm[out_idx];
+      out_level_q <= wk_res_level[out_idx];
+    end else begin
+      out_res_q <= 1'b0;
+      out_rel_q <= 1'b0;
+    end
+  end
+
+  // A result meeting an INVAL of its walk, now or in the cycle it was built, leaves as REDO
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_prev <= {ALB_WALK_N{1'b0}};
+    end else begin
+      inv_prev <= cq_inv_valid ? inv_scope : {ALB_WALK_N{1'b0}};
+    end
+  end
+  assign we_pb_res_valid = out_res_q;
+  assign we_pb_res_walk = out_walk_q;
+  assign we_pb_res_kind = out_kind_q || inv_prev[out_walk_q] ||
+                          (cq_inv_valid && inv_scope[out_walk_q]);
+  assign we_pb_res_fault = out_fault_q;
+  assign we_pb_res_ppn = out_ppn_q;
+  assign we_pb_res_size = out_size_q;
+  assign we_pb_res_span = out_size_q;
+  assign we_pb_res_perm = out_perm_q;
+  assign we_pb_res_perm2 = {ALB_PERM_W{1'b1}};
+  assign we_pb_res_gpa = {ALB_GPA_W{1'b0}};
+  assign we_pb_res_level = out_level_q;
+  assign we_wc_rel_valid = out_rel_q;
+  assign we_wc_rel_walk = out_walk_q;
+
+  // Register a walk-cache fill for each pointer consumed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= 1'b0;
+      fill_walk_q  <= {ALB_WALK_W{1'b0}};
+      fill_level_q <= {ALB_LEVEL_W{1'b0}};
+      fill_part_q  <= {ALB_WC_PART_W{1'b0}};
+      fill_ppn_q   <= {ALB_PPN_W{1'b0}};
+      fill_perm_q  <= {ALB_PERM_W{1'b0}};
+      fill_line_q  <= {ALB_LINE_W{1'b0}};
+    end else begin
+      fill_valid_q <= chk_fire && chk_next;
+      if (chk_fire && chk_next) begin
+        fill_walk_q  <= chk_idx;
+        fill_level_q <= wk_level[chk_idx];
+        fill_part_q  <= chk_part;
+        fill_ppn_q   <= chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO];
+        fill_perm_q  <= chk_pte[ALB_PERM_W-1:0];
+        fill_line_q  <= wk_addr[chk_idx][ALB_PA_W-1:ALB_LINE_SHIFT];
+      end
+    end
+  end
+
+  // Take the parent from the answer arriving now, else from the walk's links
+  assign fill_bypass = ev_fill_done[fill_walk_q] &&
+                       (wk_fill_level[fill_walk_q] == fill_level_q + 1'b1);
+  assign fill_root = !fill_bypass && wk_par_root[fill_walk_q][fill_level_q];
+  assign fill_parent_ok = fill_bypass ? wc_we_fill_ok :
+                          (fill_root || wk_par_valid[fill_walk_q][fill_level_q]);
+  assign fill_parent = fill_bypass ? wc_we_fill_index :
+                       wk_par_index[fill_walk_q][fill_level_q*ALB_WC_W+:ALB_WC_W];
+  assign fill_fire = fill_valid_q && fill_parent_ok && !wk_rs_valid[fill_walk_q] &&
+                     !inv_now[fill_walk_q];
+
+  assign we_wc_fill_valid = fill_fire;
+  assign we_wc_fill_walk = fill_walk_q;
+  assign we_wc_fill_part = fill_part_q;
+  assign we_wc_fill_level = fill_level_q - 1'b1;
+  assign we_wc_fill_stage = 1'b0;
+  assign we_wc_fill_mode = wk_mode[fill_walk_q];
+  assign we_wc_fill_asid = wk_asid[fill_walk_q];
+  assign we_wc_fill_vmid = wk_vmid[fill_walk_q];
+  assign we_wc_fill_root = wk_root[fill_walk_q];
+  assign we_wc_fill_s2mode = wk_s2mode[fill_walk_q];
+  assign we_wc_fill_s2root = wk_s2root[fill_walk_q];
+  assign we_wc_fill_addr = wk_va[fill_walk_q];
+  assign we_wc_fill_ppn = fill_ppn_q;
+  assign we_wc_fill_perm = fill_perm_q;
+  assign we_wc_fill_size = ALB_SIZE_4K;
+  assign we_wc_fill_line = fill_line_q;
+  assign we_wc_fill_parent_v = fill_parent_ok && !fill_root;
+  assign we_wc_fill_parent = fill_parent;
+  assign we_wc_fill_gt_v = 1'b0;
+  assign we_wc_fill_gt = {ALB_WC_W{1'b0}};
+
+  // Record consumed lines
+  alb_walk_record #(
+      .SLOT_N(REC_SLOTS),
+      .SLOT_W(REC_SLOT_W)
+  ) u_record (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rec_ctx_valid  (pb_we_start_valid),
+      .rec_ctx_walk   (pb_we_start_walk),
+      .rec_ctx_line   (pb_we_start_ctx_line),
+      .rec_alloc_valid(we_lb_req_valid),
+      .rec_alloc_walk (we_lb_req_walk),
+      .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
+      .rec_alloc_point(level_point(issue_level)),
+      .rec_alloc_ready(rec_alloc_ready),
+      .rec_free_walks (rec_free_walks),
+      .rec_free_points(rec_free_points),
+      .rec_snoop_valid(sn_we_inv_valid),
+      .rec_snoop_line (sn_we_inv_line),
+      .rec_hit_walks  (rec_hit_walks),
+      .rec_hit_points (rec_hit_points),
+      .rec_hit_line   (rec_hit_line),
+      .rec_holds      (rec_holds)
+  );
+
+  // Join a request while the walk is open
+  assign we_pb_join_ok = pb_we_join_valid && we_pb_open[pb_we_join_walk] &&
+                         !closing[pb_we_join_walk];
+
+
+  // Inputs kept for nested and guest-table walks
+  wire unused_ok;
+  assign unused_ok = &{1'b0, wc_we_lk_gt, wc_we_lk_perm, wc_we_lk_size, cq_inv_va[29:0],
+                        rec_hit_line[ALB_LINE_W-ALB_PPN_W-1:0]};
+
+endmodule
