@@ -1,0 +1,136 @@
+// Pending buffer checker
+
+module alb_pending_chk #(
+    parameter int NCLI = 16,
+    parameter int PEND_N = 64,
+    parameter int PEND_W = 6,
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int CTXID_W = 16,
+    parameter int CRED_W = 4,
+    parameter int RSP_CRED_MAX = 15,
+    parameter int SK_N = 4,
+    parameter logic [2:0] ST_LOOKUP = 3'd2,
+    parameter logic [2:0] ST_CTXQ = 3'd3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_pb_valid,
+    input logic [PEND_W-1:0] alloc_entry,
+    input logic pb_in_full,
+    input logic [PEND_W:0] free_count,
+    input logic [PEND_W:0] dq_count,
+    input logic [2:0] sk_count,
+    input logic pb_cc_lk_valid,
+    input logic cc_pb_lk_ready,
+    input logic [CTXID_W-1:0] pb_cc_lk_ctxid,
+    input logic [PEND_W-1:0] pb_cc_lk_entry,
+    input logic lk2_valid,
+    input logic [PEND_W-1:0] lk2_entry,
+    input logic cc_pb_lk_rsp_valid,
+    input logic [PEND_W-1:0] cc_pb_lk_rsp_entry,
+    input logic [WALK_N-1:0] we_pb_free,
+    input logic pb_we_start_valid,
+    input logic [WALK_W-1:0] pb_we_start_walk,
+    input logic pb_we_join_valid,
+    input logic [2:0] lk2_state,
+    input logic c_valid,
+    input logic [2:0] c_state,
+    input logic rp_pick_valid,
+    input logic [PEND_W-1:0] rp_pick_entry,
+    input logic [NCLI*CRED_W-1:0] rp_credit_count,
+    input logic [NCLI-1:0] cl_rsp_valid,
+    input logic [NCLI-1:0] cl_rsp_credit,
+    input logic [NCLI-1:0] pb_in_rsp_sent
+);
+
+  logic [PEND_N-1:0] chk_used;
+  int chk_credit[NCLI];
+
+  // Track entries in use and credits held, from the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_used <= '0;
+      for (int c = 0; c < NCLI; c++) chk_credit[c] <= 0;
+    end else begin
+      logic [PEND_N-1:0] used;
+      used = chk_used;
+      if (rp_pick_valid) used[rp_pick_entry] = 1'b0;
+      if (in_pb_valid) used[alloc_entry] = 1'b1;
+      chk_used <= used;
+      for (int c = 0; c < NCLI; c++) begin
+        chk_credit[c] <= chk_credit[c] + int'(cl_rsp_credit[c]) - int'(cl_rsp_valid[c]);
+      end
+    end
+  end
+
+  // An allocation always finds a free entry
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> !chk_used[alloc_entry]);
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> free_count != 0);
+
+  // An entry is freed exactly once
+  a_free_used :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> chk_used[rp_pick_entry]);
+  a_count_used :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_used) == PEND_N - free_count);
+
+  // Responses never exceed credits
+  for (genvar c = 0; c < NCLI; c++) begin : g_client
+    a_rsp_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_credit[c] > 0);
+    a_credit_max :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_credit[c] <= RSP_CRED_MAX);
+    a_counter_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rp_credit_count[c*CRED_W+:CRED_W] <= RSP_CRED_MAX);
+    a_counter_model :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(rp_credit_count[c*CRED_W+:CRED_W]) + int'(cl_rsp_valid[c]) == chk_credit[c]);
+  end
+
+  a_rsp_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_rsp_valid));
+  a_rsp_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent == cl_rsp_valid);
+
+  // Queues stay within their sizes
+  a_dq_size :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_count <= PEND_N);
+  a_sk_size :
+  assert property (@(posedge clk) disable iff (!rst_n) sk_count <= SK_N);
+
+  // Lookup handshake holds until accepted
+  a_lk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_cc_lk_valid && !cc_pb_lk_ready |=> pb_cc_lk_valid && $stable(
+      pb_cc_lk_ctxid
+  ) && $stable(
+      pb_cc_lk_entry
+  ));
+
+  // Every lookup is answered two cycles later for the same entry
+  a_lk_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk2_valid |-> cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_entry == lk2_entry));
+
+  // Answers and the context buffer only carry live entries
+  a_lk_live :
+  assert property (@(posedge clk) disable iff (!rst_n) lk2_valid |-> lk2_state == ST_LOOKUP);
+  a_c_live :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_state == ST_CTXQ);
+
+  // A walk starts only in a free context, never twice in a row
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_we_start_valid |-> we_pb_free[pb_we_start_walk]);
+  a_start_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_we_start_valid ##1 pb_we_start_valid |-> pb_we_start_walk != $past(
+      pb_we_start_walk
+  ));
+  a_start_join :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pb_we_start_valid && pb_we_join_valid));
+
+endmodule

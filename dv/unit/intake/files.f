@@ -1,0 +1,5 @@
+rtl/common/alb_rr_arb.v
+rtl/common/alb_wrr_arb.v
+rtl/alb_intake.v
+dv/checkers/alb_intake_chk.sv
+dv/unit/intake/tb_intake.sv

@@ -1,0 +1,1179 @@
+// Pending buffer unit test
+
+module tb_pending;
+
+  // Sizes
+  localparam int NCLI = 16;
+  localparam int CLI_W = 4;
+  localparam int TAG_W = 8;
+  localparam int CTXID_W = 16;
+  localparam int VA_W = 64;
+  localparam int ACC_W = 2;
+  localparam int PEND_W = 6;
+  localparam int WALK_N = 16;
+  localparam int WALK_W = 4;
+  localparam int CTXB_W = 199;
+  localparam int FAULT_W = 4;
+  localparam int PPN_W = 44;
+  localparam int SIZE_W = 3;
+  localparam int PERM_W = 8;
+  localparam int GPA_W = 59;
+  localparam int LEVEL_W = 3;
+  localparam int SCOPE_W = 3;
+  localparam int ASID_W = 16;
+  localparam int VMID_W = 14;
+  localparam int CRED_MAX = 15;
+
+  // Encodings
+  localparam logic [1:0] ACC_R = 2'd0;
+  localparam logic [1:0] ACC_W_ = 2'd1;
+  localparam logic [1:0] ACC_X = 2'd2;
+  localparam logic [3:0] F_NONE = 4'd0;
+  localparam logic [3:0] F_PAGE = 4'd1;
+  localparam logic [3:0] F_GUEST = 4'd2;
+  localparam logic [3:0] F_ACCESS = 4'd3;
+  localparam logic [3:0] F_CONTEXT = 4'd4;
+  localparam logic [3:0] F_DISABLED = 4'd6;
+  localparam logic [2:0] SZ_4K = 3'd0;
+  localparam logic [2:0] SZ_64K = 3'd1;
+  localparam logic [2:0] SZ_2M = 3'd2;
+  localparam logic [2:0] SZ_1G = 3'd3;
+  localparam logic [2:0] SC_VA = 3'd0;
+  localparam logic [2:0] SC_ASID = 3'd1;
+  localparam logic [2:0] SC_VMID = 3'd2;
+  localparam logic [2:0] SC_CTX = 3'd3;
+  localparam logic [2:0] SC_ALL = 3'd4;
+  localparam logic [1:0] LK_HIT = 2'd0;
+  localparam logic [1:0] LK_MISS = 2'd1;
+  localparam logic [1:0] LK_FAULT = 2'd2;
+  localparam logic [1:0] LK_RETRY = 2'd3;
+  localparam int P_V = 0;
+  localparam int P_R = 1;
+  localparam int P_W = 2;
+  localparam int P_X = 3;
+  localparam int P_U = 4;
+  localparam int P_G = 5;
+  localparam int P_A = 6;
+  localparam int P_D = 7;
+
+  // Context kinds in the context-cache model
+  localparam int K_OK = 0;
+  localparam int K_LOOKUP_FAULT = 1;
+  localparam int K_FILL_FAULT = 2;
+  localparam int NCTX = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic in_pb_valid;
+  logic [CLI_W-1:0] in_pb_client;
+  logic [CTXID_W-1:0] in_pb_ctxid;
+  logic [VA_W-1:0] in_pb_va;
+  logic [ACC_W-1:0] in_pb_acc;
+  logic [TAG_W-1:0] in_pb_tag;
+  logic pb_in_full;
+  logic [NCLI-1:0] pb_in_rsp_sent;
+  logic rg_pb_en;
+  logic pb_cc_lk_valid;
+  logic cc_pb_lk_ready;
+  logic [CTXID_W-1:0] pb_cc_lk_ctxid;
+  logic [PEND_W-1:0] pb_cc_lk_entry;
+  logic cc_pb_lk_rsp_valid;
+  logic [PEND_W-1:0] cc_pb_lk_rsp_entry;
+  logic [1:0] cc_pb_lk_rsp_status;
+  logic [CTXB_W-1:0] cc_pb_lk_rsp_ctx;
+  logic cc_pb_fill_valid;
+  logic [CTXID_W-1:0] cc_pb_fill_ctxid;
+  logic cc_pb_fill_fault;
+  logic [WALK_N-1:0] we_pb_free;
+  logic pb_we_start_valid;
+  logic [WALK_W-1:0] pb_we_start_walk;
+  logic [CTXID_W-1:0] pb_we_start_ctxid;
+  logic [VA_W-1:0] pb_we_start_va;
+  logic [ACC_W-1:0] pb_we_start_acc;
+  logic [CTXB_W-1:0] pb_we_start_ctx;
+  logic [WALK_N-1:0] we_pb_open;
+  logic pb_we_join_valid;
+  logic [WALK_W-1:0] pb_we_join_walk;
+  logic [ACC_W-1:0] pb_we_join_acc;
+  logic we_pb_join_ok;
+  logic we_pb_res_valid;
+  logic [WALK_W-1:0] we_pb_res_walk;
+  logic we_pb_res_kind;
+  logic [FAULT_W-1:0] we_pb_res_fault;
+  logic [PPN_W-1:0] we_pb_res_ppn;
+  logic [SIZE_W-1:0] we_pb_res_size;
+  logic [SIZE_W-1:0] we_pb_res_span;
+  logic [PERM_W-1:0] we_pb_res_perm;
+  logic [PERM_W-1:0] we_pb_res_perm2;
+  logic [GPA_W-1:0] we_pb_res_gpa;
+  logic [LEVEL_W-1:0] we_pb_res_level;
+  logic [NCLI-1:0] cl_rsp_valid;
+  logic [NCLI*TAG_W-1:0] cl_rsp_tag;
+  logic [NCLI*FAULT_W-1:0] cl_rsp_fault;
+  logic [NCLI*PPN_W-1:0] cl_rsp_ppn;
+  logic [NCLI*SIZE_W-1:0] cl_rsp_size;
+  logic [NCLI*SIZE_W-1:0] cl_rsp_span;
+  logic [NCLI*PERM_W-1:0] cl_rsp_perm;
+  logic [NCLI-1:0] cl_rsp_credit;
+  logic cq_inv_valid;
+  logic [SCOPE_W-1:0] cq_inv_scope;
+  logic [CTXID_W-1:0] cq_inv_ctxid;
+  logic [ASID_W-1:0] cq_inv_asid;
+  logic [VMID_W-1:0] cq_inv_vmid;
+  logic [VA_W-1:0] cq_inv_va;
+  logic pb_rg_busy;
+
+  alb_pending u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .in_pb_valid        (in_pb_valid),
+      .in_pb_client       (in_pb_client),
+      .in_pb_ctxid        (in_pb_ctxid),
+      .in_pb_va           (in_pb_va),
+      .in_pb_acc          (in_pb_acc),
+      .in_pb_tag          (in_pb_tag),
+      .pb_in_full         (pb_in_full),
+      .pb_in_rsp_sent     (pb_in_rsp_sent),
+      .rg_pb_en           (rg_pb_en),
+      .pb_cc_lk_valid     (pb_cc_lk_valid),
+      .cc_pb_lk_ready     (cc_pb_lk_ready),
+      .pb_cc_lk_ctxid     (pb_cc_lk_ctxid),
+      .pb_cc_lk_entry     (pb_cc_lk_entry),
+      .cc_pb_lk_rsp_valid (cc_pb_lk_rsp_valid),
+      .cc_pb_lk_rsp_entry (cc_pb_lk_rsp_entry),
+      .cc_pb_lk_rsp_status(cc_pb_lk_rsp_status),
+      .cc_pb_lk_rsp_ctx   (cc_pb_lk_rsp_ctx),
+      .cc_pb_fill_valid   (cc_pb_fill_valid),
+      .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
+      .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .we_pb_free         (we_pb_free),
+      .pb_we_start_valid  (pb_we_start_valid),
+      .pb_we_start_walk   (pb_we_start_walk),
+      .pb_we_start_ctxid  (pb_we_start_ctxid),
+      .pb_we_start_va     (pb_we_start_va),
+      .pb_we_start_acc    (pb_we_start_acc),
+      .pb_we_start_ctx    (pb_we_start_ctx),
+      .we_pb_open         (we_pb_open),
+      .pb_we_join_valid   (pb_we_join_valid),
+      .pb_we_join_walk    (pb_we_join_walk),
+      .pb_we_join_acc     (pb_we_join_acc),
+      .we_pb_join_ok      (we_pb_join_ok),
+      .we_pb_res_valid    (we_pb_res_valid),
+      .we_pb_res_walk     (we_pb_res_walk),
+      .we_pb_res_kind     (we_pb_res_kind),
+      .we_pb_res_fault    (we_pb_res_fault),
+      .we_pb_res_ppn      (we_pb_res_ppn),
+      .we_pb_res_size     (we_pb_res_size),
+      .we_pb_res_span     (we_pb_res_span),
+      .we_pb_res_perm     (we_pb_res_perm),
+      .we_pb_res_perm2    (we_pb_res_perm2),
+      .we_pb_res_gpa      (we_pb_res_gpa),
+      .we_pb_res_level    (we_pb_res_level),
+      .cl_rsp_valid       (cl_rsp_valid),
+      .cl_rsp_tag         (cl_rsp_tag),
+      .cl_rsp_fault       (cl_rsp_fault),
+      .cl_rsp_ppn         (cl_rsp_ppn),
+      .cl_rsp_size        (cl_rsp_size),
+      .cl_rsp_span        (cl_rsp_span),
+      .cl_rsp_perm        (cl_rsp_perm),
+      .cl_rsp_credit      (cl_rsp_credit),
+      .cq_inv_valid       (cq_inv_valid),
+      .cq_inv_scope       (cq_inv_scope),
+      .cq_inv_ctxid       (cq_inv_ctxid),
+      .cq_inv_asid        (cq_inv_asid),
+      .cq_inv_vmid        (cq_inv_vmid),
+      .cq_inv_va          (cq_inv_va),
+      .pb_rg_busy         (pb_rg_busy)
+  );
+
+  bind alb_pending alb_pending_chk u_chk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_pb_valid       (in_pb_valid),
+      .alloc_entry       (pb_alloc_entry),
+      .pb_in_full        (pb_in_full),
+      .free_count        (pb_free_count_q),
+      .dq_count          (dq_count_q),
+      .sk_count          (sk_count_q),
+      .pb_cc_lk_valid    (pb_cc_lk_valid),
+      .cc_pb_lk_ready    (cc_pb_lk_ready),
+      .pb_cc_lk_ctxid    (pb_cc_lk_ctxid),
+      .pb_cc_lk_entry    (pb_cc_lk_entry),
+      .lk2_valid         (lk2_valid_q),
+      .lk2_entry         (lk2_entry_q),
+      .cc_pb_lk_rsp_valid(cc_pb_lk_rsp_valid),
+      .cc_pb_lk_rsp_entry(cc_pb_lk_rsp_entry),
+      .we_pb_free        (we_pb_free),
+      .pb_we_start_valid (pb_we_start_valid),
+      .pb_we_start_walk  (pb_we_start_walk),
+      .pb_we_join_valid  (pb_we_join_valid),
+      .lk2_state         (pb_state_q[lk2_entry_q]),
+      .c_valid           (c_valid),
+      .c_state           (pb_state_q[c_entry]),
+      .rp_pick_valid     (rp_pick_valid),
+      .rp_pick_entry     (rp_pick_entry),
+      .rp_credit_count   (rp_credit_count),
+      .cl_rsp_valid      (cl_rsp_valid),
+      .cl_rsp_credit     (cl_rsp_credit),
+      .pb_in_rsp_sent    (pb_in_rsp_sent)
+  );
+
+  // ---------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 40) $display("FAIL %0t (cycle %0d): %s", $time, cycle, what);
+    end
+  endtask
+
+  typedef struct packed {
+    logic [3:0]  fault;
+    logic [43:0] ppn;
+    logic [2:0]  size;
+    logic [2:0]  span;
+    logic [7:0]  perm;
+  } rsp_t;
+
+  typedef struct packed {
+    logic [3:0]  fault;
+    logic [43:0] ppn;
+    logic [2:0]  size;
+    logic [2:0]  span;
+    logic [7:0]  perm;
+    logic [7:0]  perm2;
+  } walk_res_t;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic [CTXID_W-1:0] ctxid;
+    logic [VA_W-1:0] va;
+    logic [ACC_W-1:0] acc;
+    bit en;
+    bit fixed;
+    rsp_t exp;
+    int sent_cycle;
+  } req_t;
+
+  req_t outstanding[NCLI][$];
+  int tag_next[NCLI];
+  int responses = 0;
+  int requests = 0;
+
+  // Context table of the model
+  logic [2:0] ctx_s1[NCTX];
+  logic [1:0] ctx_s2[NCTX];
+  bit ctx_umode[NCTX];
+  logic [ASID_W-1:0] ctx_asid[NCTX];
+  logic [VMID_W-1:0] ctx_vmid[NCTX];
+  int ctx_kind[NCTX];
+
+  // Directed page results, else a hash of the page
+  walk_res_t page_over[logic [CTXID_W+51:0]];
+
+  function automatic logic [CTXB_W-1:0] ctx_bundle(int id);
+    logic [CTXB_W-1:0] b;
+    b = '0;
+    b[0] = 1'b1;
+    b[3:1] = ctx_s1[id];
+    b[5:4] = ctx_s2[id];
+    b[6] = 1'b1;
+    b[7] = 1'b1;
+    b[23:8] = ctx_asid[id];
+    b[37:24] = ctx_vmid[id];
+    b[81:38] = 44'h123_4567_89AB + 44'(id);
+    b[125:82] = 44'h0FE_DCBA_9876 + 44'(id);
+    b[126] = ctx_umode[id];
+    return b;
+  endfunction
+
+  function automatic logic [31:0] mix(logic [63:0] x);
+    logic [63:0] h;
+    h = x * 64'h9E37_79B9_7F4A_7C15;
+    h = h ^ (h >> 29);
+    h = h * 64'hBF58_476D_1CE4_E5B9;
+    return h[63:32] ^ h[31:0];
+  endfunction
+
+  // Walk result of a page, as the walk-engine model reports it
+  function automatic walk_res_t page_result(logic [CTXID_W-1:0] ctxid, logic [51:0] vpn);
+    walk_res_t r;
+    logic [31:0] h;
+    logic [31:0] g;
+    logic [CTXID_W+51:0] key;
+    key = {ctxid, vpn};
+    if (page_over.exists(key)) return page_over[key];
+    h = mix({ctxid[11:0], vpn});
+    g = mix({vpn[51:0], ctxid[11:0]} ^ 64'h5555);
+    r = '0;
+    r.ppn = {g[11:0], h};
+    case (h[3:0])
+      4'd0: r.fault = F_PAGE;
+      4'd1: r.fault = F_ACCESS;
+      default: r.fault = F_NONE;
+    endcase
+    r.size = (h[6:4] < 3'd4) ? SZ_4K : (h[6:4] == 3'd4) ? SZ_64K : (h[6:4] < 3'd7) ? SZ_2M : SZ_1G;
+    r.span = r.size;
+    r.perm[P_V] = 1'b1;
+    r.perm[P_R] = g[0] | g[1];
+    r.perm[P_W] = g[2];
+    r.perm[P_X] = g[3] & g[4];
+    r.perm[P_U] = (ctxid < NCTX && g[5:4] != 2'b00) ? ctx_umode[ctxid] : g[6];
+    r.perm[P_G] = g[7];
+    r.perm[P_A] = g[9:8] != 2'b00;
+    r.perm[P_D] = g[11:10] != 2'b00;
+    r.perm2 = (g[14:12] != 3'b000) ? 8'hFF : (8'h01 | 8'(g[22:15]));
+    return r;
+  endfunction
+
+  // Expected response from the contract
+  function automatic rsp_t expect_rsp(req_t q);
+    rsp_t x;
+    walk_res_t r;
+    bit ok1;
+    bit ok2;
+    int id;
+    x  = '0;
+    id = int'(q.ctxid);
+    if (id >= NCTX || ctx_kind[id] != K_OK) begin
+      x.fault = F_CONTEXT;
+      return x;
+    end
+    if (!q.en) begin
+      x.fault = F_DISABLED;
+      return x;
+    end
+    if (ctx_s1[id] == 3'd0 && ctx_s2[id] == 2'd0) begin
+      if (q.va[63:56] != 8'd0) begin
+        x.fault = F_ACCESS;
+        return x;
+      end
+      x.ppn  = q.va[55:12];
+      x.size = SZ_4K;
+      x.span = SZ_4K;
+      x.perm = {1'b1, 1'b1, 1'b0, ctx_umode[id], 1'b1, 1'b1, 1'b1, 1'b1};
+      return x;
+    end
+    if (ctx_s2[id] != 2'd0 || ctx_s1[id] >= 3'd4) begin
+      x.fault = F_CONTEXT;
+      return x;
+    end
+    r = page_result(q.ctxid, q.va[63:12]);
+    if (r.fault != F_NONE) begin
+      x.fault = r.fault;
+      return x;
+    end
+    case (q.acc)
+      ACC_R:   ok1 = r.perm[P_R];
+      ACC_W_:  ok1 = r.perm[P_W] && r.perm[P_D];
+      ACC_X:   ok1 = r.perm[P_X];
+      default: ok1 = 1'b0;
+    endcase
+    ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[id]);
+    case (q.acc)
+      ACC_R:   ok2 = r.perm2[P_R];
+      ACC_W_:  ok2 = r.perm2[P_W] && r.perm2[P_D];
+      ACC_X:   ok2 = r.perm2[P_X];
+      default: ok2 = 1'b0;
+    endcase
+    ok2 = ok2 && r.perm2[P_A] && r.perm2[P_U];
+    if (!ok1) begin
+      x.fault = F_PAGE;
+      return x;
+    end
+    if (!ok2) begin
+      x.fault = F_GUEST;
+      return x;
+    end
+    x.ppn = r.ppn;
+    x.size = r.size;
+    x.span = r.span;
+    x.perm = {
+      r.perm[P_D] & r.perm2[P_D],
+      1'b1,
+      r.perm[P_G],
+      r.perm[P_U],
+      r.perm[P_X] & r.perm2[P_X],
+      r.perm[P_W] & r.perm2[P_W],
+      r.perm[P_R] & r.perm2[P_R],
+      1'b1
+    };
+    return x;
+  endfunction
+
+  function automatic int total_outstanding();
+    int n;
+    n = 0;
+    for (int c = 0; c < NCLI; c++) n += outstanding[c].size();
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Request driver
+  // ---------------------------------------------------------------------
+
+  req_t send_q[$];
+  int send_client_q[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_pb_valid <= 1'b0;
+    end else if (!pb_in_full && send_q.size() != 0) begin
+      req_t q;
+      int   c;
+      q = send_q.pop_front();
+      c = send_client_q.pop_front();
+      q.tag = TAG_W'(tag_next[c]);
+      tag_next[c] = (tag_next[c] + 1) % 256;
+      q.en = rg_pb_en;
+      q.sent_cycle = cycle + 1;
+      outstanding[c].push_back(q);
+      requests++;
+      in_pb_valid <= 1'b1;
+      in_pb_client <= CLI_W'(c);
+      in_pb_ctxid <= q.ctxid;
+      in_pb_va <= q.va;
+      in_pb_acc <= q.acc;
+      in_pb_tag <= q.tag;
+    end else begin
+      in_pb_valid <= 1'b0;
+    end
+  end
+
+  task automatic send(int c, int ctxid, logic [63:0] va, logic [1:0] acc);
+    req_t q;
+    q = '{default: '0};
+    q.ctxid = CTXID_W'(ctxid);
+    q.va = va;
+    q.acc = acc;
+    q.fixed = 1'b0;
+    send_q.push_back(q);
+    send_client_q.push_back(c);
+  endtask
+
+  task automatic send_fixed(int c, int ctxid, logic [63:0] va, logic [1:0] acc, rsp_t exp);
+    req_t q;
+    q = '{default: '0};
+    q.ctxid = CTXID_W'(ctxid);
+    q.va = va;
+    q.acc = acc;
+    q.fixed = 1'b1;
+    q.exp = exp;
+    send_q.push_back(q);
+    send_client_q.push_back(c);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Clients: credits and response checks
+  // ---------------------------------------------------------------------
+
+  int cap[NCLI];
+  int held[NCLI];
+  int buffered[NCLI];
+  int credit_rate = 60;
+  int rsp_cycle_last = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cl_rsp_credit <= '0;
+      for (int c = 0; c < NCLI; c++) begin
+        held[c] = 0;
+        buffered[c] = 0;
+      end
+    end else begin
+      logic [NCLI-1:0] credit;
+      credit = '0;
+      for (int c = 0; c < NCLI; c++) begin
+        if (cl_rsp_valid[c]) begin
+          rsp_t got;
+          int   found;
+          held[c]--;
+          buffered[c]++;
+          responses++;
+          rsp_cycle_last = cycle;
+          got.fault = cl_rsp_fault[c*FAULT_W+:FAULT_W];
+          got.ppn = cl_rsp_ppn[c*PPN_W+:PPN_W];
+          got.size = cl_rsp_size[c*SIZE_W+:SIZE_W];
+          got.span = cl_rsp_span[c*SIZE_W+:SIZE_W];
+          got.perm = cl_rsp_perm[c*PERM_W+:PERM_W];
+          found = -1;
+          for (int i = 0; i < outstanding[c].size(); i++) begin
+            if (outstanding[c][i].tag == cl_rsp_tag[c*TAG_W+:TAG_W]) found = i;
+          end
+          check(found >= 0, $sformatf(
+                "client %0d response with unknown tag %0d", c, cl_rsp_tag[c*TAG_W+:TAG_W]));
+          if (found >= 0) begin
+            req_t q;
+            rsp_t exp;
+            q   = outstanding[c][found];
+            exp = q.fixed ? q.exp : expect_rsp(q);
+            check(got == exp, $sformatf(
+                  "client %0d tag %0d ctx %0d va %h acc %0d: got f%0d ppn %h sz %0d sp %0d p %h, expected f%0d ppn %h sz %0d sp %0d p %h",
+                  c,
+                  q.tag,
+                  q.ctxid,
+                  q.va,
+                  q.acc,
+                  got.fault,
+                  got.ppn,
+                  got.size,
+                  got.span,
+                  got.perm,
+                  exp.fault,
+                  exp.ppn,
+                  exp.size,
+                  exp.span,
+                  exp.perm
+                  ));
+            outstanding[c].delete(found);
+          end
+        end
+        if (buffered[c] > 0 && $urandom_range(0, 1) == 1) buffered[c]--;
+        if (held[c] + buffered[c] < cap[c] && $urandom_range(1, 100) <= credit_rate) begin
+          credit[c] = 1'b1;
+          held[c]++;
+        end
+      end
+      cl_rsp_credit <= credit;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Context-cache model
+  // ---------------------------------------------------------------------
+
+  int lk_ready_rate = 100;
+  int lk_retry_rate = 0;
+  bit cached[NCTX];
+  int fill_due[NCTX];
+  logic p1_valid;
+  logic [PEND_W-1:0] p1_entry;
+  logic [CTXID_W-1:0] p1_ctxid;
+  int lookups = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cc_pb_lk_ready <= 1'b0;
+      cc_pb_lk_rsp_valid <= 1'b0;
+      cc_pb_fill_valid <= 1'b0;
+      p1_valid <= 1'b0;
+      for (int i = 0; i < NCTX; i++) begin
+        cached[i]   = 1'b0;
+        fill_due[i] = -1;
+      end
+    end else begin
+      bit fired;
+      int id;
+      p1_valid <= pb_cc_lk_valid && cc_pb_lk_ready;
+      p1_entry <= pb_cc_lk_entry;
+      p1_ctxid <= pb_cc_lk_ctxid;
+      if (pb_cc_lk_valid && cc_pb_lk_ready) lookups++;
+      cc_pb_lk_ready <= $urandom_range(1, 100) <= lk_ready_rate;
+
+      // Send one due fill notice
+      fired = 1'b0;
+      cc_pb_fill_valid <= 1'b0;
+      for (int i = 0; i < NCTX; i++) begin
+        if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1) begin
+          fired = 1'b1;
+          fill_due[i] = -1;
+          cc_pb_fill_valid <= 1'b1;
+          cc_pb_fill_ctxid <= CTXID_W'(i);
+          cc_pb_fill_fault <= ctx_kind[i] == K_FILL_FAULT;
+          cached[i] = ctx_kind[i] == K_OK;
+        end
+      end
+
+      // Answer the lookup accepted last cycle
+      cc_pb_lk_rsp_valid <= p1_valid;
+      cc_pb_lk_rsp_entry <= p1_entry;
+      cc_pb_lk_rsp_ctx   <= 'x;
+      if (p1_valid) begin
+        id = int'(p1_ctxid);
+        if (id >= NCTX || ctx_kind[id] == K_LOOKUP_FAULT) begin
+          cc_pb_lk_rsp_status <= LK_FAULT;
+        end else if ($urandom_range(1, 100) <= lk_retry_rate) begin
+          cc_pb_lk_rsp_status <= LK_RETRY;
+        end else if (cached[id]) begin
+          cc_pb_lk_rsp_status <= LK_HIT;
+          cc_pb_lk_rsp_ctx <= ctx_bundle(id);
+        end else begin
+          cc_pb_lk_rsp_status <= LK_MISS;
+          if (fill_due[id] < 0) fill_due[id] = cycle + 2 + $urandom_range(0, 15);
+          else if (fill_due[id] < cycle + 2) fill_due[id] = cycle + 2;
+        end
+      end
+
+      // Drop cached contexts on a context or global INVAL
+      if (cq_inv_valid && (cq_inv_scope == SC_ALL || cq_inv_scope == SC_CTX)) begin
+        for (int i = 0; i < NCTX; i++) begin
+          if (cq_inv_scope == SC_ALL || cq_inv_ctxid == CTXID_W'(i)) cached[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Walk-engine model
+  // ---------------------------------------------------------------------
+
+  int close_min = 2;
+  int close_max = 30;
+  int redo_rate = 0;
+  bit redo_once = 1'b0;
+  bit refuse_join = 1'b0;
+  bit busy[WALK_N];
+  bit wopen[WALK_N];
+  bit wdone[WALK_N];
+  int close_cnt[WALK_N];
+  int res_cnt[WALK_N];
+  logic [CTXID_W-1:0] wk_ctxid[WALK_N];
+  logic [51:0] wk_vpn[WALK_N];
+  logic [WALK_N-1:0] closing_now;
+  int starts = 0;
+  int joins = 0;
+  int redos = 0;
+  int results = 0;
+  int start_page_count[logic [CTXID_W+51:0]];
+  int last_res_cycle = 0;
+
+  always_comb begin
+    for (int w = 0; w < WALK_N; w++) begin
+      closing_now[w] = wopen[w] && (close_cnt[w] == 0 || (refuse_join && pb_we_join_valid
+                                                          && pb_we_join_walk == WALK_W'(w)));
+    end
+    we_pb_join_ok = pb_we_join_valid && wopen[pb_we_join_walk] && !closing_now[pb_we_join_walk];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      we_pb_free <= '1;
+      we_pb_open <= '0;
+      we_pb_res_valid <= 1'b0;
+      for (int w = 0; w < WALK_N; w++) begin
+        busy[w] = 1'b0;
+        wopen[w] = 1'b0;
+        wdone[w] = 1'b0;
+        close_cnt[w] = 0;
+        res_cnt[w] = 0;
+      end
+    end else begin
+      bit res_sent;
+      logic [WALK_N-1:0] free_next;
+      logic [WALK_N-1:0] open_next;
+      if (we_pb_join_ok) joins++;
+
+      // Retire walks and report one result a cycle
+      res_sent = 1'b0;
+      we_pb_res_valid <= 1'b0;
+      for (int w = 0; w < WALK_N; w++) begin
+        if (busy[w] && wdone[w]) begin
+          if (res_cnt[w] > 0) begin
+            res_cnt[w]--;
+          end else if (!res_sent) begin
+            walk_res_t r;
+            res_sent = 1'b1;
+            r = page_result(wk_ctxid[w], wk_vpn[w]);
+            we_pb_res_valid <= 1'b1;
+            we_pb_res_walk  <= WALK_W'(w);
+            we_pb_res_kind  <= 1'b0;
+            if (redo_once || ($urandom_range(1, 100) <= redo_rate)) begin
+              we_pb_res_kind <= 1'b1;
+              redo_once = 1'b0;
+              redos++;
+            end
+            we_pb_res_fault <= r.fault;
+            we_pb_res_ppn   <= r.ppn;
+            we_pb_res_size  <= r.size;
+            we_pb_res_span  <= r.span;
+            we_pb_res_perm  <= r.perm;
+            we_pb_res_perm2 <= r.perm2;
+            we_pb_res_gpa   <= '0;
+            we_pb_res_level <= '0;
+            results++;
+            last_res_cycle = cycle + 1;
+            busy[w] = 1'b0;
+            wdone[w] = 1'b0;
+          end
+        end
+      end
+
+      // Close walks at their leaf check
+      for (int w = 0; w < WALK_N; w++) begin
+        if (closing_now[w]) begin
+          wopen[w]   = 1'b0;
+          wdone[w]   = 1'b1;
+          res_cnt[w] = $urandom_range(0, 3);
+        end else if (wopen[w]) begin
+          close_cnt[w]--;
+        end
+      end
+
+      // Start walks
+      if (pb_we_start_valid) begin
+        int w;
+        logic [CTXID_W+51:0] key;
+        w = int'(pb_we_start_walk);
+        check(!busy[w], "start in a busy walk context");
+        busy[w] = 1'b1;
+        wopen[w] = 1'b1;
+        wdone[w] = 1'b0;
+        close_cnt[w] = $urandom_range(close_min, close_max);
+        wk_ctxid[w] = pb_we_start_ctxid;
+        wk_vpn[w] = pb_we_start_va[63:12];
+        check(pb_we_start_va[11:0] == 12'd0, "start VA page aligned");
+        check(pb_we_start_ctx == ctx_bundle(int'(pb_we_start_ctxid) % NCTX),
+              "start context bundle");
+        starts++;
+        key = {pb_we_start_ctxid, pb_we_start_va[63:12]};
+        if (start_page_count.exists(key)) start_page_count[key]++;
+        else start_page_count[key] = 1;
+      end
+
+      // Show free and open walks from the next cycle; a walk frees the cycle after its result
+      for (int w = 0; w < WALK_N; w++) begin
+        free_next[w] = !busy[w];
+        open_next[w] = wopen[w];
+      end
+      we_pb_free <= free_next;
+      we_pb_open <= open_next;
+    end
+  end
+
+  function automatic int page_starts(int ctxid, logic [63:0] va);
+    logic [CTXID_W+51:0] key;
+    key = {CTXID_W'(ctxid), va[63:12]};
+    return start_page_count.exists(key) ? start_page_count[key] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // INVAL driver
+  // ---------------------------------------------------------------------
+
+  task automatic inval(logic [2:0] scope, int ctxid, logic [15:0] asid, logic [13:0] vmid,
+                       logic [63:0] va);
+    @(posedge clk);
+    cq_inv_valid <= 1'b1;
+    cq_inv_scope <= scope;
+    cq_inv_ctxid <= CTXID_W'(ctxid);
+    cq_inv_asid <= asid;
+    cq_inv_vmid <= vmid;
+    cq_inv_va <= va;
+    @(posedge clk);
+    cq_inv_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic set_caps(int n);
+    for (int c = 0; c < NCLI; c++) cap[c] = n;
+  endtask
+
+  // Wait until every request is answered
+  task automatic drain(string name, int limit = 20000);
+    int t;
+    t = 0;
+    while ((send_q.size() != 0 || total_outstanding() != 0) && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    check(total_outstanding() == 0 && send_q.size() == 0, $sformatf(
+          "%s: all requests answered (%0d left)", name, total_outstanding()));
+    wait_cycles(4);
+    check(!pb_rg_busy, $sformatf("%s: busy clear when idle", name));
+  endtask
+
+  function automatic rsp_t ok_rsp(logic [43:0] ppn, logic [2:0] size, logic [7:0] perm);
+    rsp_t x;
+    x.fault = F_NONE;
+    x.ppn   = ppn;
+    x.size  = size;
+    x.span  = size;
+    x.perm  = perm;
+    return x;
+  endfunction
+
+  function automatic rsp_t fault_rsp(logic [3:0] f);
+    rsp_t x;
+    x = '0;
+    x.fault = f;
+    return x;
+  endfunction
+
+  function automatic walk_res_t leaf(logic [43:0] ppn, logic [2:0] size, logic [7:0] perm);
+    walk_res_t r;
+    r.fault = F_NONE;
+    r.ppn   = ppn;
+    r.size  = size;
+    r.span  = size;
+    r.perm  = perm;
+    r.perm2 = 8'hFF;
+    return r;
+  endfunction
+
+  function automatic walk_res_t walk_fault(logic [3:0] f);
+    walk_res_t r;
+    r = '0;
+    r.fault = f;
+    r.perm2 = 8'hFF;
+    return r;
+  endfunction
+
+  task automatic set_page(int ctxid, logic [63:0] va, walk_res_t r);
+    page_over[{CTXID_W'(ctxid), va[63:12]}] = r;
+  endtask
+
+  // Fixed context table
+  task automatic setup_contexts();
+    for (int i = 0; i < NCTX; i++) begin
+      ctx_kind[i] = K_OK;
+      ctx_umode[i] = i[0];
+      ctx_asid[i] = 16'(16'h100 + i);
+      ctx_vmid[i] = 14'(14'h20 + i);
+      ctx_s2[i] = 2'd0;
+    end
+    ctx_s1[0] = 3'd1;
+    ctx_s1[1] = 3'd1;
+    ctx_s1[2] = 3'd2;
+    ctx_s1[3] = 3'd2;
+    ctx_s1[4] = 3'd3;
+    ctx_s1[5] = 3'd3;
+    ctx_s1[6] = 3'd0;
+    ctx_s1[7] = 3'd2;
+    ctx_s2[7] = 2'd2;
+    ctx_s1[8] = 3'd4;
+    ctx_s1[9] = 3'd1;
+    ctx_kind[9] = K_LOOKUP_FAULT;
+    ctx_s1[10] = 3'd1;
+    ctx_kind[10] = K_FILL_FAULT;
+    ctx_s1[11] = 3'd0;
+    ctx_s2[11] = 2'd1;
+  endtask
+
+  // Use up a client's credits so that it holds none
+  task automatic starve(int c);
+    cap[c] = 0;
+    wait_cycles(4);
+    while (held[c] != 0) begin
+      for (int i = held[c]; i > 0; i--) send(c, 6, 64'(i) << 12, ACC_R);
+      drain("starve");
+    end
+  endtask
+
+  // Budgets: lookup the cycle after allocation, response two cycles after the result
+  bit lat_check = 1'b0;
+  int lat_lookups = 0;
+  int lat_rsps = 0;
+  logic in_pb_valid_d;
+  logic [1:0] res_done_d;
+
+  always @(posedge clk) begin
+    in_pb_valid_d <= in_pb_valid;
+    res_done_d <= {res_done_d[0], we_pb_res_valid && !we_pb_res_kind};
+    if (lat_check && in_pb_valid_d) begin
+      check(pb_cc_lk_valid, "lookup valid the cycle after in_pb_valid");
+      lat_lookups++;
+    end
+    if (lat_check && res_done_d[1]) begin
+      check(cl_rsp_valid != '0, "response valid two cycles after the result");
+      lat_rsps++;
+    end
+  end
+
+  // Random requests, INVALs, retries, redos and backpressure
+  task automatic random_traffic(int ncycles);
+    int n;
+    close_min = 2;
+    close_max = 40;
+    redo_rate = 5;
+    lk_retry_rate = 5;
+    lk_ready_rate = 80;
+    for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
+    n = 0;
+    for (int k = 0; k < ncycles; k++) begin
+      int id;
+      int pg;
+      logic [63:0] va;
+      @(posedge clk);
+      if (send_q.size() < 4 && $urandom_range(1, 100) <= 70) begin
+        id = $urandom_range(0, NCTX);
+        pg = $urandom_range(0, 15);
+        va = {$urandom, $urandom};
+        va = (id == 6) ? ((va[0] ? 64'h0 : va & 64'hFF00_0000_0000_0000) | 64'(pg) << 12)
+            : (64'h0000_0000_0040_0000 + 64'(pg) * 64'h1000 + 64'(va[11:0]));
+        send($urandom_range(0, NCLI - 1), id, va, 2'($urandom_range(0, 2)));
+        n++;
+      end
+      if ($urandom_range(1, 1000) <= 8) begin
+        logic [2:0] sc;
+        sc = 3'($urandom_range(0, 5));
+        cq_inv_valid <= 1'b1;
+        cq_inv_scope <= sc;
+        cq_inv_ctxid <= CTXID_W'($urandom_range(0, NCTX - 1));
+        cq_inv_asid <= 16'(16'h100 + $urandom_range(0, NCTX - 1));
+        cq_inv_vmid <= 14'($urandom_range(0, 1) ? 0 : $urandom_range(0, 63));
+        cq_inv_va <= 64'h0000_0000_0040_0000 + 64'($urandom_range(0, 15)) * 64'h1000;
+      end else begin
+        cq_inv_valid <= 1'b0;
+      end
+      if (k % 500 == 499) begin
+        for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
+        $display("pending: random cycle %0d, %0d requests, %0d responses", k + 1, requests,
+                 responses);
+      end
+    end
+  endtask
+
+  // Reset in mid-traffic; credits return and a request follows at once
+  int dropped = 0;
+  int full_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && pb_in_full) full_cycles++;
+  end
+
+  task automatic reset_mid();
+    random_traffic(400);
+    @(posedge clk);
+    cq_inv_valid <= 1'b0;
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    dropped += total_outstanding();
+    for (int c = 0; c < NCLI; c++) begin
+      outstanding[c].delete();
+      tag_next[c] = 0;
+    end
+    send_q.delete();
+    send_client_q.delete();
+    send(0, 0, 64'h0000_0000_0040_0000, ACC_R);
+    send(1, 6, 64'h0000_0000_0040_0000, ACC_R);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cl_rsp_credit = '1;
+    for (int c = 0; c < NCLI; c++) held[c] = 1;
+    drain("after reset");
+  endtask
+
+  localparam logic [7:0] PERM_RWXUAD = 8'hDF;
+  localparam logic [7:0] PERM_RWXAD = 8'hCF;
+
+  initial begin
+    int   seed;
+    int   n;
+    int   t0;
+    rsp_t e;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("pending: seed %0d", seed);
+    setup_contexts();
+    rg_pb_en = 1'b1;
+    cq_inv_valid = 1'b0;
+    cq_inv_scope = '0;
+    cq_inv_ctxid = '0;
+    cq_inv_asid = '0;
+    cq_inv_vmid = '0;
+    cq_inv_va = '0;
+    in_pb_valid = 1'b0;
+    for (int c = 0; c < NCLI; c++) tag_next[c] = 0;
+    set_caps(15);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(4);
+
+    // Budget: an empty queue looks up the cycle after allocation
+    $display("pending: lookup and response latency");
+    wait_cycles(20);
+    lat_check = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      send(i, i, 64'h0000_0000_1234_5000, ACC_R);
+      drain("latency");
+    end
+    lat_check = 1'b0;
+    check(lat_lookups == 4 && lat_rsps == 4, $sformatf(
+          "latency measured (%0d, %0d)", lat_lookups, lat_rsps));
+
+    // Miss, fill and context faults
+    $display("pending: context miss, fill and faults");
+    for (int i = 0; i < NCTX; i++) begin
+      send(i % NCLI, i, 64'h0000_0000_4000_0000 + 64'(i) * 64'h1000, ACC_R);
+      send((i + 1) % NCLI, i, 64'h0000_0000_4000_0000 + 64'(i) * 64'h1000, ACC_W_);
+    end
+    send(2, 40, 64'h1000, ACC_R);
+    drain("contexts");
+
+    // Join a walk started the previous cycle
+    $display("pending: join of a walk started the cycle before");
+    close_min = 40;
+    close_max = 40;
+    set_page(2, 64'h0000_0000_7000_0000, leaf(44'h77, SZ_4K, 8'hC3));
+    n = joins;
+    send(1, 2, 64'h0000_0000_7000_0000, ACC_R);
+    send(2, 2, 64'h0000_0000_7000_0123, ACC_W_);
+    drain("join previous cycle");
+    check(page_starts(2, 64'h0000_0000_7000_0000) == 1, "one walk for two requests");
+    check(joins == n + 1, "second request joined");
+
+    // Join a walk started well before
+    $display("pending: join of an older walk");
+    set_page(2, 64'h0000_0000_7080_0000, leaf(44'h78, SZ_64K, 8'hC7));
+    n = joins;
+    send(3, 2, 64'h0000_0000_7080_0000, ACC_W_);
+    wait_cycles(12);
+    send(4, 2, 64'h0000_0000_7080_0000, ACC_R);
+    drain("join older");
+    check(page_starts(2, 64'h0000_0000_7080_0000) == 1,
+          "one walk for an older and a newer request");
+    check(joins == n + 1, "newer request joined");
+
+    // Join refused at leaf close
+    $display("pending: join refused at leaf close");
+    close_min   = 20;
+    close_max   = 20;
+    refuse_join = 1'b1;
+    set_page(2, 64'h0000_0000_7100_0000, leaf(44'h71, SZ_2M, 8'hCF));
+    send(1, 2, 64'h0000_0000_7100_0000, ACC_R);
+    wait_cycles(8);
+    send(2, 2, 64'h0000_0000_7100_0000, ACC_X);
+    drain("join refused");
+    refuse_join = 1'b0;
+    check(page_starts(2, 64'h0000_0000_7100_0000) == 2, "refused join starts its own walk");
+
+    // REDO returns attached requests to the queue
+    $display("pending: redo");
+    close_min = 10;
+    close_max = 10;
+    set_page(3, 64'h0000_0000_7200_0000, leaf(44'h72, SZ_4K, PERM_RWXUAD));
+    redo_once = 1'b1;
+    send(4, 3, 64'h0000_0000_7200_0000, ACC_R);
+    send(5, 3, 64'h0000_0000_7200_0000, ACC_W_);
+    drain("redo");
+    check(page_starts(3, 64'h0000_0000_7200_0000) == 2, "redo walks again");
+
+    // Per-request checks on shared walks
+    $display("pending: per-request checks");
+    close_min = 6;
+    close_max = 12;
+    for (int p = 0; p < 256; p++) begin
+      logic [63:0] va;
+      walk_res_t r;
+      va = 64'h0000_0000_6000_0000 + 64'(p) * 64'h1000;
+      r = leaf(44'(p * 3), SZ_4K, 8'(p) | 8'h01);
+      r.perm2 = (p % 5 == 0) ? 8'(p * 7) | 8'h01 : 8'hFF;
+      set_page(p % 2, va, r);
+      send(p % NCLI, p % 2, va, ACC_R);
+      send((p + 3) % NCLI, p % 2, va, ACC_W_);
+      send((p + 7) % NCLI, p % 2, va, ACC_X);
+    end
+    drain("checks");
+
+    // No response without a credit
+    $display("pending: zero credits held");
+    starve(5);
+    for (int i = 0; i < 12; i++) send(5, 2, 64'h0000_0000_7300_0000 + 64'(i) * 64'h1000, ACC_R);
+    wait_cycles(300);
+    check(outstanding[5].size() == 12, "no response to a client with no credits");
+    cap[5] = 2;
+    drain("credits");
+
+    // INVAL turns back done entries in scope
+    $display("pending: INVAL turn-back of done entries");
+    close_min = 4;
+    close_max = 8;
+    starve(3);
+    set_page(0, 64'h0000_0000_4020_1000, leaf(44'h111, SZ_2M, 8'hCB));
+    set_page(0, 64'h0000_0000_4060_1000, leaf(44'h222, SZ_4K, 8'hCB));
+    set_page(0, 64'h0000_0000_4080_1000, leaf(44'h333, SZ_2M, 8'hCB));
+    set_page(0, 64'h0000_0000_8000_3000, walk_fault(F_PAGE));
+    set_page(0, 64'h0000_0001_0000_3000, walk_fault(F_PAGE));
+    set_page(2, 64'h0000_0000_4020_1000, leaf(44'h444, SZ_4K, 8'hCB));
+    send_fixed(3, 0, 64'h0000_0000_4020_1000, ACC_R, ok_rsp(44'h911, SZ_2M, 8'hCB));
+    send_fixed(3, 0, 64'h0000_0000_4060_1000, ACC_R, ok_rsp(44'h222, SZ_4K, 8'hCB));
+    send_fixed(3, 0, 64'h0000_0000_4080_1000, ACC_R, ok_rsp(44'h333, SZ_2M, 8'hCB));
+    send_fixed(3, 0, 64'h0000_0000_8000_3000, ACC_R, ok_rsp(44'h955, SZ_4K, 8'hCB));
+    send_fixed(3, 0, 64'h0000_0001_0000_3000, ACC_R, fault_rsp(F_PAGE));
+    send_fixed(3, 2, 64'h0000_0000_4020_1000, ACC_R, ok_rsp(44'h444, SZ_4K, 8'hCB));
+    wait_cycles(150);
+    check(outstanding[3].size() == 6, "held responses wait for credits");
+    set_page(0, 64'h0000_0000_4020_1000, leaf(44'h911, SZ_2M, 8'hCB));
+    set_page(0, 64'h0000_0000_4060_1000, leaf(44'h922, SZ_4K, 8'hCB));
+    set_page(0, 64'h0000_0000_4080_1000, leaf(44'h933, SZ_2M, 8'hCB));
+    set_page(0, 64'h0000_0000_8000_3000, leaf(44'h955, SZ_4K, 8'hCB));
+    set_page(0, 64'h0000_0001_0000_3000, leaf(44'h966, SZ_4K, 8'hCB));
+    set_page(2, 64'h0000_0000_4020_1000, leaf(44'h944, SZ_4K, 8'hCB));
+    n = starts;
+    // VA in the 2 MiB span, outside the 4 KiB and 64 KiB pages
+    inval(SC_VA, 0, 16'h100, 14'h0, 64'h0000_0000_4031_5000);
+    // VA outside a 4 KiB span
+    inval(SC_VA, 0, 16'h100, 14'h0, 64'h0000_0000_4060_5000);
+    // Right VA, other ASID
+    inval(SC_VA, 0, 16'h1FF, 14'h0, 64'h0000_0000_4080_1000);
+    // Queued fault matched at 1 GiB in Sv39
+    inval(SC_VA, 0, 16'h100, 14'h0, 64'h0000_0000_8010_0000);
+    // Queued fault, other 1 GiB
+    inval(SC_VA, 0, 16'h100, 14'h0, 64'h0000_0001_4000_0000);
+    wait_cycles(100);
+    check(starts == n + 2, $sformatf("two entries walked again (%0d)", starts - n));
+    cap[3] = 15;
+    drain("inval turn-back");
+
+    // Disabled block
+    $display("pending: disabled fault");
+    rg_pb_en <= 1'b0;
+    wait_cycles(2);
+    for (int i = 0; i < NCTX; i++) send(i, i, 64'h0000_0000_5000_0000, ACC_R);
+    drain("disabled");
+    rg_pb_en <= 1'b1;
+    wait_cycles(2);
+
+    // Both stages bare
+    $display("pending: bare");
+    send(0, 6, 64'h0000_0000_DEAD_B000, ACC_W_);
+    send(1, 6, 64'h00FF_FFFF_FFFF_F000, ACC_X);
+    send(2, 6, 64'h0100_0000_0000_0000, ACC_R);
+    send(3, 6, 64'h8000_0000_0000_1000, ACC_R);
+    drain("bare");
+
+    // Random traffic with INVALs, retries, redos and backpressure
+    $display("pending: random traffic");
+    random_traffic(6000);
+    cq_inv_valid <= 1'b0;
+    set_caps(15);
+    drain("random", 40000);
+    $display("pending: %0d requests, %0d responses, %0d starts, %0d joins, %0d redos", requests,
+             responses, starts, joins, redos);
+    check(requests == responses, "one response per request");
+
+    $display("pending: reset in mid-traffic");
+    reset_mid();
+    set_caps(15);
+    drain("reset", 40000);
+    check(requests == responses + dropped, "one response per request after reset");
+    $display("pending: %0d dropped by reset, %0d cycles full", dropped, full_cycles);
+
+    $display("pending: %0d checks passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "pending: failures");
+    $finish;
+  end
+
+endmodule
