@@ -127,6 +127,7 @@ module alb_walk_engine (
   localparam ACC_N = 3;
 
   localparam LEVEL_N = 5;
+  localparam LINK_N = 1 << ALB_LEVEL_W;
   localparam VPN_PART_W = 9;
 
   input wire clk;
@@ -359,6 +360,9 @@ module alb_walk_engine (
   reg fill_valid_q;
   reg [ALB_WALK_W-1:0] fill_walk_q;
   reg [ALB_LEVEL_W-1:0] fill_level_q;
+  wire [LINK_N-1:0] fill_link_root;
+  wire [LINK_N-1:0] fill_link_valid;
+  wire [LINK_N*ALB_WC_W-1:0] fill_link_index;
   reg [ALB_WC_PART_W-1:0] fill_part_q;
   reg [ALB_PPN_W-1:0] fill_ppn_q;
   reg [ALB_PERM_W-1:0] fill_perm_q;
@@ -436,15 +440,20 @@ module alb_walk_engine (
     input [ALB_VMID_W-1:0] vmid;
     input [ALB_S1MODE_W-1:0] mode;
     input [ALB_VA_W-1:0] va;
+    input [ALB_SCOPE_W-1:0] inv_scope_in;
+    input [ALB_CTXID_W-1:0] inv_ctxid_in;
+    input [ALB_ASID_W-1:0] inv_asid_in;
+    input [ALB_VMID_W-1:0] inv_vmid_in;
+    input [ALB_VA_W-1:0] inv_va_in;
     reg va_hit;
     begin
-      va_hit = (va[ALB_VA_W-1:39] == cq_inv_va[ALB_VA_W-1:39]) &&
-               ((mode != ALB_S1_SV39) || (va[38:30] == cq_inv_va[38:30]));
-      case (cq_inv_scope)
-        ALB_SCOPE_VA: inv_match = (asid == cq_inv_asid) && (vmid == cq_inv_vmid) && va_hit;
-        ALB_SCOPE_ASID: inv_match = (asid == cq_inv_asid) && (vmid == cq_inv_vmid);
-        ALB_SCOPE_VMID: inv_match = (vmid == cq_inv_vmid);
-        ALB_SCOPE_CTX: inv_match = (ctxid == cq_inv_ctxid);
+      va_hit = (va[ALB_VA_W-1:39] == inv_va_in[ALB_VA_W-1:39]) &&
+               ((mode != ALB_S1_SV39) || (va[38:30] == inv_va_in[38:30]));
+      case (inv_scope_in)
+        ALB_SCOPE_VA: inv_match = (asid == inv_asid_in) && (vmid == inv_vmid_in) && va_hit;
+        ALB_SCOPE_ASID: inv_match = (asid == inv_asid_in) && (vmid == inv_vmid_in);
+        ALB_SCOPE_VMID: inv_match = (vmid == inv_vmid_in);
+        ALB_SCOPE_CTX: inv_match = (ctxid == inv_ctxid_in);
         default: inv_match = 1'b1;
       endcase
     end
@@ -467,7 +476,12 @@ module alb_walk_engine (
       pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO],
       start_vmid,
       start_mode,
-      pb_we_start_va
+      pb_we_start_va,
+      cq_inv_scope,
+      cq_inv_ctxid,
+      cq_inv_asid,
+      cq_inv_vmid,
+      cq_inv_va
   );
   assign start_lookup = pb_we_start_valid && start_canon;
 
@@ -476,7 +490,18 @@ module alb_walk_engine (
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_walk
       assign st_free[g] = (wk_state[g] == ST_FREE);
       assign ev_fill_done[g] = wc_we_fill_done && (wc_we_fill_walk == g);
-      assign inv_scope[g] = inv_match(wk_ctxid[g], wk_asid[g], wk_vmid[g], wk_mode[g], wk_va[g]);
+      assign inv_scope[g] = inv_match(
+          wk_ctxid[g],
+          wk_asid[g],
+          wk_vmid[g],
+          wk_mode[g],
+          wk_va[g],
+          cq_inv_scope,
+          cq_inv_ctxid,
+          cq_inv_asid,
+          cq_inv_vmid,
+          cq_inv_va
+      );
       assign inv_now[g] = cq_inv_valid && inv_scope[g] && !st_free[g];
 
       alb_walk_ctx u_ctx (
@@ -831,11 +856,15 @@ module alb_walk_engine (
   // Take the parent from the answer arriving now, else from the walk's links
   assign fill_bypass = ev_fill_done[fill_walk_q] &&
                        (wk_fill_level[fill_walk_q] == fill_level_q + 1'b1);
-  assign fill_root = !fill_bypass && wk_par_root[fill_walk_q][fill_level_q];
+  // Pad the links to every code of the level field, so no read passes the end
+  assign fill_link_root = {{(LINK_N - LEVEL_N) {1'b0}}, wk_par_root[fill_walk_q]};
+  assign fill_link_valid = {{(LINK_N - LEVEL_N) {1'b0}}, wk_par_valid[fill_walk_q]};
+  assign fill_link_index = {{((LINK_N - LEVEL_N) * ALB_WC_W) {1'b0}}, wk_par_index[fill_walk_q]};
+  assign fill_root = !fill_bypass && fill_link_root[fill_level_q];
   assign fill_parent_ok = fill_bypass ? wc_we_fill_ok :
-                          (fill_root || wk_par_valid[fill_walk_q][fill_level_q]);
+                          (fill_root || fill_link_valid[fill_level_q]);
   assign fill_parent = fill_bypass ? wc_we_fill_index :
-                       wk_par_index[fill_walk_q][fill_level_q*ALB_WC_W+:ALB_WC_W];
+                       fill_link_index[fill_level_q*ALB_WC_W+:ALB_WC_W];
   assign fill_fire = fill_valid_q && fill_parent_ok && !wk_rs_valid[fill_walk_q] &&
                      !inv_now[fill_walk_q];
 
