@@ -1,0 +1,21 @@
+rtl/common/alb_fifo.v
+rtl/common/alb_rr_arb.v
+rtl/common/alb_wrr_arb.v
+rtl/common/alb_ram_1p.v
+rtl/common/alb_ram_1r1w.v
+rtl/alb_rr_tree.v
+rtl/alb_regs.v
+rtl/alb_intake.v
+rtl/alb_rsp_port.v
+rtl/alb_pending.v
+rtl/alb_ctx_cache.v
+rtl/alb_wc_entry.v
+rtl/alb_wc_pins.v
+rtl/alb_walk_cache.v
+rtl/alb_radix_step.v
+rtl/alb_walk_record.v
+rtl/alb_walk_ctx.v
+rtl/alb_walk_engine.v
+rtl/alb_line_buf.v
+rtl/alb_axi_master.v
+rtl/alb_top.v
