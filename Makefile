@@ -58,7 +58,7 @@ endif
 top:
 ifeq ($(SIM),verilator)
 	mkdir -p $(BUILD)/vl
-	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/alb.f -f dv/tb/files.f --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
 	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(ARGS)
 else
 	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))

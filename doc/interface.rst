@@ -679,16 +679,22 @@ and memory, and the snoop source) must drop their outstanding transfers with
 the block, being reset with it or in the same cycles. In particular, an R or B
 beat for a transaction issued before reset must not reach the block after it.
 
-The first rising edge of ``clk`` after ``rst_n`` rises can complete a
-transfer. In the cycle that ends at that edge:
+The ready outputs come from flops that leave reset at the first rising edge
+of ``clk`` after ``rst_n`` rises, so no output depends on the reset net
+itself. In the cycle that ends at that first edge every ready output is still
+low, and you may already drive a valid (a request, an APB setup phase or a
+snoop). A credit pulse in that first cycle is counted. The second rising edge after ``rst_n``
+rises is the first that can complete a transfer. In the cycle that ends at it:
 
 * ``cl_req_ready`` can be high, and a request is accepted if its valid is
   high (every client then has 0 outstanding against a limit of 4),
 * an APB access phase completes with ``apb_pready`` high, so you can read or
   write any register,
 * ``snp_ac_ready`` can be high and a snoop is accepted,
-* ``m_axi_rready`` and ``m_axi_bready`` are high,
-* a ``cl_rsp_credit`` pulse is counted.
+* ``m_axi_rready`` and ``m_axi_bready`` are high.
+
+A valid that you raise in the first cycle is held until its handshake, as
+usual.
 
 A request accepted before ``CTRL.EN`` is set is answered with a disabled
 fault, so the first useful request follows the APB write that sets

@@ -48,13 +48,22 @@ done
 
 # Run every top-level test of the list
 echo "== top-level tests"
-while read -r test seed expect args; do
+while read -r test seed rest; do
   case "$test" in '' | '#'*) continue ;; esac
-  [ "$expect" = "-" ] && expect=pass
-  if [ "$test" = "random_start" ]; then
-    run_one "top_${test}_s$seed" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="${args:-}"
+  expect=pass
+  args=""
+  for word in $rest; do
+    if [ "$word" = expect-fail ] || [ "$word" = known ]; then
+      expect=known
+    else
+      args="$args $word"
+    fi
+  done
+  name="top_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
+  if [ "$test" = random_init ]; then
+    run_one "$name" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="$args"
   else
-    run_one "top_${test}_s$seed" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="${args:-}"
+    run_one "$name" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="$args"
   fi
 done < dv/tests/cases/top_tests.txt
 
