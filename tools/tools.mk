@@ -15,12 +15,12 @@ endef
 
 # Run a top-level test: $(1) test name, $(2) seed, $(3) extra plusargs
 define sim_top_poppy
-	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f --top tb --seed $(2) +TEST=$(1) +SEED=$(2) $(3)
+	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) +TEST=$(1) +SEED=$(2) $(3)
 endef
 
 # Run a top-level test from a random start state of the design
 define sim_top_poppy_random
-	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
+	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
 endef
 
 # Check the design for latches, loops, undriven and multiply driven nets
