@@ -39,6 +39,6 @@ report_results
 report_design_area
 report_wns -max
 report_tns -max
-report_checks -path_count 20 -format end > $out_dir/alb_top_paths_end.rpt
+report_checks -path_count 5000 -format end > $out_dir/alb_top_paths_end.rpt
 report_checks -path_count 5 > $out_dir/alb_top_paths.rpt
 write_netlist $out_dir/alb_top_synth.v
