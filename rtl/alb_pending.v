@@ -797,7 +797,8 @@ module alb_pending (
           pb_span_q[e] <= ALB_SIZE_4K;
           pb_perm_q[e] <= c_bare_perm;
         end else if (((st == PB_ST_LOOKUP) || (st == PB_ST_PARKED)) && (st_d == PB_ST_DONE)) begin
-          pb_fault_q[e] <= ALB_FAULT_CONTEXT;
+          // Report a disabled block ahead of a context fault
+          pb_fault_q[e] <= rg_pb_en ? ALB_FAULT_CONTEXT : ALB_FAULT_DISABLED;
         end else if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE)) begin
           pb_fault_q[e] <= res_fault_e;
           pb_ppn_q[e]   <= we_pb_res_ppn;

@@ -405,7 +405,7 @@ module alb_walk_engine (
         ALB_ACC_READ: acc_mask = 3'b001;
         ALB_ACC_WRITE: acc_mask = 3'b010;
         ALB_ACC_EXEC: acc_mask = 3'b100;
-        default: acc_mask = 3'b000;
+        default: acc_mask = 3'b001;
       endcase
     end
   endfunction

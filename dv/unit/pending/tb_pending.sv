@@ -346,12 +346,12 @@ module tb_pending;
     int id;
     x  = '0;
     id = int'(q.ctxid);
-    if (id >= NCTX || ctx_kind[id] != K_OK) begin
-      x.fault = F_CONTEXT;
-      return x;
-    end
     if (!q.en) begin
       x.fault = F_DISABLED;
+      return x;
+    end
+    if (id >= NCTX || ctx_kind[id] != K_OK) begin
+      x.fault = F_CONTEXT;
       return x;
     end
     if (ctx_s1[id] == 3'd0 && ctx_s2[id] == 2'd0) begin
