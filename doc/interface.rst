@@ -525,8 +525,15 @@ and command fetches. Plain writes all use ID 32 and complete in order.
      - INCR
      - 32 bytes, every strobe set
 
-A read response of SLVERR or DECERR on any beat makes the whole read an
-error. EXOKAY is never expected and is treated as OKAY. What an error does
+A read response of SLVERR or DECERR on any beat makes the read an error
+from that beat on. A context or command fetch with an error on any beat is a
+failed fetch. A table line with an error on any beat is never installed, and
+every walk waiting on the line when the error beat arrives gets the error. A
+walk that has already taken its PTE from an earlier beat of the same read
+with an OKAY response keeps it, because the block hands the critical beat to
+the walk as it arrives. In a table line read the first beat holds the PTE of
+the walk that caused the read, so that walk gets the error only when the
+first beat carries it. EXOKAY is never expected and is treated as OKAY. What an error does
 depends on the reader (see `Errors`_). The block never issues exclusive,
 narrow or FIXED transactions.
 
