@@ -1,0 +1,25 @@
+// Reference model imports
+
+import "DPI-C" function void alb_model_reset();
+import "DPI-C" function void alb_mem_write64(input longint unsigned addr, input longint unsigned data,
+                                             input longint unsigned cycle);
+import "DPI-C" function longint unsigned alb_mem_read64(input longint unsigned addr);
+import "DPI-C" function longint unsigned alb_mem_amo_compare64(input longint unsigned addr,
+                                                               input longint unsigned cmp,
+                                                               input longint unsigned swap,
+                                                               input longint unsigned cycle);
+import "DPI-C" function void alb_model_reg_write(input int unsigned offset, input int unsigned value,
+                                                 input longint unsigned cycle);
+import "DPI-C" function int alb_model_check(input int unsigned client, input int unsigned ctxid,
+                                            input longint unsigned va, input int unsigned acc,
+                                            input longint unsigned t_accept,
+                                            input longint unsigned t_rsp, input int unsigned fault,
+                                            input longint unsigned ppn, input int unsigned size,
+                                            input int unsigned span, input int unsigned perm);
+import "DPI-C" function string alb_model_last_error();
+import "DPI-C" function int alb_model_expect(input int unsigned ctxid, input longint unsigned va,
+                                             input int unsigned acc, input longint unsigned cycle,
+                                             output int unsigned fault, output longint unsigned ppn,
+                                             output int unsigned size, output int unsigned span,
+                                             output int unsigned perm);
+import "DPI-C" function void alb_model_dut_reset(input longint unsigned cycle);

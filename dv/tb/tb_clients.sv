@@ -1,0 +1,314 @@
+// Client agents and response scoreboard
+
+module tb_clients
+  import alb_params_pkg::*;
+  import alb_fields_pkg::*;
+  import tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic [            ALB_NCLI-1:0] req_valid,
+    input  logic [            ALB_NCLI-1:0] req_ready,
+    output logic [ALB_NCLI*ALB_CTXID_W-1:0] req_ctxid,
+    output logic [   ALB_NCLI*ALB_VA_W-1:0] req_va,
+    output logic [  ALB_NCLI*ALB_ACC_W-1:0] req_acc,
+    output logic [  ALB_NCLI*ALB_TAG_W-1:0] req_tag,
+
+    input  logic [             ALB_NCLI-1:0] rsp_valid,
+    input  logic [   ALB_NCLI*ALB_TAG_W-1:0] rsp_tag,
+    input  logic [ ALB_NCLI*ALB_FAULT_W-1:0] rsp_fault,
+    input  logic [   ALB_NCLI*ALB_PPN_W-1:0] rsp_ppn,
+    input  logic [  ALB_NCLI*ALB_SIZE_W-1:0] rsp_size,
+    input  logic [  ALB_NCLI*ALB_SIZE_W-1:0] rsp_span,
+    input  logic [  ALB_NCLI*ALB_PERM_W-1:0] rsp_perm,
+    output logic [             ALB_NCLI-1:0] rsp_credit,
+
+    input  logic [             ALB_NCLI-1:0] sd_valid,
+    output logic [             ALB_NCLI-1:0] sd_ready,
+    input  logic [ALB_NCLI*ALB_SCOPE_W-1:0] sd_scope,
+    input  logic [ALB_NCLI*ALB_CTXID_W-1:0] sd_ctxid,
+    input  logic [ALB_NCLI*ALB_ASID_W-1:0] sd_asid,
+    input  logic [ALB_NCLI*ALB_VMID_W-1:0] sd_vmid,
+    input  logic [ALB_NCLI*ALB_VA_W-1:0] sd_va,
+    output logic [             ALB_NCLI-1:0] sd_ack
+);
+
+  localparam int N = ALB_NCLI;
+  localparam int TAGS = 1 << ALB_TAG_W;
+
+  // Knobs per client, set by the test
+  int unsigned gap_max[N];
+  int unsigned slots[N];
+  int unsigned drain_pct[N];
+  int unsigned release_pct[N];
+  bit hold[N];
+  int unsigned extra_pulses[N];
+  int unsigned limit[N];
+  int unsigned sd_ready_pct = 80;
+  int unsigned sd_ack_pct = 30;
+  bit drive_in_reset;
+  longint unsigned seed = 1;
+  bit quiet;
+
+  // Requests waiting to be sent
+  req_t queue[N][$];
+
+  // Scoreboard
+  bit out_valid[N][TAGS];
+  req_t out_req[N][TAGS];
+  longint unsigned out_cycle[N][TAGS];
+  int unsigned out_count[N];
+  int unsigned total_outstanding;
+  int unsigned accepted[N];
+  int unsigned answered[N];
+  int unsigned fault_count[8];
+  int unsigned size_count[8];
+  longint unsigned first_accept_cycle;
+  longint unsigned last_accept_cycle[N];
+  longint unsigned last_rsp_cycle;
+  longint unsigned last_latency[N];
+  longint unsigned last_progress;
+  int unsigned dropped_by_reset;
+  int unsigned total_answered;
+
+  // Credit and buffer state
+  int unsigned credits_held[N];
+  int unsigned buf_used[N];
+  int unsigned unreported[N];
+  int unsigned sd_pending[N];
+  int unsigned sd_seen[N];
+  int unsigned tag_next[N];
+
+  longint unsigned rng;
+  int unsigned gap_left[N];
+
+  function automatic int unsigned draw(int unsigned n);
+    if (n == 0) return 0;
+    rng = xs_step(rng);
+    return int'(rng % n);
+  endfunction
+
+  initial begin
+    req_valid = '0;
+    req_ctxid = '0;
+    req_va = '0;
+    req_acc = '0;
+    req_tag = '0;
+    rsp_credit = '0;
+    sd_ready = '0;
+    sd_ack = '0;
+    for (int i = 0; i < N; i++) begin
+      gap_max[i] = 0;
+      slots[i] = 15;
+      drain_pct[i] = 100;
+      release_pct[i] = 100;
+      hold[i] = 0;
+      extra_pulses[i] = 0;
+      limit[i] = ALB_CCFG_LIMIT_RESET;
+    end
+  end
+
+  function automatic int unsigned pending_requests();
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < N; i++) n += queue[i].size() + (req_valid[i] ? 1 : 0);
+    return n;
+  endfunction
+
+  function automatic void push(int unsigned client, req_t r);
+    queue[client].push_back(r);
+  endfunction
+
+  function automatic void clear_stats();
+    for (int i = 0; i < N; i++) begin
+      accepted[i] = 0;
+      answered[i] = 0;
+    end
+    for (int k = 0; k < 8; k++) begin
+      fault_count[k] = 0;
+      size_count[k] = 0;
+    end
+    first_accept_cycle = 0;
+  endfunction
+
+  // Check one response
+  function automatic void take_response(int unsigned i);
+    int unsigned tag;
+    int unsigned fault;
+    longint unsigned ppn;
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    req_t r;
+    int rc;
+    tag = rsp_tag[i*ALB_TAG_W+:ALB_TAG_W];
+    fault = rsp_fault[i*ALB_FAULT_W+:ALB_FAULT_W];
+    ppn = 64'(rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W]);
+    size = rsp_size[i*ALB_SIZE_W+:ALB_SIZE_W];
+    span = rsp_span[i*ALB_SIZE_W+:ALB_SIZE_W];
+    perm = rsp_perm[i*ALB_PERM_W+:ALB_PERM_W];
+    last_progress = cycle_now;
+    if (credits_held[i] == 0) tb_fail($sformatf("client %0d: response without a credit (tag %0d)", i, tag));
+    else credits_held[i]--;
+    buf_used[i]++;
+    if (!out_valid[i][tag]) begin
+      tb_fail($sformatf("client %0d: response for tag %0d that is not outstanding (fault %0d ppn %h)",
+                        i, tag, fault, ppn));
+      return;
+    end
+    r = out_req[i][tag];
+    out_valid[i][tag] = 0;
+    out_count[i]--;
+    total_outstanding--;
+    answered[i]++;
+    total_answered++;
+    last_rsp_cycle = cycle_now;
+    last_latency[i] = cycle_now - out_cycle[i][tag];
+    fault_count[fault[2:0]]++;
+    if (fault == 0) size_count[size[2:0]]++;
+    if (fault > ALB_FAULT_DISABLED) tb_fail($sformatf("client %0d tag %0d: fault code %0d", i, tag, fault));
+    if (fault != 0 && (ppn != 0 || size != 0 || span != 0 || perm != 0))
+      tb_fail($sformatf("client %0d tag %0d: fault %0d with nonzero fields", i, tag, fault));
+    // The model does not see injected AXI errors, so such requests carry the test's own result
+    rc = r.no_model ? 0 : alb_model_check(i, r.ctxid, r.va, r.acc, out_cycle[i][tag], cycle_now, fault,
+                                          ppn, size, span, perm);
+    if (rc != 0)
+      tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d accepted %0d: %s", i, tag, r.ctxid,
+                        r.va, r.acc, out_cycle[i][tag], alb_model_last_error()));
+    if (r.check_fault && fault != r.exp_fault)
+      tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d: fault %0d, test expects %0d", i,
+                        tag, r.ctxid, r.va, r.acc, fault, r.exp_fault));
+    if (r.check_ppn && fault == 0 && ppn != 64'(r.exp_ppn))
+      tb_fail($sformatf("client %0d tag %0d ctx %0d va %h: ppn %h, test expects %h", i, tag, r.ctxid,
+                        r.va, ppn, r.exp_ppn));
+  endfunction
+
+  // Record one accepted request
+  function automatic void take_request(int unsigned i);
+    int unsigned tag;
+    req_t r;
+    tag = req_tag[i*ALB_TAG_W+:ALB_TAG_W];
+    r = out_req[i][tag];
+    if (out_count[i] >= limit[i])
+      tb_fail($sformatf("client %0d: request accepted with %0d outstanding, limit %0d", i, out_count[i],
+                        limit[i]));
+    // An entry freed by a response can take a request at the same edge
+    if (total_outstanding - $countones(rsp_valid) >= ALB_PEND_N)
+      tb_fail($sformatf("client %0d: request accepted with %0d outstanding in the block", i,
+                        total_outstanding));
+    out_valid[i][tag] = 1;
+    out_cycle[i][tag] = cycle_now;
+    out_count[i]++;
+    total_outstanding++;
+    accepted[i]++;
+    last_accept_cycle[i] = cycle_now;
+    if (first_accept_cycle == 0) first_accept_cycle = cycle_now;
+    last_progress = cycle_now;
+  endfunction
+
+  function automatic int unsigned free_tag(int unsigned i);
+    int unsigned t;
+    for (int k = 0; k < TAGS; k++) begin
+      t = (tag_next[i] + k) % TAGS;
+      if (!out_valid[i][t]) begin
+        tag_next[i] = (t + 1) % TAGS;
+        return t;
+      end
+    end
+    tb_fail($sformatf("client %0d: no free tag", i));
+    return 0;
+  endfunction
+
+  // Present the next request of a client
+  function automatic void load_request(int unsigned i);
+    req_t r;
+    int unsigned tag;
+    r = queue[i].pop_front();
+    tag = free_tag(i);
+    out_req[i][tag] = r;
+    req_valid[i] <= 1;
+    req_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W] <= r.ctxid;
+    req_va[i*ALB_VA_W+:ALB_VA_W] <= r.va;
+    req_acc[i*ALB_ACC_W+:ALB_ACC_W] <= r.acc;
+    req_tag[i*ALB_TAG_W+:ALB_TAG_W] <= 8'(tag);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // No port takes a transfer in reset
+      if (req_ready !== '0) tb_fail_kind("cl req ready in reset", $sformatf("cl_req_ready %h in reset", req_ready));
+      if (rsp_valid !== '0) tb_fail_kind("cl rsp valid in reset", $sformatf("cl_rsp_valid %h in reset", rsp_valid));
+      if (sd_valid !== '0) tb_fail_kind("cl sd valid in reset", $sformatf("cl_sd_valid %h in reset", sd_valid));
+      rng = xs_seed(seed, 5);
+      for (int i = 0; i < N; i++) begin
+        for (int t = 0; t < TAGS; t++) begin
+          if (out_valid[i][t]) dropped_by_reset++;
+          out_valid[i][t] = 0;
+        end
+        out_count[i] = 0;
+        credits_held[i] = 0;
+        buf_used[i] = 0;
+        unreported[i] = slots[i] + extra_pulses[i];
+        sd_pending[i] = 0;
+        gap_left[i] = 0;
+        if (drive_in_reset && !req_valid[i] && queue[i].size() != 0) load_request(i);
+        if (!drive_in_reset) req_valid[i] <= 0;
+        // A pulse held across the end of reset counts at the first edge after it
+        rsp_credit[i] <= drive_in_reset && unreported[i] != 0;
+        if (drive_in_reset && unreported[i] != 0) unreported[i] = slots[i] + extra_pulses[i] - 1;
+      end
+      total_outstanding = 0;
+      sd_ready <= '0;
+      sd_ack <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        // Request handshake
+        if (req_valid[i] && req_ready[i]) begin
+          take_request(i);
+          req_valid[i] <= 0;
+          gap_left[i] = draw(gap_max[i] + 1);
+          if (gap_left[i] == 0 && queue[i].size() != 0) load_request(i);
+        end else if (!req_valid[i]) begin
+          if (gap_left[i] != 0) gap_left[i]--;
+          else if (queue[i].size() != 0) load_request(i);
+        end
+
+        // Response, then the credit returned in this cycle
+        if (rsp_valid[i]) take_response(i);
+        if (rsp_credit[i] && credits_held[i] < ALB_RSP_CRED_MAX) credits_held[i]++;
+
+        // Drain the response buffer and return credits
+        if (buf_used[i] != 0 && draw(100) < drain_pct[i]) begin
+          buf_used[i]--;
+          unreported[i]++;
+        end
+        if (unreported[i] != 0 && !hold[i] && draw(100) < release_pct[i]) begin
+          rsp_credit[i] <= 1;
+          unreported[i]--;
+        end else begin
+          rsp_credit[i] <= 0;
+        end
+
+        // Shootdowns, acked in order
+        if (sd_valid[i] && sd_ready[i]) begin
+          sd_pending[i]++;
+          sd_seen[i]++;
+          if (!quiet)
+            $display("[%0d] client %0d: shootdown scope %0d ctx %0d asid %0d vmid %0d va %h", cycle_now,
+                     i, sd_scope[i*ALB_SCOPE_W+:ALB_SCOPE_W], sd_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W],
+                     sd_asid[i*ALB_ASID_W+:ALB_ASID_W], sd_vmid[i*ALB_VMID_W+:ALB_VMID_W],
+                     sd_va[i*ALB_VA_W+:ALB_VA_W]);
+        end
+        sd_ready[i] <= draw(100) < sd_ready_pct;
+        if (sd_pending[i] != 0 && draw(100) < sd_ack_pct) begin
+          sd_ack[i] <= 1;
+          sd_pending[i]--;
+        end else begin
+          sd_ack[i] <= 0;
+        end
+      end
+    end
+  end
+
+endmodule
