@@ -12,9 +12,10 @@ include tools/tools.mk
 VERILATOR ?= verilator
 SLANG ?= slang
 VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include
+VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab synth model unit top top-random regress clean
+.PHONY: all lint test elab synth model mutants unit top top-build top-random clean
 
 all: lint test
 
@@ -40,6 +41,10 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(call synth_top,$(BUILD)/synth)
 
+# Run the planted-fault table against the unit tests
+mutants:
+	bash dv/mutants/run.sh
+
 # Check the protocol models
 model:
 	$(MAKE) -C model check
@@ -58,15 +63,24 @@ endif
 top:
 ifeq ($(SIM),verilator)
 	mkdir -p $(BUILD)/vl
-	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
 	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(ARGS)
+
+# Build the top-level testbench once for Verilator runs
+top-build:
+	mkdir -p $(BUILD)/vl
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
 else
 	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))
 endif
 
 # One top-level test from a random start state
 top-random:
+ifeq ($(SIM),verilator)
+	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(ARGS)
+else
 	$(call sim_top_$(SIM)_random,$(TEST),$(SEED),$(ARGS))
+endif
 
 clean:
 	rm -rf $(BUILD)
