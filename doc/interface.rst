@@ -2080,9 +2080,10 @@ every ready is held high by the testbench.
    * - Throughput
      - one walk per 8 cycles or better
      - 20,000 random single-stage walks, mixing Sv39, Sv48 and Sv57
-       contexts, from all 16 clients, with distinct pages (no joins) over a
-       set of leaf tables whose pointers stay in the walk cache, so each walk
-       makes one table read. The figure is the number of cycles from the
+       contexts, from all 16 clients, over pages of a set of leaf tables
+       whose pointers stay in the walk cache, so each walk makes one table
+       read. No two requests for one page are in flight at once, so no
+       request joins another's walk, and a page may be walked again later. The figure is the number of cycles from the
        first request handshake to the last response, divided by 20,000.
    * - Cold nested latency
      - at most 2,600 cycles
