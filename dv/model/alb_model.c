@@ -255,6 +255,8 @@ typedef struct {
     uint32_t perm;
     uint32_t updates;
     uint64_t update_addr;
+    uint64_t update_word[4];
+    uint64_t update_bits[4];
     char why[200];
 
     uint64_t error_from;
@@ -370,12 +372,16 @@ static uint32_t fail(eval_t *ev, uint32_t fault, const char *format, ...)
     return fault;
 }
 
-static void note_update(eval_t *ev, uint64_t addr)
+static void note_update(eval_t *ev, uint64_t addr, uint64_t bits)
 {
     if (line_erred(ev, addr))
         ev->error_table = 1;
     if (ev->updates == 0)
         ev->update_addr = addr;
+    if (ev->updates < 4) {
+        ev->update_word[ev->updates] = addr & PA_MASK & ~7ull;
+        ev->update_bits[ev->updates] = bits;
+    }
     ev->updates++;
 }
 
@@ -578,7 +584,7 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
                 return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx needs %s with S2ADUE clear",
                             (unsigned long long)pte, (unsigned long long)addr,
                             !(pte & PTE_A) ? "A" : "D");
-            note_update(ev, addr);
+            note_update(ev, addr, PTE_A | (acc == (int)ALB_ACC_WRITE ? PTE_D : 0));
             leaf->pte |= PTE_A;
             if (acc == (int)ALB_ACC_WRITE)
                 leaf->pte |= PTE_D;
@@ -640,10 +646,10 @@ static uint32_t finish(eval_t *ev, const ctx_t *c, uint64_t bits, uint64_t page,
                     return fail(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr), ALB_FAULT_GUEST_PAGE,
                                 "S2 leaf at 0x%llx needs D for the S1 A/D update with S2ADUE clear",
                                 (unsigned long long)table_leaf->addr);
-                note_update(ev, table_leaf->addr);
+                note_update(ev, table_leaf->addr, PTE_D);
             }
         }
-        note_update(ev, leaf_addr);
+        note_update(ev, leaf_addr, PTE_A | (acc == ALB_ACC_WRITE ? PTE_D : 0));
         bits |= PTE_A;
         if (acc == ALB_ACC_WRITE)
             bits |= PTE_D;
@@ -1159,6 +1165,20 @@ static int inval_covers(const inval_t *inval, uint32_t ctxid, uint64_t va, uint3
     return 0;
 }
 
+/* Whether memory holds every A/D update of the walk by cycle t */
+static int updates_made(const eval_t *ev, uint64_t t)
+{
+    uint32_t i;
+
+    if (ev->updates > 4)
+        return 0;
+    for (i = 0; i < ev->updates; i++) {
+        if ((image_value_at(ev->update_word[i], t) & ev->update_bits[i]) != ev->update_bits[i])
+            return 0;
+    }
+    return 1;
+}
+
 static int result_equal(const eval_t *ev, uint32_t fault, uint64_t ppn, uint32_t size, uint32_t span,
                         uint32_t perm)
 {
@@ -1242,7 +1262,8 @@ int alb_model_check(uint32_t client, uint32_t ctxid, uint64_t va, uint32_t acc, 
             perm == 0)
             return 0;
         if (result_equal(&scratch, fault, ppn, size, span, perm)) {
-            if (scratch.updates == 0 || !ad_strict)
+            /* The walk's own updates must be in memory by the response */
+            if (scratch.updates == 0 || !ad_strict || updates_made(&scratch, t_rsp))
                 return 0;
             if (lenient_at == NEVER) {
                 lenient_at = t;

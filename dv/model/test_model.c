@@ -822,6 +822,14 @@ static void test_ad_strict(void)
     result(alb_model_amo_violations() == 0, "no update rule broken so far", alb_model_last_error());
     alb_mem_amo_compare64(0x600000, 0x1, 0x401, 4070);
     result(alb_model_amo_violations() == 1, "AtomicCompare that changes the PPN is flagged", "not flagged");
+
+    /* The update lands while CTRL.EN is clear, so no later instant gives the same walk */
+    alb_model_reg_write(0x004, 0, 4200);
+    result(alb_mem_amo_compare64(leaf_5000_sv48, old | A, old | A | D, 4210) == (old | A),
+           "AtomicCompare sets D", "wrong old value");
+    response("write whose update lands while EN is clear", 1, 1, 1, 0x5000, 1, 4150, 4300, F_NONE, 0x777, S4K,
+             S4K, 0xC7);
+    alb_model_reg_write(0x004, 1, 4400);
 }
 
 static void test_inval(void)

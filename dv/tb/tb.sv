@@ -281,6 +281,25 @@ module tb;
     end
   end
 
+  // Ready outputs still low at the first edge after reset, which completes no transfer
+  logic rst_q = 1'b0;
+  longint unsigned release_cycle;
+  longint unsigned first_accept_after_release;
+
+  always @(posedge clk) begin
+    if (rst_n && rst_q && first_accept_after_release == 0 && (cl_req_valid & cl_req_ready) != 0)
+      first_accept_after_release = cycle_now;
+    if (rst_n && !rst_q) begin
+      release_cycle = cycle_now;
+      first_accept_after_release = 0;
+      if (cl_req_ready !== '0)
+        tb_fail($sformatf("cl_req_ready %h at the first edge after reset, expected low", cl_req_ready));
+      if (apb_pready !== 1'b0) tb_fail("apb_pready high at the first edge after reset");
+      if (snp_ac_ready !== 1'b0) tb_fail("snp_ac_ready high at the first edge after reset");
+    end
+    rst_q <= rst_n;
+  end
+
   // Handshake rules at the block's outputs
   property p_stable(logic valid, logic ready, logic [255:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);

@@ -65,7 +65,13 @@ module tb_axi_mem
   bit read_error[longint unsigned];
   bit write_error[longint unsigned];
   bit error_every_beat;
+  int forced_error_beat = -1;
   bit verbose;
+  bit amo_trace;
+
+  // Command ring window, empty while the tests leave the ring unused
+  longint unsigned cmdq_lo;
+  longint unsigned cmdq_hi;
 
   // Rewrite of one word at the first read beat that carries it
   bit flip_armed;
@@ -80,7 +86,10 @@ module tb_axi_mem
   int unsigned writes_seen;
   int unsigned read_errors_sent;
   int unsigned max_reads_outstanding;
+  int unsigned incr_reads;
+  int unsigned wrap_reads;
   longint unsigned ar_rise_cycles[$];
+  longint unsigned ar_rise_addrs[$];
   longint unsigned r_busy_beats;
 
   typedef struct {
@@ -126,6 +135,7 @@ module tb_axi_mem
   int unsigned rd_busy[IDS];
   int unsigned wr_busy[IDS];
   bit amo_busy[IDS];
+  longint unsigned amo_line[IDS];
 
   longint unsigned rng;
   bit r_shown_amo;
@@ -142,6 +152,7 @@ module tb_axi_mem
   logic w_wait_q;
   logic [ALB_AXI_DATA_W+ALB_AXI_STRB_W:0] w_payload_q;
   logic arvalid_q;
+  bit first_edge;
 
   wire [ALB_AXI_ID_W+ALB_AXI_ADDR_W+8+3+2+4+3-1:0] ar_payload = {
     arid, araddr, arlen, arsize, arburst, arcache, arprot
@@ -202,18 +213,48 @@ module tb_axi_mem
     return n;
   endfunction
 
+  // Context and command fetches are the only INCR reads, each from the first beat of its line
+  function automatic void check_burst_kind();
+    longint unsigned a;
+    bit fetch;
+    a = 64'(araddr);
+    fetch = (a >= CTX_TABLE_BASE && a < CTX_TABLE_END) || (a >= cmdq_lo && a < cmdq_hi);
+    if (arburst == ALB_AXI_BURST_INCR) begin
+      incr_reads++;
+      if (a[5:0] != 0)
+        tb_fail_kind("AXI INCR read not at a line boundary",
+                     $sformatf("AXI: INCR read at %h does not start at a line boundary", a));
+      if (!fetch)
+        tb_fail_kind("AXI INCR read of a table line",
+                     $sformatf("AXI: INCR read at %h is no context or command fetch, expected WRAP", a));
+    end else if (arburst == ALB_AXI_BURST_WRAP) begin
+      wrap_reads++;
+      if (fetch)
+        tb_fail_kind("AXI WRAP read of a fetch",
+                     $sformatf("AXI: WRAP read at %h of a context entry or command line, expected INCR", a));
+    end else begin
+      tb_fail_kind("AXI ARBURST", $sformatf("AXI: ARBURST %0d is neither INCR nor WRAP", arburst));
+    end
+  endfunction
+
   // Check and queue a read burst
   function automatic void take_ar();
     rd_t r;
-    if (arlen != 8'd3) tb_fail_kind("AXI ARLEN", $sformatf("AXI: ARLEN %0d, expected 3", arlen));
+    longint unsigned line;
+    if (arlen != ALB_AXI_LEN_LINE) tb_fail_kind("AXI ARLEN", $sformatf("AXI: ARLEN %0d, expected 3", arlen));
     if (arsize != ALB_AXI_SIZE_16B) tb_fail_kind("AXI ARSIZE", $sformatf("AXI: ARSIZE %0d, expected 4", arsize));
-    if (arburst != ALB_AXI_BURST_WRAP) tb_fail_kind("AXI ARBURST", $sformatf("AXI: ARBURST %0d, expected WRAP", arburst));
-    if (arcache != 4'b0011) tb_fail_kind("AXI ARCACHE", $sformatf("AXI: ARCACHE %b, expected 0011", arcache));
-    if (arprot != 3'b011) tb_fail_kind("AXI ARPROT", $sformatf("AXI: ARPROT %b, expected 011", arprot));
+    check_burst_kind();
+    if (arcache != ALB_AXI_CACHE) tb_fail_kind("AXI ARCACHE", $sformatf("AXI: ARCACHE %b, expected %b", arcache, ALB_AXI_CACHE));
+    if (arprot != ALB_AXI_PROT) tb_fail_kind("AXI ARPROT", $sformatf("AXI: ARPROT %b, expected %b", arprot, ALB_AXI_PROT));
     if (araddr[3:0] != 0) tb_fail_kind("AXI ARADDR", $sformatf("AXI: ARADDR %h not aligned to 16 bytes", araddr));
     if (arid >= 32) tb_fail_kind("AXI ARID", $sformatf("AXI: ARID %0d outside 0 to 31", arid));
     if (rd_busy[arid] != 0 || amo_busy[arid])
       tb_fail_kind("AXI ARID", $sformatf("AXI: ARID %0d reused while outstanding", arid));
+    for (int i = 0; i < 32; i++)
+      if (amo_busy[i] && amo_line[i] == line_of(64'(araddr)))
+        tb_fail_kind("AXI read during AtomicCompare",
+                     $sformatf("AXI: read of line %h issued while AtomicCompare ID %0d to it is outstanding",
+                               64'(araddr) & ~64'h3F, i));
     r = '{default: 0};
     r.id = arid;
     r.addr = 64'(araddr);
@@ -221,9 +262,17 @@ module tb_axi_mem
     r.burst = arburst;
     r.due = cycle_now + 64'(latency);
     for (int k = 0; k <= int'(r.len); k++) begin
-      if (read_error.exists(line_of(beat_addr(r.addr, r.len, r.burst, k))) && !r.error) begin
+      line = line_of(beat_addr(r.addr, r.len, r.burst, k));
+      if (read_error.exists(line) && !r.error) begin
         r.error = 1;
-        r.error_beat = draw(r.len + 1);
+        r.error_beat = forced_error_beat >= 0 ? forced_error_beat : draw(r.len + 1);
+        if (error_every_beat) r.error_beat = 0;
+        mem_err_beat[line] = r.error_beat;
+        if (!mem_err_reads.exists(line)) mem_err_reads[line] = 0;
+        mem_err_reads[line]++;
+        if (verbose)
+          $display("[%0d] memory: read ID %0d at %h gets SLVERR from beat %0d%s", cycle_now, arid, r.addr,
+                   r.error_beat, error_every_beat ? " on every beat" : " only");
       end
     end
     rd_busy[arid]++;
@@ -235,8 +284,8 @@ module tb_axi_mem
   function automatic void take_aw();
     aw_t a;
     if (awsize != ALB_AXI_SIZE_16B) tb_fail_kind("AXI AWSIZE", $sformatf("AXI: AWSIZE %0d, expected 4", awsize));
-    if (awcache != 4'b0011) tb_fail_kind("AXI AWCACHE", $sformatf("AXI: AWCACHE %b, expected 0011", awcache));
-    if (awprot != 3'b011) tb_fail_kind("AXI AWPROT", $sformatf("AXI: AWPROT %b, expected 011", awprot));
+    if (awcache != ALB_AXI_CACHE) tb_fail_kind("AXI AWCACHE", $sformatf("AXI: AWCACHE %b, expected %b", awcache, ALB_AXI_CACHE));
+    if (awprot != ALB_AXI_PROT) tb_fail_kind("AXI AWPROT", $sformatf("AXI: AWPROT %b, expected %b", awprot, ALB_AXI_PROT));
     if (awatop == ALB_AXI_ATOP_COMPARE) begin
       if (awid >= 32) tb_fail_kind("AXI AtomicCompare AWID", $sformatf("AXI: AtomicCompare AWID %0d outside 0 to 31", awid));
       if (rd_busy[awid] != 0 || wr_busy[awid] != 0 || amo_busy[awid])
@@ -246,6 +295,7 @@ module tb_axi_mem
       if (awburst != (awaddr[3] ? ALB_AXI_BURST_WRAP : ALB_AXI_BURST_INCR))
         tb_fail_kind("AXI AtomicCompare AWBURST", $sformatf("AXI: AtomicCompare AWBURST %0d at address %h", awburst, awaddr));
       amo_busy[awid] = 1;
+      amo_line[awid] = line_of(64'(awaddr));
     end else if (awatop == ALB_AXI_ATOP_NONE) begin
       if (awid != ALB_WR_ID) tb_fail_kind("AXI plain write AWID", $sformatf("AXI: plain write AWID %0d, expected %0d", awid, ALB_WR_ID));
       if (awlen > 1) tb_fail_kind("AXI plain write AWLEN", $sformatf("AXI: plain write AWLEN %0d", awlen));
@@ -295,6 +345,10 @@ module tb_axi_mem
         end else begin
           old = alb_mem_amo_compare64(p, cmp, swap, cycle_now);
           if (old != cmp) amo_mismatches++;
+          else amo_done_cycle[p] = cycle_now;
+          if (amo_trace)
+            $display("[%0d] memory: AtomicCompare ID %0d at %h compare %h swap %h old %h", cycle_now, a.id, p,
+                     cmp, swap, old);
           if ((cmp ^ swap) & ~64'hC0) tb_fail_kind("AXI AtomicCompare swap", $sformatf("AXI: AtomicCompare at %h changes more than A and D: %h to %h", p, cmp, swap));
         end
         r = '{default: 0};
@@ -400,6 +454,7 @@ module tb_axi_mem
       aw_wait_q <= 0;
       w_wait_q <= 0;
       arvalid_q <= 0;
+      first_edge = 1;
     end else begin
       // Stability of valid and payload until ready
       if (ar_wait_q && (!arvalid || ar_payload != ar_payload_q))
@@ -415,9 +470,21 @@ module tb_axi_mem
       aw_payload_q <= aw_payload;
       w_payload_q <= w_payload;
       arvalid_q <= arvalid;
-      if (arvalid && !arvalid_q) ar_rise_cycles.push_back(cycle_now);
-      if (rready !== 1'b1) tb_fail_kind("AXI RREADY low out of reset", "AXI: RREADY low out of reset");
-      if (bready !== 1'b1) tb_fail_kind("AXI BREADY low out of reset", "AXI: BREADY low out of reset");
+      if (arvalid && !arvalid_q) begin
+        ar_rise_cycles.push_back(cycle_now);
+        ar_rise_addrs.push_back(64'(araddr));
+      end
+
+      // The readies leave reset at the first edge after rst_n rises, so they are high from the second
+      if (first_edge) begin
+        if (rready !== 1'b0 || bready !== 1'b0)
+          tb_fail_kind("AXI ready high at the first edge after reset",
+                       $sformatf("AXI: RREADY %b BREADY %b at the first edge after reset, expected low", rready, bready));
+        first_edge = 0;
+      end else begin
+        if (rready !== 1'b1) tb_fail_kind("AXI RREADY low out of reset", "AXI: RREADY low out of reset");
+        if (bready !== 1'b1) tb_fail_kind("AXI BREADY low out of reset", "AXI: BREADY low out of reset");
+      end
 
       // Address and data intake
       if (arvalid && arready) take_ar();

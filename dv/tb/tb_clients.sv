@@ -54,6 +54,10 @@ module tb_clients
   // Requests waiting to be sent
   req_t queue[N][$];
 
+  // Request presented at the next reset edge, so that its valid rises in a chosen cycle
+  bit armed[N];
+  req_t armed_req[N];
+
   // Scoreboard
   bit out_valid[N][TAGS];
   req_t out_req[N][TAGS];
@@ -142,6 +146,10 @@ module tb_clients
     int unsigned perm;
     req_t r;
     int rc;
+    bit use_model;
+    bit check_fault;
+    bit check_ppn;
+    bit [3:0] exp_fault;
     tag = rsp_tag[i*ALB_TAG_W+:ALB_TAG_W];
     fault = rsp_fault[i*ALB_FAULT_W+:ALB_FAULT_W];
     ppn = 64'(rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W]);
@@ -171,17 +179,62 @@ module tb_clients
     if (fault != 0 && (ppn != 0 || size != 0 || span != 0 || perm != 0))
       tb_fail($sformatf("client %0d tag %0d: fault %0d with nonzero fields", i, tag, fault));
     // The model does not see injected AXI errors, so such requests carry the test's own result
-    rc = r.no_model ? 0 : alb_model_check(i, r.ctxid, r.va, r.acc, out_cycle[i][tag], cycle_now, fault,
-                                          ppn, size, span, perm);
+    use_model = !r.no_model;
+    check_fault = r.check_fault;
+    check_ppn = r.check_ppn;
+    exp_fault = r.exp_fault;
+    if (r.err_check) begin
+      // A context fetch fails on an error in any beat. A table walk that caused the read fails only
+      // when the first beat, which holds its PTE, carries the error.
+      check_fault = 1;
+      if (!mem_err_beat.exists(r.err_line)) begin
+        tb_fail($sformatf("client %0d tag %0d: no read of line %h carried the injected error", i, tag,
+                          r.err_line << 6));
+      end else if (r.err_ctx) begin
+        use_model = 0;
+        exp_fault = ALB_FAULT_CONTEXT;
+      end else if (r.err_waiter) begin
+        // A walk waiting on the line fails unless its own beat came before the error. Whether a
+        // waiting walk takes its PTE from an earlier OKAY beat is left open, so then both results pass.
+        if (mem_err_beat[r.err_line] <= r.err_pos) begin
+          use_model = 0;
+          exp_fault = ALB_FAULT_ACCESS;
+        end else begin
+          check_fault = 0;
+          use_model = fault != ALB_FAULT_ACCESS;
+        end
+      end else if (mem_err_beat[r.err_line] == 0) begin
+        use_model = 0;
+        exp_fault = ALB_FAULT_ACCESS;
+      end else begin
+        exp_fault = ALB_FAULT_NONE;
+      end
+      if (!quiet)
+        $display("[%0d] client %0d tag %0d: line %h erred from beat %0d, fault %0d expected, %0d seen",
+                 cycle_now, i, tag, r.err_line << 6, mem_err_beat.exists(r.err_line) ?
+                 mem_err_beat[r.err_line] : 99, exp_fault, fault);
+    end
+    rc = use_model ? alb_model_check(i, r.ctxid, r.va, r.acc, out_cycle[i][tag], cycle_now, fault, ppn,
+                                     size, span, perm) : 0;
     if (rc != 0)
       tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d accepted %0d: %s", i, tag, r.ctxid,
                         r.va, r.acc, out_cycle[i][tag], alb_model_last_error()));
-    if (r.check_fault && fault != r.exp_fault)
+    if (check_fault && fault != exp_fault)
       tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d: fault %0d, test expects %0d", i,
-                        tag, r.ctxid, r.va, r.acc, fault, r.exp_fault));
-    if (r.check_ppn && fault == 0 && ppn != 64'(r.exp_ppn))
+                        tag, r.ctxid, r.va, r.acc, fault, exp_fault));
+    if (check_ppn && fault == 0 && exp_fault == 0 && ppn != 64'(r.exp_ppn))
       tb_fail($sformatf("client %0d tag %0d ctx %0d va %h: ppn %h, test expects %h", i, tag, r.ctxid,
                         r.va, ppn, r.exp_ppn));
+
+    // An A/D update covering the request is in memory before its response
+    if (r.amo_check && fault == 0) begin
+      if (!amo_done_cycle.exists(r.amo_addr))
+        tb_fail($sformatf("client %0d tag %0d: response before any AtomicCompare updated %h", i, tag,
+                          r.amo_addr));
+      else if (amo_done_cycle[r.amo_addr] >= cycle_now)
+        tb_fail($sformatf("client %0d tag %0d: response at %0d, AtomicCompare of %h at %0d", i, tag,
+                          cycle_now, r.amo_addr, amo_done_cycle[r.amo_addr]));
+    end
   endfunction
 
   // Record one accepted request
@@ -234,6 +287,18 @@ module tb_clients
     req_tag[i*ALB_TAG_W+:ALB_TAG_W] <= 8'(tag);
   endfunction
 
+  // Present a request, bypassing the queue
+  function automatic void present(int unsigned i, req_t r);
+    int unsigned tag;
+    tag = free_tag(i);
+    out_req[i][tag] = r;
+    req_valid[i] <= 1;
+    req_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W] <= r.ctxid;
+    req_va[i*ALB_VA_W+:ALB_VA_W] <= r.va;
+    req_acc[i*ALB_ACC_W+:ALB_ACC_W] <= r.acc;
+    req_tag[i*ALB_TAG_W+:ALB_TAG_W] <= 8'(tag);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       // No port takes a transfer in reset
@@ -252,7 +317,12 @@ module tb_clients
         unreported[i] = slots[i] + extra_pulses[i];
         sd_pending[i] = 0;
         gap_left[i] = 0;
-        if (drive_in_reset && !req_valid[i] && queue[i].size() != 0) load_request(i);
+        if (armed[i]) begin
+          present(i, armed_req[i]);
+          armed[i] = 0;
+        end else if (drive_in_reset && !req_valid[i] && queue[i].size() != 0) begin
+          load_request(i);
+        end
         if (!drive_in_reset) req_valid[i] <= 0;
         // A pulse held across the end of reset counts at the first edge after it
         rsp_credit[i] <= drive_in_reset && unreported[i] != 0;

@@ -10,6 +10,7 @@
     u_mem.aw_stall_pct = knob("BP", stall_pct);
     u_mem.w_stall_pct = knob("BP", stall_pct);
     u_mem.r_gap_pct = knob("RGAP", 0);
+    u_mem.amo_trace = knob("AMOTRACE", 0) != 0;
   endfunction
 
   // Client knobs for every client
@@ -132,3 +133,20 @@
   task automatic wait_cycles(int unsigned n);
     repeat (n) @(posedge clk);
   endtask
+
+  // Queue a request whose walk reads a line with an injected read error
+  function automatic void send_err(int unsigned client, int unsigned ctxid, longint unsigned va,
+                                   int unsigned acc, longint unsigned line_addr, bit context_line,
+                                   longint unsigned ppn);
+    req_t r;
+    r = '{default: 0};
+    r.ctxid = 16'(ctxid);
+    r.va = va;
+    r.acc = 2'(acc);
+    r.err_check = 1;
+    r.err_ctx = context_line;
+    r.err_line = line_addr >> 6;
+    r.check_ppn = 1;
+    r.exp_ppn = 44'(ppn);
+    u_cli.push(client, r);
+  endfunction

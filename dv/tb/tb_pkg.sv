@@ -59,7 +59,25 @@ package tb_pkg;
     bit check_ppn;
     bit [43:0] exp_ppn;
     bit no_model;
+    bit err_check;
+    bit err_ctx;
+    bit err_waiter;
+    int unsigned err_pos;
+    longint unsigned err_line;
+    bit amo_check;
+    longint unsigned amo_addr;
   } req_t;
+
+  // Read errors as the memory sent them: per 64-byte line, the first burst beat that carried the
+  // error in the latest read of the line, and the number of such reads
+  int unsigned mem_err_beat[longint unsigned];
+  int unsigned mem_err_reads[longint unsigned];
+
+  // Cycle of the latest AtomicCompare that changed memory, per 8-byte word
+  longint unsigned amo_done_cycle[longint unsigned];
+
+  // Largest context table that the block can read
+  localparam longint unsigned CTX_TABLE_END = CTX_TABLE_BASE + 64 * 65536;
 
   // Report an error
   function automatic void tb_fail(string msg);

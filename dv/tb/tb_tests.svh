@@ -611,25 +611,33 @@
 
   // AXI errors on context, table and AtomicCompare accesses
   task automatic t_axi_err();
-    longint unsigned va;
+    longint unsigned err_addr[3];
     bring_up();
     ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
     ctxs[1] = new_radix_ctx(1, ALB_S1_SV48, 0, 1, 0);
     for (int s = 1; s <= 4; s++) map_page(ctxs[0], slot_va(1, 64'(s * 16)), ALB_SIZE_4K, 64'h900 + 64'(s), PTE_V | PTE_RWX | (s == 4 ? 8'h0 : PTE_AD));
     map_page(ctxs[1], slot_va(2, 3), ALB_SIZE_4K, 64'h990, PTE_V | PTE_RWX | PTE_AD);
-    u_mem.read_error[s1_slot(ctxs[0], slot_va(1, 16), 2) >> 6] = 1;
-    u_mem.read_error[s1_slot(ctxs[0], slot_va(1, 32), 1) >> 6] = 1;
-    u_mem.read_error[s1_slot(ctxs[0], slot_va(1, 48), 0) >> 6] = 1;
+    // Errors on a level 2, a level 1 and a level 0 table line, one AtomicCompare and one context entry
+    err_addr[0] = s1_slot(ctxs[0], slot_va(1, 16), 2);
+    err_addr[1] = s1_slot(ctxs[0], slot_va(1, 32), 1);
+    err_addr[2] = s1_slot(ctxs[0], slot_va(1, 48), 0);
+    for (int k = 0; k < 3; k++) u_mem.read_error[err_addr[k] >> 6] = 1;
     u_mem.write_error[s1_slot(ctxs[0], slot_va(1, 64), 0) >> 6] = 1;
     u_mem.read_error[(CTX_TABLE_BASE + 64) >> 6] = 1;
     u_mem.error_every_beat = knob("ERR_EVERY_BEAT", 0) != 0;
+    u_mem.forced_error_beat = knob("ERR_BEAT", -1);
     u_mem.verbose = 1;
-    send_expect(0, 0, slot_va(1, 16), R, ALB_FAULT_ACCESS, 0, 1);
-    send_expect(1, 0, slot_va(1, 32), R, ALB_FAULT_ACCESS, 0, 1);
-    send_expect(2, 0, slot_va(1, 48), W, ALB_FAULT_ACCESS, 0, 1);
+
+    // The walk that caused a table read fails only when the error is on the first beat
+    send_err(0, 0, slot_va(1, 16), R, err_addr[0], 0, 64'h901);
+    send_err(1, 0, slot_va(1, 32), R, err_addr[1], 0, 64'h902);
+    send_err(2, 0, slot_va(1, 48), W, err_addr[2], 0, 64'h903);
     send_expect(3, 0, slot_va(1, 64), R, ALB_FAULT_ACCESS, 0, 1);
-    send_expect(4, 1, slot_va(2, 3), R, ALB_FAULT_CONTEXT, 0, 1);
+    send_err(4, 1, slot_va(2, 3), R, CTX_TABLE_BASE + 64, 1, 0);
     wait_idle("axi_err injected");
+    foreach (mem_err_reads[line])
+      $display("axi_err: line %h read %0d times with an error, last from beat %0d", line << 6,
+               mem_err_reads[line], mem_err_beat[line]);
     u_mem.read_error.delete();
     u_mem.write_error.delete();
     send_expect(5, 0, slot_va(1, 16), R, 0, 64'h901);
@@ -638,6 +646,55 @@
     send_expect(8, 0, slot_va(1, 64), R, 0, 64'h904);
     send_expect(9, 1, slot_va(2, 3), R, 0, 64'h990);
     wait_idle("axi_err cleared");
+    axi_err_waiters();
+  endtask
+
+  // Two walks wait on a table line whose read another walk caused, then an error beat arrives
+  task automatic axi_err_waiters();
+    longint unsigned base;
+    longint unsigned line;
+    int unsigned index[4];
+    int unsigned first_beat;
+    int unsigned waited;
+    req_t r;
+    base = slot_va(1, 80);
+    index = '{0, 10, 12, 8};
+    for (int k = 0; k < 4; k++)
+      map_page(ctxs[0], base + 64'(index[k]) * 4096, ALB_SIZE_4K, 64'h9A0 + 64'(index[k]), PTE_V | PTE_RWX | PTE_AD);
+
+    // Warm the walk cache down to the leaf table through a page in another line
+    send_expect(10, 0, base, R, 0, 64'h9A0);
+    wait_idle("axi_err waiters warm-up");
+
+    // The read of the line starts at the beat of the walk that causes it
+    line = s1_slot(ctxs[0], base + 64'(index[1]) * 4096, 0);
+    u_mem.read_error[line >> 6] = 1;
+    send_err(11, 0, base + 64'(index[1]) * 4096, R, line, 0, 64'h9A0 + 64'(index[1]));
+    waited = 0;
+    while (!mem_err_reads.exists(line >> 6) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!mem_err_reads.exists(line >> 6)) tb_fail("axi_err: the line of the waiting walks was never read");
+    first_beat = (index[1] % 8) / 2;
+    for (int k = 2; k < 4; k++) begin
+      r = '{default: 0};
+      r.ctxid = 0;
+      r.va = base + 64'(index[k]) * 4096;
+      r.acc = 2'(R);
+      r.err_check = 1;
+      r.err_waiter = 1;
+      r.err_pos = ((index[k] % 8) / 2 + 4 - first_beat) % 4;
+      r.err_line = line >> 6;
+      r.check_ppn = 1;
+      r.exp_ppn = 44'(64'h9A0 + 64'(index[k]));
+      u_cli.push(10 + k, r);
+    end
+    wait_idle("axi_err waiters");
+    if (mem_err_reads[line >> 6] != 1)
+      tb_fail($sformatf("axi_err: %0d reads of the line that three walks missed on, expected 1",
+                        mem_err_reads[line >> 6]));
+    u_mem.read_error.delete();
   endtask
 
   // Random traffic with reordering, interleaving and backpressure everywhere
@@ -672,6 +729,11 @@
       reset_block(3 + brand(5));
       u_cli.drive_in_reset = 0;
       wait_idle("first requests after reset");
+
+      // The second edge after reset takes one of the requests held across it
+      if (first_accept_after_release != release_cycle + 1)
+        tb_fail($sformatf("first request after reset accepted at %0d, expected %0d", first_accept_after_release,
+                          release_cycle + 1));
       configure(64, 1);
       random_traffic(500, 5, "traffic after reset");
     end
@@ -757,8 +819,8 @@
       wait_idle(pass == 0 ? "throughput, A and D set" : "throughput, A and D clear");
       per_walk[pass] = real'(u_cli.last_rsp_cycle - u_cli.first_accept_cycle) / real'(walks);
     end
-    $display("throughput %s: %.2f cycles/walk (target 8)", mode_arg, per_walk[0]);
-    $display("throughput %s with A/D update: %.2f cycles/walk", mode_arg, per_walk[1]);
+    $display("throughput %s: %.2f cycles per walk (target 8), %.2f with A and D clear, %0d walks each", mode_arg,
+             per_walk[0], per_walk[1], walks);
     if (per_walk[0] > 8.0) tb_fail($sformatf("throughput %.2f cycles/walk misses the target of 8", per_walk[0]));
   endtask
 
@@ -776,13 +838,20 @@
       reset_block(4);
       configure(64, 1);
       u_mem.ar_rise_cycles.delete();
+      u_mem.ar_rise_addrs.delete();
       send_expect(0, m, va, R, 0, 64'h777);
       wait_idle("cold walk");
       accept = u_cli.last_accept_cycle[0];
       first_ar = 0;
-      foreach (u_mem.ar_rise_cycles[i]) if (first_ar == 0 && u_mem.ar_rise_cycles[i] >= accept) first_ar = u_mem.ar_rise_cycles[i];
-      $display("cold latency %s: %0d cycles from request handshake to response", mode_name(m), u_cli.last_latency[0]);
-      $display("request handshake to first context AR %s: %0d cycles", mode_name(m), first_ar - accept);
+      foreach (u_mem.ar_rise_cycles[i])
+        if (first_ar == 0 && u_mem.ar_rise_cycles[i] >= accept && u_mem.ar_rise_addrs[i] >= CTX_TABLE_BASE &&
+            u_mem.ar_rise_addrs[i] < CTX_TABLE_END)
+          first_ar = u_mem.ar_rise_cycles[i];
+      if (first_ar == 0) tb_fail($sformatf("latency %s: no context fetch seen after the request", mode_name(m)));
+      $display("latency %s: cold walk %0d cycles from request handshake to response", mode_name(m),
+               u_cli.last_latency[0]);
+      $display("latency %s: %0d cycles from request handshake to ARVALID of the first context fetch",
+               mode_name(m), first_ar - accept);
     end
   endtask
 
@@ -891,6 +960,195 @@
     wait_idle("hashed chain loop");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Joins, enable changes and the first cycle after reset
+
+  // A write and a read join on a leaf with R set and W, A and D clear, under hardware update
+  task automatic t_dr12_join_ad();
+    int unsigned pages;
+    longint unsigned va;
+    longint unsigned slot[$];
+    longint unsigned original[$];
+    longint unsigned after;
+    int unsigned write_client;
+    int unsigned read_client;
+    req_t r;
+    pages = knob("PAGES", 8);
+    bring_up();
+    ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < int'(pages); p++) begin
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      map_page(ctxs[0], va, ALB_SIZE_4K, 64'h100 + 64'(p), PTE_V | PTE_R);
+      slot.push_back(s1_slot(ctxs[0], va, 0));
+      original.push_back(mem_read(slot[p]));
+    end
+
+    // Send each pair in one cycle, the write first on even pages, and some reads a little later
+    for (int p = 0; p < int'(pages); p++) begin
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      write_client = (2 * p + p % 2) % ALB_NCLI;
+      read_client = (2 * p + 1 - p % 2) % ALB_NCLI;
+      send_expect(write_client, 0, va, W, ALB_FAULT_PAGE, 0);
+      r = '{default: 0};
+      r.ctxid = 0;
+      r.va = va | 64'h80;
+      r.acc = 2'(R);
+      r.check_fault = 1;
+      r.exp_fault = ALB_FAULT_NONE;
+      r.check_ppn = 1;
+      r.exp_ppn = 44'(64'h100 + 64'(p));
+      r.amo_check = 1;
+      r.amo_addr = slot[p];
+      if (p % 4 == 3) begin
+        fork
+          automatic int unsigned client = read_client;
+          automatic req_t delayed = r;
+          begin
+            wait_cycles(1 + brand(20));
+            u_cli.push(client, delayed);
+          end
+        join_none
+      end else begin
+        u_cli.push(read_client, r);
+      end
+    end
+    wait_cycles(30);
+    wait_idle("dr12_join_ad");
+
+    // Only A is set, because the write failed its check
+    for (int p = 0; p < int'(pages); p++) begin
+      after = mem_read(slot[p]);
+      if (after != (original[p] | 64'(PTE_A)))
+        tb_fail($sformatf("page %0d: PTE %h after the join, expected %h", p, after, original[p] | 64'(PTE_A)));
+    end
+    if (u_mem.amos_seen != pages || u_mem.amo_mismatches != 0)
+      tb_fail($sformatf("%0d AtomicCompares (%0d mismatched), expected %0d", u_mem.amos_seen,
+                        u_mem.amo_mismatches, pages));
+  endtask
+
+  // CTRL.EN cleared and set again under traffic
+  task automatic t_inval_ctrl_en();
+    bit done;
+    int unsigned toggles;
+    bring_up();
+    for (int i = 0; i < ALB_NCLI; i++) u_cli.gap_max[i] = knob("GAP", 2);
+    build_random_world(30, 1);
+    done = 0;
+    toggles = 0;
+    fork
+      begin
+        random_traffic(knob("N", 3000), 5, "inval_ctrl_en");
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          wait_cycles(50 + brand(300));
+          if (done) break;
+          apb_write(ALB_REG_CTRL, 0);
+          toggles++;
+          $display("[%0d] inval_ctrl_en: CTRL.EN cleared", cycle_now);
+          wait_cycles(10 + brand(150));
+          apb_write(ALB_REG_CTRL, 1);
+          $display("[%0d] inval_ctrl_en: CTRL.EN set", cycle_now);
+        end
+      end
+    join
+    apb_write(ALB_REG_CTRL, 1);
+    $display("inval_ctrl_en: %0d disabled faults and %0d translations over %0d clears of CTRL.EN",
+             u_cli.fault_count[ALB_FAULT_DISABLED], u_cli.fault_count[0], toggles);
+    if (toggles < 2 || u_cli.fault_count[ALB_FAULT_DISABLED] == 0 || u_cli.fault_count[0] == 0)
+      tb_fail("inval_ctrl_en: traffic did not meet both values of CTRL.EN");
+
+    // Every later request is dispatched with EN set
+    u_cli.clear_stats();
+    random_traffic(500, 5, "inval_ctrl_en after the last set");
+    if (u_cli.fault_count[ALB_FAULT_DISABLED] != 0)
+      tb_fail($sformatf("%0d disabled faults with CTRL.EN set", u_cli.fault_count[ALB_FAULT_DISABLED]));
+  endtask
+
+  // Reset in mid-traffic, then a request and an APB read from the first cycle after it
+  task automatic t_first_cycle_after_reset();
+    req_t r;
+    int unsigned client;
+    bit [11:0] addr;
+    bit [31:0] expected;
+    longint unsigned first_edge;
+    bring_up();
+    build_random_world(20, 0);
+    for (int round = 0; round < knob("ROUNDS", 4); round++) begin
+      for (int k = 0; k < 400; k++) u_cli.push(k % ALB_NCLI, pool_request(5));
+      wait_cycles(50 + brand(400));
+      $display("[%0d] reset with %0d outstanding", cycle_now, u_cli.total_outstanding);
+      for (int i = 0; i < ALB_NCLI; i++) u_cli.queue[i].delete();
+
+      // Assert reset between edges, drop every valid, then hold the credit lines across the end
+      #2;
+      rst_n = 1'b0;
+      alb_model_dut_reset(cycle_now);
+      for (int i = 0; i < ALB_NCLI; i++) u_cli.limit[i] = ALB_CCFG_LIMIT_RESET;
+      repeat (2) @(posedge clk);
+      u_cli.drive_in_reset = 1;
+      repeat (brand(4)) @(posedge clk);
+
+      // Release at an edge, where the client raises its valid, and drive the APB setup phase
+      client = brand(ALB_NCLI);
+      r = '{default: 0};
+      r.ctxid = 16'(brand(4));
+      r.va = slot_va(1, 1);
+      r.acc = 2'(brand(3));
+      r.check_fault = 1;
+      r.exp_fault = ALB_FAULT_DISABLED;
+      @(negedge clk);
+      u_cli.armed_req[client] = r;
+      u_cli.armed[client] = 1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      case (round % 3)
+        0: begin
+          addr = ALB_REG_ID;
+          expected = ALB_ID_VALUE;
+        end
+        1: begin
+          addr = 12'(ALB_REG_CLIENT_CFG0 + 4 * client);
+          expected = 32'(ALB_CCFG_WEIGHT_RESET) << ALB_CCFG_WEIGHT_LO | 32'(ALB_CCFG_LIMIT_RESET);
+        end
+        default: begin
+          addr = ALB_REG_CLIENT_EN;
+          expected = 32'(ALB_CLIENT_EN_RESET);
+        end
+      endcase
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= 1'b0;
+      apb_paddr <= addr;
+
+      // First edge: every ready is still low
+      @(posedge clk);
+      first_edge = cycle_now;
+      apb_penable <= 1'b1;
+
+      // Second edge: the access phase and the request complete
+      @(posedge clk);
+      if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || apb_prdata !== expected)
+        tb_fail($sformatf("APB read of %h at the second edge after reset: PREADY %b PSLVERR %b data %h, expected 1 0 %h",
+                          addr, apb_pready, apb_pslverr, apb_prdata, expected));
+      if (cl_req_valid[client] !== 1'b1 || cl_req_ready[client] !== 1'b1)
+        tb_fail($sformatf("client %0d: request not accepted at the second edge after reset (valid %b ready %b)",
+                          client, cl_req_valid[client], cl_req_ready[client]));
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      $display("[%0d] reset released at %0d: APB read of %h and client %0d request done at the second edge",
+               cycle_now, first_edge - 1, addr, client);
+      u_cli.drive_in_reset = 0;
+      wait_idle("request from the first cycle after reset");
+      if (u_cli.last_accept_cycle[client] != first_edge + 1)
+        tb_fail($sformatf("client %0d: request accepted at %0d, expected %0d", client,
+                          u_cli.last_accept_cycle[client], first_edge + 1));
+      configure(64, 1);
+      random_traffic(400, 5, "traffic after reset");
+    end
+  endtask
+
   task automatic run_test();
     case (test_name)
       "smoke": t_smoke();
@@ -916,6 +1174,9 @@
       "nested_faults": t_nested_faults();
       "hashed": t_hashed();
       "hashed_chain": t_hashed_chain();
+      "dr12_join_ad": t_dr12_join_ad();
+      "inval_ctrl_en": t_inval_ctrl_en();
+      "first_cycle_after_reset": t_first_cycle_after_reset();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
