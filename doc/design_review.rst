@@ -81,8 +81,8 @@ model and the pipeline model run by ``make model``.
      - The throughput target is measured on single-stage walks that hit the
        walk cache to the last level. The nested figure is reported without a
        target.
-     - planned: measurement ``perf_throughput`` (Sv39, Sv48, Sv57) and a
-       nested run beside it
+     - top-level test ``throughput`` (Sv39, Sv48, Sv57 and a mix, with the
+       A/D-clear figure beside it). Planned: the nested run beside it
    * - DR-8
      - The INVAL is the last command of a ring line and the SYNC the first of
        the next. The next line is fetched only after the INVAL executes, so
@@ -110,7 +110,8 @@ model and the pipeline model run by ``make model``.
      - The walk cache is inclusive along its links. Replacement and every
        invalidation cascade to the linked children, and a walk pins the
        entries it uses with their ancestors.
-     - planned: walk-cache unit test ``parent_replace``, top-level test
+     - walk-cache unit test (``make unit UNIT=walk_cache``: a chain A, B, C
+       with B replaced, then C gone). Planned: top-level test
        ``evicted_parent_rewrite``
    * - DR-11
      - A context with a bare first stage over Sv48x4 was answered at once
@@ -127,7 +128,8 @@ model and the pipeline model run by ``make model``.
      - medium
      - The A/D update covers every attached request that passes its own
        check and is made before any of them is answered.
-     - planned: top-level test ``join_mixed_ad``
+     - top-level tests ``dr12_join_ad`` and ``joins``, and the walk-engine
+       unit test (a refused write joined by a read)
    * - DR-13
      - A hashed walk with five sizes and chains of 8 reads more lines than a
        fixed record of 36 per walk, so a snoop beyond the record is missed
@@ -151,7 +153,9 @@ model and the pipeline model run by ``make model``.
        hit each other's entries.
      - high
      - Every first-stage tag carries the second-stage mode and root.
-     - planned: top-level test ``host_guest_alias``
+     - walk-cache unit test (host and guest entries with equal tags miss
+       each other, and a change of second-stage root misses). Planned:
+       top-level test ``host_guest_alias``
    * - DR-16
      - INVAL by VA missed a queued result whose large first-stage page was
        split by a smaller second-stage page, and missed queued faults, so a
@@ -159,7 +163,9 @@ model and the pipeline model run by ``make model``.
      - high
      - Results carry the first-stage leaf size (span), done entries match at
        the span page, and faults match at the largest leaf of their mode.
-     - planned: top-level test ``inval_va_split_page``, ``inval_va_fault``
+     - pending-buffer unit test (a VA inside a 2 MiB span but outside the
+       4 KiB page, and queued faults at the largest leaf). Planned:
+       top-level tests ``inval_va_split_page``, ``inval_va_fault``
    * - DR-17
      - More than 16 lines can be filling, because a walk that replays or
        restarts leaves its earlier fill in flight, so a line-buffer miss can
@@ -167,8 +173,8 @@ model and the pipeline model run by ``make model``.
      - high
      - The line buffer answers RETRY. The walk waits for a line to become
        evictable and other walks go on.
-     - planned: line-buffer unit test ``no_evictable_line``, top-level test
-       ``poison_all_fills``
+     - line-buffer unit test (RETRY with all 32 lines filling, then the
+       wake). Planned: top-level test ``poison_all_fills``
    * - DR-18
      - A SYNC completed while an AtomicCompare from a translation revoked by
        an earlier INVAL was still outstanding, so the A/D write reached
