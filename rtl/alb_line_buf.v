@@ -89,7 +89,7 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_valid;
   reg [ALB_LB_N-1:0] lb_fill;
   reg [ALB_LB_N-1:0] lb_poison;
-  reg [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+  reg [ALB_LINE_W-1:0] lb_tag_mem[0:ALB_LB_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_crit[0:ALB_LB_N-1];
   reg [ALB_BEATS-1:0] lb_done[0:ALB_LB_N-1];
 
@@ -116,6 +116,14 @@ module alb_line_buf (
 
   reg [LB_WAKE_DELAY-1:0] lb_wake_pipe;
 
+  // Tag write of the previous allocation
+  reg lb_tagw_valid;
+  reg [ALB_LB_W-1:0] lb_tagw_idx;
+  reg [ALB_LINE_W-1:0] lb_tagw_line;
+
+  // Invalidation matches of the previous cycle
+  reg [ALB_LB_N-1:0] lb_inv_hit_q;
+
   integer i;
   genvar g;
 
@@ -129,8 +137,22 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
-  // Match invalidations against every line and the request
+  // Read each tag with the write still held for it
+  wire [ALB_LB_N-1:0] lb_tagw_at;
+  wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+
+  generate
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_tag
+      assign lb_tagw_at[g] = lb_tagw_valid && (lb_tagw_idx == g);
+      assign lb_tag[g] = lb_tagw_at[g] ? lb_tagw_line : lb_tag_mem[g];
+    end
+  endgenerate
+
+  // Match invalidations against every line and the request. The line state takes a match one
+  // cycle later to keep the tag compare off the beat and allocation paths, and a line allocated
+  // in the match cycle is spared because its read leaves after the invalidation.
   wire [ALB_LB_N-1:0] lb_inv_hit;
+  wire [ALB_LB_N-1:0] lb_inv_apply;
   wire lb_inv_req_s0;
   wire lb_inv_s1;
 
@@ -139,8 +161,17 @@ module alb_line_buf (
       assign lb_inv_hit[g] = (lb_valid[g] || lb_fill[g]) &&
           (cq_inv_all || (ax_lb_inv_valid && (lb_tag[g] == ax_lb_inv_line)) ||
            (sn_lb_inv_valid && (lb_tag[g] == sn_lb_inv_line)));
+      assign lb_inv_apply[g] = lb_inv_hit_q[g] && !lb_tagw_at[g];
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_inv_hit_q <= {ALB_LB_N{1'b0}};
+    end else begin
+      lb_inv_hit_q <= lb_inv_hit;
+    end
+  end
 
   assign lb_inv_req_s0 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_req_line_s0)) ||
       (sn_lb_inv_valid && (sn_lb_inv_line == lb_req_line_s0));
@@ -155,11 +186,12 @@ module alb_line_buf (
 
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
-  assign lb_r_poison = lb_poison[ax_lb_r_tag] || lb_inv_hit[ax_lb_r_tag];
+  assign lb_r_poison = lb_poison[ax_lb_r_tag] || lb_inv_apply[ax_lb_r_tag];
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
   assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
 
-  // Compare tags and pick the answer
+  // Compare tags and pick the answer; a valid line whose invalidation is being applied no longer
+  // matches, while a filling one still takes waiters for its read again
   wire [ALB_LB_N-1:0] lb_match_s0;
   wire [ALB_LB_N-1:0] lb_part_s0;
   reg [ALB_LB_W-1:0] lb_match_idx_s0;
@@ -173,8 +205,9 @@ module alb_line_buf (
 
   generate
     for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_match
-      assign lb_match_s0[g] = (lb_valid[g] || lb_fill[g]) && (lb_tag[g] == lb_req_line_s0);
-      assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] &&
+      assign lb_match_s0[g] = ((lb_valid[g] && !lb_inv_apply[g]) || lb_fill[g]) &&
+          (lb_tag[g] == lb_req_line_s0);
+      assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] && !lb_inv_apply[g] &&
           (lb_done[g][lb_req_beat_s0] ||
            (lb_r_good && lb_r_line_oh[g] && (ax_lb_r_beat == lb_req_beat_s0)));
     end
@@ -192,7 +225,9 @@ module alb_line_buf (
   assign lb_hit_s0 = we_lb_req_valid && !lb_inv_req_s0 &&
       (lb_match_valid_s0 || (|(lb_match_s0 & lb_part_s0)));
   assign lb_attach_s0 = we_lb_req_valid && lb_match_fill_s0 && !lb_hit_s0;
-  assign lb_want_s0 = we_lb_req_valid && !lb_match_fill_s0 && !lb_hit_s0;
+
+  // Only a filling line can be a partial hit, so the arriving beat stays out of the allocation
+  assign lb_want_s0 = we_lb_req_valid && !lb_match_fill_s0 && (lb_inv_req_s0 || !lb_match_valid_s0);
 
   // Choose a victim, free lines first
   wire [ALB_LB_N-1:0] lb_free;
@@ -298,10 +333,10 @@ module alb_line_buf (
           lb_poison[i] <= 1'b0;
           lb_done[i]   <= {ALB_BEATS{1'b0}};
         end else begin
-          if (lb_inv_hit[i]) begin
+          if (lb_inv_apply[i]) begin
             lb_valid[i] <= 1'b0;
           end
-          if (lb_fill[i] && (lb_inv_hit[i] || (lb_r_line_oh[i] && ax_lb_r_err))) begin
+          if (lb_fill[i] && (lb_inv_apply[i] || (lb_r_line_oh[i] && ax_lb_r_err))) begin
             lb_poison[i] <= 1'b1;
           end
           if (lb_r_line_oh[i] && lb_r_good) begin
@@ -312,10 +347,20 @@ module alb_line_buf (
     end
   end
 
-  // Write tags of new lines
+  // Write tags of new lines one cycle late, to keep the allocation off the wide tag enables
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_tagw_valid <= 1'b0;
+    end else begin
+      lb_tagw_valid <= lb_alloc_s0;
+    end
+  end
+
   always @(posedge clk) begin
-    if (lb_alloc_s0) begin
-      lb_tag[lb_victim_idx] <= lb_req_line_s0;
+    lb_tagw_idx  <= lb_victim_idx;
+    lb_tagw_line <= lb_req_line_s0;
+    if (lb_tagw_valid) begin
+      lb_tag_mem[lb_tagw_idx] <= lb_tagw_line;
     end
   end
 

@@ -22,6 +22,7 @@ module alb_line_buf_chk (
     input logic lb_want_s0,
     input logic lb_r_full,
     input logic [15:0] lb_wait_v,
+    input logic [31:0] lb_inv_apply,
     input logic [49:0] lb_tag[32]
 );
 
@@ -104,14 +105,18 @@ module alb_line_buf_chk (
   a_beat_fill :
   assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag]);
 
-  // One fill per line: no two present lines share a tag
+  // One fill per line: no two present lines share a tag. A valid line whose invalidation is
+  // being applied is gone already for lookups.
+  logic [31:0] present;
+
+  assign present = (lb_valid & ~lb_inv_apply) | lb_fill;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < 32; i++) begin
         for (int j = i + 1; j < 32; j++) begin
           a_one_copy :
-          assert (!((lb_valid[i] || lb_fill[i]) && (lb_valid[j] || lb_fill[j]) &&
-                    (lb_tag[i] == lb_tag[j])))
+          assert (!(present[i] && present[j] && (lb_tag[i] == lb_tag[j])))
           else $error("lines %0d and %0d hold the same tag", i, j);
         end
       end

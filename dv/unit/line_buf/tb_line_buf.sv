@@ -143,9 +143,10 @@ module tb_line_buf;
     return {pte_of(a + 8, v), pte_of(a, v)};
   endfunction
 
-  // Check a PTE against the memory; strict asks that its version was still current this cycle
-  task automatic check_pte(input longint addr, input logic [63:0] data, input bit strict,
-                           input string what);
+  // Check a PTE against the memory. Its version may have ended in this cycle, because an
+  // invalidation reaches the line state in the cycle after it arrives, so a beat or an answer
+  // that leaves in the arrival cycle can still carry the old line.
+  task automatic check_pte(input longint addr, input logic [63:0] data, input string what);
     longint line;
     int v;
     longint key;
@@ -155,7 +156,7 @@ module tb_line_buf;
     ok = (data[47:0] == hash48(addr) [47:0]) && (v <= ver_of(line));
     if (ok && (v != ver_of(line))) begin
       key = (line << 16) | v;
-      ok  = ver_end.exists(key) && (strict ? (ver_end[key] > cyc) : (ver_end[key] >= cyc));
+      ok  = ver_end.exists(key) && (ver_end[key] >= cyc);
     end
     check(ok, $sformatf("%s: PTE %h at %h (version %0d, now %0d)", what, data, addr, v, ver_of(line)
           ));
@@ -287,7 +288,7 @@ module tb_line_buf;
         last_status_cyc[w] = cyc;
         case (lb_we_rsp_status)
           ALB_LB_HIT: begin
-            check_pte(waddr[w], lb_we_rsp_data, 1'b0, $sformatf("hit walk %0d", w));
+            check_pte(waddr[w], lb_we_rsp_data, $sformatf("hit walk %0d", w));
             wstate[w] = W_IDLE;
             wdone[w]++;
           end
@@ -317,7 +318,7 @@ module tb_line_buf;
                 check(waddr[w][5:4] == drv_beat, $sformatf(
                       "beat %0d for walk %0d of beat %0d", drv_beat, w, waddr[w][5:4]));
                 check_pte(waddr[w], waddr[w][3] ? lb_we_beat_data[127:64] : lb_we_beat_data[63:0],
-                          1'b1, $sformatf("beat walk %0d", w));
+                          $sformatf("beat walk %0d", w));
               end else begin
                 errors[w]++;
               end
