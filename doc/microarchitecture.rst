@@ -273,9 +273,14 @@ affects every answer from the next cycle on.
 Table-line buffer
 -----------------
 
-In the request cycle the PTE's line is compared with the 32 tags, together
-with any invalidation arriving in the same cycle. A filling line counts as a
-hit when the beat holding the PTE is already written. On a miss a victim is
+In the request cycle the PTE's line is compared with the 32 tags, and with
+the line of any invalidation arriving in the same cycle, which withholds a
+hit. An invalidation (AtomicCompare response, snoop or INVAL ALL) is compared
+with the tags on arrival and applied to the line state one cycle later, so a
+beat that arrives in the invalidation's own cycle still reaches its waiting
+walks. A new line's tag is written one cycle after allocation and is seen
+through a bypass until then. A filling line counts as a hit when the beat
+holding the PTE is already written. On a miss a victim is
 chosen round-robin among free lines and then among valid lines that are not
 filling, the line is marked filling and its read is registered for the
 memory master. In the next cycle the hit beat is read from four RAM banks of
