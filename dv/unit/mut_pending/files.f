@@ -1,0 +1,6 @@
+rtl/common/alb_rr_arb.v
+rtl/alb_rr_tree.v
+rtl/alb_rsp_port.v
+rtl/alb_pending.v
+dv/checkers/alb_pending_chk.sv
+dv/unit/mut_pending/tb_mut_pending.sv
