@@ -65,14 +65,14 @@ ifeq ($(SIM),verilator)
 	mkdir -p $(BUILD)/vl
 	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
 	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(ARGS)
+else
+	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))
+endif
 
 # Build the top-level testbench once for Verilator runs
 top-build:
 	mkdir -p $(BUILD)/vl
 	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
-else
-	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))
-endif
 
 # One top-level test from a random start state
 top-random:
