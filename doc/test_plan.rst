@@ -71,7 +71,7 @@ Unit tests
 Top-level tests
 ===============
 
-The list of runs, with seeds and plusargs, is ``dv/tests/cases/top_tests.txt``.
+The runs, with seeds and plusargs, are listed in ``dv/tests/cases/top_*.txt``, one file per group of tests.
 A run marked ``expect-fail`` tests a feature that this release does not build.
 It is run and reported, and it does not fail the suite.
 

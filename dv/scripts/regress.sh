@@ -46,7 +46,7 @@ for dir in dv/unit/*/; do
   run_one "unit_$unit" pass make -s unit UNIT="$unit" SEED=1
 done
 
-# Run every top-level test of the list
+# Run every top-level test of the lists
 echo "== top-level tests"
 while read -r test seed rest; do
   case "$test" in '' | '#'*) continue ;; esac
@@ -65,7 +65,7 @@ while read -r test seed rest; do
   else
     run_one "$name" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="$args"
   fi
-done < dv/tests/cases/top_tests.txt
+done < <(cat dv/tests/cases/top_*.txt)
 
 echo
 [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"

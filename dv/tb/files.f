@@ -5,3 +5,19 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_clients.sv
 dv/tb/tb.sv
+dv/checkers/alb_axi_master_chk.sv
+dv/checkers/alb_ctx_cache_chk.sv
+dv/checkers/alb_intake_chk.sv
+dv/checkers/alb_line_buf_chk.sv
+dv/checkers/alb_pending_chk.sv
+dv/checkers/alb_regs_chk.sv
+dv/checkers/alb_walk_cache_chk.sv
+dv/checkers/alb_walk_engine_chk.sv
+dv/checkers/alb_axi_master_bind.sv
+dv/checkers/alb_ctx_cache_bind.sv
+dv/checkers/alb_intake_bind.sv
+dv/checkers/alb_line_buf_bind.sv
+dv/checkers/alb_pending_bind.sv
+dv/checkers/alb_regs_bind.sv
+dv/checkers/alb_walk_cache_bind.sv
+dv/checkers/alb_walk_engine_bind.sv

@@ -392,6 +392,9 @@ module tb;
   endfunction
 
 `include "tb_drivers.svh"
+`include "tb_tests_coherence.svh"
+`include "tb_tests_nested.svh"
+`include "tb_tests_commands.svh"
 `include "tb_tests.svh"
 
   initial begin

@@ -1177,6 +1177,12 @@
       "dr12_join_ad": t_dr12_join_ad();
       "inval_ctrl_en": t_inval_ctrl_en();
       "first_cycle_after_reset": t_first_cycle_after_reset();
-      default: tb_fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found = 0;
+        run_test_coherence(found);
+        if (!found) run_test_nested(found);
+        if (!found) run_test_commands(found);
+        if (!found) tb_fail($sformatf("unknown test %s", test_name));
+      end
     endcase
   endtask

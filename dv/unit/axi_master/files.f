@@ -3,3 +3,4 @@ rtl/common/alb_fifo.v
 rtl/alb_axi_master.v
 dv/checkers/alb_axi_master_chk.sv
 dv/unit/axi_master/tb_axi_master.sv
+dv/checkers/alb_axi_master_bind.sv

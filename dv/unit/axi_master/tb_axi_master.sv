@@ -219,7 +219,6 @@ module tb_axi_master;
       .m_axi_bresp(m_axi_bresp)
   );
 
-  bind alb_axi_master alb_axi_master_chk u_chk (.*);
 
   // Random numbers from one seeded generator shared by every process
   int unsigned rng_state = 32'd1;

@@ -3,3 +3,4 @@ rtl/common/alb_wrr_arb.v
 rtl/alb_intake.v
 dv/checkers/alb_intake_chk.sv
 dv/unit/intake/tb_intake.sv
+dv/checkers/alb_intake_bind.sv

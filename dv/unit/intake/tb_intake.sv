@@ -56,17 +56,6 @@ module tb_intake;
       .pb_in_rsp_sent(pb_in_rsp_sent)
   );
 
-  bind alb_intake alb_intake_chk u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cl_req_valid  (cl_req_valid),
-      .cl_req_ready  (cl_req_ready),
-      .rg_in_limit   (rg_in_limit),
-      .in_pb_valid   (in_pb_valid),
-      .in_pb_client  (in_pb_client),
-      .pb_in_full    (pb_in_full),
-      .pb_in_rsp_sent(pb_in_rsp_sent)
-  );
 
   task automatic check(input bit ok, input string what);
     if (ok) begin

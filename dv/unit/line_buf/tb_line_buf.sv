@@ -88,7 +88,6 @@ module tb_line_buf;
       .cq_inv_all(cq_inv_all)
   );
 
-  bind alb_line_buf alb_line_buf_chk u_chk (.*);
 
   // Random numbers from one seeded generator shared by every process
   int unsigned rng_state = 32'd1;

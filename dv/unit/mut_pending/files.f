@@ -4,3 +4,4 @@ rtl/alb_rsp_port.v
 rtl/alb_pending.v
 dv/checkers/alb_pending_chk.sv
 dv/unit/mut_pending/tb_mut_pending.sv
+dv/checkers/alb_pending_bind.sv

@@ -141,37 +141,6 @@ module tb_mut_pending;
       .pb_rg_busy         (pb_rg_busy)
   );
 
-  bind alb_pending alb_pending_chk u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .in_pb_valid       (in_pb_valid),
-      .alloc_entry       (pb_alloc_entry),
-      .pb_in_full        (pb_in_full),
-      .free_count        (pb_free_count_q),
-      .dq_count          (dq_count_q),
-      .sk_count          (sk_count_q),
-      .pb_cc_lk_valid    (pb_cc_lk_valid),
-      .cc_pb_lk_ready    (cc_pb_lk_ready),
-      .pb_cc_lk_ctxid    (pb_cc_lk_ctxid),
-      .pb_cc_lk_entry    (pb_cc_lk_entry),
-      .lk2_valid         (lk2_valid_q),
-      .lk2_entry         (lk2_entry_q),
-      .cc_pb_lk_rsp_valid(cc_pb_lk_rsp_valid),
-      .cc_pb_lk_rsp_entry(cc_pb_lk_rsp_entry),
-      .we_pb_free        (we_pb_free),
-      .pb_we_start_valid (pb_we_start_valid),
-      .pb_we_start_walk  (pb_we_start_walk),
-      .pb_we_join_valid  (pb_we_join_valid),
-      .lk2_state         (pb_state_q[lk2_entry_q]),
-      .c_valid           (c_valid),
-      .c_state           (pb_state_q[c_entry]),
-      .rp_pick_valid     (rp_pick_valid),
-      .rp_pick_entry     (rp_pick_entry),
-      .rp_credit_count   (rp_credit_count),
-      .cl_rsp_valid      (cl_rsp_valid),
-      .cl_rsp_credit     (cl_rsp_credit),
-      .pb_in_rsp_sent    (pb_in_rsp_sent)
-  );
 
   // Checks
   int passed = 0;

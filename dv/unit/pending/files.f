@@ -4,3 +4,4 @@ rtl/alb_rsp_port.v
 rtl/alb_pending.v
 dv/checkers/alb_pending_chk.sv
 dv/unit/pending/tb_pending.sv
+dv/checkers/alb_pending_bind.sv

@@ -105,18 +105,6 @@ module tb_regs;
       .fq_rg_err      (fq_rg_err)
   );
 
-  bind alb_regs alb_regs_chk u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_paddr  (apb_paddr),
-      .apb_pready (apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .irq_cmd    (irq_cmd),
-      .irq_fault  (irq_fault),
-      .irq_error  (irq_error)
-  );
 
   // Check counters
   int n_pass = 0;

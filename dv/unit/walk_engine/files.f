@@ -5,3 +5,4 @@ rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 dv/checkers/alb_walk_engine_chk.sv
 dv/unit/walk_engine/tb_walk_engine.sv
+dv/checkers/alb_walk_engine_bind.sv

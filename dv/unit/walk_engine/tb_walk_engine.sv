@@ -1520,52 +1520,6 @@ module tb_walk_engine;
       .finished(pool_done)
   );
 
-  bind alb_walk_engine alb_walk_engine_chk #(
-      .WALK_N(16),
-      .WALK_W(4),
-      .SLOT_N(REC_SLOTS)
-  ) u_chk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .pb_we_start_valid(pb_we_start_valid),
-      .pb_we_start_walk(pb_we_start_walk),
-      .we_pb_free(we_pb_free),
-      .pb_we_join_valid(pb_we_join_valid),
-      .pb_we_join_walk(pb_we_join_walk),
-      .we_pb_join_ok(we_pb_join_ok),
-      .we_pb_res_valid(we_pb_res_valid),
-      .we_pb_res_walk(we_pb_res_walk),
-      .we_pb_res_fault(we_pb_res_fault),
-      .we_pb_res_ppn(we_pb_res_ppn),
-      .we_pb_res_perm(we_pb_res_perm),
-      .we_lb_req_valid(we_lb_req_valid),
-      .lb_we_rsp_valid(lb_we_rsp_valid),
-      .lb_we_rsp_walk(lb_we_rsp_walk),
-      .lb_we_beat_valid(lb_we_beat_valid),
-      .lb_we_beat_walks(lb_we_beat_walks),
-      .wc_we_lk_valid(wc_we_lk_valid),
-      .wc_we_lk_walk(wc_we_lk_walk),
-      .wc_we_fill_done(wc_we_fill_done),
-      .wc_we_fill_walk(wc_we_fill_walk),
-      .ax_we_amo_done(ax_we_amo_done),
-      .ax_we_amo_done_walk(ax_we_amo_done_walk),
-      .we_ax_amo_valid(we_ax_amo_valid),
-      .ax_we_amo_ready(ax_we_amo_ready),
-      .we_ax_amo_walk(we_ax_amo_walk),
-      .wk_state(wk_state),
-      .wk_fill_count(wk_fill_count),
-      .ev_rsp(ev_rsp),
-      .chk_grant(chk_grant),
-      .chk_fire(chk_fire),
-      .chk_leaf(chk_leaf),
-      .chk_next(chk_next),
-      .chk_direct(chk_direct),
-      .chk_idx(chk_idx),
-      .rec_alloc_ready(rec_alloc_ready),
-      .we_lb_req_walk(we_lb_req_walk),
-      .slot_valid(u_record.slot_valid),
-      .slot_walk(u_record.slot_walk)
-  );
 
   initial begin
     static int limit = 400000;

@@ -1,0 +1,26 @@
+// Bind of the ctx cache checker
+
+bind alb_ctx_cache alb_ctx_cache_chk u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pb_cc_lk_valid     (pb_cc_lk_valid),
+    .cc_pb_lk_ready     (cc_pb_lk_ready),
+    .pb_cc_lk_ctxid     (pb_cc_lk_ctxid),
+    .pb_cc_lk_entry     (pb_cc_lk_entry),
+    .cc_pb_lk_rsp_valid (cc_pb_lk_rsp_valid),
+    .cc_pb_lk_rsp_entry (cc_pb_lk_rsp_entry),
+    .cc_pb_lk_rsp_status(cc_pb_lk_rsp_status),
+    .cc_pb_fill_valid   (cc_pb_fill_valid),
+    .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
+    .cc_ax_rd_valid     (cc_ax_rd_valid),
+    .ax_cc_rd_ready     (ax_cc_rd_ready),
+    .cc_ax_rd_addr      (cc_ax_rd_addr),
+    .cc_ax_rd_tag       (cc_ax_rd_tag),
+    .ax_cc_r_valid      (ax_cc_r_valid),
+    .ax_cc_r_tag        (ax_cc_r_tag),
+    .ax_cc_r_last       (ax_cc_r_last),
+    .cc_valid           (cc_valid),
+    .cc_tag             (cc_tag),
+    .cc_slot_state      (cc_slot_state),
+    .cc_slot_ctxid      (cc_slot_ctxid)
+);

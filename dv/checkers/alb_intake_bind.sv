@@ -1,0 +1,13 @@
+// Bind of the intake checker
+
+bind alb_intake alb_intake_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cl_req_valid  (cl_req_valid),
+    .cl_req_ready  (cl_req_ready),
+    .rg_in_limit   (rg_in_limit),
+    .in_pb_valid   (in_pb_valid),
+    .in_pb_client  (in_pb_client),
+    .pb_in_full    (pb_in_full),
+    .pb_in_rsp_sent(pb_in_rsp_sent)
+);

@@ -1,0 +1,9 @@
+// Nested and hashed walk tests
+
+  // Dispatch a test of this group by name
+  task automatic run_test_nested(output bit found);
+    found = 1;
+    case (test_name)
+      default: found = 0;
+    endcase
+  endtask
