@@ -73,6 +73,7 @@ module alb_rsp_port (
   reg [ALB_SIZE_W-1:0] rp_span_q;
   reg [ALB_PERM_W-1:0] rp_perm_q;
   wire [ALB_NCLI-1:0] rp_has_credit;
+  wire [ALB_NCLI-1:0] rp_credit_take;
   wire [ALB_PEND_N-1:0] rp_req;
   wire rp_pick_any;
   wire [ALB_CLI_W-1:0] rp_pick_client;
@@ -86,12 +87,16 @@ module alb_rsp_port (
     for (c = 0; c < ALB_NCLI; c = c + 1) begin : g_credit
       assign rp_has_credit[c] = rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] != {ALB_CRED_W{1'b0}};
 
+      // Ignore a pulse that would raise the count above the maximum
+      assign rp_credit_take[c] = cl_rsp_credit[c] &&
+                                 (rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] != ALB_RSP_CRED_MAX[ALB_CRED_W-1:0]);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] <= {ALB_CRED_W{1'b0}};
-        end else if (cl_rsp_credit[c] && !rp_send[c]) begin
+        end else if (rp_credit_take[c] && !rp_send[c]) begin
           rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] <= rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] + 1'b1;
-        end else if (!cl_rsp_credit[c] && rp_send[c]) begin
+        end else if (!rp_credit_take[c] && rp_send[c]) begin
           rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] <= rp_credit_q[c*ALB_CRED_W+:ALB_CRED_W] - 1'b1;
         end
       end

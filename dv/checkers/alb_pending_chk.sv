@@ -58,8 +58,11 @@ module alb_pending_chk #(
       if (rp_pick_valid) used[rp_pick_entry] = 1'b0;
       if (in_pb_valid) used[alloc_entry] = 1'b1;
       chk_used <= used;
+      // Drop a credit pulse that would raise the count above the maximum
       for (int c = 0; c < NCLI; c++) begin
-        chk_credit[c] <= chk_credit[c] + int'(cl_rsp_credit[c]) - int'(cl_rsp_valid[c]);
+        int next;
+        next = chk_credit[c] + int'(cl_rsp_credit[c]) - int'(cl_rsp_valid[c]);
+        chk_credit[c] <= (next > RSP_CRED_MAX) ? RSP_CRED_MAX : next;
       end
     end
   end
