@@ -15,7 +15,7 @@ VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/
 VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab synth model mutants unit top top-build top-random clean
+.PHONY: all lint test elab synth model mutants unit top top-build top-run top-random clean
 
 all: lint test
 
@@ -73,6 +73,10 @@ endif
 top-build:
 	mkdir -p $(BUILD)/vl
 	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+
+# One top-level test on the Verilator build made by top-build
+top-run:
+	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(ARGS)
 
 # One top-level test from a random start state
 top-random:

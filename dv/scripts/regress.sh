@@ -3,69 +3,129 @@
 
 set -u
 cd "$(dirname "$0")/../.."
-mkdir -p build/logs
+jobs=${JOBS:-$(nproc)}
+results=build/results
+rm -rf "$results"
+mkdir -p build/logs "$results"
+order=()
+
+# Run one test in the background and leave its outcome in the results folder
+start_one() {
+  local name=$1 expect=$2
+  shift 2
+  order+=("$name")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  (
+    log=build/logs/$name.log
+    begin=$SECONDS
+    if "$@" >"$log" 2>&1; then
+      outcome=pass
+    else
+      outcome=fail
+    fi
+    echo "$outcome $expect $((SECONDS - begin))" >"$results/$name"
+  ) &
+}
+
+# Report every test in start order and count the outcomes
+report() {
+  local name outcome expect took
+  for name in "${order[@]}"; do
+    if [ ! -s "$results/$name" ]; then
+      echo "FAIL  $name (no result)"
+      fail=$((fail + 1))
+      failed+=("$name")
+      continue
+    fi
+    read -r outcome expect took <"$results/$name"
+    if [ "$outcome" = pass ] && [ "$expect" = known ]; then
+      echo "PASS  $name ($took s, listed as a known issue but passed)"
+      pass=$((pass + 1))
+    elif [ "$outcome" = pass ]; then
+      echo "PASS  $name ($took s)"
+      pass=$((pass + 1))
+    elif [ "$expect" = known ]; then
+      echo "KNOWN $name ($took s, known issue, log build/logs/$name.log)"
+      known=$((known + 1))
+      known_list+=("$name")
+    else
+      echo "FAIL  $name ($took s, log build/logs/$name.log)"
+      tail -5 "build/logs/$name.log" | sed 's/^/      /'
+      fail=$((fail + 1))
+      failed+=("$name")
+    fi
+  done
+  order=()
+}
+
+# Start every run of the top-level lists in one simulator
+start_top() {
+  local sim=$1 test seed rest word expect args name
+  while read -r test seed rest; do
+    case "$test" in '' | '#'*) continue ;; esac
+    expect=pass
+    args=""
+    for word in $rest; do
+      if [ "$word" = expect-fail ] || [ "$word" = known ]; then
+        expect=known
+      else
+        args="$args $word"
+      fi
+    done
+    name="${sim}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
+    name=${name//[^A-Za-z0-9_.-]/_}
+    if [ "$sim" = vl ] && [ "$test" = random_init ]; then
+      start_one "$name" "$expect" make -s top-random SIM=verilator TEST="$test" SEED="$seed" ARGS="$args"
+    elif [ "$sim" = vl ]; then
+      start_one "$name" "$expect" make -s top-run TEST="$test" SEED="$seed" ARGS="$args"
+    elif [ "$test" = random_init ]; then
+      start_one "$name" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="$args"
+    else
+      start_one "$name" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="$args"
+    fi
+  done < <(cat dv/tests/cases/top_*.txt)
+}
+
 pass=0
 fail=0
 known=0
 failed=()
 known_list=()
 
-# Run one test and count it
-run_one() {
-  local name=$1 expect=$2
-  shift 2
-  local log=build/logs/${name//[^A-Za-z0-9_.-]/_}.log
-  local start=$SECONDS
-  if "$@" >"$log" 2>&1; then
-    if [ "$expect" = known ]; then
-      echo "PASS  $name ($((SECONDS - start)) s, listed as a known issue but passed)"
-    else
-      echo "PASS  $name ($((SECONDS - start)) s)"
-    fi
-    pass=$((pass + 1))
-  elif [ "$expect" = known ]; then
-    echo "KNOWN $name ($((SECONDS - start)) s, known issue, log $log)"
-    known=$((known + 1))
-    known_list+=("$name")
-  else
-    echo "FAIL  $name ($((SECONDS - start)) s, log $log)"
-    tail -5 "$log" | sed 's/^/      /'
-    fail=$((fail + 1))
-    failed+=("$name")
-  fi
-}
-
 # Check the reference model on its own
 echo "== reference model self-test"
-run_one model_selftest pass bash -c "mkdir -p build/model && gcc -O2 -Wall -Wextra -Idv/model -o build/model/test_model dv/model/test_model.c dv/model/alb_model.c && build/model/test_model"
+start_one model_selftest pass bash -c "mkdir -p build/model && gcc -O2 -Wall -Wextra -Idv/model -o build/model/test_model dv/model/test_model.c dv/model/alb_model.c && build/model/test_model"
+
+# Build the Verilator testbench while the simulator runs the unit tests
+echo "== Verilator build of the top-level testbench"
+start_one vl_build pass make -s top-build
 
 # Run every unit test
 echo "== unit tests"
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
-  run_one "unit_$unit" pass make -s unit UNIT="$unit" SEED=1
+  start_one "unit_$unit" pass make -s unit UNIT="$unit" SEED=1
 done
 
-# Run every top-level test of the lists
-echo "== top-level tests"
-while read -r test seed rest; do
-  case "$test" in '' | '#'*) continue ;; esac
-  expect=pass
-  args=""
-  for word in $rest; do
-    if [ "$word" = expect-fail ] || [ "$word" = known ]; then
-      expect=known
-    else
-      args="$args $word"
-    fi
-  done
-  name="top_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
-  if [ "$test" = random_init ]; then
-    run_one "$name" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="$args"
-  else
-    run_one "$name" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="$args"
-  fi
-done < <(cat dv/tests/cases/top_*.txt)
+# Run every top-level test in the simulator
+echo "== top-level tests in the simulator ($jobs at a time)"
+start_top sim
+wait
+report
+
+# Run every top-level test in Verilator
+echo "== top-level tests in Verilator ($jobs at a time)"
+if [ -x build/vl/top/sim ]; then
+  start_top vl
+  wait
+  report
+else
+  echo "FAIL  Verilator top-level build missing, no Verilator run"
+  fail=$((fail + 1))
+  failed+=(vl_top)
+fi
 
 echo
 [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
