@@ -27,6 +27,8 @@ module alb_walk_engine (
     we_pb_res_perm2,
     we_pb_res_gpa,
     we_pb_res_level,
+    we_pb_res_s2,
+    we_pb_res_addr,
     we_lb_req_valid,
     we_lb_req_walk,
     we_lb_req_addr,
@@ -160,6 +162,8 @@ module alb_walk_engine (
   output wire [ALB_PERM_W-1:0] we_pb_res_perm2;
   output wire [ALB_GPA_W-1:0] we_pb_res_gpa;
   output wire [ALB_LEVEL_W-1:0] we_pb_res_level;
+  output wire we_pb_res_s2;
+  output wire [ALB_PA_W-1:0] we_pb_res_addr;
 
   // Line buffer
   output wire we_lb_req_valid;
@@ -827,6 +831,37 @@ module alb_walk_engine (
   assign we_pb_res_perm2 = {ALB_PERM_W{1'b1}};
   assign we_pb_res_gpa = {ALB_GPA_W{1'b0}};
   assign we_pb_res_level = out_level_q;
+
+  // Address of the PTE behind each result
+  // A walk that has read no PTE since its start (a non-canonical VA) reports address 0.
+  reg [ALB_WALK_N-1:0] res_read_q;
+  reg [ALB_PA_W-1:0] out_addr_q;
+  reg out_read_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_read_q <= {ALB_WALK_N{1'b0}};
+      out_addr_q <= {ALB_PA_W{1'b0}};
+      out_read_q <= 1'b0;
+    end else begin
+      if (pb_we_start_valid) begin
+        res_read_q[pb_we_start_walk] <= 1'b0;
+      end
+      if (we_lb_req_valid) begin
+        res_read_q[we_lb_req_walk] <= 1'b1;
+      end
+      if (chk_direct) begin
+        out_addr_q <= wk_addr[chk_idx];
+        out_read_q <= res_read_q[chk_idx];
+      end else if (out_fire) begin
+        out_addr_q <= wk_addr[out_idx];
+        out_read_q <= res_read_q[out_idx];
+      end
+    end
+  end
+
+  assign we_pb_res_s2 = 1'b0;
+  assign we_pb_res_addr = out_read_q ? out_addr_q : {ALB_PA_W{1'b0}};
   assign we_wc_rel_valid = out_rel_q;
   assign we_wc_rel_walk = out_walk_q;
 
