@@ -60,13 +60,29 @@ module alb_pending (
     cq_inv_asid,
     cq_inv_vmid,
     cq_inv_va,
-    pb_rg_busy
+    pb_rg_busy,
+    we_pb_res_s2,
+    we_pb_res_addr,
+    rg_pb_ctx_base,
+    rg_pb_ctx_num,
+    pb_fq_rec_valid,
+    pb_fq_rec_client,
+    pb_fq_rec_tag,
+    pb_fq_rec_ctxid,
+    pb_fq_rec_va,
+    pb_fq_rec_acc,
+    pb_fq_rec_cause,
+    pb_fq_rec_level,
+    pb_fq_rec_s2,
+    pb_fq_rec_gpa,
+    pb_fq_rec_addr
 );
 
   // Shared definitions, of which this unit uses a part
   /* verilator lint_off UNUSEDPARAM */
   `include "alb_params.vh"
   `include "alb_fields.vh"
+  `include "alb_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Entry states
@@ -162,11 +178,8 @@ module alb_pending (
   input wire [ALB_SIZE_W-1:0] we_pb_res_span;
   input wire [ALB_PERM_W-1:0] we_pb_res_perm;
   input wire [ALB_PERM_W-1:0] we_pb_res_perm2;
-  // The fault address and level go to the fault records, not to this unit
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_GPA_W-1:0] we_pb_res_gpa;
   input wire [ALB_LEVEL_W-1:0] we_pb_res_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Client response ports
   output wire [ALB_NCLI-1:0] cl_rsp_valid;
@@ -190,6 +203,23 @@ module alb_pending (
 
   output wire pb_rg_busy;
 
+  // Fault records, one per fault response sent
+  input wire we_pb_res_s2;
+  input wire [ALB_PA_W-1:0] we_pb_res_addr;
+  input wire [ALB_PA_W-1:0] rg_pb_ctx_base;
+  input wire [ALB_CTX_NUM_W-1:0] rg_pb_ctx_num;
+  output wire pb_fq_rec_valid;
+  output wire [ALB_CLI_W-1:0] pb_fq_rec_client;
+  output wire [ALB_TAG_W-1:0] pb_fq_rec_tag;
+  output wire [ALB_CTXID_W-1:0] pb_fq_rec_ctxid;
+  output wire [ALB_VA_W-1:0] pb_fq_rec_va;
+  output wire [ALB_ACC_W-1:0] pb_fq_rec_acc;
+  output wire [ALB_FAULT_W-1:0] pb_fq_rec_cause;
+  output wire [ALB_LEVEL_W-1:0] pb_fq_rec_level;
+  output wire pb_fq_rec_s2;
+  output wire [ALB_GPA_W-1:0] pb_fq_rec_gpa;
+  output wire [ALB_PA_W-1:0] pb_fq_rec_addr;
+
   // Entry state, matched in parallel
   reg [PB_ST_W-1:0] pb_state_q[0:ALB_PEND_N-1];
   reg [ALB_CTXID_W-1:0] pb_ctxid_q[0:ALB_PEND_N-1];
@@ -210,6 +240,12 @@ module alb_pending (
   reg [ALB_SIZE_W-1:0] pb_size_q[0:ALB_PEND_N-1];
   reg [ALB_SIZE_W-1:0] pb_span_q[0:ALB_PEND_N-1];
   reg [ALB_PERM_W-1:0] pb_perm_q[0:ALB_PEND_N-1];
+
+  // Fault details of the entry's walk
+  reg [ALB_LEVEL_W-1:0] pb_flevel_q[0:ALB_PEND_N-1];
+  reg [ALB_PEND_N-1:0] pb_fs2_q;
+  reg [ALB_GPA_W-1:0] pb_fgpa_q[0:ALB_PEND_N-1];
+  reg [ALB_PA_W-1:0] pb_faddr_q[0:ALB_PEND_N-1];
 
   // Free count and full flag
   reg [ALB_PEND_W:0] pb_free_count_q;
@@ -810,6 +846,22 @@ module alb_pending (
           end
         end
       end
+
+      // Keep the walk's fault details for the record, none for a fault without a walk
+      // A guest-page fault from the request's own check was found in the second stage.
+      always @(posedge clk) begin
+        if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE)) begin
+          pb_flevel_q[e] <= we_pb_res_level;
+          pb_fs2_q[e] <= we_pb_res_s2 || (res_fault_e == ALB_FAULT_GUEST_PAGE);
+          pb_fgpa_q[e] <= we_pb_res_gpa;
+          pb_faddr_q[e] <= we_pb_res_addr;
+        end else if ((st != PB_ST_DONE) && (st_d == PB_ST_DONE)) begin
+          pb_flevel_q[e] <= {ALB_LEVEL_W{1'b0}};
+          pb_fs2_q[e] <= 1'b0;
+          pb_fgpa_q[e] <= {ALB_GPA_W{1'b0}};
+          pb_faddr_q[e] <= {ALB_PA_W{1'b0}};
+        end
+      end
     end
   endgenerate
 
@@ -840,5 +892,64 @@ module alb_pending (
       .cl_rsp_credit  (cl_rsp_credit),
       .pb_in_rsp_sent (pb_in_rsp_sent)
   );
+
+  // Fault record of the response being sent
+
+  reg [ALB_CLI_W-1:0] rec_client_q;
+  reg [ALB_CTXID_W-1:0] rec_ctxid_q;
+  reg [ALB_VPN_W-1:0] rec_vpn_q;
+  reg [ALB_ACC_W-1:0] rec_acc_q;
+  reg [ALB_LEVEL_W-1:0] rec_level_q;
+  reg rec_s2_q;
+  reg [ALB_GPA_W-1:0] rec_gpa_q;
+  reg [ALB_PA_W-1:0] rec_addr_q;
+  wire rec_sent;
+  wire rec_ctx_known;
+  wire [ALB_PA_W-1:0] rec_ctx_addr;
+
+  // Load the picked entry's fields with the response registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_client_q <= {ALB_CLI_W{1'b0}};
+      rec_ctxid_q <= {ALB_CTXID_W{1'b0}};
+      rec_vpn_q <= {ALB_VPN_W{1'b0}};
+      rec_acc_q <= {ALB_ACC_W{1'b0}};
+      rec_level_q <= {ALB_LEVEL_W{1'b0}};
+      rec_s2_q <= 1'b0;
+      rec_gpa_q <= {ALB_GPA_W{1'b0}};
+      rec_addr_q <= {ALB_PA_W{1'b0}};
+    end else if (rp_pick_valid) begin
+      rec_client_q <= pb_client_q[rp_pick_entry*ALB_CLI_W+:ALB_CLI_W];
+      rec_ctxid_q <= pb_ctxid_q[rp_pick_entry];
+      rec_vpn_q <= pb_vpn_q[rp_pick_entry];
+      rec_acc_q <= pb_acc_q[rp_pick_entry];
+      rec_level_q <= pb_flevel_q[rp_pick_entry];
+      rec_s2_q <= pb_fs2_q[rp_pick_entry];
+      rec_gpa_q <= pb_fgpa_q[rp_pick_entry];
+      rec_addr_q <= pb_faddr_q[rp_pick_entry];
+    end
+  end
+
+  // Point a context fault at its entry, unless the ID lies beyond the table
+  // CTX_BASE and CTX_NUM change only while no request is outstanding, so they are read at send.
+  assign rec_ctx_known = {1'b0, rec_ctxid_q} < rg_pb_ctx_num;
+  assign rec_ctx_addr = rg_pb_ctx_base
+      + {{(ALB_PA_W - ALB_CTXID_W - ALB_LINE_SHIFT) {1'b0}}, rec_ctxid_q, {ALB_LINE_SHIFT{1'b0}}};
+
+  // Report every fault but the disabled one
+  assign rec_sent = cl_rsp_valid != {ALB_NCLI{1'b0}};
+  assign pb_fq_rec_valid = rec_sent && (pb_fq_rec_cause != ALB_FAULT_NONE)
+      && (pb_fq_rec_cause != ALB_FAULT_DISABLED);
+  assign pb_fq_rec_client = rec_client_q;
+  assign pb_fq_rec_tag = cl_rsp_tag[ALB_TAG_W-1:0];
+  assign pb_fq_rec_ctxid = rec_ctxid_q;
+  assign pb_fq_rec_va = {rec_vpn_q, {ALB_PAGE_SHIFT{1'b0}}};
+  assign pb_fq_rec_acc = rec_acc_q;
+  assign pb_fq_rec_cause = cl_rsp_fault[ALB_FAULT_W-1:0];
+  assign pb_fq_rec_level = rec_level_q;
+  assign pb_fq_rec_s2 = rec_s2_q;
+  assign pb_fq_rec_gpa = rec_gpa_q;
+  assign pb_fq_rec_addr = (pb_fq_rec_cause != ALB_FAULT_CONTEXT) ? rec_addr_q
+      : rec_ctx_known ? rec_ctx_addr : {ALB_PA_W{1'b0}};
 
 endmodule
