@@ -143,6 +143,7 @@ module alb_regs (
   reg rg_fq_ovf;
   reg rg_fq_err;
   reg rg_irq_cmd_q;
+  reg rg_irq_error_q;
   reg [RG_IRQ_W-1:0] rg_irq_enable;
   reg [ALB_NCLI-1:0] rg_client_en;
   reg [ALB_CRED_W-1:0] rg_cfg_limit[0:ALB_NCLI-1];
@@ -220,7 +221,7 @@ module alb_regs (
   assign rg_clear = apb_pwdata & rg_byte_mask;
 
   // Read the selected register
-  assign rg_irq_status = {rg_cmdq_err || rg_fq_err, (rg_fq_head_q != fq_rg_tail), rg_irq_cmd_q};
+  assign rg_irq_status = {rg_irq_error_q, (rg_fq_head_q != fq_rg_tail), rg_irq_cmd_q};
 
   always @(*) begin
     rg_old = {RG_DATA_W{1'b0}};
@@ -356,6 +357,7 @@ module alb_regs (
       rg_fq_ovf <= 1'b0;
       rg_fq_err <= 1'b0;
       rg_irq_cmd_q <= 1'b0;
+      rg_irq_error_q <= 1'b0;
     end else begin
       // Command-queue error and its code
       if (cq_rg_err) begin
@@ -385,6 +387,13 @@ module alb_regs (
         rg_irq_cmd_q <= 1'b1;
       end else if (rg_wr && (rg_addr == ALB_REG_IRQ_STATUS) && rg_clear[ALB_IRQ_CMD]) begin
         rg_irq_cmd_q <= 1'b0;
+      end
+
+      // Error interrupt, set by every error that sets CMDQ_STATUS.ERR or FQ_STATUS.ERR
+      if (cq_rg_err || fq_rg_err) begin
+        rg_irq_error_q <= 1'b1;
+      end else if (rg_wr && (rg_addr == ALB_REG_IRQ_STATUS) && rg_clear[ALB_IRQ_ERROR]) begin
+        rg_irq_error_q <= 1'b0;
       end
     end
   end
