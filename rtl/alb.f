@@ -8,6 +8,7 @@ rtl/alb_regs.v
 rtl/alb_intake.v
 rtl/alb_rsp_port.v
 rtl/alb_pending.v
+rtl/alb_faultq.v
 rtl/alb_ctx_cache.v
 rtl/alb_wc_entry.v
 rtl/alb_wc_pins.v

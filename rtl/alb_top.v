@@ -353,6 +353,29 @@ module alb_top (
   wire we_wc_rel_valid;
   wire [ALB_WALK_W-1:0] we_wc_rel_walk;
 
+  // Fault queue
+  wire [ALB_PA_W-1:0] fq_ax_wr_addr;
+  wire fq_ax_wr_beats;
+  wire [ALB_WR_BEATS_MAX*ALB_AXI_DATA_W-1:0] fq_ax_wr_data;
+  wire [ALB_WR_BEATS_MAX*ALB_AXI_STRB_W-1:0] fq_ax_wr_strb;
+  wire fq_ax_wr_valid;
+  wire fq_rg_err;
+  wire fq_rg_ovf;
+  wire [ALB_RING_IDX_W-1:0] fq_rg_tail;
+  wire pb_fq_rec_valid;
+  wire [ALB_CLI_W-1:0] pb_fq_rec_client;
+  wire [ALB_TAG_W-1:0] pb_fq_rec_tag;
+  wire [ALB_CTXID_W-1:0] pb_fq_rec_ctxid;
+  wire [ALB_VA_W-1:0] pb_fq_rec_va;
+  wire [ALB_ACC_W-1:0] pb_fq_rec_acc;
+  wire [ALB_FAULT_W-1:0] pb_fq_rec_cause;
+  wire [ALB_LEVEL_W-1:0] pb_fq_rec_level;
+  wire pb_fq_rec_s2;
+  wire [ALB_GPA_W-1:0] pb_fq_rec_gpa;
+  wire [ALB_PA_W-1:0] pb_fq_rec_addr;
+  wire we_pb_res_s2;
+  wire [ALB_PA_W-1:0] we_pb_res_addr;
+
   // Take the context entry's line for the walk's first restart point
   wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
   assign pb_we_start_ctx_line = rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT] + {{(ALB_LINE_W - ALB_CTXID_W) {1'b0}}, pb_we_start_ctxid};
@@ -378,14 +401,6 @@ module alb_top (
   wire cq_rg_err;
   wire [ALB_CMDQ_CODE_W-1:0] cq_rg_err_code;
   wire [ALB_RING_IDX_W-1:0] cq_rg_head;
-  wire [ALB_PA_W-1:0] fq_ax_wr_addr;
-  wire fq_ax_wr_beats;
-  wire [ALB_WR_BEATS_MAX*ALB_AXI_DATA_W-1:0] fq_ax_wr_data;
-  wire [ALB_WR_BEATS_MAX*ALB_AXI_STRB_W-1:0] fq_ax_wr_strb;
-  wire fq_ax_wr_valid;
-  wire fq_rg_err;
-  wire fq_rg_ovf;
-  wire [ALB_RING_IDX_W-1:0] fq_rg_tail;
   wire [ALB_SNP_WIN_N*ALB_LINE_W-1:0] sn_ax_win_line;
   wire [ALB_SNP_WIN_N-1:0] sn_ax_win_valid;
   wire [ALB_LINE_W-1:0] sn_cc_inv_line;
@@ -416,14 +431,6 @@ module alb_top (
   assign cq_rg_err = 1'b0;
   assign cq_rg_err_code = {ALB_CMDQ_CODE_W{1'b0}};
   assign cq_rg_head = {ALB_RING_IDX_W{1'b0}};
-  assign fq_ax_wr_addr = {ALB_PA_W{1'b0}};
-  assign fq_ax_wr_beats = 1'b0;
-  assign fq_ax_wr_data = {(ALB_WR_BEATS_MAX * ALB_AXI_DATA_W) {1'b0}};
-  assign fq_ax_wr_strb = {(ALB_WR_BEATS_MAX * ALB_AXI_STRB_W) {1'b0}};
-  assign fq_ax_wr_valid = 1'b0;
-  assign fq_rg_err = 1'b0;
-  assign fq_rg_ovf = 1'b0;
-  assign fq_rg_tail = {ALB_RING_IDX_W{1'b0}};
   assign sn_ax_win_line = {(ALB_SNP_WIN_N * ALB_LINE_W) {1'b0}};
   assign sn_ax_win_valid = {ALB_SNP_WIN_N{1'b0}};
   assign sn_cc_inv_line = {ALB_LINE_W{1'b0}};
@@ -560,7 +567,54 @@ module alb_top (
       .cq_inv_asid(cq_inv_asid),
       .cq_inv_vmid(cq_inv_vmid),
       .cq_inv_va(cq_inv_va),
-      .pb_rg_busy(pb_rg_busy)
+      .pb_rg_busy(pb_rg_busy),
+      .we_pb_res_s2(we_pb_res_s2),
+      .we_pb_res_addr(we_pb_res_addr),
+      .rg_pb_ctx_base(rg_cc_base),
+      .rg_pb_ctx_num(rg_cc_num),
+      .pb_fq_rec_valid(pb_fq_rec_valid),
+      .pb_fq_rec_client(pb_fq_rec_client),
+      .pb_fq_rec_tag(pb_fq_rec_tag),
+      .pb_fq_rec_ctxid(pb_fq_rec_ctxid),
+      .pb_fq_rec_va(pb_fq_rec_va),
+      .pb_fq_rec_acc(pb_fq_rec_acc),
+      .pb_fq_rec_cause(pb_fq_rec_cause),
+      .pb_fq_rec_level(pb_fq_rec_level),
+      .pb_fq_rec_s2(pb_fq_rec_s2),
+      .pb_fq_rec_gpa(pb_fq_rec_gpa),
+      .pb_fq_rec_addr(pb_fq_rec_addr)
+  );
+
+  alb_faultq u_faultq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pb_fq_rec_valid(pb_fq_rec_valid),
+      .pb_fq_rec_client(pb_fq_rec_client),
+      .pb_fq_rec_tag(pb_fq_rec_tag),
+      .pb_fq_rec_ctxid(pb_fq_rec_ctxid),
+      .pb_fq_rec_va(pb_fq_rec_va),
+      .pb_fq_rec_acc(pb_fq_rec_acc),
+      .pb_fq_rec_cause(pb_fq_rec_cause),
+      .pb_fq_rec_level(pb_fq_rec_level),
+      .pb_fq_rec_s2(pb_fq_rec_s2),
+      .pb_fq_rec_gpa(pb_fq_rec_gpa),
+      .pb_fq_rec_addr(pb_fq_rec_addr),
+      .rg_fq_base(rg_fq_base),
+      .rg_fq_log2(rg_fq_log2),
+      .rg_fq_head(rg_fq_head),
+      .rg_fq_en(rg_fq_en),
+      .rg_fq_ring_clr(rg_fq_ring_clr),
+      .fq_rg_tail(fq_rg_tail),
+      .fq_rg_ovf(fq_rg_ovf),
+      .fq_rg_err(fq_rg_err),
+      .fq_ax_wr_valid(fq_ax_wr_valid),
+      .ax_fq_wr_ready(ax_fq_wr_ready),
+      .fq_ax_wr_addr(fq_ax_wr_addr),
+      .fq_ax_wr_data(fq_ax_wr_data),
+      .fq_ax_wr_beats(fq_ax_wr_beats),
+      .fq_ax_wr_strb(fq_ax_wr_strb),
+      .ax_fq_wr_done(ax_fq_wr_done),
+      .ax_fq_wr_err(ax_fq_wr_err)
   );
 
   alb_ctx_cache u_ctx_cache (
@@ -623,6 +677,8 @@ module alb_top (
       .we_pb_res_perm2(we_pb_res_perm2),
       .we_pb_res_gpa(we_pb_res_gpa),
       .we_pb_res_level(we_pb_res_level),
+      .we_pb_res_s2(we_pb_res_s2),
+      .we_pb_res_addr(we_pb_res_addr),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
