@@ -7,6 +7,7 @@ dv/tb/tb_clients.sv
 dv/tb/tb.sv
 dv/checkers/alb_axi_master_chk.sv
 dv/checkers/alb_ctx_cache_chk.sv
+dv/checkers/alb_faultq_chk.sv
 dv/checkers/alb_intake_chk.sv
 dv/checkers/alb_line_buf_chk.sv
 dv/checkers/alb_pending_chk.sv
@@ -15,6 +16,7 @@ dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_axi_master_bind.sv
 dv/checkers/alb_ctx_cache_bind.sv
+dv/checkers/alb_faultq_bind.sv
 dv/checkers/alb_intake_bind.sv
 dv/checkers/alb_line_buf_bind.sv
 dv/checkers/alb_pending_bind.sv
