@@ -139,6 +139,7 @@ module tb_regs;
   bit m_fq_ovf;
   bit m_fq_err;
   bit m_irq_cmd;
+  bit m_irq_err;
   logic [2:0] m_irq_en;
   logic [15:0] m_client_en;
   logic [3:0] m_limit[NCLI];
@@ -165,6 +166,7 @@ module tb_regs;
     m_fq_ovf = 0;
     m_fq_err = 0;
     m_irq_cmd = 0;
+    m_irq_err = 0;
     m_irq_en = 0;
     m_client_en = 16'hFFFF;
     for (int i = 0; i < NCLI; i++) begin
@@ -206,7 +208,7 @@ module tb_regs;
   endfunction
 
   function automatic logic [2:0] irq_status();
-    return {m_cq_err || m_fq_err, m_fq_head != fq_rg_tail, m_irq_cmd};
+    return {m_irq_err, m_fq_head != fq_rg_tail, m_irq_cmd};
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] addr);
@@ -287,7 +289,10 @@ module tb_regs;
         if (c[0]) m_fq_ovf = 0;
         if (c[1]) m_fq_err = 0;
       end
-      12'h060: if (c[0]) m_irq_cmd = 0;
+      12'h060: begin
+        if (c[0]) m_irq_cmd = 0;
+        if (c[2]) m_irq_err = 0;
+      end
       12'h064: m_irq_en = v[2:0];
       12'h070: m_client_en = v[15:0];
       default: begin
@@ -355,6 +360,7 @@ module tb_regs;
       if (fq_rg_ovf) m_fq_ovf = 1;
       if (fq_rg_err) m_fq_err = 1;
       if (cq_rg_cmd_irq) m_irq_cmd = 1;
+      if (cq_rg_err || fq_rg_err) m_irq_err = 1;
       was_reset = 1'b0;
     end
   end
@@ -490,18 +496,27 @@ module tb_regs;
     rd(ALB_REG_CMDQ_STATUS, v);
     check(v[0] && (v[11:8] == ALB_CMDQ_ERR_OPCODE), "command error and code");
     check(irq_error && rg_cq_err, "error interrupt from the command queue");
-    wr(ALB_REG_IRQ_STATUS, 32'h4);
-    check(irq_error, "error interrupt is not cleared through IRQ_STATUS");
     wr(ALB_REG_CMDQ_STATUS, 32'h1);
     rd(ALB_REG_CMDQ_STATUS, v);
     check(v == 32'h0, "command error and code cleared");
     @(negedge clk);
-    check(!irq_error, "error interrupt follows the error flags");
+    check(irq_error, "error interrupt stays after CMDQ_STATUS.ERR is cleared");
+    wr(ALB_REG_IRQ_STATUS, 32'h3);
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(v[ALB_IRQ_ERROR], "writing 0 keeps the error interrupt");
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(!v[ALB_IRQ_ERROR] && !irq_error, "error interrupt cleared through IRQ_STATUS");
 
     // Fault-queue overflow and error
-    pulse(0, 0, 0, 1, 1);
+    pulse(0, 0, 0, 1, 0);
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(!v[ALB_IRQ_ERROR], "overflow alone raises no error interrupt");
+    pulse(0, 0, 0, 0, 1);
     rd(ALB_REG_FQ_STATUS, v);
     check(v[1:0] == 2'b11, "overflow and error set");
+    rd(ALB_REG_STATUS, v);
+    check(v[3:2] == 2'b11, "STATUS copies of overflow and error");
     wr(ALB_REG_FQ_STATUS, 32'h1);
     rd(ALB_REG_FQ_STATUS, v);
     check(v[1:0] == 2'b10, "overflow cleared alone");
@@ -511,7 +526,19 @@ module tb_regs;
     check(v[1] == 1'b1, "clear without its strobe is ignored");
     wr(ALB_REG_FQ_STATUS, 32'h2);
     @(negedge clk);
+    check(irq_error, "error interrupt stays after FQ_STATUS.ERR is cleared");
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
+    @(negedge clk);
     check(!irq_error, "error interrupt cleared");
+
+    // A second error while the flag is set raises the interrupt again
+    pulse(0, 0, 0, 0, 1);
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
+    pulse(0, 0, 0, 0, 1);
+    @(negedge clk);
+    check(irq_error, "error with FQ_STATUS.ERR already set raises the interrupt");
+    wr(ALB_REG_FQ_STATUS, 32'h2);
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
 
     // Fault interrupt from head and tail
     wr(ALB_REG_FQ_LOG2, 32'd4);
@@ -528,7 +555,7 @@ module tb_regs;
     @(negedge clk);
     check(!irq_fault && !irq_cmd && !irq_error, "disabled interrupts stay low");
     wr(ALB_REG_CMDQ_STATUS, 32'h1);
-    wr(ALB_REG_IRQ_STATUS, 32'h1);
+    wr(ALB_REG_IRQ_STATUS, 32'h5);
     wr(ALB_REG_FQ_HEAD, 32'd5);
 
     // An event wins over a clear in the same cycle
@@ -544,6 +571,19 @@ module tb_regs;
     rd(ALB_REG_IRQ_STATUS, v);
     check(v[ALB_IRQ_CMD], "event in the clearing cycle keeps the bit set");
     wr(ALB_REG_IRQ_STATUS, 32'h1);
+    fork
+      wr(ALB_REG_IRQ_STATUS, 32'h4);
+      begin
+        repeat (2) @(negedge clk);
+        fq_rg_err = 1'b1;
+        @(negedge clk);
+        fq_rg_err = 1'b0;
+      end
+    join
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(v[ALB_IRQ_ERROR], "error in the clearing cycle keeps the error interrupt set");
+    wr(ALB_REG_FQ_STATUS, 32'h2);
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
   endtask
 
   // Random accesses and events against the model
