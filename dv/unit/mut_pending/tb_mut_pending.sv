@@ -78,6 +78,21 @@ module tb_mut_pending;
   logic [ALB_VA_W-1:0] cq_inv_va;
   logic pb_rg_busy;
 
+  // Fault records, not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pb_fq_rec_valid;
+  logic [ALB_CLI_W-1:0] pb_fq_rec_client;
+  logic [ALB_TAG_W-1:0] pb_fq_rec_tag;
+  logic [ALB_CTXID_W-1:0] pb_fq_rec_ctxid;
+  logic [ALB_VA_W-1:0] pb_fq_rec_va;
+  logic [ALB_ACC_W-1:0] pb_fq_rec_acc;
+  logic [ALB_FAULT_W-1:0] pb_fq_rec_cause;
+  logic [ALB_LEVEL_W-1:0] pb_fq_rec_level;
+  logic pb_fq_rec_s2;
+  logic [ALB_GPA_W-1:0] pb_fq_rec_gpa;
+  logic [ALB_PA_W-1:0] pb_fq_rec_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   alb_pending u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -138,7 +153,22 @@ module tb_mut_pending;
       .cq_inv_asid        (cq_inv_asid),
       .cq_inv_vmid        (cq_inv_vmid),
       .cq_inv_va          (cq_inv_va),
-      .pb_rg_busy         (pb_rg_busy)
+      .pb_rg_busy         (pb_rg_busy),
+      .we_pb_res_s2       (1'b0),
+      .we_pb_res_addr     ({ALB_PA_W{1'b0}}),
+      .rg_pb_ctx_base     ({ALB_PA_W{1'b0}}),
+      .rg_pb_ctx_num      (17'd0),
+      .pb_fq_rec_valid    (pb_fq_rec_valid),
+      .pb_fq_rec_client   (pb_fq_rec_client),
+      .pb_fq_rec_tag      (pb_fq_rec_tag),
+      .pb_fq_rec_ctxid    (pb_fq_rec_ctxid),
+      .pb_fq_rec_va       (pb_fq_rec_va),
+      .pb_fq_rec_acc      (pb_fq_rec_acc),
+      .pb_fq_rec_cause    (pb_fq_rec_cause),
+      .pb_fq_rec_level    (pb_fq_rec_level),
+      .pb_fq_rec_s2       (pb_fq_rec_s2),
+      .pb_fq_rec_gpa      (pb_fq_rec_gpa),
+      .pb_fq_rec_addr     (pb_fq_rec_addr)
   );
 
 

@@ -125,6 +125,21 @@ module tb_pending;
   logic [VMID_W-1:0] cq_inv_vmid;
   logic [VA_W-1:0] cq_inv_va;
   logic pb_rg_busy;
+  logic we_pb_res_s2;
+  logic [55:0] we_pb_res_addr;
+  logic [55:0] rg_pb_ctx_base;
+  logic [16:0] rg_pb_ctx_num;
+  logic pb_fq_rec_valid;
+  logic [CLI_W-1:0] pb_fq_rec_client;
+  logic [TAG_W-1:0] pb_fq_rec_tag;
+  logic [CTXID_W-1:0] pb_fq_rec_ctxid;
+  logic [VA_W-1:0] pb_fq_rec_va;
+  logic [ACC_W-1:0] pb_fq_rec_acc;
+  logic [FAULT_W-1:0] pb_fq_rec_cause;
+  logic [LEVEL_W-1:0] pb_fq_rec_level;
+  logic pb_fq_rec_s2;
+  logic [GPA_W-1:0] pb_fq_rec_gpa;
+  logic [55:0] pb_fq_rec_addr;
 
   alb_pending u_dut (
       .clk                (clk),
@@ -186,7 +201,22 @@ module tb_pending;
       .cq_inv_asid        (cq_inv_asid),
       .cq_inv_vmid        (cq_inv_vmid),
       .cq_inv_va          (cq_inv_va),
-      .pb_rg_busy         (pb_rg_busy)
+      .pb_rg_busy         (pb_rg_busy),
+      .we_pb_res_s2       (we_pb_res_s2),
+      .we_pb_res_addr     (we_pb_res_addr),
+      .rg_pb_ctx_base     (rg_pb_ctx_base),
+      .rg_pb_ctx_num      (rg_pb_ctx_num),
+      .pb_fq_rec_valid    (pb_fq_rec_valid),
+      .pb_fq_rec_client   (pb_fq_rec_client),
+      .pb_fq_rec_tag      (pb_fq_rec_tag),
+      .pb_fq_rec_ctxid    (pb_fq_rec_ctxid),
+      .pb_fq_rec_va       (pb_fq_rec_va),
+      .pb_fq_rec_acc      (pb_fq_rec_acc),
+      .pb_fq_rec_cause    (pb_fq_rec_cause),
+      .pb_fq_rec_level    (pb_fq_rec_level),
+      .pb_fq_rec_s2       (pb_fq_rec_s2),
+      .pb_fq_rec_gpa      (pb_fq_rec_gpa),
+      .pb_fq_rec_addr     (pb_fq_rec_addr)
   );
 
 
@@ -239,6 +269,7 @@ module tb_pending;
   int tag_next[NCLI];
   int responses = 0;
   int requests = 0;
+  int records = 0;
 
   // Context table of the model
   logic [2:0] ctx_s1[NCTX];
@@ -305,6 +336,69 @@ module tb_pending;
     r.perm2 = (g[14:12] != 3'b000) ? 8'hFF : (8'h01 | 8'(g[22:15]));
     return r;
   endfunction
+
+  // Fault details of a page's walk, as the walk-engine model reports them
+  typedef struct packed {
+    logic [2:0]  level;
+    logic        s2;
+    logic [58:0] gpa;
+    logic [55:0] addr;
+  } detail_t;
+
+  localparam logic [55:0] CTX_BASE = 56'h00_0123_4567_8AC0;
+
+  function automatic detail_t walk_detail(logic [CTXID_W-1:0] ctxid, logic [51:0] vpn);
+    detail_t d;
+    logic [31:0] h;
+    logic [31:0] g;
+    h = mix({vpn, ctxid[11:0]} ^ 64'h3C3C_0000_1234);
+    g = mix({ctxid[11:0], vpn} ^ 64'hA5A5);
+    d.level = h[2:0];
+    d.s2 = h[3];
+    d.gpa = {h[26:0], g};
+    d.addr = {g[23:0], h[31:3], 3'b000};
+    return d;
+  endfunction
+
+  // Expected fault record of a response
+  task automatic check_record(int c, req_t q, rsp_t exp);
+    bit want;
+    detail_t d;
+    int id;
+    logic [2:0] level;
+    bit s2;
+    logic [58:0] gpa;
+    logic [55:0] addr;
+    id = int'(q.ctxid);
+    want = exp.fault != F_NONE && exp.fault != F_DISABLED;
+    check(pb_fq_rec_valid == want, $sformatf(
+          "client %0d tag %0d fault %0d: record valid %0d", c, q.tag, exp.fault, pb_fq_rec_valid));
+    if (!want || !pb_fq_rec_valid) return;
+    level = '0;
+    s2 = 1'b0;
+    gpa = '0;
+    addr = '0;
+    if (exp.fault == F_CONTEXT) begin
+      if (id < int'(rg_pb_ctx_num)) addr = CTX_BASE + 56'(id) * 56'd64;
+    end else if (!(ctx_s1[id] == 3'd0 && ctx_s2[id] == 2'd0)) begin
+      d = walk_detail(q.ctxid, q.va[63:12]);
+      level = d.level;
+      s2 = d.s2 || (exp.fault == F_GUEST);
+      gpa = d.gpa;
+      addr = d.addr;
+    end
+    check(pb_fq_rec_client == c && pb_fq_rec_tag == q.tag && pb_fq_rec_ctxid == q.ctxid &&
+          pb_fq_rec_va == {q.va[63:12], 12'h000} && pb_fq_rec_acc == q.acc &&
+          pb_fq_rec_cause == exp.fault && pb_fq_rec_level == level && pb_fq_rec_s2 == s2 &&
+          pb_fq_rec_gpa == gpa && pb_fq_rec_addr == addr,
+          $sformatf({"client %0d tag %0d ctx %0d va %h: record client %0d tag %0d ctx %0d va %h",
+                     " acc %0d cause %0d level %0d s2 %0d gpa %h addr %h, expected level %0d",
+                     " s2 %0d gpa %h addr %h"},
+                    c, q.tag, q.ctxid, q.va, pb_fq_rec_client, pb_fq_rec_tag, pb_fq_rec_ctxid,
+                    pb_fq_rec_va, pb_fq_rec_acc, pb_fq_rec_cause, pb_fq_rec_level, pb_fq_rec_s2,
+                    pb_fq_rec_gpa, pb_fq_rec_addr, level, s2, gpa, addr));
+    records++;
+  endtask
 
   // Expected response from the contract
   function automatic rsp_t expect_rsp(req_t q);
@@ -509,6 +603,7 @@ module tb_pending;
                   exp.span,
                   exp.perm
                   ));
+            check_record(c, q, exp);
             outstanding[c].delete(found);
           end
         end
@@ -672,8 +767,14 @@ module tb_pending;
             we_pb_res_span  <= r.span;
             we_pb_res_perm  <= r.perm;
             we_pb_res_perm2 <= r.perm2;
-            we_pb_res_gpa   <= '0;
-            we_pb_res_level <= '0;
+            begin
+              detail_t d;
+              d = walk_detail(wk_ctxid[w], wk_vpn[w]);
+              we_pb_res_gpa   <= d.gpa;
+              we_pb_res_level <= d.level;
+              we_pb_res_s2    <= d.s2;
+              we_pb_res_addr  <= d.addr;
+            end
             results++;
             last_res_cycle = cycle + 1;
             busy[w] = 1'b0;
@@ -957,6 +1058,8 @@ module tb_pending;
     $display("pending: seed %0d", seed);
     setup_contexts();
     rg_pb_en = 1'b1;
+    rg_pb_ctx_base = CTX_BASE;
+    rg_pb_ctx_num = 17'(NCTX);
     cq_inv_valid = 1'b0;
     cq_inv_scope = '0;
     cq_inv_ctxid = '0;
@@ -1132,6 +1235,8 @@ module tb_pending;
     $display("pending: %0d requests, %0d responses, %0d starts, %0d joins, %0d redos", requests,
              responses, starts, joins, redos);
     check(requests == responses, "one response per request");
+    check(records > 0, $sformatf("%0d fault records checked", records));
+    $display("pending: %0d fault records checked", records);
 
     $display("pending: reset in mid-traffic");
     reset_mid();
