@@ -53,6 +53,10 @@ Units
      - ``alb_axi_master``
      - AXI4 master with 32 read IDs, AtomicCompare, plain writes, hazard
        hold
+   * - Fault queue
+     - ``alb_faultq``
+     - Queue of 8 record writes, ring-full and overflow check, record
+       writes on the plain write port, ``FQ_TAIL``
    * - Register file
      - ``alb_regs``
      - APB4 slave with every software-visible register
@@ -61,8 +65,8 @@ Units
        ``alb_ram_1p``, ``alb_ram_1r1w``
      - FIFO, arbiters and RAM wrappers
 
-The snoop unit, command queue processor, fault queue and hashed walker are
-not built yet. Their inputs to the other units are held idle at the top
+The snoop unit, command queue processor and hashed walker are not built
+yet. Their inputs to the other units are held idle at the top
 level, and the top-level ports of the snoop and shootdown interfaces are held
 in a defined idle state (``snp_ac_ready``, ``snp_cr_valid`` and
 ``cl_sd_valid`` low).
@@ -158,6 +162,20 @@ waiting walk is named in ``lb_we_beat_walks`` when the beat holding its PTE
 arrives, and takes the 64-bit half given by bit 3 of its PTE address. A walk
 told RETRY (no line could be allocated) issues its step again after
 ``lb_we_retry_wake``.
+
+Pending buffer to fault queue
+-----------------------------
+
+The pending buffer presents a fault record (``pb_fq_rec_*``) in the cycle in
+which it sends a fault response other than the disabled fault. The record
+carries the request's client, tag, context ID, VA and access type, the cause
+as sent, and the level, S2 flag, GPA and PTE address that the walk engine
+gave with the walk's result (``we_pb_res_level``, ``_s2``, ``_gpa`` and
+``_addr``). The entry keeps these from the result until the response leaves.
+A fault found without a walk carries level 0 and address 0, except a context
+fault, whose address is ``CTX_BASE`` + 64 x context ID when the ID is below
+``CTX_NUM``. Both registers are read when the response is sent, which is safe
+because they change only while no request is outstanding.
 
 Memory master
 -------------
@@ -302,13 +320,48 @@ next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
 time. An AtomicCompare finishes when both its R beat and its B response are
 in.
 
+Fault queue
+-----------
+
+A record from the pending buffer is registered on arrival and checked in the
+next cycle. With ``FQ_CTRL.EN`` clear it is ignored. Otherwise it takes a
+slot of the 8-entry record queue, or it is dropped and ``fq_rg_ovf`` pulses
+when the queue is full or when the ring has no free slot. The ring check
+counts every record in the queue as if its write had already moved the tail,
+so it drops a record exactly when the tail, advanced past every queued record,
+would reach ``FQ_HEAD``. A record keeps its queue slot until its write's B
+response arrives.
+
+The oldest record not yet written is loaded into the write stage, which holds
+the address ``FQ_BASE`` + 32 x slot index and the record until the memory
+master takes it. The slot index runs ahead of ``FQ_TAIL`` by the writes in
+flight, and the master keeps up to 4 plain writes outstanding, so records are
+written back to back. Because plain writes complete in order, each B response
+belongs to the oldest write. An OKAY response advances ``FQ_TAIL`` and frees
+the slot. An error response pulses ``fq_rg_err`` and drops the record. The
+later writes already issued were addressed one slot too far, so their B
+responses are ignored, and their records are written again from the
+unchanged tail. Memory beyond ``FQ_TAIL`` can therefore hold a stale copy of
+a record, which software never reads.
+
+A write of ``FQ_LOG2`` (``rg_fq_ring_clr``) sets the tail to zero and drops
+every queued record, and the B responses of the writes still in flight are
+ignored. Clearing ``FQ_CTRL.EN`` drops the records that have not reached the
+write stage. A record already in the write stage is still written, because
+the write port holds its valid until the handshake. The unit never has more
+than 8 writes in flight, ignored ones included.
+
 Register file
 -------------
 
 The APB access is decoded combinationally and a write takes effect at the end
 of the access phase. ``pready`` comes from a flop, so it is low in reset.
 Status bits are set by event pulses from the units, and an event wins over a
-write-one-to-clear in the same cycle. The interrupt outputs are registered.
+write-one-to-clear in the same cycle. ``IRQ_STATUS.ERROR`` is a bit of its
+own, set by every error pulse from the command queue or the fault queue, so
+clearing ``CMDQ_STATUS.ERR`` or ``FQ_STATUS.ERR`` leaves it set.
+``IRQ_STATUS.FAULT`` is the comparison of ``FQ_HEAD`` with the tail. The
+interrupt outputs are registered.
 
 Budgets
 =======

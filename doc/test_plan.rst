@@ -35,7 +35,8 @@ Unit tests
        checks over every permission pattern, zero response credits, INVAL
        turn-back of done entries (VA inside a 2 MiB span but outside the
        4 KiB page, queued faults at the largest leaf), disabled fault,
-       bare/bare, random traffic with one response per request
+       bare/bare, random traffic with one response per request, the fault
+       record of every fault response
    * - ``ctx_cache``
      - Hit, miss, parked requests released by one fill, four fetches and
        RETRY, context ID beyond the table, invalid and misconfigured
@@ -43,7 +44,14 @@ Unit tests
        (poisoned fetch), replacement under random traffic
    * - ``regs``
      - Reset value and access type of every register, strobes, unmapped
-       offsets, interrupts
+       offsets, interrupts, an event against a write-one-to-clear of its bit
+   * - ``faultq``
+     - Record layout, records while disabled, a full ring with the reader
+       stopped, a full queue with B held, the wrap of rings of 2 and 4
+       slots, B responses with random delays and errors, ``FQ_CTRL.EN``
+       toggled and ``FQ_LOG2`` written under traffic, reset in mid-traffic.
+       A software model reads the ring at the head and accounts for every
+       record as committed, lost to an error or dropped with OVF
    * - ``regs_header``
      - Every value of the C register header against the RTL register map
    * - ``walk_cache``
