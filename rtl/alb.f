@@ -18,4 +18,6 @@ rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v
 rtl/alb_axi_master.v
+rtl/alb_sd_queue.v
+rtl/alb_cmdq.v
 rtl/alb_top.v

@@ -228,7 +228,7 @@ module alb_regs (
       ALB_REG_ID: rg_old = ALB_ID_VALUE;
       ALB_REG_CTRL: rg_old[ALB_CTRL_EN] = rg_ctrl_en;
       ALB_REG_STATUS: begin
-        rg_old[ALB_STATUS_BUSY] = pb_rg_busy;
+        rg_old[ALB_STATUS_BUSY] = pb_rg_busy || cq_rg_busy;
         rg_old[ALB_STATUS_CMDQ_ERR] = rg_cmdq_err;
         rg_old[ALB_STATUS_FQ_OVF] = rg_fq_ovf;
         rg_old[ALB_STATUS_FQ_ERR] = rg_fq_err;

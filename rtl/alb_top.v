@@ -357,7 +357,7 @@ module alb_top (
   wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
   assign pb_we_start_ctx_line = rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT] + {{(ALB_LINE_W - ALB_CTXID_W) {1'b0}}, pb_we_start_ctxid};
 
-  // Hold inputs of units not in this release idle
+  // Command queue links
   wire [ALB_PA_W-1:0] cq_ax_rd_addr;
   wire [ALB_RD_TAG_W-1:0] cq_ax_rd_tag;
   wire cq_ax_rd_valid;
@@ -378,6 +378,8 @@ module alb_top (
   wire cq_rg_err;
   wire [ALB_CMDQ_CODE_W-1:0] cq_rg_err_code;
   wire [ALB_RING_IDX_W-1:0] cq_rg_head;
+
+  // Hold inputs of units not in this release idle
   wire [ALB_PA_W-1:0] fq_ax_wr_addr;
   wire fq_ax_wr_beats;
   wire [ALB_WR_BEATS_MAX*ALB_AXI_DATA_W-1:0] fq_ax_wr_data;
@@ -396,26 +398,6 @@ module alb_top (
   wire sn_wc_inv_valid;
   wire [ALB_LINE_W-1:0] sn_we_inv_line;
   wire sn_we_inv_valid;
-  assign cq_ax_rd_addr = {ALB_PA_W{1'b0}};
-  assign cq_ax_rd_tag = {ALB_RD_TAG_W{1'b0}};
-  assign cq_ax_rd_valid = 1'b0;
-  assign cq_ax_wr_addr = {ALB_PA_W{1'b0}};
-  assign cq_ax_wr_beats = 1'b0;
-  assign cq_ax_wr_data = {(ALB_WR_BEATS_MAX * ALB_AXI_DATA_W) {1'b0}};
-  assign cq_ax_wr_strb = {(ALB_WR_BEATS_MAX * ALB_AXI_STRB_W) {1'b0}};
-  assign cq_ax_wr_valid = 1'b0;
-  assign cq_inv_all = 1'b0;
-  assign cq_inv_asid = {ALB_ASID_W{1'b0}};
-  assign cq_inv_ctxid = {ALB_CTXID_W{1'b0}};
-  assign cq_inv_scope = {ALB_SCOPE_W{1'b0}};
-  assign cq_inv_va = {ALB_VA_W{1'b0}};
-  assign cq_inv_valid = 1'b0;
-  assign cq_inv_vmid = {ALB_VMID_W{1'b0}};
-  assign cq_rg_busy = 1'b0;
-  assign cq_rg_cmd_irq = 1'b0;
-  assign cq_rg_err = 1'b0;
-  assign cq_rg_err_code = {ALB_CMDQ_CODE_W{1'b0}};
-  assign cq_rg_head = {ALB_RING_IDX_W{1'b0}};
   assign fq_ax_wr_addr = {ALB_PA_W{1'b0}};
   assign fq_ax_wr_beats = 1'b0;
   assign fq_ax_wr_data = {(ALB_WR_BEATS_MAX * ALB_AXI_DATA_W) {1'b0}};
@@ -898,13 +880,62 @@ module alb_top (
   );
 
 
-  // Shootdown ports idle until the command queue is built
-  assign cl_sd_valid = {ALB_NCLI{1'b0}};
-  assign cl_sd_scope = {(ALB_NCLI * ALB_SCOPE_W) {1'b0}};
-  assign cl_sd_ctxid = {(ALB_NCLI * ALB_CTXID_W) {1'b0}};
-  assign cl_sd_asid = {(ALB_NCLI * ALB_ASID_W) {1'b0}};
-  assign cl_sd_vmid = {(ALB_NCLI * ALB_VMID_W) {1'b0}};
-  assign cl_sd_va = {(ALB_NCLI * ALB_VA_W) {1'b0}};
+  // Command queue and shootdowns
+  alb_cmdq u_cmdq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rg_cq_base(rg_cq_base),
+      .rg_cq_log2(rg_cq_log2),
+      .rg_cq_tail(rg_cq_tail),
+      .rg_cq_en(rg_cq_en),
+      .rg_cq_err(rg_cq_err),
+      .rg_cq_client_en(rg_cq_client_en),
+      .rg_cq_ring_clr(rg_cq_ring_clr),
+      .cq_rg_busy(cq_rg_busy),
+      .cq_rg_head(cq_rg_head),
+      .cq_rg_err(cq_rg_err),
+      .cq_rg_err_code(cq_rg_err_code),
+      .cq_rg_cmd_irq(cq_rg_cmd_irq),
+      .cq_ax_rd_valid(cq_ax_rd_valid),
+      .ax_cq_rd_ready(ax_cq_rd_ready),
+      .cq_ax_rd_addr(cq_ax_rd_addr),
+      .cq_ax_rd_tag(cq_ax_rd_tag),
+      .ax_cq_r_valid(ax_cq_r_valid),
+      .ax_cq_r_tag(ax_cq_r_tag),
+      .ax_cq_r_data(ax_cq_r_data),
+      .ax_cq_r_beat(ax_cq_r_beat),
+      .ax_cq_r_last(ax_cq_r_last),
+      .ax_cq_r_err(ax_cq_r_err),
+      .cq_ax_wr_valid(cq_ax_wr_valid),
+      .ax_cq_wr_ready(ax_cq_wr_ready),
+      .cq_ax_wr_addr(cq_ax_wr_addr),
+      .cq_ax_wr_data(cq_ax_wr_data),
+      .cq_ax_wr_beats(cq_ax_wr_beats),
+      .cq_ax_wr_strb(cq_ax_wr_strb),
+      .ax_cq_wr_done(ax_cq_wr_done),
+      .ax_cq_wr_err(ax_cq_wr_err),
+      .ax_cq_amo_count(ax_cq_amo_count),
+      .ax_cq_amo_issue(ax_we_amo_ready),
+      .ax_cq_amo_issue_walk(we_ax_amo_walk),
+      .ax_cq_amo_done(ax_we_amo_done),
+      .ax_cq_amo_done_walk(ax_we_amo_done_walk),
+      .cq_inv_valid(cq_inv_valid),
+      .cq_inv_scope(cq_inv_scope),
+      .cq_inv_ctxid(cq_inv_ctxid),
+      .cq_inv_asid(cq_inv_asid),
+      .cq_inv_vmid(cq_inv_vmid),
+      .cq_inv_va(cq_inv_va),
+      .cq_inv_all(cq_inv_all),
+      .wc_busy(wc_busy),
+      .cl_sd_valid(cl_sd_valid),
+      .cl_sd_ready(cl_sd_ready),
+      .cl_sd_scope(cl_sd_scope),
+      .cl_sd_ctxid(cl_sd_ctxid),
+      .cl_sd_asid(cl_sd_asid),
+      .cl_sd_vmid(cl_sd_vmid),
+      .cl_sd_va(cl_sd_va),
+      .cl_sd_ack(cl_sd_ack)
+  );
 
   // Snoop port idle until the snoop unit is built
   assign snp_ac_ready = 1'b0;

@@ -4,13 +4,7 @@
 // module. Verilator matches a file waiver against the including module, so this rule is waived for the design.
 lint_off -rule UNUSEDPARAM
 
-// Ports of the command queue, fault queue and snoop unit are held idle at the top until those units are built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'ax_cq_*"
+// Ports of the fault queue and snoop unit are held idle at the top until those units are built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'ax_fq_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'rg_cq_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'rg_fq_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'snp_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'cl_sd_*"
-
-// The cascade-busy flag is for the snoop unit's response timing, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'wc_busy'"
