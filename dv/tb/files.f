@@ -6,6 +6,7 @@ dv/tb/tb_axi_mem.sv
 dv/tb/tb_clients.sv
 dv/tb/tb.sv
 dv/checkers/alb_axi_master_chk.sv
+dv/checkers/alb_cmdq_chk.sv
 dv/checkers/alb_ctx_cache_chk.sv
 dv/checkers/alb_intake_chk.sv
 dv/checkers/alb_line_buf_chk.sv
@@ -14,6 +15,7 @@ dv/checkers/alb_regs_chk.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_axi_master_bind.sv
+dv/checkers/alb_cmdq_bind.sv
 dv/checkers/alb_ctx_cache_bind.sv
 dv/checkers/alb_intake_bind.sv
 dv/checkers/alb_line_buf_bind.sv

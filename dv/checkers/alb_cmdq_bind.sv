@@ -1,0 +1,3 @@
+// Bind of the command queue checker
+
+bind alb_cmdq alb_cmdq_chk u_chk (.*);

@@ -1,0 +1,199 @@
+// Command queue checker
+
+module alb_cmdq_chk #(
+    parameter int NCLI     = 16,
+    parameter int SD_Q_N   = 4,
+    parameter int AHEAD    = 2,
+    parameter int WALK_N   = 16,
+    parameter int WALK_W   = 4,
+    parameter int PA_W     = 56,
+    parameter int IDX_W    = 16,
+    parameter int LOG2_W   = 5,
+    parameter int DATA_W   = 128,
+    parameter int STRB_W   = 16,
+    parameter int SCOPE_W  = 3,
+    parameter int CTXID_W  = 16,
+    parameter int ASID_W   = 16,
+    parameter int VMID_W   = 14,
+    parameter int VA_W     = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PA_W-1:0] rg_cq_base,
+    input logic [LOG2_W-1:0] rg_cq_log2,
+    input logic [NCLI-1:0] rg_cq_client_en,
+    input logic cq_ax_rd_valid,
+    input logic ax_cq_rd_ready,
+    input logic [PA_W-1:0] cq_ax_rd_addr,
+    input logic ax_cq_r_valid,
+    input logic ax_cq_r_last,
+    input logic cq_ax_wr_valid,
+    input logic ax_cq_wr_ready,
+    input logic [PA_W-1:0] cq_ax_wr_addr,
+    input logic cq_ax_wr_beats,
+    input logic [2*STRB_W-1:0] cq_ax_wr_strb,
+    input logic ax_cq_wr_done,
+    input logic ax_cq_amo_issue,
+    input logic [WALK_W-1:0] ax_cq_amo_issue_walk,
+    input logic ax_cq_amo_done,
+    input logic [WALK_W-1:0] ax_cq_amo_done_walk,
+    input logic cq_inv_valid,
+    input logic wc_busy,
+    input logic cq_sd_push,
+    input logic cq_sync_ready,
+    input logic cq_sync_wr,
+    input logic cq_rg_cmd_irq,
+    input logic [NCLI-1:0] cl_sd_valid,
+    input logic [NCLI-1:0] cl_sd_ready,
+    input logic [NCLI*SCOPE_W-1:0] cl_sd_scope,
+    input logic [NCLI*CTXID_W-1:0] cl_sd_ctxid,
+    input logic [NCLI*ASID_W-1:0] cl_sd_asid,
+    input logic [NCLI*VMID_W-1:0] cl_sd_vmid,
+    input logic [NCLI*VA_W-1:0] cl_sd_va,
+    input logic [NCLI-1:0] cl_sd_ack
+);
+
+  // Model each client's queued and unacked shootdowns from the ports
+  int chk_queued[NCLI];
+  int chk_wait[NCLI];
+  logic [NCLI-1:0] chk_hs;
+  logic [NCLI-1:0] chk_idle;
+  int chk_reads;
+  logic [WALK_N-1:0] chk_amo_out;
+  logic [WALK_N-1:0] chk_amo_owed;
+  logic chk_applying;
+  logic chk_wr_owed;
+
+  assign chk_hs = cl_sd_valid & cl_sd_ready;
+
+  always_comb begin
+    for (int c = 0; c < NCLI; c++) begin
+      chk_idle[c] = !rg_cq_client_en[c] || (chk_queued[c] == 0 && chk_wait[c] == 0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NCLI; c++) begin
+        chk_queued[c] <= 0;
+        chk_wait[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NCLI; c++) begin
+        if (!rg_cq_client_en[c]) begin
+          chk_queued[c] <= (cl_sd_valid[c] && !cl_sd_ready[c]) ? 1 : 0;
+          chk_wait[c] <= 0;
+        end else begin
+          chk_queued[c] <= chk_queued[c] + int'(cq_sd_push) - int'(chk_hs[c]);
+          chk_wait[c] <= chk_wait[c] + int'(chk_hs[c]) - int'(cl_sd_ack[c] && chk_wait[c] > 0);
+        end
+      end
+    end
+  end
+
+  // Count command reads in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reads <= 0;
+    end else begin
+      chk_reads <= chk_reads + int'(cq_ax_rd_valid && ax_cq_rd_ready) -
+          int'(ax_cq_r_valid && ax_cq_r_last);
+    end
+  end
+
+  // Collect the AtomicCompares issued before each INVAL was applied
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_amo_out <= '0;
+      chk_amo_owed <= '0;
+      chk_applying <= 1'b0;
+    end else begin
+      logic [WALK_N-1:0] set;
+      logic [WALK_N-1:0] clr;
+      set = ax_cq_amo_issue ? (WALK_N'(1) << ax_cq_amo_issue_walk) : '0;
+      clr = ax_cq_amo_done ? (WALK_N'(1) << ax_cq_amo_done_walk) : '0;
+      chk_amo_out <= (chk_amo_out & ~clr) | set;
+      chk_amo_owed <= (chk_amo_owed & ~clr) | ((cq_inv_valid || chk_applying) ? set : '0) |
+          ((cq_inv_valid || chk_applying) ? (chk_amo_out & ~clr) : '0);
+      if (cq_inv_valid) chk_applying <= 1'b1;
+      else if (cq_sd_push) chk_applying <= 1'b0;
+    end
+  end
+
+  // Remember that a SYNC with a write owes its write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_wr_owed <= 1'b0;
+    else if (cq_sync_ready && cq_sync_wr) chk_wr_owed <= 1'b1;
+    else if (cq_ax_wr_valid && ax_cq_wr_ready) chk_wr_owed <= 1'b0;
+  end
+
+  for (genvar c = 0; c < NCLI; c++) begin : g_client
+    // Hold valid and the shootdown fields until the handshake
+    a_sd_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) (cl_sd_valid[c] && !cl_sd_ready[c]) |=>
+        (cl_sd_valid[c] && $stable(cl_sd_scope[c*SCOPE_W+:SCOPE_W]) &&
+         $stable(cl_sd_ctxid[c*CTXID_W+:CTXID_W]) && $stable(cl_sd_asid[c*ASID_W+:ASID_W]) &&
+         $stable(cl_sd_vmid[c*VMID_W+:VMID_W]) && $stable(cl_sd_va[c*VA_W+:VA_W])));
+
+    // At most four shootdowns queued or awaiting an ack
+    a_sd_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rg_cq_client_en[c] |-> (chk_queued[c] + chk_wait[c] <= SD_Q_N));
+
+    // A shootdown is sent only for a queued INVAL
+    a_sd_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) cl_sd_valid[c] |-> chk_queued[c] > 0);
+  end
+
+  // Broadcast an INVAL for one cycle; the walk cache reports its cascade from the next
+  a_inv_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> !cq_inv_valid);
+  a_inv_wc_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> wc_busy);
+
+  // Queue shootdowns only once the INVAL is applied, the cascade included
+  a_push_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy));
+
+  // Complete a SYNC only after every ack and every owed AtomicCompare
+  a_sync_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle));
+  a_sync_amo :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> chk_amo_owed == '0);
+  a_sync_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cq_ax_wr_valid) |-> chk_wr_owed);
+  a_irq_after_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_rg_cmd_irq |-> (ax_cq_wr_done || (cq_sync_ready && !cq_sync_wr)));
+
+  // Fetch whole lines of the ring, at most two at a time
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_rd_valid && !ax_cq_rd_ready) |=>
+      (cq_ax_rd_valid && $stable(cq_ax_rd_addr)));
+  a_rd_line :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_ax_rd_valid |->
+      (cq_ax_rd_addr[5:0] == 6'd0 && cq_ax_rd_addr >= rg_cq_base &&
+       cq_ax_rd_addr < rg_cq_base + (PA_W'(16) << rg_cq_log2)));
+  a_rd_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_reads <= AHEAD);
+
+  // Write one beat with the four strobes of the completion word
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_wr_valid && !ax_cq_wr_ready) |=>
+      (cq_ax_wr_valid && $stable(cq_ax_wr_addr)));
+  a_wr_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_ax_wr_valid |->
+      (!cq_ax_wr_beats && cq_ax_wr_strb[2*STRB_W-1:STRB_W] == '0 &&
+       cq_ax_wr_strb[STRB_W-1:0] == (STRB_W'(4'hF) << (4 * cq_ax_wr_addr[3:2]))));
+
+  // Outputs quiet in reset, from the second edge on, since the first may see the state before it
+  logic in_reset_q = 1'b0;
+
+  always_ff @(posedge clk) in_reset_q <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) (!rst_n && in_reset_q) |->
+      (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid));
+
+endmodule
