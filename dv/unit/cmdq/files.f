@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/alb_regs.v
+rtl/alb_sd_queue.v
+rtl/alb_cmdq.v
+dv/checkers/alb_cmdq_chk.sv
+dv/unit/cmdq/tb_cmdq.sv
+dv/checkers/alb_cmdq_bind.sv
