@@ -360,8 +360,8 @@ module alb_cmdq (
   wire [ALB_PA_W-1:0] cq_sync_addr;
   wire [CQ_WORD_W-1:0] cq_sync_data;
 
-  assign cq_sync_wr = cq_cmd_q[ALB_CMD_SYNC_WR];
-  assign cq_sync_irq = cq_cmd_q[ALB_CMD_SYNC_IRQ];
+  assign cq_sync_wr   = cq_cmd_q[ALB_CMD_SYNC_WR];
+  assign cq_sync_irq  = cq_cmd_q[ALB_CMD_SYNC_IRQ];
   assign cq_sync_addr = {cq_cmd_q[ALB_CMD_SYNC_ADDR_LO+ALB_PA_W-1:ALB_CMD_SYNC_ADDR_LO+2], 2'b00};
   assign cq_sync_data = cq_cmd_q[ALB_CMD_SYNC_DATA_HI:ALB_CMD_SYNC_DATA_LO];
 
@@ -412,7 +412,7 @@ module alb_cmdq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_state_q <= CQ_IDLE;
+      cq_state_q   <= CQ_IDLE;
       cq_inv_valid <= 1'b0;
     end else begin
       cq_inv_valid <= 1'b0;
@@ -512,8 +512,7 @@ module alb_cmdq (
   assign cq_ax_wr_addr = cq_sync_addr;
   assign cq_ax_wr_beats = 1'b0;
   assign cq_ax_wr_data = {
-    {ALB_AXI_DATA_W{1'b0}},
-    {{(ALB_AXI_DATA_W - CQ_WORD_W) {1'b0}}, cq_sync_data} << {cq_lane, 5'd0}
+    {ALB_AXI_DATA_W{1'b0}}, {{(ALB_AXI_DATA_W - CQ_WORD_W) {1'b0}}, cq_sync_data} << {cq_lane, 5'd0}
   };
   assign cq_ax_wr_strb = {
     {ALB_AXI_STRB_W{1'b0}},

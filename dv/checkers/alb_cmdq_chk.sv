@@ -1,21 +1,21 @@
 // Command queue checker
 
 module alb_cmdq_chk #(
-    parameter int NCLI     = 16,
-    parameter int SD_Q_N   = 4,
-    parameter int AHEAD    = 2,
-    parameter int WALK_N   = 16,
-    parameter int WALK_W   = 4,
-    parameter int PA_W     = 56,
-    parameter int IDX_W    = 16,
-    parameter int LOG2_W   = 5,
-    parameter int DATA_W   = 128,
-    parameter int STRB_W   = 16,
-    parameter int SCOPE_W  = 3,
-    parameter int CTXID_W  = 16,
-    parameter int ASID_W   = 16,
-    parameter int VMID_W   = 14,
-    parameter int VA_W     = 64
+    parameter int NCLI    = 16,
+    parameter int SD_Q_N  = 4,
+    parameter int AHEAD   = 2,
+    parameter int WALK_N  = 16,
+    parameter int WALK_W  = 4,
+    parameter int PA_W    = 56,
+    parameter int IDX_W   = 16,
+    parameter int LOG2_W  = 5,
+    parameter int DATA_W  = 128,
+    parameter int STRB_W  = 16,
+    parameter int SCOPE_W = 3,
+    parameter int CTXID_W = 16,
+    parameter int ASID_W  = 16,
+    parameter int VMID_W  = 14,
+    parameter int VA_W    = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +40,8 @@ module alb_cmdq_chk #(
     input logic cq_inv_valid,
     input logic wc_busy,
     input logic cq_sd_push,
+    input logic cq_sd_room,
+    input logic cq_sd_idle,
     input logic cq_sync_ready,
     input logic cq_sync_wr,
     input logic cq_rg_cmd_irq,
@@ -58,6 +60,7 @@ module alb_cmdq_chk #(
   int chk_wait[NCLI];
   logic [NCLI-1:0] chk_hs;
   logic [NCLI-1:0] chk_idle;
+  logic [NCLI-1:0] chk_room;
   int chk_reads;
   logic [WALK_N-1:0] chk_amo_out;
   logic [WALK_N-1:0] chk_amo_owed;
@@ -69,6 +72,7 @@ module alb_cmdq_chk #(
   always_comb begin
     for (int c = 0; c < NCLI; c++) begin
       chk_idle[c] = !rg_cq_client_en[c] || (chk_queued[c] == 0 && chk_wait[c] == 0);
+      chk_room[c] = !rg_cq_client_en[c] || (chk_queued[c] + chk_wait[c] < SD_Q_N);
     end
   end
 
@@ -76,16 +80,16 @@ module alb_cmdq_chk #(
     if (!rst_n) begin
       for (int c = 0; c < NCLI; c++) begin
         chk_queued[c] <= 0;
-        chk_wait[c] <= 0;
+        chk_wait[c]   <= 0;
       end
     end else begin
       for (int c = 0; c < NCLI; c++) begin
         if (!rg_cq_client_en[c]) begin
           chk_queued[c] <= (cl_sd_valid[c] && !cl_sd_ready[c]) ? 1 : 0;
-          chk_wait[c] <= 0;
+          chk_wait[c]   <= 0;
         end else begin
           chk_queued[c] <= chk_queued[c] + int'(cq_sd_push) - int'(chk_hs[c]);
-          chk_wait[c] <= chk_wait[c] + int'(chk_hs[c]) - int'(cl_sd_ack[c] && chk_wait[c] > 0);
+          chk_wait[c]   <= chk_wait[c] + int'(chk_hs[c]) - int'(cl_sd_ack[c] && chk_wait[c] > 0);
         end
       end
     end
@@ -104,7 +108,7 @@ module alb_cmdq_chk #(
   // Collect the AtomicCompares issued before each INVAL was applied
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_amo_out <= '0;
+      chk_amo_out  <= '0;
       chk_amo_owed <= '0;
       chk_applying <= 1'b0;
     end else begin
@@ -131,9 +135,17 @@ module alb_cmdq_chk #(
     // Hold valid and the shootdown fields until the handshake
     a_sd_stable :
     assert property (@(posedge clk) disable iff (!rst_n) (cl_sd_valid[c] && !cl_sd_ready[c]) |=>
-        (cl_sd_valid[c] && $stable(cl_sd_scope[c*SCOPE_W+:SCOPE_W]) &&
-         $stable(cl_sd_ctxid[c*CTXID_W+:CTXID_W]) && $stable(cl_sd_asid[c*ASID_W+:ASID_W]) &&
-         $stable(cl_sd_vmid[c*VMID_W+:VMID_W]) && $stable(cl_sd_va[c*VA_W+:VA_W])));
+        (cl_sd_valid[c] && $stable(
+        cl_sd_scope[c*SCOPE_W+:SCOPE_W]
+    ) && $stable(
+        cl_sd_ctxid[c*CTXID_W+:CTXID_W]
+    ) && $stable(
+        cl_sd_asid[c*ASID_W+:ASID_W]
+    ) && $stable(
+        cl_sd_vmid[c*VMID_W+:VMID_W]
+    ) && $stable(
+        cl_sd_va[c*VA_W+:VA_W]
+    )));
 
     // At most four shootdowns queued or awaiting an ack
     a_sd_depth :
@@ -156,6 +168,12 @@ module alb_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy));
 
+  // Count exactly the shootdowns sent and the acks taken, so an ack with none outstanding is ignored
+  a_sd_idle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_idle == (&chk_idle));
+  a_sd_room_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_room == (&chk_room));
+
   // Complete a SYNC only after every ack and every owed AtomicCompare
   a_sync_acks :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle));
@@ -170,7 +188,9 @@ module alb_cmdq_chk #(
   // Fetch whole lines of the ring, at most two at a time
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_rd_valid && !ax_cq_rd_ready) |=>
-      (cq_ax_rd_valid && $stable(cq_ax_rd_addr)));
+      (cq_ax_rd_valid && $stable(
+      cq_ax_rd_addr
+  )));
   a_rd_line :
   assert property (@(posedge clk) disable iff (!rst_n) cq_ax_rd_valid |->
       (cq_ax_rd_addr[5:0] == 6'd0 && cq_ax_rd_addr >= rg_cq_base &&
@@ -181,7 +201,9 @@ module alb_cmdq_chk #(
   // Write one beat with the four strobes of the completion word
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_wr_valid && !ax_cq_wr_ready) |=>
-      (cq_ax_wr_valid && $stable(cq_ax_wr_addr)));
+      (cq_ax_wr_valid && $stable(
+      cq_ax_wr_addr
+  )));
   a_wr_shape :
   assert property (@(posedge clk) disable iff (!rst_n) cq_ax_wr_valid |->
       (!cq_ax_wr_beats && cq_ax_wr_strb[2*STRB_W-1:STRB_W] == '0 &&

@@ -230,6 +230,7 @@ module tb_cmdq;
   int amo_pct = 0;
   int amo_lat_max = 40;
   int wc_busy_max = 5;
+  int ctrl_flip_pct = 0;
 
   // ---------------------------------------------------------------------------
   // Memory: 16-byte slots keyed by address bits 55:4, poisoned until written
@@ -257,11 +258,11 @@ module tb_cmdq;
     if (!rst_n) begin
       rd_q.delete();
       ax_cq_rd_ready <= 1'b0;
-      ax_cq_r_valid <= 1'b0;
+      ax_cq_r_valid  <= 1'b0;
     end else begin
       rd_t r;
-      int pick;
-      int ready_list[$];
+      int  pick;
+      int  ready_list[$];
       if (cq_ax_rd_valid && ax_cq_rd_ready) begin
         r.addr = longint'(cq_ax_rd_addr);
         r.tag = cq_ax_rd_tag;
@@ -273,19 +274,19 @@ module tb_cmdq;
         rd_q.push_back(r);
       end
       ax_cq_rd_ready <= ($urandom_range(0, 99) < rd_ready_pct);
-      ax_cq_r_valid <= 1'b0;
+      ax_cq_r_valid  <= 1'b0;
       ready_list.delete();
       for (int k = 0; k < rd_q.size(); k++) begin
         if (rd_q[k].due <= cycle) ready_list.push_back(k);
       end
       if (ready_list.size() > 0) begin
-        pick = ready_list[$urandom_range(0, ready_list.size() - 1)];
+        pick = ready_list[$urandom_range(0, ready_list.size()-1)];
         ax_cq_r_valid <= 1'b1;
-        ax_cq_r_tag <= rd_q[pick].tag;
-        ax_cq_r_beat <= 2'(rd_q[pick].beat);
-        ax_cq_r_last <= rd_q[pick].beat == 3;
-        ax_cq_r_err <= rd_q[pick].err_beat >= 0 && rd_q[pick].beat >= rd_q[pick].err_beat;
-        ax_cq_r_data <= mem_rd((rd_q[pick].addr >> 4) + rd_q[pick].beat);
+        ax_cq_r_tag   <= rd_q[pick].tag;
+        ax_cq_r_beat  <= 2'(rd_q[pick].beat);
+        ax_cq_r_last  <= rd_q[pick].beat == 3;
+        ax_cq_r_err   <= rd_q[pick].err_beat >= 0 && rd_q[pick].beat >= rd_q[pick].err_beat;
+        ax_cq_r_data  <= mem_rd((rd_q[pick].addr >> 4) + rd_q[pick].beat);
         if (rd_q[pick].beat == 3) rd_q.delete(pick);
         else rd_q[pick].beat++;
       end
@@ -303,8 +304,8 @@ module tb_cmdq;
       wr_due.delete();
       wr_err_q.delete();
       ax_cq_wr_ready <= 1'b0;
-      ax_cq_wr_done <= 1'b0;
-      ax_cq_wr_err <= 1'b0;
+      ax_cq_wr_done  <= 1'b0;
+      ax_cq_wr_err   <= 1'b0;
     end else begin
       if (cq_ax_wr_valid && ax_cq_wr_ready) begin
         wr_due.push_back(cycle + $urandom_range(wr_lat_min, wr_lat_max));
@@ -312,11 +313,11 @@ module tb_cmdq;
         wr_count++;
       end
       ax_cq_wr_ready <= ($urandom_range(0, 99) < wr_ready_pct);
-      ax_cq_wr_done <= 1'b0;
-      ax_cq_wr_err <= 1'b0;
+      ax_cq_wr_done  <= 1'b0;
+      ax_cq_wr_err   <= 1'b0;
       if (wr_due.size() > 0 && wr_due[0] <= cycle) begin
         ax_cq_wr_done <= 1'b1;
-        ax_cq_wr_err <= wr_err_q[0];
+        ax_cq_wr_err  <= wr_err_q[0];
         last_wr_err = wr_err_q[0];
         void'(wr_due.pop_front());
         void'(wr_err_q.pop_front());
@@ -348,7 +349,9 @@ module tb_cmdq;
       ax_cq_amo_issue <= 1'b0;
       ax_cq_amo_done <= 1'b0;
       w = $urandom_range(0, ALB_WALK_N - 1);
-      if ($urandom_range(0, 99) < amo_pct && !next[w] && !(ax_cq_amo_issue && ax_cq_amo_issue_walk == w)) begin
+      if ($urandom_range(
+              0, 99
+          ) < amo_pct && !next[w] && !(ax_cq_amo_issue && ax_cq_amo_issue_walk == w)) begin
         ax_cq_amo_issue <= 1'b1;
         ax_cq_amo_issue_walk <= ALB_WALK_W'(w);
       end
@@ -371,7 +374,8 @@ module tb_cmdq;
       wc_until = 0;
     end else begin
       if (cq_inv_valid) wc_until = cycle + $urandom_range(1, wc_busy_max);
-      else if ($urandom_range(0, 99) < 2 && wc_until < cycle) wc_until = cycle + $urandom_range(1, 3);
+      else if ($urandom_range(0, 99) < 2 && wc_until < cycle)
+        wc_until = cycle + $urandom_range(1, 3);
       wc_busy <= wc_until >= cycle + 1;
     end
   end
@@ -418,7 +422,7 @@ module tb_cmdq;
         cl_stale[c] = 1'b0;
       end
       cl_sd_ready <= '0;
-      cl_sd_ack <= '0;
+      cl_sd_ack   <= '0;
     end else begin
       logic [NCLI-1:0] ack_next;
       ack_next = '0;
@@ -502,7 +506,7 @@ module tb_cmdq;
   int lat_samples = 0;
 
   function automatic void poison_slot(int slot);
-    mem[(sw_base >> 4) + slot] = {120'd0, OP_POISON};
+    mem[(sw_base>>4)+slot] = {120'd0, OP_POISON};
   endfunction
 
   function automatic void clear_cmd_state();
@@ -516,10 +520,10 @@ module tb_cmdq;
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_head = 0;
-      stopped = 1'b0;
+      stopped   = 1'b0;
     end else begin
       exp_t e;
-      bit have;
+      bit   have;
       // Check each command as the head moves past it; a ring reset zeroes the head
       if (rg_cq_ring_clr) begin
         prev_head = -1;
@@ -559,9 +563,11 @@ module tb_cmdq;
       if (cq_inv_valid) begin
         check(have && e.kind == K_INVAL, "INVAL broadcast for an INVAL at the head");
         if (have) begin
-          check(sd_t'({cq_inv_scope, cq_inv_ctxid, cq_inv_asid, cq_inv_vmid, cq_inv_va}) == sd_of_cmd(e.cmd),
-                "INVAL broadcast fields");
-          check(cq_inv_all == (e.cmd[ALB_CMD_SCOPE_HI:ALB_CMD_SCOPE_LO] == ALB_SCOPE_ALL), "cq_inv_all");
+          check(
+              sd_t'({cq_inv_scope, cq_inv_ctxid, cq_inv_asid, cq_inv_vmid, cq_inv_va}) == sd_of_cmd(
+              e.cmd), "INVAL broadcast fields");
+          check(cq_inv_all == (e.cmd[ALB_CMD_SCOPE_HI:ALB_CMD_SCOPE_LO] == ALB_SCOPE_ALL),
+                "cq_inv_all");
         end
         check(!inv_seen, "one broadcast per INVAL");
         inv_seen = 1'b1;
@@ -569,7 +575,8 @@ module tb_cmdq;
 
       // Queue the shootdowns for the enabled clients
       if (u_dut.cq_sd_push) begin
-        check(inv_seen && !cq_inv_valid && !wc_busy, "shootdowns queued after the INVAL is applied");
+        check(inv_seen && !cq_inv_valid && !wc_busy,
+              "shootdowns queued after the INVAL is applied");
         for (int c = 0; c < NCLI; c++) begin
           if (rg_cq_client_en[c] && have) cl_exp[c].push_back(sd_of_cmd(e.cmd));
         end
@@ -578,7 +585,7 @@ module tb_cmdq;
 
       // The completion write of the SYNC at the head
       if (cq_ax_wr_valid && ax_cq_wr_ready) begin
-        logic [1:0] lane;
+        logic [ 1:0] lane;
         logic [55:0] addr;
         check(have && e.kind == K_SYNC && e.cmd[ALB_CMD_SYNC_WR], "write for a SYNC with WR");
         check(clients_idle(), "SYNC write after every ack");
@@ -599,7 +606,8 @@ module tb_cmdq;
       // The interrupt of the SYNC at the head
       if (cq_rg_cmd_irq) begin
         check(have && e.kind == K_SYNC && e.cmd[ALB_CMD_SYNC_IRQ], "interrupt for a SYNC with IRQ");
-        check(!have || !e.cmd[ALB_CMD_SYNC_WR] || (ax_cq_wr_done && !ax_cq_wr_err), "interrupt after the write's B");
+        check(!have || !e.cmd[ALB_CMD_SYNC_WR] || (ax_cq_wr_done && !ax_cq_wr_err),
+              "interrupt after the write's B");
         check(clients_idle(), "SYNC interrupt after every ack");
         if (have && !e.cmd[ALB_CMD_SYNC_WR]) lat_last = cycle - last_ack_cycle;
         irq_seen = 1'b1;
@@ -610,7 +618,7 @@ module tb_cmdq;
         int code;
         code = int'(cq_rg_err_code);
         check(!stopped, "one error per stop");
-        stopped = 1'b1;
+        stopped   = 1'b1;
         stop_code = code;
         if (code >= 1 && code <= 3) errors_seen[code]++;
         check(have, "error with a command at the head");
@@ -622,12 +630,18 @@ module tb_cmdq;
         end else if (code == 2) begin
           check(have && e.kind == K_BAD, $sformatf("illegal command error at slot %0d", e.slot));
         end else if (code == 3) begin
-          check(have && e.kind == K_SYNC && ax_cq_wr_done && ax_cq_wr_err, "write error on the SYNC write");
+          check(have && e.kind == K_SYNC && ax_cq_wr_done && ax_cq_wr_err,
+                "write error on the SYNC write");
         end else begin
           check(1'b0, $sformatf("error code %0d", code));
         end
-        check(int'(cq_rg_head) == e.slot, $sformatf("head %0d at the failing command %0d (code %0d, kind %0d)",
-                                                     cq_rg_head, e.slot, code, e.kind));
+        check(int'(cq_rg_head) == e.slot, $sformatf(
+              "head %0d at the failing command %0d (code %0d, kind %0d)",
+              cq_rg_head,
+              e.slot,
+              code,
+              e.kind
+              ));
         clear_cmd_state();
       end
 
@@ -693,11 +707,11 @@ module tb_cmdq;
   task automatic put_cmd(input logic [127:0] c);
     exp_t e;
     e.slot = sw_tail;
-    e.cmd = c;
+    e.cmd  = c;
     if (c[7:0] == ALB_OP_INVAL && c[10:8] <= 3'd4) e.kind = K_INVAL;
     else if (c[7:0] == ALB_OP_SYNC) e.kind = K_SYNC;
     else e.kind = K_BAD;
-    mem[(sw_base >> 4) + sw_tail] = c;
+    mem[(sw_base>>4)+sw_tail] = c;
     exp_q.push_back(e);
     sw_tail = (sw_tail + 1) % sw_size;
   endtask
@@ -709,7 +723,7 @@ module tb_cmdq;
       logic [127:0] c;
       c = {$urandom, $urandom, $urandom, $urandom};
       if ($urandom_range(0, 1)) begin
-        c[7:0] = ALB_OP_INVAL;
+        c[7:0]  = ALB_OP_INVAL;
         c[10:8] = 3'($urandom_range(5, 7));
       end else begin
         c[7:0] = 8'($urandom_range(3, 255));
@@ -736,7 +750,7 @@ module tb_cmdq;
     if (stop_code == 2 && exp_q.size() > 0) begin
       exp_q[0].cmd = make_sync(1'b0, 1'b0);
       exp_q[0].kind = K_SYNC;
-      mem[(sw_base >> 4) + exp_q[0].slot] = exp_q[0].cmd;
+      mem[(sw_base>>4)+exp_q[0].slot] = exp_q[0].cmd;
     end
     err_lines.delete();
     stopped = 1'b0;
@@ -748,7 +762,7 @@ module tb_cmdq;
     int issued;
     int guard;
     issued = 0;
-    guard = 0;
+    guard  = 0;
     while ((issued < n_cmds || exp_q.size() > 0) && guard < 200000) begin
       int used;
       int space;
@@ -758,7 +772,7 @@ module tb_cmdq;
         recover();
         continue;
       end
-      used = (sw_tail - prev_head + sw_size) % sw_size;
+      used  = (sw_tail - prev_head + sw_size) % sw_size;
       space = sw_size - 1 - used;
       if (issued < n_cmds && space > 0 && $urandom_range(0, 3) == 0) begin
         int batch;
@@ -767,6 +781,18 @@ module tb_cmdq;
         for (int k = 0; k < batch; k++) put_cmd(random_cmd(bad_pct));
         issued += batch;
         apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+      end else if ($urandom_range(0, 99) < ctrl_flip_pct) begin
+        logic [31:0] status;
+        int head_at_stop;
+        apb_write(ALB_REG_CMDQ_CTRL, 32'h0);
+        head_at_stop = int'(cq_rg_head);
+        wait_cycles($urandom_range(1, 60));
+        check((int'(cq_rg_head) - head_at_stop + sw_size) % sw_size <= 1,
+              "CMDQ_CTRL.EN clear lets only the started command complete");
+        while (cq_rg_busy) @(posedge clk);
+        apb_read(ALB_REG_CMDQ_STATUS, status);
+        check(!status[ALB_CMDQ_STATUS_BUSY], "CMDQ_STATUS.BUSY clear once stopped");
+        apb_write(ALB_REG_CMDQ_CTRL, 32'h1);
       end else if ($urandom_range(0, 99) < en_flip_pct) begin
         logic [15:0] en;
         en = 16'hFFFF;
@@ -854,12 +880,16 @@ module tb_cmdq;
     for (int round = 0; round < 4; round++) begin
       int log2;
       log2 = (round == 0) ? 2 : (round == 1) ? 3 : (round == 2) ? 4 : 6;
-      setup_ring(longint'({$urandom_range(0, 255), 26'h0, 6'h0}) + longint'($urandom_range(0, 1023)) * 64, log2);
+      setup_ring(longint'({$urandom_range(0, 255), 26'h0, 6'h0}) + longint'($urandom_range(0, 1023
+                 )) * 64, log2);
       amo_pct = (round >= 2) ? 20 : 0;
+      ctrl_flip_pct = (round == 1 || round == 3) ? 3 : 0;
       run_traffic(250, 0, 3);
-      $display("cmdq: ring of %0d slots, %0d INVALs and %0d SYNCs so far", sw_size, done_inval, done_sync);
+      $display("cmdq: ring of %0d slots, %0d INVALs and %0d SYNCs so far", sw_size, done_inval,
+               done_sync);
     end
     apb_write(ALB_REG_CLIENT_EN, 32'hFFFF);
+    ctrl_flip_pct = 0;
 
     // Every command error, with recovery
     setup_ring(64'h12_3456_7000, 3);
@@ -871,8 +901,8 @@ module tb_cmdq;
     check(errors_seen[1] > 0, "fetch errors seen");
     check(errors_seen[2] > 0, "illegal commands seen");
     check(errors_seen[3] > 0, "completion write errors seen");
-    $display("cmdq: errors seen: fetch %0d, illegal %0d, write %0d", errors_seen[1], errors_seen[2],
-             errors_seen[3]);
+    $display("cmdq: errors seen: fetch %0d, illegal %0d, write %0d", errors_seen[1],
+             errors_seen[2], errors_seen[3]);
 
     // Reset in the middle of traffic
     setup_ring(64'h40_0000, 4);
@@ -886,7 +916,8 @@ module tb_cmdq;
     join_any
     disable fork;
     wait_cycles(2);
-    check(cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid, "quiet in reset");
+    check(cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid,
+          "quiet in reset");
     wait_cycles(2);
     exp_q.delete();
     clear_cmd_state();
@@ -917,8 +948,9 @@ module tb_cmdq;
     latency_pair(7, 1'b1, 1'b0);
     latency_pair(3, 1'b0, 1'b1);
     latency_pair(7, 1'b1, 1'b1);
-    $display("cmdq: worst SYNC latency %0d cycles from the last ack to the write request or interrupt, over %0d SYNCs",
-             lat_max, lat_samples);
+    $display(
+        "cmdq: worst SYNC latency %0d cycles from the last ack to the write request or interrupt, over %0d SYNCs",
+        lat_max, lat_samples);
 
     check(done_inval > 100 && done_sync > 100, "enough commands completed");
     $display("cmdq: %0d INVALs and %0d SYNCs completed", done_inval, done_sync);
