@@ -56,16 +56,19 @@ Units
    * - Register file
      - ``alb_regs``
      - APB4 slave with every software-visible register
+   * - Command queue
+     - ``alb_cmdq``, ``alb_sd_queue``
+     - Ring fetch up to two lines ahead, INVAL broadcast, SYNC, completion
+       write, 16 shootdown ports with 4 shootdowns per client
    * - Common
      - ``alb_fifo``, ``alb_rr_arb``, ``alb_wrr_arb``, ``alb_rr_tree``,
        ``alb_ram_1p``, ``alb_ram_1r1w``
      - FIFO, arbiters and RAM wrappers
 
-The snoop unit, command queue processor, fault queue and hashed walker are
-not built yet. Their inputs to the other units are held idle at the top
-level, and the top-level ports of the snoop and shootdown interfaces are held
-in a defined idle state (``snp_ac_ready``, ``snp_cr_valid`` and
-``cl_sd_valid`` low).
+The snoop unit, fault queue and hashed walker are not built yet. Their inputs
+to the other units are held idle at the top level, and the top-level ports of
+the snoop interface are held in a defined idle state (``snp_ac_ready`` and
+``snp_cr_valid`` low).
 
 Signal names
 ============
@@ -309,6 +312,69 @@ The APB access is decoded combinationally and a write takes effect at the end
 of the access phase. ``pready`` comes from a flop, so it is low in reset.
 Status bits are set by event pulses from the units, and an event wins over a
 write-one-to-clear in the same cycle. The interrupt outputs are registered.
+
+Command queue
+-------------
+
+The command queue reads the ring into two line buffers. A read is sized when
+it is issued, from the fetch pointer up to the end of its line or up to
+``CMDQ_TAIL``, whichever comes first, so a slot beyond the tail is never taken
+and is read again once the tail covers it. A buffer is freed when the last of
+its commands has started, and the next read can then be issued into it, so
+the line that follows an executing command is normally already in the block.
+The executor starts the command at ``CMDQ_HEAD`` once its whole line has
+arrived, because a fetch error on any beat cancels the line.
+
+An INVAL waits until every enabled client has room for one more shootdown.
+It is then broadcast for one cycle on ``cq_inv_*`` to the pending buffer, the
+walk engine, the context cache, the walk cache and the line buffer
+(``cq_inv_all`` for INVAL ALL). Every holder except the walk cache applies it
+in that cycle. The walk cache raises ``wc_busy`` from the next cycle until its
+cascade has ended, so the INVAL counts as applied in the first cycle in which
+the broadcast is over and ``wc_busy`` is low. In that cycle the INVAL is
+queued for every enabled client and the head moves past it.
+
+The shootdown queues keep the last four INVALs in one shared ring. Every
+enabled client takes every INVAL in order, so the INVALs that a client has
+not yet loaded are always the newest ones and a per-client count is enough to
+find them. Each client has its own output register, a count of queued
+shootdowns and a count awaiting ack. An ack is taken only while the second
+count is not zero. Clearing a client's ``CLIENT_EN`` bit zeroes both counts,
+and a shootdown already on its port stays there until its handshake, because
+a valid is never withdrawn.
+
+The queue keeps one bit per walk for an AtomicCompare in flight, set by the
+issue and cleared by the done pulse of the memory master. From the broadcast
+to the end of its application an INVAL adds every set bit to the owed set, and
+each done pulse clears its bit. The owed set is also cleared whenever
+``ax_cq_amo_count`` is zero. A SYNC completes once every enabled client has no
+shootdown queued or awaiting ack and the owed set is empty. With ``WR`` set it
+then presents the completion write, one beat with the four strobes of the
+completion word, and waits for its B. ``IRQ_STATUS.CMD`` is set by a pulse at
+completion, after the B when both flags are set.
+
+A fetch error, an illegal command or a completion write error pulses
+``cq_rg_err`` with its code. The executor stops with the head at the command,
+every buffer is dropped (a read still in flight is drained before its buffer
+is used again), and fetch restarts from the head when ``CMDQ_STATUS.ERR`` is
+cleared. Clearing ``CMDQ_CTRL.EN`` stops fetch and the start of new commands,
+and the buffers are dropped once the started command has completed.
+
+The table gives the cycles from the last shootdown ack to the completion at
+the block's ports, with no AtomicCompare owed and every ready high. The SYNC
+is already in a buffer when the acks come back, because its line was read
+ahead while the INVAL waited for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15
+
+   * - SYNC completion
+     - Cycles
+   * - Last ``cl_sd_ack`` to the W handshake of the completion write
+     - 3
+   * - Last ``cl_sd_ack`` to ``irq_cmd`` rising, ``IRQ`` only
+     - 3
 
 Budgets
 =======

@@ -44,6 +44,15 @@ Unit tests
    * - ``regs``
      - Reset value and access type of every register, strobes, unmapped
        offsets, interrupts
+   * - ``cmdq``
+     - Ring fetch against a poisoned memory image (a slot beyond the tail is
+       never executed), rings of 4 to 64 slots with the wrap, every INVAL
+       scope and SYNC flag against a scoreboard, shootdowns and acks with
+       random delays, spurious acks and ``CLIENT_EN`` changes, SYNC waiting
+       for AtomicCompares, backpressure on every port, each command error
+       with recovery, ``CMDQ_CTRL.EN`` cleared in mid-traffic, reset in
+       mid-traffic, a tail write in the first access after reset, and SYNC
+       latency with a 100-cycle memory
    * - ``regs_header``
      - Every value of the C register header against the RTL register map
    * - ``walk_cache``
