@@ -214,7 +214,7 @@ module tb_regs;
     case (a)
       12'h000: return 32'h414C4201;
       12'h004: return {31'b0, m_en};
-      12'h008: return {28'b0, m_fq_err, m_fq_ovf, m_cq_err, pb_rg_busy};
+      12'h008: return {28'b0, m_fq_err, m_fq_ovf, m_cq_err, pb_rg_busy || cq_rg_busy};
       12'h010: return {m_ctx_lo, 6'b0};
       12'h014: return {8'b0, m_ctx_hi};
       12'h018: return {15'b0, m_ctx_num};
