@@ -862,6 +862,7 @@ module alb_walk_engine (
 
   assign we_pb_res_s2 = 1'b0;
   assign we_pb_res_addr = out_read_q ? out_addr_q : {ALB_PA_W{1'b0}};
+
   assign we_wc_rel_valid = out_rel_q;
   assign we_wc_rel_walk = out_walk_q;
 
