@@ -13,6 +13,9 @@ rtl/alb_wc_entry.v
 rtl/alb_wc_pins.v
 rtl/alb_walk_cache.v
 rtl/alb_radix_step.v
+rtl/alb_hash_fold.v
+rtl/alb_hash_step.v
+rtl/alb_hash_ctx.v
 rtl/alb_walk_record.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v

@@ -16,6 +16,9 @@ module alb_line_buf (
     lb_we_beat_data,
     lb_we_beat_err,
     lb_we_retry_wake,
+    lb_we_line_valid,
+    lb_we_line_walk,
+    lb_we_rsp_line,
     lb_ax_rd_valid,
     ax_lb_rd_ready,
     lb_ax_rd_addr,
@@ -50,10 +53,7 @@ module alb_line_buf (
   input wire we_lb_req_valid;
   input wire [ALB_WALK_W-1:0] we_lb_req_walk;
   input wire [ALB_PA_W-1:0] we_lb_req_addr;
-  // Bucket reads belong to the hashed walker, which is not attached yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire we_lb_req_bucket;
-  /* verilator lint_on UNUSEDSIGNAL */
   output reg lb_we_rsp_valid;
   output reg [ALB_WALK_W-1:0] lb_we_rsp_walk;
   output reg [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -65,6 +65,11 @@ module alb_line_buf (
   output wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
   output wire lb_we_beat_err;
   output wire lb_we_retry_wake;
+
+  // Whole-line answers to bucket requests
+  output reg lb_we_line_valid;
+  output reg [ALB_WALK_W-1:0] lb_we_line_walk;
+  output wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
 
   // Line reads to the memory master
   output reg lb_ax_rd_valid;
@@ -95,11 +100,20 @@ module alb_line_buf (
 
   // Waiting walks, one line and beat each
   reg [ALB_WALK_N-1:0] lb_wait_v;
+  reg [ALB_WALK_N-1:0] lb_wait_bucket;
+  reg [ALB_WALK_N-1:0] lb_dlv_pend;
   reg [ALB_LB_W-1:0] lb_wait_line[0:ALB_WALK_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_wait_beat[0:ALB_WALK_N-1];
 
   // Read queue
   reg [ALB_LB_N-1:0] lb_rd_pend;
+
+  // Line deliveries to bucket waiters
+  reg [ALB_LB_N-1:0] lb_dlv_pin;
+  reg [ALB_WALK_W-1:0] lb_dlv_pick;
+  wire lb_dlv_go;
+  wire lb_dlv_now_s0;
+  wire [ALB_WALK_N-1:0] lb_dlv_new;
 
   // Stage 1 and 2 of the answer pipeline
   reg lb_valid_s1;
@@ -109,6 +123,10 @@ module alb_line_buf (
   reg [ALB_BEAT_IDX_W-1:0] lb_beat_s1;
   reg lb_half_s1;
   reg [ALB_LINE_W-1:0] lb_line_s1;
+  reg lb_bucket_s1;
+  reg lb_dlv_s1;
+  reg [ALB_WALK_W-1:0] lb_dlv_walk_s1;
+  reg [ALB_LB_W-1:0] lb_dlv_idx_s1;
   reg [ALB_BEAT_IDX_W-1:0] lb_beat_s2;
   reg lb_half_s2;
   reg lb_bypass_s2;
@@ -223,7 +241,7 @@ module alb_line_buf (
   assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
   assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
   assign lb_hit_s0 = we_lb_req_valid && !lb_inv_req_s0 &&
-      (lb_match_valid_s0 || (|(lb_match_s0 & lb_part_s0)));
+      (lb_match_valid_s0 || (!we_lb_req_bucket && (|(lb_match_s0 & lb_part_s0))));
   assign lb_attach_s0 = we_lb_req_valid && lb_match_fill_s0 && !lb_hit_s0;
 
   // Only a filling line can be a partial hit, so the arriving beat stays out of the allocation
@@ -236,8 +254,8 @@ module alb_line_buf (
   wire [ALB_LB_W-1:0] lb_victim_idx;
   wire [ALB_LB_N-1:0] lb_alloc_oh;
 
-  assign lb_free = ~lb_fill & ~lb_valid;
-  assign lb_victim_req = (|lb_free) ? lb_free : ~lb_fill;
+  assign lb_free = ~lb_fill & ~lb_valid & ~lb_dlv_pin;
+  assign lb_victim_req = (|lb_free) ? lb_free : (~lb_fill & ~lb_dlv_pin);
   assign lb_alloc_s0 = lb_want_s0 && (|lb_victim_req);
   assign lb_retry_s0 = lb_want_s0 && !(|lb_victim_req);
   assign lb_alloc_oh = lb_alloc_s0 ? lb_victim_oh : {ALB_LB_N{1'b0}};
@@ -265,7 +283,8 @@ module alb_line_buf (
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
       lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == ax_lb_r_tag);
-      lb_wait_on_beat[i] = lb_wait_on_line[i] && (lb_wait_beat[i] == ax_lb_r_beat);
+      lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
+          (lb_wait_beat[i] == ax_lb_r_beat);
     end
   end
 
@@ -273,7 +292,7 @@ module alb_line_buf (
   // handed over as a HIT instead, and an error leaves it waiting for the reissued read.
   assign lb_walk_oh_s1 = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_walk_s1;
   assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == ax_lb_r_tag);
-  assign lb_conv_s1 = lb_mask_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
+  assign lb_conv_s1 = lb_mask_s1 && !lb_bucket_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
 
   assign lb_beat_walks = (lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
       {ALB_WALK_N{1'b0}}) & ~(lb_mask_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
@@ -308,6 +327,33 @@ module alb_line_buf (
   assign lb_reissue = lb_r_end && !lb_r_full &&
       (lb_left_on_line || (lb_attach_s0 && (lb_match_idx_s0 == ax_lb_r_tag)));
   assign lb_release = lb_r_end && !lb_reissue;
+
+  // Hand a completed line to its bucket waiters, including a bucket request attaching now
+  assign lb_dlv_new = lb_r_full ? (lb_wait_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
+      {ALB_WALK_N{1'b0}};
+  assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_s0 && lb_r_full &&
+      (lb_match_idx_s0 == ax_lb_r_tag);
+
+  // Deliver one line per cycle, lowest walk first, and keep its line from being replaced
+  assign lb_dlv_go = |lb_dlv_pend;
+
+  always @(*) begin
+    lb_dlv_pick = {ALB_WALK_W{1'b0}};
+    for (i = ALB_WALK_N - 1; i >= 0; i = i - 1) begin
+      if (lb_dlv_pend[i]) begin
+        lb_dlv_pick = i[ALB_WALK_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    lb_dlv_pin = {ALB_LB_N{1'b0}};
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      if (lb_dlv_pend[i]) begin
+        lb_dlv_pin[lb_wait_line[i]] = 1'b1;
+      end
+    end
+  end
 
   // Update line state
   always @(posedge clk or negedge rst_n) begin
@@ -368,6 +414,8 @@ module alb_line_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_wait_v <= {ALB_WALK_N{1'b0}};
+      lb_wait_bucket <= {ALB_WALK_N{1'b0}};
+      lb_dlv_pend <= {ALB_WALK_N{1'b0}};
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         lb_wait_line[i] <= {ALB_LB_W{1'b0}};
         lb_wait_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
@@ -375,11 +423,18 @@ module alb_line_buf (
     end else begin
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         if (lb_req_walk_oh_s0[i]) begin
-          lb_wait_v[i] <= lb_attach_s0 || lb_alloc_s0;
+          lb_wait_v[i] <= (lb_attach_s0 || lb_alloc_s0) && !lb_dlv_now_s0;
+          lb_wait_bucket[i] <= we_lb_req_bucket;
+          lb_dlv_pend[i] <= lb_dlv_now_s0;
           lb_wait_line[i] <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
           lb_wait_beat[i] <= lb_req_beat_s0;
+        end else if (lb_dlv_new[i]) begin
+          lb_wait_v[i] <= 1'b0;
+          lb_dlv_pend[i] <= 1'b1;
         end else if (lb_beat_walks[i] || (lb_conv_s1 && lb_walk_oh_s1[i])) begin
           lb_wait_v[i] <= 1'b0;
+        end else if (lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0])) begin
+          lb_dlv_pend[i] <= 1'b0;
         end
       end
     end
@@ -453,11 +508,15 @@ module alb_line_buf (
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
       lb_line_s1 <= {ALB_LINE_W{1'b0}};
+      lb_bucket_s1 <= 1'b0;
     end else begin
       lb_valid_s1 <= we_lb_req_valid;
       if (we_lb_req_valid) begin
         lb_walk_s1 <= we_lb_req_walk;
-        lb_status_s1 <= lb_hit_s0 ? ALB_LB_HIT : lb_retry_s0 ? ALB_LB_RETRY : ALB_LB_WAIT;
+        lb_bucket_s1 <= we_lb_req_bucket;
+        // A delivery takes every bank in the next cycle, so a hit now is sent back as a RETRY
+        lb_status_s1 <= (lb_hit_s0 && !lb_dlv_go) ? ALB_LB_HIT :
+            (lb_retry_s0 || lb_hit_s0) ? ALB_LB_RETRY : ALB_LB_WAIT;
         lb_idx_s1 <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
         lb_beat_s1 <= lb_req_beat_s0;
         lb_half_s1 <= we_lb_req_addr[LB_HALF_BIT];
@@ -474,8 +533,26 @@ module alb_line_buf (
 
   assign lb_hit_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_HIT);
   assign lb_kill_s1 = lb_hit_s1 && lb_inv_s1;
-  assign lb_bank_rd_s1 = lb_hit_s1 ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_beat_s1) :
-      {ALB_BEATS{1'b0}};
+  assign lb_bank_rd_s1 = (lb_hit_s1 && !lb_bucket_s1) ?
+      ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_beat_s1) :
+      ((lb_hit_s1 || lb_dlv_s1) ? {ALB_BEATS{1'b1}} : {ALB_BEATS{1'b0}});
+
+  // Carry the delivery picked in the previous cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_dlv_s1 <= 1'b0;
+      lb_dlv_walk_s1 <= {ALB_WALK_W{1'b0}};
+      lb_dlv_idx_s1 <= {ALB_LB_W{1'b0}};
+      lb_we_line_valid <= 1'b0;
+      lb_we_line_walk <= {ALB_WALK_W{1'b0}};
+    end else begin
+      lb_dlv_s1 <= lb_dlv_go;
+      lb_dlv_walk_s1 <= lb_dlv_pick;
+      lb_dlv_idx_s1 <= lb_wait_line[lb_dlv_pick];
+      lb_we_line_valid <= lb_dlv_s1;
+      lb_we_line_walk <= lb_dlv_walk_s1;
+    end
+  end
 
   generate
     for (g = 0; g < ALB_BEATS; g = g + 1) begin : g_bank
@@ -489,7 +566,7 @@ module alb_line_buf (
           .wr_addr(ax_lb_r_tag),
           .wr_data(ax_lb_r_data),
           .rd_en  (lb_bank_rd_s1[g]),
-          .rd_addr(lb_idx_s1),
+          .rd_addr(lb_dlv_s1 ? lb_dlv_idx_s1 : lb_idx_s1),
           .rd_data(lb_bank_data_s2[g*ALB_AXI_DATA_W+:ALB_AXI_DATA_W])
       );
     end
@@ -523,6 +600,7 @@ module alb_line_buf (
   wire [ALB_AXI_DATA_W-1:0] lb_beat_data_s2;
 
   assign lb_beat_data_s2 = lb_bank_data_s2[lb_beat_s2*ALB_AXI_DATA_W+:ALB_AXI_DATA_W];
+  assign lb_we_rsp_line = lb_bank_data_s2;
   assign lb_we_rsp_data = lb_bypass_s2 ? lb_bypass_data_s2 :
       lb_half_s2 ? lb_beat_data_s2[ALB_AXI_DATA_W-1:ALB_PTE_W] : lb_beat_data_s2[ALB_PTE_W-1:0];
 
@@ -532,7 +610,8 @@ module alb_line_buf (
     if (!rst_n) begin
       lb_wake_pipe <= {LB_WAKE_DELAY{1'b0}};
     end else begin
-      lb_wake_pipe <= {lb_wake_pipe[LB_WAKE_DELAY-2:0], lb_release || lb_kill_s1};
+      lb_wake_pipe <= {lb_wake_pipe[LB_WAKE_DELAY-2:0],
+                       lb_release || lb_kill_s1 || (lb_dlv_go && lb_hit_s0)};
     end
   end
 

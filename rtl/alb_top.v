@@ -245,6 +245,9 @@ module alb_top (
   wire lb_we_beat_valid;
   wire [ALB_WALK_N-1:0] lb_we_beat_walks;
   wire lb_we_retry_wake;
+  wire lb_we_line_valid;
+  wire [ALB_WALK_W-1:0] lb_we_line_walk;
+  wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
   wire [ALB_PTE_W-1:0] lb_we_rsp_data;
   wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
   wire lb_we_rsp_valid;
@@ -636,6 +639,9 @@ module alb_top (
       .lb_we_beat_data(lb_we_beat_data),
       .lb_we_beat_err(lb_we_beat_err),
       .lb_we_retry_wake(lb_we_retry_wake),
+      .lb_we_line_valid(lb_we_line_valid),
+      .lb_we_line_walk(lb_we_line_walk),
+      .lb_we_rsp_line(lb_we_rsp_line),
       .we_wc_lk_valid(we_wc_lk_valid),
       .we_wc_lk_walk(we_wc_lk_walk),
       .we_wc_lk_stage(we_wc_lk_stage),
@@ -780,6 +786,9 @@ module alb_top (
       .lb_we_beat_data(lb_we_beat_data),
       .lb_we_beat_err(lb_we_beat_err),
       .lb_we_retry_wake(lb_we_retry_wake),
+      .lb_we_line_valid(lb_we_line_valid),
+      .lb_we_line_walk(lb_we_line_walk),
+      .lb_we_rsp_line(lb_we_rsp_line),
       .lb_ax_rd_valid(lb_ax_rd_valid),
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),

@@ -293,6 +293,9 @@ module alb_walk_ctx (
   wire [ALB_PTE_W-1:0] beat_half;
   wire [ALB_LEVEL_W-1:0] top;
   wire [ALB_LEVEL_W-1:0] fill_parent_level;
+  wire wk_hashed;
+  wire hash_closing;
+  wire [ALB_RP_W-1:0] amo_point;
 
   // Top table level of the mode
   assign top = (wk_mode == ALB_S1_SV39) ? 3'd2 : ((wk_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
@@ -315,13 +318,19 @@ module alb_walk_ctx (
   assign wk_arrive_err = ev_beat ? beat_err : (ev_hit ? 1'b0 : wk_err);
 
   // Close to joins when a leaf-like PTE or an error arrives
-  assign wk_closing = (ev_beat || ev_hit || st_check) &&
+  assign wk_closing = hash_closing || (!wk_hashed && (ev_beat || ev_hit || st_check) &&
                       (wk_arrive_err || (wk_arrive_pte[ALB_PTE_V] &&
                                          (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
-                                          wk_arrive_pte[ALB_PTE_X])));
+                                          wk_arrive_pte[ALB_PTE_X]))));
+
+  // Check a hashed bucket only from the check state, where its compare outcome is held, and
+  // close to joins when that check ends the walk
+  assign wk_hashed = (wk_mode == ALB_S1_HASHED);
+  assign hash_closing = wk_hashed && st_check && chk_grant && !chk_next;
+  assign amo_point = wk_hashed ? ALB_RP_START : (ALB_RP_L0 - wk_level);
 
   // Request the shared stages
-  assign wk_chk_req = !wk_rs_valid && (st_check || ev_hit || ev_beat);
+  assign wk_chk_req = !wk_rs_valid && (st_check || ((ev_hit || ev_beat) && !wk_hashed));
   assign wk_step_req = !wk_rs_valid && (wk_state == ST_STEP);
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
@@ -345,8 +354,8 @@ module alb_walk_ctx (
     if (wk_rs_valid && !apply) begin
       rq_best = {1'b0, wk_rs_point};
     end
-    if (amo_fail && ({1'b0, ALB_RP_L0 - wk_level} < rq_best)) begin
-      rq_best  = {1'b0, ALB_RP_L0 - wk_level};
+    if (amo_fail && ({1'b0, amo_point} < rq_best)) begin
+      rq_best  = {1'b0, amo_point};
       rq_table = wk_table;
     end
     if (snoop_hit && ({1'b0, snoop_point} < rq_best)) begin

@@ -40,6 +40,9 @@ module alb_walk_engine (
     lb_we_beat_data,
     lb_we_beat_err,
     lb_we_retry_wake,
+    lb_we_line_valid,
+    lb_we_line_walk,
+    lb_we_rsp_line,
     we_wc_lk_valid,
     we_wc_lk_walk,
     we_wc_lk_stage,
@@ -175,6 +178,9 @@ module alb_walk_engine (
   input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
   input wire lb_we_beat_err;
   input wire lb_we_retry_wake;
+  input wire lb_we_line_valid;
+  input wire [ALB_WALK_W-1:0] lb_we_line_walk;
+  input wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
 
   // Walk-cache lookup
   output wire we_wc_lk_valid;
@@ -333,6 +339,54 @@ module alb_walk_engine (
   wire chk_direct;
   wire chk_fast;
   wire start_canon;
+
+  // Hashed walks
+  wire [ALB_WALK_N-1:0] wk_hashed;
+  wire chk_hashed;
+  wire radix_next;
+  wire radix_leaf;
+  wire [ALB_FAULT_W-1:0] radix_fault;
+  wire radix_update;
+  wire [ALB_PERM_W-1:0] radix_perm;
+  wire [ALB_PPN_W-1:0] radix_ppn;
+  wire [ALB_SIZE_W-1:0] radix_size;
+  wire hash_cmp_valid;
+  wire [ALB_WALK_W-1:0] hash_cmp_walk;
+  wire [ALB_SIZE_W-1:0] hash_cmp_size;
+  wire hash_cmp_hit;
+  wire [1:0] hash_cmp_sel;
+  wire [ALB_PTE_W-1:0] hash_cmp_entry;
+  wire hash_cmp_rsvd;
+  wire hash_cmp_next_v;
+  wire [ALB_HASH_IDX_W-1:0] hash_cmp_next_index;
+  wire hash_chk_hit;
+  wire [ALB_PTE_W-1:0] hash_chk_entry;
+  wire hash_chk_rsvd;
+  wire hash_chk_next_v;
+  wire [ALB_HASH_IDX_W-1:0] hash_chk_next_index;
+  wire [ALB_HASH_IDX_W-1:0] hash_chk_cur_index;
+  wire [(ALB_HASH_BOUND_MAX-1)*ALB_HASH_IDX_W-1:0] hash_chk_seen;
+  wire [3:0] hash_chk_count;
+  wire [2:0] hash_chk_probe;
+  wire [ALB_PPN_W-1:0] hash_chk_hbase;
+  wire [ALB_CTX_HLOG2_HI-ALB_CTX_HLOG2_LO:0] hash_chk_hlog2;
+  wire [3:0] hash_chk_hbound;
+  wire [2:0] hash_chk_hnprobe;
+  wire [ALB_CTX_HORDER_HI-ALB_CTX_HORDER_LO:0] hash_chk_horder;
+  wire hash_next;
+  wire hash_new_probe;
+  wire [ALB_HASH_IDX_W-1:0] hash_to_index;
+  wire [ALB_PA_W-1:0] hash_to_addr;
+  wire hash_leaf;
+  wire [ALB_FAULT_W-1:0] hash_fault;
+  wire hash_update;
+  wire [ALB_PERM_W-1:0] hash_perm;
+  wire [ALB_PPN_W-1:0] hash_ppn;
+  wire [ALB_SIZE_W-1:0] hash_size;
+  wire [ALB_PA_W-1:0] hash_step_addr;
+  wire [ALB_PA_W-1:0] hash_amo_addr;
+  wire [ALB_PTE_W-1:0] hash_amo_entry;
+  wire [ALB_PTE_W-1:0] amo_word;
 
   // Issue stage
   wire start_lookup;
@@ -536,9 +590,10 @@ module alb_walk_engine (
           .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
           .rsp_status    (lb_we_rsp_status),
           .rsp_data      (lb_we_rsp_data),
-          .beat_valid    (lb_we_beat_valid && lb_we_beat_walks[g]),
+          .beat_valid    ((lb_we_beat_valid && lb_we_beat_walks[g]) ||
+                          (lb_we_line_valid && (lb_we_line_walk == g))),
           .beat_data     (lb_we_beat_data),
-          .beat_err      (lb_we_beat_err),
+          .beat_err      (lb_we_beat_err && !(lb_we_line_valid && (lb_we_line_walk == g))),
           .retry_wake    (lb_we_retry_wake),
           .chk_grant     (chk_fire && chk_grant[g]),
           .chk_next      (chk_next),
@@ -652,13 +707,13 @@ module alb_walk_engine (
       .rs_acc       (wk_acc[chk_idx]),
       .rs_umode     (wk_umode[chk_idx]),
       .rs_adue      (wk_adue[chk_idx]),
-      .rs_next      (chk_next),
-      .rs_leaf      (chk_leaf),
-      .rs_fault     (chk_fault),
-      .rs_update    (chk_update),
-      .rs_new_perm  (chk_perm),
-      .rs_ppn       (chk_ppn),
-      .rs_size      (chk_size),
+      .rs_next      (radix_next),
+      .rs_leaf      (radix_leaf),
+      .rs_fault     (radix_fault),
+      .rs_update    (radix_update),
+      .rs_new_perm  (radix_perm),
+      .rs_ppn       (radix_ppn),
+      .rs_size      (radix_size),
       .rs_next_level(chk_next_level),
       .rs_next_addr (chk_next_addr),
       .rs_fill_part (chk_part),
@@ -667,7 +722,118 @@ module alb_walk_engine (
       .cn_ok        (start_canon)
   );
   assign chk_direct = chk_fire && !chk_next && !(chk_leaf && chk_update);
-  assign chk_fast   = chk_fire && chk_next && rec_alloc_ready;
+  assign chk_fast   = chk_fire && chk_next && rec_alloc_ready && !chk_hashed;
+
+  // Mark hashed walks
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_hashed
+      assign wk_hashed[g] = (wk_mode[g] == ALB_S1_HASHED);
+    end
+  endgenerate
+  assign chk_hashed = wk_hashed[chk_idx];
+
+  // Compare a bucket line as it is answered, on a hit or at the end of its fill
+  assign hash_cmp_valid = lb_we_line_valid ||
+                          (lb_we_rsp_valid && (lb_we_rsp_status == ALB_LB_HIT) &&
+                           ev_rsp[lb_we_rsp_walk] && wk_hashed[lb_we_rsp_walk]);
+  assign hash_cmp_walk = lb_we_line_valid ? lb_we_line_walk : lb_we_rsp_walk;
+
+  alb_hash_ctx u_hash_ctx (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hx_start_valid   (pb_we_start_valid && (start_mode == ALB_S1_HASHED)),
+      .hx_start_walk    (pb_we_start_walk),
+      .hx_start_va      (pb_we_start_va),
+      .hx_start_ctxid   (pb_we_start_ctxid),
+      .hx_start_ctx     (pb_we_start_ctx),
+      .hx_rewind_valid  (wc_we_lk_valid),
+      .hx_rewind_walk   (wc_we_lk_walk),
+      .hx_cmp_valid     (hash_cmp_valid),
+      .hx_cmp_walk      (hash_cmp_walk),
+      .hx_cmp_hit       (hash_cmp_hit),
+      .hx_cmp_sel       (hash_cmp_sel),
+      .hx_cmp_entry     (hash_cmp_entry),
+      .hx_cmp_rsvd      (hash_cmp_rsvd),
+      .hx_cmp_next_v    (hash_cmp_next_v),
+      .hx_cmp_next_index(hash_cmp_next_index),
+      .hx_cmp_size      (hash_cmp_size),
+      .hx_chk_valid     (chk_fire && chk_hashed && hash_next),
+      .hx_chk_walk      (chk_idx),
+      .hx_chk_new_probe (hash_new_probe),
+      .hx_chk_index     (hash_to_index),
+      .hx_chk_addr      (hash_to_addr),
+      .hx_chk_hit       (hash_chk_hit),
+      .hx_chk_entry     (hash_chk_entry),
+      .hx_chk_rsvd      (hash_chk_rsvd),
+      .hx_chk_next_v    (hash_chk_next_v),
+      .hx_chk_next_index(hash_chk_next_index),
+      .hx_chk_cur_index (hash_chk_cur_index),
+      .hx_chk_seen      (hash_chk_seen),
+      .hx_chk_count     (hash_chk_count),
+      .hx_chk_probe     (hash_chk_probe),
+      .hx_chk_hbase     (hash_chk_hbase),
+      .hx_chk_hlog2     (hash_chk_hlog2),
+      .hx_chk_hbound    (hash_chk_hbound),
+      .hx_chk_hnprobe   (hash_chk_hnprobe),
+      .hx_chk_horder    (hash_chk_horder),
+      .hx_step_walk     (step_idx),
+      .hx_step_addr     (hash_step_addr),
+      .hx_amo_walk      (amo_idx),
+      .hx_amo_addr      (hash_amo_addr),
+      .hx_amo_entry     (hash_amo_entry)
+  );
+
+  alb_hash_step u_hash_step (
+      .hc_line      (lb_we_rsp_line),
+      .hc_va        (wk_va[hash_cmp_walk]),
+      .hc_size      (hash_cmp_size),
+      .hc_ctxid     (wk_ctxid[hash_cmp_walk]),
+      .hc_hit       (hash_cmp_hit),
+      .hc_sel       (hash_cmp_sel),
+      .hc_entry     (hash_cmp_entry),
+      .hc_rsvd      (hash_cmp_rsvd),
+      .hc_next_v    (hash_cmp_next_v),
+      .hc_next_index(hash_cmp_next_index),
+      .hs_err       (chk_err),
+      .hs_hit       (hash_chk_hit),
+      .hs_entry     (hash_chk_entry),
+      .hs_rsvd      (hash_chk_rsvd),
+      .hs_next_v    (hash_chk_next_v),
+      .hs_next_index(hash_chk_next_index),
+      .hs_index     (hash_chk_cur_index),
+      .hs_seen      (hash_chk_seen),
+      .hs_count     (hash_chk_count),
+      .hs_probe     (hash_chk_probe),
+      .hs_hbase     (hash_chk_hbase),
+      .hs_hlog2     (hash_chk_hlog2),
+      .hs_hbound    (hash_chk_hbound),
+      .hs_hnprobe   (hash_chk_hnprobe),
+      .hs_horder    (hash_chk_horder),
+      .hs_ctxid     (wk_ctxid[chk_idx]),
+      .hs_va        (wk_va[chk_idx]),
+      .hs_acc       (wk_acc[chk_idx]),
+      .hs_umode     (wk_umode[chk_idx]),
+      .hs_adue      (wk_adue[chk_idx]),
+      .hs_next      (hash_next),
+      .hs_new_probe (hash_new_probe),
+      .hs_to_index  (hash_to_index),
+      .hs_to_addr   (hash_to_addr),
+      .hs_leaf      (hash_leaf),
+      .hs_fault     (hash_fault),
+      .hs_update    (hash_update),
+      .hs_new_perm  (hash_perm),
+      .hs_ppn       (hash_ppn),
+      .hs_size      (hash_size)
+  );
+
+  // Select the radix or hashed outcome at the check stage
+  assign chk_next   = chk_hashed ? hash_next : radix_next;
+  assign chk_leaf   = chk_hashed ? hash_leaf : radix_leaf;
+  assign chk_fault  = chk_hashed ? hash_fault : radix_fault;
+  assign chk_update = chk_hashed ? hash_update : radix_update;
+  assign chk_perm   = chk_hashed ? hash_perm : radix_perm;
+  assign chk_ppn    = chk_hashed ? hash_ppn : radix_ppn;
+  assign chk_size   = chk_hashed ? hash_size : radix_size;
 
   // Arbitrate line-buffer requests, the step just checked first
   alb_rr_arb #(
@@ -682,13 +848,14 @@ module alb_walk_engine (
       .grant_idx(step_idx)
   );
   assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
-  assign step_addr = {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
+  assign step_addr = wk_hashed[step_idx] ? hash_step_addr :
+                     {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
   assign issue_level = chk_fast ? chk_next_level : wk_level[step_idx];
 
   assign we_lb_req_valid = chk_fast || step_fire;
   assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
   assign we_lb_req_addr = chk_fast ? chk_next_addr : step_addr;
-  assign we_lb_req_bucket = 1'b0;
+  assign we_lb_req_bucket = wk_hashed[we_lb_req_walk];
 
   // Arbitrate walk-cache lookups, a start first
   alb_rr_arb #(
@@ -731,6 +898,7 @@ module alb_walk_engine (
       .grant_idx(amo_idx)
   );
   assign amo_fire = (amo_req != 0);
+  assign amo_word = wk_hashed[amo_idx] ? hash_amo_entry : wk_pte[amo_idx];
   assign amo_load = amo_fire && (!amo_valid_q || ax_we_amo_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -743,9 +911,9 @@ module alb_walk_engine (
     end else if (amo_load) begin
       amo_valid_q <= 1'b1;
       amo_walk_q  <= amo_idx;
-      amo_addr_q  <= wk_addr[amo_idx];
-      amo_cmp_q   <= wk_pte[amo_idx];
-      amo_swap_q  <= {wk_pte[amo_idx][ALB_PTE_W-1:ALB_PERM_W], wk_res_perm[amo_idx]};
+      amo_addr_q  <= wk_hashed[amo_idx] ? hash_amo_addr : wk_addr[amo_idx];
+      amo_cmp_q   <= amo_word;
+      amo_swap_q  <= {amo_word[ALB_PTE_W-1:ALB_PERM_W], wk_res_perm[amo_idx]};
     end else if (ax_we_amo_ready) begin
       amo_valid_q <= 1'b0;
     end
@@ -841,7 +1009,7 @@ module alb_walk_engine (
       fill_perm_q  <= {ALB_PERM_W{1'b0}};
       fill_line_q  <= {ALB_LINE_W{1'b0}};
     end else begin
-      fill_valid_q <= chk_fire && chk_next;
+      fill_valid_q <= chk_fire && chk_next && !chk_hashed;
       if (chk_fire && chk_next) begin
         fill_walk_q  <= chk_idx;
         fill_level_q <= wk_level[chk_idx];
@@ -902,7 +1070,7 @@ module alb_walk_engine (
       .rec_alloc_valid(we_lb_req_valid),
       .rec_alloc_walk (we_lb_req_walk),
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
-      .rec_alloc_point(level_point(issue_level)),
+      .rec_alloc_point(we_lb_req_bucket ? ALB_RP_START : level_point(issue_level)),
       .rec_alloc_ready(rec_alloc_ready),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),

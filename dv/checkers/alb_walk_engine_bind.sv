@@ -44,5 +44,8 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .rec_alloc_ready(rec_alloc_ready),
     .we_lb_req_walk(we_lb_req_walk),
     .slot_valid(u_record.slot_valid),
-    .slot_walk(u_record.slot_walk)
+    .slot_walk(u_record.slot_walk),
+    .chk_hashed(chk_hashed),
+    .lb_we_line_valid(lb_we_line_valid),
+    .lb_we_line_walk(lb_we_line_walk)
 );

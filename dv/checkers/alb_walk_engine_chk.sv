@@ -44,7 +44,10 @@ module alb_walk_engine_chk #(
     input logic rec_alloc_ready,
     input logic [WALK_W-1:0] we_lb_req_walk,
     input logic [SLOT_N-1:0] slot_valid,
-    input logic [WALK_W-1:0] slot_walk[SLOT_N]
+    input logic [WALK_W-1:0] slot_walk[SLOT_N],
+    input logic chk_hashed,
+    input logic lb_we_line_valid,
+    input logic [WALK_W-1:0] lb_we_line_walk
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -148,7 +151,12 @@ module alb_walk_engine_chk #(
   // A checked pointer issues its next read in the same cycle when a slot is free
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_next && rec_alloc_ready |-> we_lb_req_valid && we_lb_req_walk == chk_idx);
+    chk_fire && chk_next && rec_alloc_ready && !chk_hashed |-> we_lb_req_valid && we_lb_req_walk == chk_idx);
+
+  // A bucket line is delivered only to a walk waiting for it, and never with a line-buffer answer
+  a_line_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lb_we_line_valid |-> wk_state[lb_we_line_walk] == ST_BEAT && !ev_rsp[lb_we_line_walk]);
 
   // A leaf with no A/D update, or a fault, answers in the next cycle
   a_result_budget :

@@ -913,6 +913,7 @@
   task automatic t_hashed();
     longint unsigned overflow;
     longint unsigned va;
+    longint unsigned rva;
     longint unsigned ppn;
     int unsigned size;
     mem_setup(100, 1, 0, 0);
@@ -926,8 +927,8 @@
       va = canon(va, ALB_S1_SV57);
       ppn = rand_ppn(size) & ~((64'h1 << (shift_of(size) - 12)) - 1);
       hash_insert(ctxs[0], 0, va, size, ppn, PTE_V | PTE_RWX | (p % 2 == 0 ? PTE_AD : 8'h0), overflow);
-      send_expect(rr_client(), 0, va | (brand64() & ((64'h1 << shift_of(size)) - 1)), brand(3), 0,
-                  page_ppn(ppn, size, va));
+      rva = va | (brand64() & ((64'h1 << shift_of(size)) - 1));
+      send_expect(rr_client(), 0, rva, brand(3), 0, page_ppn(ppn, size, rva));
     end
     send_expect(rr_client(), 0, 64'h0000_0000_DEAD_B000, R, ALB_FAULT_PAGE, 0);
     wait_idle("hashed");

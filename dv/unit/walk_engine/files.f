@@ -1,5 +1,8 @@
 rtl/common/alb_rr_arb.v
 rtl/alb_radix_step.v
+rtl/alb_hash_fold.v
+rtl/alb_hash_step.v
+rtl/alb_hash_ctx.v
 rtl/alb_walk_record.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v

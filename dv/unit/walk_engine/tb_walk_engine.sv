@@ -103,6 +103,9 @@ module walk_env #(
   logic [127:0] lb_we_beat_data;
   logic lb_we_beat_err;
   logic lb_we_retry_wake;
+  logic lb_we_line_valid = 1'b0;
+  logic [3:0] lb_we_line_walk = '0;
+  logic [511:0] lb_we_rsp_line = '0;
   logic we_wc_lk_valid;
   logic [3:0] we_wc_lk_walk;
   logic we_wc_lk_stage;
@@ -209,6 +212,9 @@ module walk_env #(
       .lb_we_beat_data(lb_we_beat_data),
       .lb_we_beat_err(lb_we_beat_err),
       .lb_we_retry_wake(lb_we_retry_wake),
+      .lb_we_line_valid(lb_we_line_valid),
+      .lb_we_line_walk(lb_we_line_walk),
+      .lb_we_rsp_line(lb_we_rsp_line),
       .we_wc_lk_valid(we_wc_lk_valid),
       .we_wc_lk_walk(we_wc_lk_walk),
       .we_wc_lk_stage(we_wc_lk_stage),

@@ -1,0 +1,281 @@
+// Hashed walk state
+
+module alb_hash_ctx (
+    clk,
+    rst_n,
+    hx_start_valid,
+    hx_start_walk,
+    hx_start_va,
+    hx_start_ctxid,
+    hx_start_ctx,
+    hx_rewind_valid,
+    hx_rewind_walk,
+    hx_cmp_valid,
+    hx_cmp_walk,
+    hx_cmp_hit,
+    hx_cmp_sel,
+    hx_cmp_entry,
+    hx_cmp_rsvd,
+    hx_cmp_next_v,
+    hx_cmp_next_index,
+    hx_cmp_size,
+    hx_chk_valid,
+    hx_chk_walk,
+    hx_chk_new_probe,
+    hx_chk_index,
+    hx_chk_addr,
+    hx_chk_hit,
+    hx_chk_entry,
+    hx_chk_rsvd,
+    hx_chk_next_v,
+    hx_chk_next_index,
+    hx_chk_cur_index,
+    hx_chk_seen,
+    hx_chk_count,
+    hx_chk_probe,
+    hx_chk_hbase,
+    hx_chk_hlog2,
+    hx_chk_hbound,
+    hx_chk_hnprobe,
+    hx_chk_horder,
+    hx_step_walk,
+    hx_step_addr,
+    hx_amo_walk,
+    hx_amo_addr,
+    hx_amo_entry
+);
+
+  // The shared include files define more than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  `include "alb_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SEEN_N = ALB_HASH_BOUND_MAX - 1;
+  localparam COUNT_W = 4;
+  localparam PROBE_W = 3;
+  localparam LOG2_W = ALB_CTX_HLOG2_HI - ALB_CTX_HLOG2_LO + 1;
+  localparam HORDER_W = ALB_CTX_HORDER_HI - ALB_CTX_HORDER_LO + 1;
+  localparam ENTRY_SHIFT = 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Walk start and rewind to the first probe
+  input wire hx_start_valid;
+  input wire [ALB_WALK_W-1:0] hx_start_walk;
+  input wire [ALB_VA_W-1:0] hx_start_va;
+  input wire [ALB_CTXID_W-1:0] hx_start_ctxid;
+  // Only the hashed fields of beat 1 are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ALB_CTXB_W-1:0] hx_start_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire hx_rewind_valid;
+  input wire [ALB_WALK_W-1:0] hx_rewind_walk;
+
+  // Bucket compare
+  input wire hx_cmp_valid;
+  input wire [ALB_WALK_W-1:0] hx_cmp_walk;
+  input wire hx_cmp_hit;
+  input wire [1:0] hx_cmp_sel;
+  input wire [ALB_PTE_W-1:0] hx_cmp_entry;
+  input wire hx_cmp_rsvd;
+  input wire hx_cmp_next_v;
+  input wire [ALB_HASH_IDX_W-1:0] hx_cmp_next_index;
+  output wire [ALB_SIZE_W-1:0] hx_cmp_size;
+
+  // Check stage
+  input wire hx_chk_valid;
+  input wire [ALB_WALK_W-1:0] hx_chk_walk;
+  input wire hx_chk_new_probe;
+  input wire [ALB_HASH_IDX_W-1:0] hx_chk_index;
+  input wire [ALB_PA_W-1:0] hx_chk_addr;
+  output wire hx_chk_hit;
+  output wire [ALB_PTE_W-1:0] hx_chk_entry;
+  output wire hx_chk_rsvd;
+  output wire hx_chk_next_v;
+  output wire [ALB_HASH_IDX_W-1:0] hx_chk_next_index;
+  output wire [ALB_HASH_IDX_W-1:0] hx_chk_cur_index;
+  output wire [SEEN_N*ALB_HASH_IDX_W-1:0] hx_chk_seen;
+  output wire [COUNT_W-1:0] hx_chk_count;
+  output wire [PROBE_W-1:0] hx_chk_probe;
+  output wire [ALB_PPN_W-1:0] hx_chk_hbase;
+  output wire [LOG2_W-1:0] hx_chk_hlog2;
+  output wire [COUNT_W-1:0] hx_chk_hbound;
+  output wire [PROBE_W-1:0] hx_chk_hnprobe;
+  output wire [HORDER_W-1:0] hx_chk_horder;
+
+  // Line-buffer request and AtomicCompare
+  input wire [ALB_WALK_W-1:0] hx_step_walk;
+  output wire [ALB_PA_W-1:0] hx_step_addr;
+  input wire [ALB_WALK_W-1:0] hx_amo_walk;
+  output wire [ALB_PA_W-1:0] hx_amo_addr;
+  output wire [ALB_PTE_W-1:0] hx_amo_entry;
+
+  // Table fields per walk
+  reg [ALB_PPN_W-1:0] hx_hbase[0:ALB_WALK_N-1];
+  reg [LOG2_W-1:0] hx_hlog2[0:ALB_WALK_N-1];
+  reg [COUNT_W-1:0] hx_hbound[0:ALB_WALK_N-1];
+  reg [PROBE_W-1:0] hx_hnprobe[0:ALB_WALK_N-1];
+  reg [HORDER_W-1:0] hx_horder[0:ALB_WALK_N-1];
+
+  // Probe progress per walk
+  reg [ALB_HASH_IDX_W-1:0] hx_first_index[0:ALB_WALK_N-1];
+  reg [ALB_PA_W-1:0] hx_first_addr[0:ALB_WALK_N-1];
+  reg [PROBE_W-1:0] hx_probe[0:ALB_WALK_N-1];
+  reg [COUNT_W-1:0] hx_count[0:ALB_WALK_N-1];
+  reg [ALB_HASH_IDX_W-1:0] hx_index[0:ALB_WALK_N-1];
+  reg [ALB_PA_W-1:0] hx_addr[0:ALB_WALK_N-1];
+  reg [SEEN_N*ALB_HASH_IDX_W-1:0] hx_seen[0:ALB_WALK_N-1];
+
+  // Compare outcome per walk
+  reg [ALB_WALK_N-1:0] hx_hit;
+  reg [1:0] hx_sel[0:ALB_WALK_N-1];
+  reg [ALB_PTE_W-1:0] hx_entry[0:ALB_WALK_N-1];
+  reg [ALB_WALK_N-1:0] hx_rsvd;
+  reg [ALB_WALK_N-1:0] hx_next_v;
+  reg [ALB_HASH_IDX_W-1:0] hx_next_index[0:ALB_WALK_N-1];
+
+  // Start pipeline
+  reg sp_valid_q;
+  reg [ALB_WALK_W-1:0] sp_walk_q;
+  reg [ALB_VA_W-1:0] sp_va_q;
+  reg [ALB_CTXID_W-1:0] sp_ctxid_q;
+  reg [LOG2_W-1:0] sp_hlog2_q;
+  reg [ALB_SIZE_W-1:0] sp_size_q;
+  reg [ALB_PPN_W-1:0] sp_hbase_q;
+  wire [ALB_HASH_IDX_W-1:0] sp_index;
+  wire [ALB_PA_W-1:0] sp_addr;
+
+  integer w;
+
+  // Register the start, then fold the first probe in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_valid_q <= 1'b0;
+      sp_walk_q  <= {ALB_WALK_W{1'b0}};
+      sp_va_q    <= {ALB_VA_W{1'b0}};
+      sp_ctxid_q <= {ALB_CTXID_W{1'b0}};
+      sp_hlog2_q <= {LOG2_W{1'b0}};
+      sp_size_q  <= ALB_SIZE_4K;
+      sp_hbase_q <= {ALB_PPN_W{1'b0}};
+    end else begin
+      sp_valid_q <= hx_start_valid;
+      if (hx_start_valid) begin
+        sp_walk_q  <= hx_start_walk;
+        sp_va_q    <= hx_start_va;
+        sp_ctxid_q <= hx_start_ctxid;
+        sp_hlog2_q <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HLOG2_LO+:LOG2_W];
+        sp_size_q  <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HORDER_LO+:ALB_SIZE_W];
+        sp_hbase_q <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBASE_LO+:ALB_PPN_W];
+      end
+    end
+  end
+
+  alb_hash_fold u_fold (
+      .hf_va   (sp_va_q),
+      .hf_size (sp_size_q),
+      .hf_ctxid(sp_ctxid_q),
+      .hf_log2 (sp_hlog2_q),
+      .hf_index(sp_index)
+  );
+
+  assign sp_addr = {sp_hbase_q + {{(ALB_PPN_W - 18) {1'b0}}, sp_index[ALB_HASH_IDX_W-1:6]},
+                    sp_index[5:0], 6'd0};
+
+  // Update the walks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hx_hit <= {ALB_WALK_N{1'b0}};
+      hx_rsvd <= {ALB_WALK_N{1'b0}};
+      hx_next_v <= {ALB_WALK_N{1'b0}};
+      for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+        hx_hbase[w] <= {ALB_PPN_W{1'b0}};
+        hx_hlog2[w] <= {LOG2_W{1'b0}};
+        hx_hbound[w] <= {COUNT_W{1'b0}};
+        hx_hnprobe[w] <= {PROBE_W{1'b0}};
+        hx_horder[w] <= {HORDER_W{1'b0}};
+        hx_first_index[w] <= {ALB_HASH_IDX_W{1'b0}};
+        hx_first_addr[w] <= {ALB_PA_W{1'b0}};
+        hx_probe[w] <= {PROBE_W{1'b0}};
+        hx_count[w] <= {COUNT_W{1'b0}};
+        hx_index[w] <= {ALB_HASH_IDX_W{1'b0}};
+        hx_addr[w] <= {ALB_PA_W{1'b0}};
+        hx_seen[w] <= {(SEEN_N * ALB_HASH_IDX_W) {1'b0}};
+        hx_sel[w] <= 2'd0;
+        hx_entry[w] <= {ALB_PTE_W{1'b0}};
+        hx_next_index[w] <= {ALB_HASH_IDX_W{1'b0}};
+      end
+    end else begin
+      for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+        // Keep the table fields of a new walk
+        if (hx_start_valid && (hx_start_walk == w[ALB_WALK_W-1:0])) begin
+          hx_hbase[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBASE_LO+:ALB_PPN_W];
+          hx_hlog2[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HLOG2_LO+:LOG2_W];
+          hx_hbound[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBOUND_LO+:COUNT_W];
+          hx_hnprobe[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HNPROBE_LO+:PROBE_W];
+          hx_horder[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HORDER_LO+:HORDER_W];
+        end
+
+        // Set the first bucket when the fold is done, and go back to it at a rewind
+        if (sp_valid_q && (sp_walk_q == w[ALB_WALK_W-1:0])) begin
+          hx_first_index[w] <= sp_index;
+          hx_first_addr[w] <= sp_addr;
+          hx_probe[w] <= {PROBE_W{1'b0}};
+          hx_count[w] <= {COUNT_W{1'b0}};
+          hx_index[w] <= sp_index;
+          hx_addr[w] <= sp_addr;
+        end else if (hx_rewind_valid && (hx_rewind_walk == w[ALB_WALK_W-1:0])) begin
+          hx_probe[w] <= {PROBE_W{1'b0}};
+          hx_count[w] <= {COUNT_W{1'b0}};
+          hx_index[w] <= hx_first_index[w];
+          hx_addr[w] <= hx_first_addr[w];
+        end else if (hx_chk_valid && (hx_chk_walk == w[ALB_WALK_W-1:0])) begin
+          if (hx_chk_new_probe) begin
+            hx_probe[w] <= hx_probe[w] + 1'b1;
+            hx_count[w] <= {COUNT_W{1'b0}};
+          end else begin
+            hx_seen[w][hx_count[w][PROBE_W-1:0]*ALB_HASH_IDX_W+:ALB_HASH_IDX_W] <= hx_index[w];
+            hx_count[w] <= hx_count[w] + 1'b1;
+          end
+          hx_index[w] <= hx_chk_index;
+          hx_addr[w]  <= hx_chk_addr;
+        end
+
+        // Keep the compare outcome of the bucket just read
+        if (hx_cmp_valid && (hx_cmp_walk == w[ALB_WALK_W-1:0])) begin
+          hx_hit[w] <= hx_cmp_hit;
+          hx_sel[w] <= hx_cmp_sel;
+          hx_entry[w] <= hx_cmp_entry;
+          hx_rsvd[w] <= hx_cmp_rsvd;
+          hx_next_v[w] <= hx_cmp_next_v;
+          hx_next_index[w] <= hx_cmp_next_index;
+        end
+      end
+    end
+  end
+
+  // Read out for the compare, the check stage, the request and the AtomicCompare
+  assign hx_cmp_size = hx_horder[hx_cmp_walk][hx_probe[hx_cmp_walk]*ALB_SIZE_W+:ALB_SIZE_W];
+
+  assign hx_chk_hit = hx_hit[hx_chk_walk];
+  assign hx_chk_entry = hx_entry[hx_chk_walk];
+  assign hx_chk_rsvd = hx_rsvd[hx_chk_walk];
+  assign hx_chk_next_v = hx_next_v[hx_chk_walk];
+  assign hx_chk_next_index = hx_next_index[hx_chk_walk];
+  assign hx_chk_cur_index = hx_index[hx_chk_walk];
+  assign hx_chk_seen = hx_seen[hx_chk_walk];
+  assign hx_chk_count = hx_count[hx_chk_walk];
+  assign hx_chk_probe = hx_probe[hx_chk_walk];
+  assign hx_chk_hbase = hx_hbase[hx_chk_walk];
+  assign hx_chk_hlog2 = hx_hlog2[hx_chk_walk];
+  assign hx_chk_hbound = hx_hbound[hx_chk_walk];
+  assign hx_chk_hnprobe = hx_hnprobe[hx_chk_walk];
+  assign hx_chk_horder = hx_horder[hx_chk_walk];
+
+  assign hx_step_addr = hx_addr[hx_step_walk];
+  assign hx_amo_addr = {hx_addr[hx_amo_walk][ALB_PA_W-1:ALB_LINE_SHIFT], hx_sel[hx_amo_walk],
+                        {ENTRY_SHIFT{1'b0}}};
+  assign hx_amo_entry = hx_entry[hx_amo_walk];
+
+endmodule
