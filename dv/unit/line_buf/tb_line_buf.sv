@@ -54,6 +54,9 @@ module tb_line_buf;
   logic sn_lb_inv_valid;
   logic [ALB_LINE_W-1:0] sn_lb_inv_line;
   logic cq_inv_all;
+  logic lb_we_line_valid;
+  logic [ALB_WALK_W-1:0] lb_we_line_walk;
+  logic [ALB_LINE_BITS-1:0] lb_we_rsp_line;
 
   alb_line_buf u_dut (
       .clk(clk),
@@ -71,6 +74,9 @@ module tb_line_buf;
       .lb_we_beat_data(lb_we_beat_data),
       .lb_we_beat_err(lb_we_beat_err),
       .lb_we_retry_wake(lb_we_retry_wake),
+      .lb_we_line_valid(lb_we_line_valid),
+      .lb_we_line_walk(lb_we_line_walk),
+      .lb_we_rsp_line(lb_we_rsp_line),
       .lb_ax_rd_valid(lb_ax_rd_valid),
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),
@@ -145,7 +151,8 @@ module tb_line_buf;
   // Check a PTE against the memory. Its version may have ended in this cycle, because an
   // invalidation reaches the line state in the cycle after it arrives, so a beat or an answer
   // that leaves in the arrival cycle can still carry the old line.
-  task automatic check_pte(input longint addr, input logic [63:0] data, input string what);
+  task automatic check_pte(input longint addr, input logic [63:0] data, input string what,
+                           input int slack = 0);
     longint line;
     int v;
     longint key;
@@ -155,10 +162,35 @@ module tb_line_buf;
     ok = (data[47:0] == hash48(addr) [47:0]) && (v <= ver_of(line));
     if (ok && (v != ver_of(line))) begin
       key = (line << 16) | v;
-      ok  = ver_end.exists(key) && (ver_end[key] >= cyc);
+      ok  = ver_end.exists(key) && (ver_end[key] >= cyc - slack);
     end
     check(ok, $sformatf("%s: PTE %h at %h (version %0d, now %0d)", what, data, addr, v, ver_of(line)
           ));
+  endtask
+
+  // Check a whole bucket line, which must come from one version of the line. A delivery trails
+  // the end of its fill by up to one cycle per waiting delivery, so the line may have been
+  // written since, which the walk's record of consumed lines answers with a replay.
+  task automatic check_line(input longint addr, input logic [ALB_LINE_BITS-1:0] data,
+                            input int slack, input string what);
+    longint base;
+    longint line;
+    longint key;
+    int v;
+    bit ok;
+    base = (addr >> ALB_LINE_SHIFT) << ALB_LINE_SHIFT;
+    line = addr >> ALB_LINE_SHIFT;
+    v = data[63:48];
+    for (int k = 0; k < 8; k++) begin
+      ok = (data[64*k+:48] == hash48(base + 8 * k) [47:0]) && (data[64*k+48+:16] == 16'(v));
+      check(ok, $sformatf("%s word %0d: %h", what, k, data[64*k+:64]));
+    end
+    ok = v <= ver_of(line);
+    if (ok && (v != ver_of(line))) begin
+      key = (line << 16) | v;
+      ok  = ver_end.exists(key) && (ver_end[key] >= cyc - slack);
+    end
+    check(ok, $sformatf("%s: version %0d, now %0d", what, v, ver_of(line)));
   endtask
 
   task automatic bump(input longint line, input int at);
@@ -198,6 +230,9 @@ module tb_line_buf;
   longint drv_line;
   int drv_beat;
   bit drv_err;
+  bit prev_beat_valid = 0;
+  longint prev_beat_line;
+  int prev_beat_idx;
 
   // Walk models
   int wstate[NW];
@@ -212,6 +247,9 @@ module tb_line_buf;
   int last_deliv_cyc[NW];
   int wdone[NW];
   bit wrepeat[NW];
+  bit wbucket[NW];
+  int lines_seen[NW];
+  int bucket_pct = 0;
 
   // Requests in flight, by cycle
   bit hist_valid[8];
@@ -271,6 +309,7 @@ module tb_line_buf;
       end
       if (drv_inv) begin
         bump(drv_inv_line, cyc);
+        if ($test$plusargs("trace")) $display("[%0d] invalidate line %h", cyc, drv_inv_line);
       end
 
       // Answers
@@ -282,12 +321,22 @@ module tb_line_buf;
         check(wstate[w] == W_REQ, $sformatf("answer for walk %0d not asking", w));
         rsp_count[lb_we_rsp_status]++;
         if ($test$plusargs("trace"))
-          $display("[%0d] answer walk %0d status %0d addr %h", cyc, w, lb_we_rsp_status, waddr[w]);
+          $display("[%0d] answer walk %0d status %0d addr %h bucket %0d", cyc, w, lb_we_rsp_status,
+                   waddr[w], wbucket[w]);
         last_status[w] = lb_we_rsp_status;
         last_status_cyc[w] = cyc;
         case (lb_we_rsp_status)
           ALB_LB_HIT: begin
-            check_pte(waddr[w], lb_we_rsp_data, $sformatf("hit walk %0d", w));
+            if (wbucket[w]) begin
+              check_line(waddr[w], lb_we_rsp_line, 0, $sformatf("bucket hit walk %0d", w));
+              lines_seen[w]++;
+            end else begin
+              // A beat for a walk that attached in the previous cycle is answered as a HIT one
+              // cycle after it arrives, so it may carry a line invalidated in its own cycle
+              check_pte(waddr[w], lb_we_rsp_data, $sformatf("hit walk %0d", w),
+                        (prev_beat_valid && prev_beat_line == (waddr[w] >> ALB_LINE_SHIFT) &&
+                         prev_beat_idx == waddr[w][5:4]) ? 1 : 0);
+            end
             wstate[w] = W_IDLE;
             wdone[w]++;
           end
@@ -298,6 +347,23 @@ module tb_line_buf;
           end
           default: check(0, "bad answer status");
         endcase
+      end
+
+      // Whole lines delivered to bucket waiters at the end of their fill
+      if (lb_we_line_valid) begin
+        int w;
+        w = lb_we_line_walk;
+        if ($test$plusargs("trace")) $display("[%0d] line for walk %0d", cyc, w);
+        check(!(lb_we_rsp_valid && lb_we_rsp_status == ALB_LB_HIT && wbucket[lb_we_rsp_walk]),
+              "line delivery in the cycle of a bucket hit");
+        check(wstate[w] == W_WAIT && wbucket[w], $sformatf(
+              "line for walk %0d not waiting on a bucket (state %0d)", w, wstate[w]));
+        check_line(waddr[w], lb_we_rsp_line, 3 + NW, $sformatf("line walk %0d", w));
+        lines_seen[w]++;
+        deliveries[w]++;
+        last_deliv_cyc[w] = cyc;
+        wstate[w] = W_IDLE;
+        wdone[w]++;
       end
 
       // Beat deliveries
@@ -313,6 +379,7 @@ module tb_line_buf;
                     "beat for walk %0d not waiting (state %0d)", w, wstate[w]));
               check((waddr[w] >> ALB_LINE_SHIFT) == drv_line, $sformatf(
                     "beat for walk %0d from another line", w));
+              check(!wbucket[w] || drv_err, $sformatf("good beat for bucket walk %0d", w));
               if (!drv_err) begin
                 check(waddr[w][5:4] == drv_beat, $sformatf(
                       "beat %0d for walk %0d of beat %0d", drv_beat, w, waddr[w][5:4]));
@@ -329,6 +396,9 @@ module tb_line_buf;
           end
         end
       end
+      prev_beat_valid = drv_valid && !drv_err;
+      prev_beat_line = drv_line;
+      prev_beat_idx = drv_beat;
       if (drv_valid && first_beat_cyc[drv_tag] < 0) begin
         first_beat_cyc[drv_tag] = cyc;
         first_beat_idx[drv_tag] = drv_beat;
@@ -349,7 +419,7 @@ module tb_line_buf;
       if (abandon_pct > 0 && rnd_range(99) < abandon_pct) begin
         int w;
         w = rnd_range(NW - 1);
-        if (wstate[w] == W_WAIT) begin
+        if (wstate[w] == W_WAIT && !wbucket[w]) begin
           wstate[w] = W_IDLE;
           ign_until[w] = 32'h7fff_ffff;
           wrepeat[w] = 0;
@@ -378,7 +448,9 @@ module tb_line_buf;
         w = rnd_range(NW - 1);
         if (wstate[w] == W_IDLE) begin
           if (!wrepeat[w]) begin
-            waddr[w] = (pool_line(rnd_range(POOL_N - 1)) << ALB_LINE_SHIFT) + rnd_range(7) * 8;
+            wbucket[w] = rnd_range(99) < bucket_pct;
+            waddr[w] = (pool_line(rnd_range(POOL_N - 1)) << ALB_LINE_SHIFT) +
+                (wbucket[w] ? 0 : rnd_range(7) * 8);
           end
           wrepeat[w] = 0;
           issue(w);
@@ -455,6 +527,7 @@ module tb_line_buf;
     we_lb_req_valid <= 1'b1;
     we_lb_req_walk  <= w[ALB_WALK_W-1:0];
     we_lb_req_addr  <= waddr[w][ALB_PA_W-1:0];
+    we_lb_req_bucket <= wbucket[w];
     if (ign_until[w] == 32'h7fff_ffff) ign_until[w] = cyc + 1;
     wstate[w] = W_REQ;
     wreq_cyc[w] = cyc + 1;
@@ -469,6 +542,7 @@ module tb_line_buf;
 
   task automatic req(input int w, input longint addr, input bit force_req = 0);
     dreq_t d;
+    wbucket[w] = 0;
     d.walk = w;
     d.addr = addr;
     d.force_req = force_req;
@@ -506,6 +580,16 @@ module tb_line_buf;
   function automatic longint addr_of(input longint line, input int pte);
     return (line << ALB_LINE_SHIFT) + pte * 8;
   endfunction
+
+  // Ask for a whole bucket line
+  task automatic req_bucket(input int w, input longint line);
+    dreq_t d;
+    wbucket[w] = 1;
+    d.walk = w;
+    d.addr = line << ALB_LINE_SHIFT;
+    d.force_req = 0;
+    dq.push_back(d);
+  endtask
 
   // Directed tests
   task automatic t_hit_miss();
@@ -682,6 +766,63 @@ module tb_line_buf;
     end
   endtask
 
+  task automatic t_bucket();
+    longint line;
+    int lines_before[NW];
+    $display("[%0d] test: bucket requests answered with the whole line", cyc);
+    for (int w = 0; w < NW; w++) lines_before[w] = lines_seen[w];
+    line = pool_line(43);
+    lat_min = 20;
+    lat_max = 20;
+    beat_pct = 100;
+    rd_ready_pct = 100;
+    // A miss waits for the end of the fill, then gets the line in one answer
+    mem_hold = 1;
+    req_bucket(0, line);
+    req(1, addr_of(line, 5));
+    req_bucket(2, line);
+    req(3, addr_of(line, 0));
+    tick(30);
+    check(wstate[0] == W_WAIT && wstate[2] == W_WAIT, "bucket requests on a filling line wait");
+    mem_hold = 0;
+    wait_idle(200, "bucket fill");
+    check(lines_seen[0] == lines_before[0] + 1 && lines_seen[2] == lines_before[2] + 1,
+          "each bucket waiter gets the line once");
+    check(last_deliv_cyc[0] > last_deliv_cyc[1] && last_deliv_cyc[0] > last_deliv_cyc[3],
+          "bucket waiters are answered after the PTE waiters");
+    // A valid line answers a bucket request at once
+    req_bucket(4, line);
+    wait_idle(50, "bucket hit");
+    check(last_status[4] == ALB_LB_HIT && lines_seen[4] == lines_before[4] + 1,
+          "bucket request on a valid line hits");
+    // A filling line with the beat written is no hit for a bucket
+    line = pool_line(44);
+    lat_min = 4;
+    lat_max = 4;
+    beat_pct = 30;
+    req(5, addr_of(line, 0));
+    tick(12);
+    req_bucket(6, line);
+    wait_idle(300, "bucket on a partial line");
+    check(last_status[6] == ALB_LB_WAIT, "bucket on a partial line waits");
+    check(lines_seen[6] == lines_before[6] + 1, "bucket on a partial line gets the full line");
+    // An error beat reaches the bucket waiter
+    line = pool_line(45);
+    beat_pct = 100;
+    mem_hold = 1;
+    err_pct = 100;
+    req_bucket(7, line);
+    tick(10);
+    err_pct = 0;
+    mem_hold = 0;
+    wait_idle(300, "bucket error");
+    check(errors[7] > 0, "bucket waiter of a failed line gets the error");
+    rd_ready_pct = 80;
+    beat_pct = 80;
+    lat_min = 4;
+    lat_max = 40;
+  endtask
+
   task automatic t_random();
     $display("[%0d] test: random traffic, %0d cycles", cyc, RANDOM_CYCLES);
     lat_min = 2;
@@ -749,6 +890,7 @@ module tb_line_buf;
     for (int w = 0; w < NW; w++) begin
       wstate[w] = W_IDLE;
       wrepeat[w] = 0;
+      wbucket[w] = 0;
       ign_until[w] = -1;
     end
     for (int i = 0; i < 8; i++) hist_valid[i] = 0;
@@ -806,6 +948,8 @@ module tb_line_buf;
       errors[w] = 0;
       wdone[w] = 0;
       wrepeat[w] = 0;
+      wbucket[w] = 0;
+      lines_seen[w] = 0;
       last_deliv_cyc[w] = -1;
     end
     for (int t = 0; t < 32; t++) begin
@@ -835,6 +979,8 @@ module tb_line_buf;
     t_inv_fill(1);
     t_inv_all();
     t_poison_all();
+    t_bucket();
+    bucket_pct = 25;
     t_retry_random();
     t_random();
     t_reset();
