@@ -350,6 +350,7 @@ module alb_walk_engine (
   wire [ALB_PERM_W-1:0] radix_perm;
   wire [ALB_PPN_W-1:0] radix_ppn;
   wire [ALB_SIZE_W-1:0] radix_size;
+  wire [ALB_LEVEL_W-1:0] radix_next_level;
   wire hash_cmp_valid;
   wire [ALB_WALK_W-1:0] hash_cmp_walk;
   wire [ALB_SIZE_W-1:0] hash_cmp_size;
@@ -714,7 +715,7 @@ module alb_walk_engine (
       .rs_new_perm  (radix_perm),
       .rs_ppn       (radix_ppn),
       .rs_size      (radix_size),
-      .rs_next_level(chk_next_level),
+      .rs_next_level(radix_next_level),
       .rs_next_addr (chk_next_addr),
       .rs_fill_part (chk_part),
       .cn_va        (pb_we_start_va),
@@ -834,6 +835,7 @@ module alb_walk_engine (
   assign chk_perm   = chk_hashed ? hash_perm : radix_perm;
   assign chk_ppn    = chk_hashed ? hash_ppn : radix_ppn;
   assign chk_size   = chk_hashed ? hash_size : radix_size;
+  assign chk_next_level = chk_hashed ? wk_level[chk_idx] : radix_next_level;
 
   // Arbitrate line-buffer requests, the step just checked first
   alb_rr_arb #(
