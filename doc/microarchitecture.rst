@@ -42,13 +42,15 @@ Units
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
      - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_radix_step``,
-       ``alb_walk_record``
-     - 16 walk contexts, one shared step pipeline, PTE checks, walk-cache
-       fills, A/D update, record of consumed lines and replay
+       ``alb_walk_record``, ``alb_hash_ctx``, ``alb_hash_step``,
+       ``alb_hash_fold``
+     - 16 walk contexts, one shared step pipeline, PTE checks, hashed bucket
+       compare and probes, walk-cache fills, A/D update, record of consumed
+       lines and replay
    * - Table-line buffer
      - ``alb_line_buf``
      - 32 lines of 64 bytes, one fill per line, critical-beat delivery,
-       poisoning
+       whole-line answers to bucket requests, poisoning
    * - Memory master
      - ``alb_axi_master``
      - AXI4 master with 32 read IDs, AtomicCompare, plain writes, hazard
@@ -61,8 +63,7 @@ Units
        ``alb_ram_1p``, ``alb_ram_1r1w``
      - FIFO, arbiters and RAM wrappers
 
-The snoop unit, command queue processor, fault queue and hashed walker are
-not built yet. Their inputs to the other units are held idle at the top
+The snoop unit, command queue processor and fault queue are not built yet. Their inputs to the other units are held idle at the top
 level, and the top-level ports of the snoop and shootdown interfaces are held
 in a defined idle state (``snp_ac_ready``, ``snp_cr_valid`` and
 ``cl_sd_valid`` low).
@@ -159,6 +160,14 @@ arrives, and takes the 64-bit half given by bit 3 of its PTE address. A walk
 told RETRY (no line could be allocated) issues its step again after
 ``lb_we_retry_wake``.
 
+A hashed walk asks for a bucket with ``we_lb_req_bucket`` set and the line
+address. A HIT answer carries the whole line on ``lb_we_rsp_line``. A WAIT
+answer is followed, once all four beats are written, by a delivery of the
+line on ``lb_we_line_valid`` and ``lb_we_line_walk`` with the same
+``lb_we_rsp_line``. A filling line is never a HIT for a bucket. An error beat
+reaches a bucket waiter like a PTE waiter, through ``lb_we_beat_walks`` with
+``lb_we_beat_err``.
+
 Memory master
 -------------
 
@@ -193,8 +202,8 @@ context lookup leaves in the next cycle. Two registers carry the entry while
 its lookup is in flight, and a HIT answer goes into a 4-slot context buffer.
 At the head of that buffer dispatch decides in one cycle: the disabled fault
 while ``CTRL.EN`` is clear, an answer at once for a context with both stages
-bare, a context fault for a second stage or the hashed mode (not built in
-this release), a join when the context ID and page match one of the 16 walk
+bare, a context fault for a second stage (not built in this release, and
+this includes a hashed first stage over a second stage), a join when the context ID and page match one of the 16 walk
 copies, or a new walk in the lowest free walk context.
 
 A result updates every entry attached to its walk in the cycle it arrives.
@@ -256,6 +265,55 @@ context lines, one per walk, and a shared pool of 240. A snoop line is
 registered, compared with every slot in the next cycle and reduced per walk
 to its earliest restart point in the cycle after.
 
+Hashed walks
+------------
+
+A hashed walk uses the same walk context and states as a radix walk, and
+keeps its own table fields and probe progress in ``alb_hash_ctx``. The start
+is registered with the bundle's beat 1, and in the next cycle
+``alb_hash_fold`` forms the first bucket of the first probe and its address.
+The fold is built as one fixed XOR network per table width (1 to 24), with
+the context ID folded into the same key because the fold is linear, and the
+table width selects one of them, so no divide or variable loop is needed. The
+walk-cache lookup still runs, which returns every restart of the walk to its
+first bucket: the lookup answer rewinds the probe, and the walk cache never
+holds a hashed entry, so the lookup always misses.
+
+A bucket request takes one line-buffer request slot and one record slot at
+restart point ``START``. The line answer is compared at once by
+``alb_hash_step``: the four entries' ``V``, ``CTXID``, ``SIZE`` and ``TAG``
+against the probe, the lowest hit taken, and the overflow pointer gathered
+from the ``NEXT`` bytes. The outcome (hit, entry index, the entry's low 8
+bytes, a flag for bits 127:125, the pointer) is stored for the walk, and the
+walk then asks for the check stage. The check stage takes one walk per cycle
+and selects the hashed or the radix outcome by the walk's mode. For a hashed
+walk it runs, in one cycle, one of the steps below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome of the bucket
+     - Check stage
+   * - Read error
+     - Access fault
+   * - Hit
+     - Leaf checks, then a result or an AtomicCompare on the entry
+   * - No hit, pointer valid
+     - Chain fault if the probe has read ``HBOUND`` buckets or the index was
+       read in this probe, else the next bucket
+   * - No hit, pointer clear
+     - First bucket of the next size, else a page fault
+
+The indexes read in the probe are kept per walk (7 of them, because the
+eighth read ends the chain). A step to another bucket writes the new index
+and its address, ``HBASE * 4096 + 64 * index``, into the walk's state, and
+the walk issues it from the step arbiter in a later cycle. A hashed walk
+therefore holds the check stage for one cycle per bucket and never uses the
+same-cycle issue of the radix path. An AtomicCompare of a hashed entry uses
+the entry address and its low 8 bytes. A compare failure, like a snoop of
+any bucket line the walk read, restarts the walk from its first probe.
+
 Context cache
 -------------
 
@@ -289,6 +347,13 @@ select. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line.
+
+A bucket request reads all four banks on a hit. A bucket waiter is left out
+of the good-beat broadcast and is queued for a delivery when its line
+completes. One delivery per cycle, lowest walk first, reads all four banks
+in the next cycle. A PTE hit in the cycle a delivery is picked would need
+the same banks, so it is answered RETRY and a retry wake follows. A line
+with a queued delivery is never chosen as a victim.
 
 Memory master
 -------------

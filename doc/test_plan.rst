@@ -60,7 +60,16 @@ Unit tests
      - Hit, miss with critical-beat delivery, several walks on one line,
        RETRY with every line filling and its wake, error beats,
        AtomicCompare and snoop invalidation of valid and filling lines,
-       poisoning every fill in flight, random traffic
+       poisoning every fill in flight, bucket requests answered with the
+       whole line on a hit and at the end of the fill (with PTE waiters on
+       the same line, a partly filled line and an error beat), random
+       traffic with a quarter of bucket requests
+   * - ``hash_step``
+     - Index fold against a reference function over every table width,
+       including the worked example of the specification, entry compare
+       with each tag field off in turn and several hits, the overflow
+       pointer, chain bound, loops to the bucket just read and to earlier
+       ones, probe order, leaf checks, page and A/D result of a hit entry
    * - ``axi_master``
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
        lanes, burst type and result, the hazard hold, plain writes, random
@@ -114,8 +123,11 @@ It is run and reported, and it does not fail the suite.
    * - ``latency``, ``throughput``
      - Cold single-stage latency, request handshake to first context fetch,
        and the throughput target
-   * - ``nested``, ``nested_faults``, ``hashed``, ``hashed_chain``
-     - Nested and hashed walks (``expect-fail`` in this release)
+   * - ``hashed``, ``hashed_chain``
+     - Hashed walks over five sizes with chains and A/D updates, chains over
+       the bound and a looping chain
+   * - ``nested``, ``nested_faults``
+     - Nested walks (``expect-fail`` in this release)
 
 Planned tests
 =============
