@@ -57,6 +57,7 @@ module alb_hash_ctx (
   localparam LOG2_W = ALB_CTX_HLOG2_HI - ALB_CTX_HLOG2_LO + 1;
   localparam HORDER_W = ALB_CTX_HORDER_HI - ALB_CTX_HORDER_LO + 1;
   localparam ENTRY_SHIFT = 4;
+  localparam ORDER_PAD_W = (1 << PROBE_W) * ALB_SIZE_W;
 
   input wire clk;
   input wire rst_n;
@@ -146,6 +147,7 @@ module alb_hash_ctx (
   reg [ALB_PPN_W-1:0] sp_hbase_q;
   wire [ALB_HASH_IDX_W-1:0] sp_index;
   wire [ALB_PA_W-1:0] sp_addr;
+  wire [ORDER_PAD_W-1:0] cmp_order;
 
   integer w;
 
@@ -256,7 +258,9 @@ module alb_hash_ctx (
   end
 
   // Read out for the compare, the check stage, the request and the AtomicCompare
-  assign hx_cmp_size = hx_horder[hx_cmp_walk][hx_probe[hx_cmp_walk]*ALB_SIZE_W+:ALB_SIZE_W];
+  // Pad the order to every probe code, so no read passes its end
+  assign cmp_order = {{(ORDER_PAD_W - HORDER_W) {1'b0}}, hx_horder[hx_cmp_walk]};
+  assign hx_cmp_size = cmp_order[hx_probe[hx_cmp_walk]*ALB_SIZE_W+:ALB_SIZE_W];
 
   assign hx_chk_hit = hx_hit[hx_chk_walk];
   assign hx_chk_entry = hx_entry[hx_chk_walk];

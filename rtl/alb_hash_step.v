@@ -57,6 +57,7 @@ module alb_hash_step (
   localparam PROBE_W = 3;
   localparam LOG2_W = ALB_CTX_HLOG2_HI - ALB_CTX_HLOG2_LO + 1;
   localparam HORDER_W = ALB_CTX_HORDER_HI - ALB_CTX_HORDER_LO + 1;
+  localparam ORDER_PAD_W = (1 << PROBE_W) * ALB_SIZE_W;
   localparam ACC_N = 3;
   localparam ACC_R = 0;
   localparam ACC_W = 1;
@@ -167,6 +168,7 @@ module alb_hash_step (
   wire [PROBE_W-1:0] probe_next;
   wire [ALB_SIZE_W-1:0] probe_next_size;
   wire [ALB_HASH_IDX_W-1:0] probe_index;
+  wire [ORDER_PAD_W-1:0] probe_order;
 
   always @(*) begin
     chain_seen = (hs_next_index == hs_index);
@@ -182,7 +184,8 @@ module alb_hash_step (
   // Move to the next size when the chain ends without a hit
   assign probe_next = hs_probe + 1'b1;
   assign probe_more = probe_next < hs_hnprobe;
-  assign probe_next_size = hs_horder[probe_next*ALB_SIZE_W+:ALB_SIZE_W];
+  assign probe_order = {{(ORDER_PAD_W - HORDER_W) {1'b0}}, hs_horder};
+  assign probe_next_size = probe_order[probe_next*ALB_SIZE_W+:ALB_SIZE_W];
 
   alb_hash_fold u_fold (
       .hf_va   (hs_va),
