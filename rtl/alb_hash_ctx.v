@@ -42,7 +42,12 @@ module alb_hash_ctx (
     hx_step_addr,
     hx_amo_walk,
     hx_amo_addr,
-    hx_amo_entry
+    hx_amo_entry,
+    hx_hit_walks,
+    hx_ready,
+    hx_turn_used,
+    hx_turn_valid,
+    hx_turn_walk
 );
 
   // The shared include files define more than this unit uses.
@@ -112,6 +117,13 @@ module alb_hash_ctx (
   input wire [ALB_WALK_W-1:0] hx_amo_walk;
   output wire [ALB_PA_W-1:0] hx_amo_addr;
   output wire [ALB_PTE_W-1:0] hx_amo_entry;
+  output wire [ALB_WALK_N-1:0] hx_hit_walks;
+
+  // Turn at the check stage
+  input wire [ALB_WALK_N-1:0] hx_ready;
+  input wire hx_turn_used;
+  output reg hx_turn_valid;
+  output reg [ALB_WALK_W-1:0] hx_turn_walk;
 
   // Table fields per walk
   reg [ALB_PPN_W-1:0] hx_hbase[0:ALB_WALK_N-1];
@@ -150,6 +162,44 @@ module alb_hash_ctx (
   wire [ORDER_PAD_W-1:0] cmp_order;
 
   integer w;
+
+  // Give one waiting walk the turn at the check stage, from registered state only, so that the
+  // hashed checks read their walk's state through a registered index
+  wire [ALB_WALK_N-1:0] turn_held;
+  wire [ALB_WALK_N-1:0] turn_cand;
+  // The arbiter's index alone is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ALB_WALK_N-1:0] turn_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ALB_WALK_W-1:0] turn_pick_idx;
+  wire turn_take;
+
+  assign turn_held = hx_turn_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << hx_turn_walk) :
+      {ALB_WALK_N{1'b0}};
+  assign turn_cand = hx_ready & ~turn_held;
+  assign turn_take = !hx_turn_valid || hx_turn_used || !hx_ready[hx_turn_walk];
+
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_turn_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (turn_cand),
+      .advance  (turn_take && (turn_cand != 0)),
+      .grant    (turn_pick),
+      .grant_idx(turn_pick_idx)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hx_turn_valid <= 1'b0;
+      hx_turn_walk  <= {ALB_WALK_W{1'b0}};
+    end else if (turn_take) begin
+      hx_turn_valid <= (turn_cand != 0);
+      hx_turn_walk  <= turn_pick_idx;
+    end
+  end
 
   // Register the start, then fold the first probe in the next cycle
   always @(posedge clk or negedge rst_n) begin
@@ -281,5 +331,6 @@ module alb_hash_ctx (
   assign hx_amo_addr = {hx_addr[hx_amo_walk][ALB_PA_W-1:ALB_LINE_SHIFT], hx_sel[hx_amo_walk],
                         {ENTRY_SHIFT{1'b0}}};
   assign hx_amo_entry = hx_entry[hx_amo_walk];
+  assign hx_hit_walks = hx_hit;
 
 endmodule

@@ -49,6 +49,9 @@ module alb_walk_ctx (
     chk_next_level,
     chk_next_addr,
     chk_table,
+    hash_hit,
+    hash_turn,
+    line_valid,
     amo_grant,
     amo_done,
     amo_ok,
@@ -108,7 +111,8 @@ module alb_walk_ctx (
     wk_par_index,
     wk_fill_count,
     wk_fill_level,
-    wk_older
+    wk_older,
+    wk_hash_ready
 );
 
   // The shared include files define more than this unit uses.
@@ -196,6 +200,9 @@ module alb_walk_ctx (
   input wire [ALB_LEVEL_W-1:0] chk_next_level;
   input wire [ALB_PA_W-1:0] chk_next_addr;
   input wire [ALB_PPN_W-1:0] chk_table;
+  input wire hash_hit;
+  input wire hash_turn;
+  input wire line_valid;
 
   // AtomicCompare, result and fill stages
   input wire amo_grant;
@@ -271,6 +278,7 @@ module alb_walk_ctx (
   output reg [1:0] wk_fill_count;
   output reg [ALB_LEVEL_W-1:0] wk_fill_level;
   output reg [ALB_WALK_N-1:0] wk_older;
+  output wire wk_hash_ready;
 
   reg wk_err;
   reg wk_noncanon;
@@ -296,6 +304,7 @@ module alb_walk_ctx (
   wire wk_hashed;
   wire hash_closing;
   wire [ALB_RP_W-1:0] amo_point;
+  wire ev_line;
 
   // Top table level of the mode
   assign top = (wk_mode == ALB_S1_SV39) ? 3'd2 : ((wk_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
@@ -324,13 +333,16 @@ module alb_walk_ctx (
                                           wk_arrive_pte[ALB_PTE_X]))));
 
   // Check a hashed bucket only from the check state, where its compare outcome is held, and
-  // close to joins when that check ends the walk
+  // close to joins there when the bucket holds a hit or the read failed
   assign wk_hashed = (wk_mode == ALB_S1_HASHED);
-  assign hash_closing = wk_hashed && st_check && chk_grant && !chk_next;
+  assign hash_closing = wk_hashed && st_check && (hash_hit || wk_err);
+  assign wk_hash_ready = wk_hashed && st_check && !wk_rs_valid;
+  assign ev_line = line_valid && (wk_state == ST_BEAT);
   assign amo_point = wk_hashed ? ALB_RP_START : (ALB_RP_L0 - wk_level);
 
   // Request the shared stages
-  assign wk_chk_req = !wk_rs_valid && (st_check || ((ev_hit || ev_beat) && !wk_hashed));
+  assign wk_chk_req = !wk_rs_valid && (wk_hashed ? (st_check && hash_turn) :
+                                                   (st_check || ev_hit || ev_beat));
   assign wk_step_req = !wk_rs_valid && (wk_state == ST_STEP);
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
@@ -453,6 +465,8 @@ module alb_walk_ctx (
     end else if (ev_beat || ev_hit) begin
       wk_pte <= wk_arrive_pte;
       wk_err <= wk_arrive_err;
+    end else if (ev_line) begin
+      wk_err <= 1'b0;
     end
   end
 
@@ -592,7 +606,7 @@ module alb_walk_ctx (
           end
         end
         ST_BEAT: begin
-          if (ev_beat) begin
+          if (ev_beat || ev_line) begin
             wk_state <= ST_CHECK;
           end
         end

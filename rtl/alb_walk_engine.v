@@ -388,11 +388,15 @@ module alb_walk_engine (
   wire [ALB_PA_W-1:0] hash_amo_addr;
   wire [ALB_PTE_W-1:0] hash_amo_entry;
   wire [ALB_PTE_W-1:0] amo_word;
+  wire [ALB_RP_W-1:0] issue_point;
+  wire [ALB_WALK_N-1:0] hash_hit_walks;
+  wire [ALB_WALK_N-1:0] hash_ready;
+  wire hash_turn_valid;
+  wire [ALB_WALK_W-1:0] hash_turn_walk;
 
   // Issue stage
   wire start_lookup;
   wire [ALB_PA_W-1:0] step_addr;
-  wire [ALB_LEVEL_W-1:0] issue_level;
   wire rec_alloc_ready;
   wire [ALB_WALK_N-1:0] rec_hit_walks;
   wire [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
@@ -591,10 +595,9 @@ module alb_walk_engine (
           .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
           .rsp_status    (lb_we_rsp_status),
           .rsp_data      (lb_we_rsp_data),
-          .beat_valid    ((lb_we_beat_valid && lb_we_beat_walks[g]) ||
-                          (lb_we_line_valid && (lb_we_line_walk == g))),
+          .beat_valid    (lb_we_beat_valid && lb_we_beat_walks[g]),
           .beat_data     (lb_we_beat_data),
-          .beat_err      (lb_we_beat_err && !(lb_we_line_valid && (lb_we_line_walk == g))),
+          .beat_err      (lb_we_beat_err),
           .retry_wake    (lb_we_retry_wake),
           .chk_grant     (chk_fire && chk_grant[g]),
           .chk_next      (chk_next),
@@ -609,6 +612,9 @@ module alb_walk_engine (
           .chk_next_level(chk_next_level),
           .chk_next_addr (chk_next_addr),
           .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
+          .hash_hit      (hash_hit_walks[g]),
+          .hash_turn     (hash_turn_valid && (hash_turn_walk == g)),
+          .line_valid    (lb_we_line_valid && (lb_we_line_walk == g)),
           .amo_grant     (amo_load && amo_grant[g]),
           .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g)),
           .amo_ok        (ax_we_amo_done_ok),
@@ -668,7 +674,8 @@ module alb_walk_engine (
           .wk_par_index  (wk_par_index[g]),
           .wk_fill_count (wk_fill_count[g]),
           .wk_fill_level (wk_fill_level[g]),
-          .wk_older      (wk_older[g])
+          .wk_older      (wk_older[g]),
+          .wk_hash_ready (hash_ready[g])
       );
     end
   endgenerate
@@ -722,8 +729,9 @@ module alb_walk_engine (
       .cn_mode      (start_mode),
       .cn_ok        (start_canon)
   );
-  assign chk_direct = chk_fire && !chk_next && !(chk_leaf && chk_update);
-  assign chk_fast   = chk_fire && chk_next && rec_alloc_ready && !chk_hashed;
+  assign chk_direct = chk_fire && (chk_hashed ? !(hash_next || (hash_leaf && hash_update)) :
+                                                !(radix_next || (radix_leaf && radix_update)));
+  assign chk_fast   = chk_fire && radix_next && rec_alloc_ready && !chk_hashed;
 
   // Mark hashed walks
   generate
@@ -731,7 +739,7 @@ module alb_walk_engine (
       assign wk_hashed[g] = (wk_mode[g] == ALB_S1_HASHED);
     end
   endgenerate
-  assign chk_hashed = wk_hashed[chk_idx];
+  assign chk_hashed = ((chk_grant & wk_hashed) != 0);
 
   // Compare a bucket line as it is answered, on a hit or at the end of its fill
   assign hash_cmp_valid = lb_we_line_valid ||
@@ -759,7 +767,7 @@ module alb_walk_engine (
       .hx_cmp_next_index(hash_cmp_next_index),
       .hx_cmp_size      (hash_cmp_size),
       .hx_chk_valid     (chk_fire && chk_hashed && hash_next),
-      .hx_chk_walk      (chk_idx),
+      .hx_chk_walk      (hash_turn_walk),
       .hx_chk_new_probe (hash_new_probe),
       .hx_chk_index     (hash_to_index),
       .hx_chk_addr      (hash_to_addr),
@@ -781,7 +789,12 @@ module alb_walk_engine (
       .hx_step_addr     (hash_step_addr),
       .hx_amo_walk      (amo_idx),
       .hx_amo_addr      (hash_amo_addr),
-      .hx_amo_entry     (hash_amo_entry)
+      .hx_amo_entry     (hash_amo_entry),
+      .hx_hit_walks     (hash_hit_walks),
+      .hx_ready         (hash_ready),
+      .hx_turn_used     (chk_fire && chk_hashed),
+      .hx_turn_valid    (hash_turn_valid),
+      .hx_turn_walk     (hash_turn_walk)
   );
 
   alb_hash_step u_hash_step (
@@ -795,7 +808,7 @@ module alb_walk_engine (
       .hc_rsvd      (hash_cmp_rsvd),
       .hc_next_v    (hash_cmp_next_v),
       .hc_next_index(hash_cmp_next_index),
-      .hs_err       (chk_err),
+      .hs_err       (arrive_err[hash_turn_walk]),
       .hs_hit       (hash_chk_hit),
       .hs_entry     (hash_chk_entry),
       .hs_rsvd      (hash_chk_rsvd),
@@ -810,11 +823,11 @@ module alb_walk_engine (
       .hs_hbound    (hash_chk_hbound),
       .hs_hnprobe   (hash_chk_hnprobe),
       .hs_horder    (hash_chk_horder),
-      .hs_ctxid     (wk_ctxid[chk_idx]),
-      .hs_va        (wk_va[chk_idx]),
-      .hs_acc       (wk_acc[chk_idx]),
-      .hs_umode     (wk_umode[chk_idx]),
-      .hs_adue      (wk_adue[chk_idx]),
+      .hs_ctxid     (wk_ctxid[hash_turn_walk]),
+      .hs_va        (wk_va[hash_turn_walk]),
+      .hs_acc       (wk_acc[hash_turn_walk]),
+      .hs_umode     (wk_umode[hash_turn_walk]),
+      .hs_adue      (wk_adue[hash_turn_walk]),
       .hs_next      (hash_next),
       .hs_new_probe (hash_new_probe),
       .hs_to_index  (hash_to_index),
@@ -835,7 +848,7 @@ module alb_walk_engine (
   assign chk_perm   = chk_hashed ? hash_perm : radix_perm;
   assign chk_ppn    = chk_hashed ? hash_ppn : radix_ppn;
   assign chk_size   = chk_hashed ? hash_size : radix_size;
-  assign chk_next_level = chk_hashed ? wk_level[chk_idx] : radix_next_level;
+  assign chk_next_level = chk_hashed ? wk_level[hash_turn_walk] : radix_next_level;
 
   // Arbitrate line-buffer requests, the step just checked first
   alb_rr_arb #(
@@ -852,12 +865,13 @@ module alb_walk_engine (
   assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
   assign step_addr = wk_hashed[step_idx] ? hash_step_addr :
                      {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
-  assign issue_level = chk_fast ? chk_next_level : wk_level[step_idx];
+  assign issue_point = chk_fast ? level_point(radix_next_level) :
+                       (wk_hashed[step_idx] ? ALB_RP_START : level_point(wk_level[step_idx]));
 
   assign we_lb_req_valid = chk_fast || step_fire;
   assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
   assign we_lb_req_addr = chk_fast ? chk_next_addr : step_addr;
-  assign we_lb_req_bucket = wk_hashed[we_lb_req_walk];
+  assign we_lb_req_bucket = !chk_fast && wk_hashed[step_idx];
 
   // Arbitrate walk-cache lookups, a start first
   alb_rr_arb #(
@@ -1072,7 +1086,7 @@ module alb_walk_engine (
       .rec_alloc_valid(we_lb_req_valid),
       .rec_alloc_walk (we_lb_req_walk),
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
-      .rec_alloc_point(we_lb_req_bucket ? ALB_RP_START : level_point(issue_level)),
+      .rec_alloc_point(issue_point),
       .rec_alloc_ready(rec_alloc_ready),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),
