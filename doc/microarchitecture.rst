@@ -284,10 +284,13 @@ restart point ``START``. The line answer is compared at once by
 ``alb_hash_step``: the four entries' ``V``, ``CTXID``, ``SIZE`` and ``TAG``
 against the probe, the lowest hit taken, and the overflow pointer gathered
 from the ``NEXT`` bytes. The outcome (hit, entry index, the entry's low 8
-bytes, a flag for bits 127:125, the pointer) is stored for the walk, and the
-walk then asks for the check stage. The check stage takes one walk per cycle
-and selects the hashed or the radix outcome by the walk's mode. For a hashed
-walk it runs, in one cycle, one of the steps below.
+bytes, a flag for bits 127:125, the pointer) is stored for the walk. One
+waiting hashed walk at a time holds the turn, a registered walk index chosen
+round-robin from registered state, and only that walk asks for the check
+stage. The hashed checks read the walk's state through this index, which
+keeps them off the path from an R beat to the check stage. The check stage
+takes one walk per cycle and selects the hashed or the radix outcome by the
+walk's mode. For a hashed walk it runs, in one cycle, one of the steps below.
 
 .. list-table::
    :header-rows: 1
@@ -310,9 +313,11 @@ eighth read ends the chain). A step to another bucket writes the new index
 and its address, ``HBASE * 4096 + 64 * index``, into the walk's state, and
 the walk issues it from the step arbiter in a later cycle. A hashed walk
 therefore holds the check stage for one cycle per bucket and never uses the
-same-cycle issue of the radix path. An AtomicCompare of a hashed entry uses
-the entry address and its low 8 bytes. A compare failure, like a snoop of
-any bucket line the walk read, restarts the walk from its first probe.
+same-cycle issue of the radix path. A hashed walk refuses joins from the
+check of a bucket that holds a hit or failed to read. An AtomicCompare of a
+hashed entry uses the entry address and its low 8 bytes. A compare failure,
+like a snoop of any bucket line the walk read, restarts the walk from its
+first probe.
 
 Context cache
 -------------
