@@ -23,7 +23,13 @@ module alb_line_buf_chk (
     input logic lb_r_full,
     input logic [15:0] lb_wait_v,
     input logic [31:0] lb_inv_apply,
-    input logic [49:0] lb_tag[32]
+    input logic [49:0] lb_tag[32],
+    input logic [15:0] lb_dlv_pend,
+    input logic lb_dlv_s1,
+    input logic lb_valid_s1,
+    input logic [1:0] lb_status_s1,
+    input logic lb_we_line_valid,
+    input logic [3:0] lb_we_line_walk
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -144,7 +150,26 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (lb_ax_rd_valid && !ax_lb_rd_ready) |=> lb_ax_rd_valid);
 
+  // A walk either waits for beats or for a line delivery, and a delivery never shares the banks
+  // with a hit
+  a_dlv_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_dlv_pend & lb_wait_v) == '0);
+  a_dlv_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_dlv_s1 |-> !(lb_valid_s1 && (lb_status_s1 == 2'd0)));
+  logic [15:0] dlv_pend_q1;
+  logic [15:0] dlv_pend_q2;
+  always_ff @(posedge clk) begin
+    dlv_pend_q1 <= lb_dlv_pend;
+    dlv_pend_q2 <= dlv_pend_q1;
+  end
+  a_line_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_we_line_valid |-> dlv_pend_q2[lb_we_line_walk]);
+
   // Record what happened
+  c_line :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_we_line_valid);
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_rsp_valid && (lb_we_rsp_status == 2'd2));
   c_beat_many :
