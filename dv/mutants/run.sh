@@ -123,14 +123,18 @@ prove_equal() {
   module=$(awk '/^module / { sub(/^module +/, ""); sub(/[^A-Za-z0-9_].*$/, ""); print; exit }' "$file")
   rm -rf "$work"
   mkdir -p "$work"
+  # Read every RTL file, so that the module's own submodules are found
+  local gold_files gate_files
+  gold_files=$(sed "s|^|$gold_dir/|" "$gold_dir/rtl/alb.f" | tr '\n' ' ')
+  gate_files=$(sed "s|^|$gate_dir/|" "$gate_dir/rtl/alb.f" | tr '\n' ' ')
   cat >"$work/equal.eqy" <<EOF
 [gold]
-read_verilog -sv -I$gold_dir/rtl/include $gold_dir/$file
+read_verilog -sv -I$gold_dir/rtl/include $gold_files
 prep -top $module
 async2sync
 
 [gate]
-read_verilog -sv -I$gate_dir/rtl/include $gate_dir/$file
+read_verilog -sv -I$gate_dir/rtl/include $gate_files
 prep -top $module
 async2sync
 
