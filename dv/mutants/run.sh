@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 
 usage() {
   cat <<'EOF'
-Usage: bash dv/mutants/run.sh [--table FILE] [--limit SECONDS] [ID...]
+Usage: bash dv/mutants/run.sh [--table FILE] [--limit SECONDS] [--prove] [ID...]
 
 Each row of the table is applied to its own copy of the repository under
 build/mutants/ID, and the row's unit test runs there. A mutant is killed when
@@ -14,10 +14,17 @@ the test fails for any reason but a build error or the wall-clock limit, which
 is three times the test's own time on the unmodified design plus 60 seconds
 unless --limit is given. The run fails when a mutant that is not waived
 survives, when a row cannot run, or when more than two rows are waived.
+
+A row marked equivalent must still survive its test. Its equivalence proof
+with eqy runs only with --prove (make mutants-equal), because a proof of a
+whole unit takes tens of minutes. Without --prove the row is reported as
+equivalent with its proof not run in that run.
 EOF
 }
 
 table=dv/mutants/mutants.tsv
+prove=0
+unproved=0
 limit=
 build=build/mutants
 only=()
@@ -32,6 +39,10 @@ while [ $# -gt 0 ]; do
     --limit)
       limit=$2
       shift 2
+      ;;
+    --prove)
+      prove=1
+      shift
       ;;
     -h | --help)
       usage
@@ -143,7 +154,7 @@ use sby
 depth 20
 engine smtbmc bitwuzla
 EOF
-  (cd "$work" && timeout --kill-after=10 "${limit:-1200}" eqy -f equal.eqy) >"$log" 2>&1
+  (cd "$work" && timeout --kill-after=10 "${limit:-7200}" eqy -j "$(nproc)" -f equal.eqy) >"$log" 2>&1
 }
 
 # Read the rows
@@ -298,7 +309,10 @@ while IFS=$'\t' read -r id file old new kind test status; do
       printf '%s  waived      %-12s %-7s %s (%s s) %s\n' "$id" "$test" "$kind" "$where" "$took" "${status#waived: }"
       ;;
     equivalent*)
-      if prove_equal "$dir" "$file" "$dir/equal.log"; then
+      if [ "$prove" -eq 0 ]; then
+        unproved=$((unproved + 1))
+        printf '%s  equivalent  %-12s %-7s %s (%s s) survives, proof not run here (make mutants-equal)\n' "$id" "$test" "$kind" "$where" "$took"
+      elif prove_equal "$dir" "$file" "$dir/equal.log"; then
         equal=$((equal + 1))
         printf '%s  equivalent  %-12s %-7s %s (%s s) proved, log %s\n' "$id" "$test" "$kind" "$where" "$((SECONDS - t0))" "$dir/equal.log"
       else
@@ -321,6 +335,7 @@ for problem in "${problems[@]}"; do
   echo "cannot run: $problem"
 done
 [ "$equal" -gt 0 ] && echo "$equal survivors proved equivalent"
+[ "$unproved" -gt 0 ] && echo "$unproved survivors marked equivalent, proof not run here (make mutants-equal)"
 echo "run time $((SECONDS - start_all)) s"
 echo "mutants: $killed killed, $survived survived, $waived waived"
 [ "$survived" -eq 0 ] && [ "$unrun" -eq 0 ] && [ "$broken" -eq 0 ]
