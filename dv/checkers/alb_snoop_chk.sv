@@ -1,0 +1,179 @@
+// Snoop unit checker
+
+module alb_snoop_chk #(
+    parameter int PA_W = 56,
+    parameter int LINE_W = 50,
+    parameter int LINE_SHIFT = 6,
+    parameter int HOLD_N = 4,
+    parameter int FIRST_AGE = 3,
+    parameter int CASCADE_CYCLES = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ac_valid,
+    input logic ac_ready,
+    input logic [PA_W-1:0] ac_addr,
+    input logic ac_kind,
+    input logic cr_valid,
+    input logic cr_ready,
+    input logic wc_busy,
+    input logic inv_valid,
+    input logic [LINE_W-1:0] inv_line,
+    input logic [HOLD_N-1:0] win_valid,
+    input logic [HOLD_N*LINE_W-1:0] win_line,
+    input logic ar_valid,
+    input logic ar_ready,
+    input logic [PA_W-1:0] ar_addr
+);
+
+  typedef struct {
+    bit inv;
+    logic [LINE_W-1:0] line;
+    bit applied;
+    int age;
+    bit idle_seen;
+  } snoop_t;
+
+  snoop_t chk_q[$];
+  logic ac_fire;
+  logic cr_fire;
+  logic [LINE_W-1:0] ac_line;
+  logic [LINE_W-1:0] ar_line;
+  logic ar_new;
+  logic ar_fire_q;
+  logic ar_valid_q;
+  logic [LINE_W-1:0] held_q[$];
+  int chk_held;
+
+  assign ac_fire = ac_valid && ac_ready;
+  assign cr_fire = cr_valid && cr_ready;
+  assign ac_line = ac_addr[PA_W-1:LINE_SHIFT];
+  assign ar_line = ar_addr[PA_W-1:LINE_SHIFT];
+
+  // A read is new in the cycle its valid rises or follows a handshake
+  assign ar_new = ar_valid && (!ar_valid_q || ar_fire_q);
+
+  // Count the held lines
+  always_comb begin
+    chk_held = 0;
+    foreach (chk_q[i]) begin
+      if (chk_q[i].inv) chk_held++;
+    end
+  end
+
+  // Check reset outputs on every edge in reset after the first
+  logic chk_in_reset;
+  always @(posedge clk) begin
+    chk_in_reset <= !rst_n;
+    if (!rst_n && chk_in_reset) begin
+      a_reset_quiet : assert (!ac_ready && !cr_valid && (win_valid == '0))
+      else $error("snoop port active in reset");
+    end
+  end
+
+  // Scoreboard of snoops from AC to CR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_q.delete();
+      held_q.delete();
+      ar_valid_q <= 1'b0;
+      ar_fire_q  <= 1'b0;
+    end else begin
+      snoop_t s;
+      snoop_t done;
+      bit done_inv;
+      ar_valid_q <= ar_valid;
+      ar_fire_q  <= ar_valid && ar_ready;
+
+      // A new read never names a line held when it was chosen
+      if (ar_new) begin
+        foreach (held_q[i]) begin
+          a_no_read : assert (held_q[i] != ar_line)
+          else $error("read issued to held line %h", ar_line);
+        end
+      end
+
+      // The application follows each invalidating AC by one cycle
+      if (inv_valid) begin
+        bit found;
+        found = 1'b0;
+        foreach (chk_q[i]) begin
+          if (!found && chk_q[i].inv && !chk_q[i].applied) begin
+            a_apply_line : assert (chk_q[i].line == inv_line)
+            else $error("applied line %h, expected %h", inv_line, chk_q[i].line);
+            chk_q[i].applied = 1'b1;
+            found = 1'b1;
+          end
+        end
+        a_apply_any : assert (found)
+        else $error("application without a snoop");
+      end
+
+      // Age the applied snoops and note an idle walk cache after the first cycles
+      foreach (chk_q[i]) begin
+        if (chk_q[i].applied) begin
+          if (chk_q[i].age >= FIRST_AGE && !wc_busy) chk_q[i].idle_seen = 1'b1;
+          chk_q[i].age++;
+        end
+      end
+
+      // CR in AC order, only after application and the end of the cascade
+      done_inv = 1'b0;
+      if (cr_fire) begin
+        a_cr_any : assert (chk_q.size() > 0)
+        else $error("CR without a snoop");
+        if (chk_q.size() > 0) begin
+          done = chk_q.pop_front();
+          done_inv = done.inv;
+          if (done.inv) begin
+            a_cr_applied : assert (done.applied && (done.idle_seen || done.age > CASCADE_CYCLES))
+            else $error("CR of line %h before application (age %0d)", done.line, done.age);
+          end
+        end
+      end
+      if (ac_fire) begin
+        s.inv = ac_kind;
+        s.line = ac_line;
+        s.applied = 1'b0;
+        s.age = 0;
+        s.idle_seen = 1'b0;
+        chk_q.push_back(s);
+      end
+
+      // Take the held lines as seen by a read chosen in this cycle
+      held_q.delete();
+      foreach (chk_q[i]) begin
+        if (chk_q[i].inv) held_q.push_back(chk_q[i].line);
+      end
+      if (done_inv) held_q.push_back(done.line);
+    end
+  end
+
+  // Handshake rules
+  a_cr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid && !cr_ready |=> cr_valid);
+  a_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_held >= HOLD_N) |-> !ac_ready);
+  a_held_max :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N);
+  a_cr_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0);
+
+  // Every held line has a window for the memory master
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (chk_q[i]) begin
+        if (chk_q[i].inv) begin
+          bit seen;
+          seen = 1'b0;
+          for (int w = 0; w < HOLD_N; w++) begin
+            if (win_valid[w] && (win_line[w*LINE_W+:LINE_W] == chk_q[i].line)) seen = 1'b1;
+          end
+          a_window : assert (seen)
+          else $error("held line %h has no window", chk_q[i].line);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/alb_snoop.v
+dv/checkers/alb_snoop_chk.sv
+dv/unit/snoop/tb_snoop.sv
