@@ -60,6 +60,7 @@ module alb_pending (
     cq_inv_asid,
     cq_inv_vmid,
     cq_inv_va,
+    sn_pb_inv_valid,
     pb_rg_busy
 );
 
@@ -187,6 +188,7 @@ module alb_pending (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_VA_W-1:0] cq_inv_va;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sn_pb_inv_valid;
 
   output wire pb_rg_busy;
 
@@ -249,6 +251,7 @@ module alb_pending (
   wire lk_space;
   wire lk_accept;
   wire lk_answer;
+  wire ctx_flush;
   wire lk_hit;
   wire lk_miss;
   wire lk_fault;
@@ -435,13 +438,16 @@ module alb_pending (
   assign lk_accept = pb_cc_lk_valid && cc_pb_lk_ready;
   assign dq_pop = lk_accept;
 
+  // Drop the context answers in flight and buffered on an INVAL or an invalidating snoop
+  assign ctx_flush = cq_inv_valid || sn_pb_inv_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk1_valid_q <= 1'b0;
       lk2_valid_q <= 1'b0;
     end else begin
-      lk1_valid_q <= lk_accept && !cq_inv_valid;
-      lk2_valid_q <= lk1_valid_q && !cq_inv_valid;
+      lk1_valid_q <= lk_accept && !ctx_flush;
+      lk2_valid_q <= lk1_valid_q && !ctx_flush;
     end
   end
 
@@ -462,7 +468,7 @@ module alb_pending (
 
   // Take the answer
   // An INVAL in the answer cycle makes it stale, and the entry is looked up again.
-  assign lk_answer = lk2_valid_q && cc_pb_lk_rsp_valid && !cq_inv_valid;
+  assign lk_answer = lk2_valid_q && cc_pb_lk_rsp_valid && !ctx_flush;
   assign lk_hit = lk_answer && (cc_pb_lk_rsp_status == PB_LK_HIT);
   assign lk_miss = lk_answer && (cc_pb_lk_rsp_status == PB_LK_MISS);
   assign lk_fault = lk_answer && (cc_pb_lk_rsp_status == PB_LK_FAULT);
@@ -485,7 +491,7 @@ module alb_pending (
       sk_wr_q <= {PB_SK_W{1'b0}};
       sk_rd_q <= {PB_SK_W{1'b0}};
       sk_count_q <= {(PB_SK_W + 1) {1'b0}};
-    end else if (cq_inv_valid) begin
+    end else if (ctx_flush) begin
       sk_wr_q <= {PB_SK_W{1'b0}};
       sk_rd_q <= {PB_SK_W{1'b0}};
       sk_count_q <= {(PB_SK_W + 1) {1'b0}};
@@ -498,7 +504,7 @@ module alb_pending (
 
   // Dispatch decision at the head of the context buffer
 
-  assign c_valid = (sk_count_q != {(PB_SK_W + 1) {1'b0}}) && !cq_inv_valid;
+  assign c_valid = (sk_count_q != {(PB_SK_W + 1) {1'b0}}) && !ctx_flush;
   assign c_entry = sk_entry_q[sk_rd_q];
   assign c_ctxid = sk_ctxid_q[sk_rd_q];
   assign c_vpn = sk_vpn_q[sk_rd_q];
@@ -587,7 +593,7 @@ module alb_pending (
       c_no_join_q  <= 1'b0;
       wk_started_q <= {ALB_WALK_N{1'b0}};
     end else begin
-      c_no_join_q <= c_refused || (c_no_join_q && !c_pop && !cq_inv_valid);
+      c_no_join_q <= c_refused || (c_no_join_q && !c_pop && !ctx_flush);
       wk_started_q <= c_started ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << c_free_walk)
           : {ALB_WALK_N{1'b0}};
     end
@@ -705,11 +711,11 @@ module alb_pending (
           end
           PB_ST_QUEUED: begin
             if (pop_here) begin
-              st_d = cq_inv_valid ? PB_ST_RETURN : PB_ST_LOOKUP;
+              st_d = ctx_flush ? PB_ST_RETURN : PB_ST_LOOKUP;
             end
           end
           PB_ST_LOOKUP: begin
-            if (cq_inv_valid) begin
+            if (ctx_flush) begin
               st_d = PB_ST_RETURN;
             end else if (answer_here) begin
               if (!cc_pb_lk_rsp_valid) begin
@@ -729,7 +735,7 @@ module alb_pending (
             end
           end
           PB_ST_CTXQ: begin
-            if (cq_inv_valid) begin
+            if (ctx_flush) begin
               st_d = PB_ST_RETURN;
             end else if (c_here && c_finish) begin
               st_d = PB_ST_DONE;
