@@ -339,6 +339,7 @@ module alb_walk_engine (
   wire [ALB_PA_W-1:0] step_addr;
   wire [ALB_LEVEL_W-1:0] issue_level;
   wire rec_alloc_ready;
+  wire rec_pool_empty;
   wire [ALB_WALK_N-1:0] rec_hit_walks;
   wire [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
   wire [ALB_LINE_W-1:0] rec_hit_line;
@@ -624,7 +625,7 @@ module alb_walk_engine (
       assign youngest[g] = holders[g] && ((wk_older[g] & holders) == 0);
     end
   endgenerate
-  assign need_slot = !rec_alloc_ready && ((chk_fire && chk_next) || (step_req != 0));
+  assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || (step_req != 0));
   assign victim = need_slot ? youngest : {ALB_WALK_N{1'b0}};
 
   // Arbitrate the check stage
@@ -904,6 +905,7 @@ module alb_walk_engine (
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
       .rec_alloc_point(level_point(issue_level)),
       .rec_alloc_ready(rec_alloc_ready),
+      .rec_pool_empty (rec_pool_empty),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),
       .rec_snoop_valid(sn_we_inv_valid),

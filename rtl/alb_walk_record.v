@@ -11,6 +11,7 @@ module alb_walk_record (
     rec_alloc_line,
     rec_alloc_point,
     rec_alloc_ready,
+    rec_pool_empty,
     rec_free_walks,
     rec_free_points,
     rec_snoop_valid,
@@ -40,6 +41,7 @@ module alb_walk_record (
   input wire [ALB_LINE_W-1:0] rec_alloc_line;
   input wire [ALB_RP_W-1:0] rec_alloc_point;
   output wire rec_alloc_ready;
+  output wire rec_pool_empty;
   input wire [ALB_WALK_N-1:0] rec_free_walks;
   input wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
   input wire rec_snoop_valid;
@@ -59,6 +61,8 @@ module alb_walk_record (
 
   reg [SLOT_W-1:0] alloc_slot;
   reg alloc_found;
+  reg [SLOT_W-1:0] next_slot;
+  reg next_found;
   wire alloc_freed;
   wire [SLOT_W-1:0] ctx_slot;
   reg [SLOT_N-1:0] slot_free;
@@ -72,18 +76,32 @@ module alb_walk_record (
   integer w;
   integer p;
 
-  // Find the first free pooled slot
+  // Find the next free pooled slot one cycle ahead, passing over the one offered now
+  // The search reads only flops, so the late allocation and release decisions stay off it. A
+  // slot released in a cycle is offered two cycles later.
   always @(*) begin
-    alloc_slot  = {SLOT_W{1'b0}};
-    alloc_found = 1'b0;
+    next_slot  = {SLOT_W{1'b0}};
+    next_found = 1'b0;
     for (s = SLOT_N - 1; s >= ALB_WALK_N; s = s - 1) begin
-      if (!slot_valid[s]) begin
-        alloc_slot  = s[SLOT_W-1:0];
-        alloc_found = 1'b1;
+      if (!slot_valid[s] && !(alloc_found && (alloc_slot == s[SLOT_W-1:0]))) begin
+        next_slot  = s[SLOT_W-1:0];
+        next_found = 1'b1;
       end
     end
   end
+
+  // Keep the offered slot while it is not taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_slot  <= {SLOT_W{1'b0}};
+      alloc_found <= 1'b0;
+    end else if (rec_alloc_valid || !alloc_found) begin
+      alloc_slot  <= next_slot;
+      alloc_found <= next_found;
+    end
+  end
   assign rec_alloc_ready = alloc_found;
+  assign rec_pool_empty = &slot_valid[SLOT_N-1:ALB_WALK_N];
   assign ctx_slot = {{(SLOT_W - ALB_WALK_W) {1'b0}}, rec_ctx_walk};
 
   // Drop an allocation whose walk restarts at or before its point in this cycle
