@@ -866,8 +866,10 @@ module alb_walk_engine (
                           (fill_root || fill_link_valid[fill_level_q]);
   assign fill_parent = fill_bypass ? wc_we_fill_index :
                        fill_link_index[fill_level_q*ALB_WC_W+:ALB_WC_W];
+  // A snoop match of the walk now drops the fill, because the walk cache matched the snoop
+  // before this fill reaches it.
   assign fill_fire = fill_valid_q && fill_parent_ok && !wk_rs_valid[fill_walk_q] &&
-                     !inv_now[fill_walk_q];
+                     !inv_now[fill_walk_q] && !rec_hit_walks[fill_walk_q];
 
   assign we_wc_fill_valid = fill_fire;
   assign we_wc_fill_walk = fill_walk_q;
