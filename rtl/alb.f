@@ -17,5 +17,6 @@ rtl/alb_walk_record.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v
+rtl/alb_snoop.v
 rtl/alb_axi_master.v
 rtl/alb_top.v

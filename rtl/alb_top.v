@@ -396,6 +396,7 @@ module alb_top (
   wire sn_wc_inv_valid;
   wire [ALB_LINE_W-1:0] sn_we_inv_line;
   wire sn_we_inv_valid;
+  wire sn_pb_inv_valid;
   assign cq_ax_rd_addr = {ALB_PA_W{1'b0}};
   assign cq_ax_rd_tag = {ALB_RD_TAG_W{1'b0}};
   assign cq_ax_rd_valid = 1'b0;
@@ -424,16 +425,6 @@ module alb_top (
   assign fq_rg_err = 1'b0;
   assign fq_rg_ovf = 1'b0;
   assign fq_rg_tail = {ALB_RING_IDX_W{1'b0}};
-  assign sn_ax_win_line = {(ALB_SNP_WIN_N * ALB_LINE_W) {1'b0}};
-  assign sn_ax_win_valid = {ALB_SNP_WIN_N{1'b0}};
-  assign sn_cc_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_cc_inv_valid = 1'b0;
-  assign sn_lb_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_lb_inv_valid = 1'b0;
-  assign sn_wc_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_wc_inv_valid = 1'b0;
-  assign sn_we_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_we_inv_valid = 1'b0;
 
   alb_regs u_regs (
       .clk(clk),
@@ -560,6 +551,7 @@ module alb_top (
       .cq_inv_asid(cq_inv_asid),
       .cq_inv_vmid(cq_inv_vmid),
       .cq_inv_va(cq_inv_va),
+      .sn_pb_inv_valid(sn_pb_inv_valid),
       .pb_rg_busy(pb_rg_busy)
   );
 
@@ -906,8 +898,28 @@ module alb_top (
   assign cl_sd_vmid = {(ALB_NCLI * ALB_VMID_W) {1'b0}};
   assign cl_sd_va = {(ALB_NCLI * ALB_VA_W) {1'b0}};
 
-  // Snoop port idle until the snoop unit is built
-  assign snp_ac_ready = 1'b0;
-  assign snp_cr_valid = 1'b0;
+  // Snoop unit
+  alb_snoop u_snoop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snp_ac_valid(snp_ac_valid),
+      .snp_ac_ready(snp_ac_ready),
+      .snp_ac_addr(snp_ac_addr),
+      .snp_ac_kind(snp_ac_kind),
+      .snp_cr_valid(snp_cr_valid),
+      .snp_cr_ready(snp_cr_ready),
+      .wc_busy(wc_busy),
+      .sn_lb_inv_valid(sn_lb_inv_valid),
+      .sn_lb_inv_line(sn_lb_inv_line),
+      .sn_cc_inv_valid(sn_cc_inv_valid),
+      .sn_cc_inv_line(sn_cc_inv_line),
+      .sn_wc_inv_valid(sn_wc_inv_valid),
+      .sn_wc_inv_line(sn_wc_inv_line),
+      .sn_we_inv_valid(sn_we_inv_valid),
+      .sn_we_inv_line(sn_we_inv_line),
+      .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_ax_win_valid(sn_ax_win_valid),
+      .sn_ax_win_line(sn_ax_win_line)
+  );
 
 endmodule

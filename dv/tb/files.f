@@ -11,6 +11,7 @@ dv/checkers/alb_intake_chk.sv
 dv/checkers/alb_line_buf_chk.sv
 dv/checkers/alb_pending_chk.sv
 dv/checkers/alb_regs_chk.sv
+dv/checkers/alb_snoop_chk.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_axi_master_bind.sv
@@ -19,5 +20,6 @@ dv/checkers/alb_intake_bind.sv
 dv/checkers/alb_line_buf_bind.sv
 dv/checkers/alb_pending_bind.sv
 dv/checkers/alb_regs_bind.sv
+dv/checkers/alb_snoop_bind.sv
 dv/checkers/alb_walk_cache_bind.sv
 dv/checkers/alb_walk_engine_bind.sv
