@@ -53,66 +53,127 @@ module alb_walk_record (
 
   localparam POINT_N = 8;
 
+  localparam SLOT_P = 1 << SLOT_W;
+
   // Slots below ALB_WALK_N hold each walk's context line, the rest are pooled
   reg [SLOT_N-1:0] slot_valid;
   reg [ALB_LINE_W-1:0] slot_line[0:SLOT_N-1];
   reg [ALB_WALK_W-1:0] slot_walk[0:SLOT_N-1];
   reg [ALB_RP_W-1:0] slot_point[0:SLOT_N-1];
 
-  reg [SLOT_W-1:0] alloc_slot;
+  // Offered slot
+  reg [SLOT_N-1:0] alloc_onehot;
   reg alloc_found;
-  reg [SLOT_W-1:0] next_slot;
-  reg next_found;
-  wire alloc_freed;
-  wire [SLOT_W-1:0] ctx_slot;
+  wire alloc_take;
+  wire [SLOT_P-1:0] slot_cand;
+  wire [SLOT_W-1:0] next_slot;
+  wire next_found;
+
+  // Release registered from the walks
+  reg [ALB_WALK_N-1:0] free_walks_q;
+  reg [ALB_WALK_N*ALB_RP_W-1:0] free_points_q;
   reg [SLOT_N-1:0] slot_free;
+
+  // Allocation of the last cycle, matched against the snoop of that cycle
+  reg last_valid_q;
+  reg [ALB_LINE_W-1:0] last_line_q;
+  reg [ALB_WALK_W-1:0] last_walk_q;
+  reg [ALB_RP_W-1:0] last_point_q;
+  wire last_hit;
+
+  wire [SLOT_W-1:0] ctx_slot;
   reg [SLOT_N-1:0] slot_match;
   reg [SLOT_N-1:0] match_q;
   reg snoop_valid_q;
   reg [ALB_LINE_W-1:0] snoop_line_q;
+  reg compare_valid_q;
   reg [ALB_LINE_W-1:0] compare_line_q;
   reg [ALB_WALK_N*POINT_N-1:0] walk_point_hit;
   integer s;
   integer w;
   integer p;
+  genvar g;
+  genvar n;
 
-  // Find the next free pooled slot one cycle ahead, passing over the one offered now
+  // Find a free pooled slot one cycle ahead, passing over the one offered now
   // The search reads only flops, so the late allocation and release decisions stay off it. A
-  // slot released in a cycle is offered two cycles later.
-  always @(*) begin
-    next_slot  = {SLOT_W{1'b0}};
-    next_found = 1'b0;
-    for (s = SLOT_N - 1; s >= ALB_WALK_N; s = s - 1) begin
-      if (!slot_valid[s] && !(alloc_found && (alloc_slot == s[SLOT_W-1:0]))) begin
-        next_slot  = s[SLOT_W-1:0];
-        next_found = 1'b1;
+  // slot released in a cycle is offered three cycles later.
+  generate
+    for (g = 0; g < SLOT_P; g = g + 1) begin : gen_cand
+      if ((g >= ALB_WALK_N) && (g < SLOT_N)) begin : gen_pool
+        assign slot_cand[g] = !slot_valid[g] && !alloc_onehot[g];
+      end else begin : gen_none
+        assign slot_cand[g] = 1'b0;
       end
     end
-  end
+  endgenerate
+
+  // Search by a tree of pairs, one level per index bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [(SLOT_W+1)*SLOT_P-1:0] tree_any;
+  wire [(SLOT_W+1)*SLOT_P*SLOT_W-1:0] tree_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tree_any[SLOT_P-1:0] = slot_cand;
+  generate
+    for (n = 0; n < SLOT_P; n = n + 1) begin : gen_leaf
+      localparam [SLOT_W-1:0] LEAF_IDX = n;
+      assign tree_idx[n*SLOT_W+:SLOT_W] = LEAF_IDX;
+    end
+    for (g = 1; g <= SLOT_W; g = g + 1) begin : gen_level
+      for (n = 0; n < SLOT_P; n = n + 1) begin : gen_node
+        if (n < (SLOT_P >> g)) begin : gen_pair
+          assign tree_any[g*SLOT_P+n] = tree_any[(g-1)*SLOT_P+2*n] |
+                                        tree_any[(g-1)*SLOT_P+2*n+1];
+          assign tree_idx[(g*SLOT_P+n)*SLOT_W+:SLOT_W] =
+              tree_any[(g-1)*SLOT_P+2*n] ? tree_idx[((g-1)*SLOT_P+2*n)*SLOT_W+:SLOT_W] :
+                                           tree_idx[((g-1)*SLOT_P+2*n+1)*SLOT_W+:SLOT_W];
+        end else begin : gen_empty
+          assign tree_any[g*SLOT_P+n] = 1'b0;
+          assign tree_idx[(g*SLOT_P+n)*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+  assign next_found = tree_any[SLOT_W*SLOT_P];
+  assign next_slot = tree_idx[SLOT_W*SLOT_P*SLOT_W+:SLOT_W];
 
   // Keep the offered slot while it is not taken
+  assign alloc_take = rec_alloc_valid && alloc_found;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_slot  <= {SLOT_W{1'b0}};
-      alloc_found <= 1'b0;
+      alloc_onehot <= {SLOT_N{1'b0}};
+      alloc_found  <= 1'b0;
     end else if (rec_alloc_valid || !alloc_found) begin
-      alloc_slot  <= next_slot;
       alloc_found <= next_found;
+      for (s = 0; s < SLOT_N; s = s + 1) begin
+        alloc_onehot[s] <= next_found && (next_slot == s[SLOT_W-1:0]);
+      end
     end
   end
   assign rec_alloc_ready = alloc_found;
   assign rec_pool_empty = &slot_valid[SLOT_N-1:ALB_WALK_N];
   assign ctx_slot = {{(SLOT_W - ALB_WALK_W) {1'b0}}, rec_ctx_walk};
 
-  // Drop an allocation whose walk restarts at or before its point in this cycle
-  assign alloc_freed = rec_free_walks[rec_alloc_walk] &&
-                       (rec_alloc_point >= rec_free_points[rec_alloc_walk*ALB_RP_W+:ALB_RP_W]);
+  // Register the release, so the late restart decisions end at these flops
+  // A slot stays valid one cycle longer, which can only add a replay, and an allocation made in
+  // the cycle of its walk's restart is released with the rest.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_walks_q  <= {ALB_WALK_N{1'b0}};
+      free_points_q <= {(ALB_WALK_N * ALB_RP_W) {1'b0}};
+    end else begin
+      free_walks_q  <= rec_free_walks;
+      free_points_q <= rec_free_points;
+    end
+  end
 
-  // Select the slots released by restarts and walk ends
+  // Select the slots released
   always @(*) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      slot_free[s] = slot_valid[s] && rec_free_walks[slot_walk[s]] &&
-                     (slot_point[s] >= rec_free_points[slot_walk[s]*ALB_RP_W+:ALB_RP_W]);
+      slot_free[s] = slot_valid[s] && free_walks_q[slot_walk[s]] &&
+                     (slot_point[s] >= free_points_q[slot_walk[s]*ALB_RP_W+:ALB_RP_W]);
     end
   end
 
@@ -121,22 +182,21 @@ module alb_walk_record (
     if (!rst_n) begin
       slot_valid <= {SLOT_N{1'b0}};
     end else begin
-      slot_valid <= slot_valid & ~slot_free;
-      if (rec_alloc_valid && alloc_found && !alloc_freed) begin
-        slot_valid[alloc_slot] <= 1'b1;
-      end
-      if (rec_ctx_valid) begin
-        slot_valid[ctx_slot] <= 1'b1;
+      for (s = 0; s < SLOT_N; s = s + 1) begin
+        slot_valid[s] <= (slot_valid[s] && !slot_free[s]) || (alloc_take && alloc_onehot[s]) ||
+                         (rec_ctx_valid && (ctx_slot == s[SLOT_W-1:0]));
       end
     end
   end
 
   // Slot payload needs no reset because the valid bit qualifies it
   always @(posedge clk) begin
-    if (rec_alloc_valid && alloc_found) begin
-      slot_line[alloc_slot]  <= rec_alloc_line;
-      slot_walk[alloc_slot]  <= rec_alloc_walk;
-      slot_point[alloc_slot] <= rec_alloc_point;
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      if (alloc_take && alloc_onehot[s]) begin
+        slot_line[s]  <= rec_alloc_line;
+        slot_walk[s]  <= rec_alloc_walk;
+        slot_point[s] <= rec_alloc_point;
+      end
     end
     if (rec_ctx_valid) begin
       slot_line[ctx_slot]  <= rec_ctx_line;
@@ -156,30 +216,45 @@ module alb_walk_record (
     end
   end
 
-  // Compare every slot, including the ones written in this cycle
+  // Compare every slot, the context slots written in this cycle included
   always @(*) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      slot_match[s] = snoop_valid_q && slot_valid[s] && !slot_free[s] &&
-                      (slot_line[s] == snoop_line_q);
-    end
-    if (snoop_valid_q && rec_alloc_valid && alloc_found && !alloc_freed &&
-        (rec_alloc_line == snoop_line_q)) begin
-      slot_match[alloc_slot] = 1'b1;
+      slot_match[s] = snoop_valid_q && slot_valid[s] && (slot_line[s] == snoop_line_q);
     end
     if (snoop_valid_q && rec_ctx_valid && (rec_ctx_line == snoop_line_q)) begin
       slot_match[ctx_slot] = 1'b1;
     end
   end
 
+  // Keep the allocation of this cycle for a match in the next
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_line_q  <= {ALB_LINE_W{1'b0}};
+      last_walk_q  <= {ALB_WALK_W{1'b0}};
+      last_point_q <= {ALB_RP_W{1'b0}};
+    end else begin
+      last_valid_q <= alloc_take;
+      if (alloc_take) begin
+        last_line_q  <= rec_alloc_line;
+        last_walk_q  <= rec_alloc_walk;
+        last_point_q <= rec_alloc_point;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_q <= {SLOT_N{1'b0}};
+      compare_valid_q <= 1'b0;
       compare_line_q <= {ALB_LINE_W{1'b0}};
     end else begin
       match_q <= slot_match;
+      compare_valid_q <= snoop_valid_q;
       compare_line_q <= snoop_line_q;
     end
   end
+  assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
 
   // Reduce the matches to the earliest restart point of each walk
   always @(*) begin
@@ -188,6 +263,9 @@ module alb_walk_record (
       if (match_q[s] && slot_valid[s]) begin
         walk_point_hit[slot_walk[s]*POINT_N+slot_point[s]] = 1'b1;
       end
+    end
+    if (last_hit) begin
+      walk_point_hit[last_walk_q*POINT_N+last_point_q] = 1'b1;
     end
   end
 

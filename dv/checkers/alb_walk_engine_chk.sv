@@ -106,9 +106,10 @@ module alb_walk_engine_chk #(
           if (slot_valid[s] && slot_walk[s] == w) slot_owner[w] = 1'b1;
         end
       end
+      // The record releases slots one cycle after the walk ends
       a_free_no_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (wk_state[w] == ST_FREE) |-> !slot_owner[w]);
+        (wk_state[w] == ST_FREE) && ($past(wk_state[w]) == ST_FREE) |-> !slot_owner[w]);
 
       // Beats only for walks waiting on one
       assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
