@@ -187,11 +187,13 @@ module alb_snoop (
   assign sn_we_inv_line = ap_line_q;
   assign sn_pb_inv_valid = ap_valid_q;
 
-  // Hold the line from the AC handshake itself, so a read chosen in that cycle is held too
+  // Hold the line from the cycle after the AC handshake to the CR handshake
+  // A read chosen in the cycle of the AC handshake is not held, to keep the snoop port off the
+  // read issue path. Its fill is poisoned by the application in the next cycle.
   always @(*) begin
     for (i = 0; i < SLOT_N; i = i + 1) begin
-      sn_ax_win_valid[i] = (q_valid[i] && q_inv[i]) || (ac_inv && (tail_q == i[SLOT_W-1:0]));
-      sn_ax_win_line[i*ALB_LINE_W+:ALB_LINE_W] = (ac_inv && (tail_q == i[SLOT_W-1:0])) ? ac_line : q_line[i];
+      sn_ax_win_valid[i] = q_valid[i] && q_inv[i];
+      sn_ax_win_line[i*ALB_LINE_W+:ALB_LINE_W] = q_line[i];
     end
   end
 

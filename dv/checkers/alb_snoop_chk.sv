@@ -50,7 +50,8 @@ module alb_snoop_chk #(
   assign ac_line = ac_addr[PA_W-1:LINE_SHIFT];
   assign ar_line = ar_addr[PA_W-1:LINE_SHIFT];
 
-  // A read is new in the cycle its valid rises or follows a handshake
+  // A read is new in the cycle its valid rises or follows a handshake, and was chosen in the
+  // cycle before
   assign ar_new = ar_valid && (!ar_valid_q || ar_fire_q);
 
   // Count the held lines
@@ -81,15 +82,30 @@ module alb_snoop_chk #(
     end else begin
       snoop_t s;
       snoop_t done;
-      bit done_inv;
       ar_valid_q <= ar_valid;
       ar_fire_q  <= ar_valid && ar_ready;
 
-      // A new read never names a line held when it was chosen
+      // A new read never names a line held in the cycle it was chosen, which starts in the cycle
+      // after the AC handshake
       if (ar_new) begin
         foreach (held_q[i]) begin
           a_no_read : assert (held_q[i] != ar_line)
           else $error("read issued to held line %h", ar_line);
+        end
+      end
+
+      // Take the lines held in this cycle, each with a window for the memory master
+      held_q.delete();
+      foreach (chk_q[i]) begin
+        if (chk_q[i].inv) begin
+          bit seen;
+          seen = 1'b0;
+          for (int w = 0; w < HOLD_N; w++) begin
+            if (win_valid[w] && (win_line[w*LINE_W+:LINE_W] == chk_q[i].line)) seen = 1'b1;
+          end
+          a_window : assert (seen)
+          else $error("held line %h has no window", chk_q[i].line);
+          held_q.push_back(chk_q[i].line);
         end
       end
 
@@ -118,13 +134,11 @@ module alb_snoop_chk #(
       end
 
       // CR in AC order, only after application and the end of the cascade
-      done_inv = 1'b0;
       if (cr_fire) begin
         a_cr_any : assert (chk_q.size() > 0)
         else $error("CR without a snoop");
         if (chk_q.size() > 0) begin
           done = chk_q.pop_front();
-          done_inv = done.inv;
           if (done.inv) begin
             a_cr_applied : assert (done.applied && (done.idle_seen || done.age > CASCADE_CYCLES))
             else $error("CR of line %h before application (age %0d)", done.line, done.age);
@@ -139,13 +153,6 @@ module alb_snoop_chk #(
         s.idle_seen = 1'b0;
         chk_q.push_back(s);
       end
-
-      // Take the held lines as seen by a read chosen in this cycle
-      held_q.delete();
-      foreach (chk_q[i]) begin
-        if (chk_q[i].inv) held_q.push_back(chk_q[i].line);
-      end
-      if (done_inv) held_q.push_back(done.line);
     end
   end
 
@@ -158,22 +165,5 @@ module alb_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N);
   a_cr_pending :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0);
-
-  // Every held line has a window for the memory master
-  always @(posedge clk) begin
-    if (rst_n) begin
-      foreach (chk_q[i]) begin
-        if (chk_q[i].inv) begin
-          bit seen;
-          seen = 1'b0;
-          for (int w = 0; w < HOLD_N; w++) begin
-            if (win_valid[w] && (win_line[w*LINE_W+:LINE_W] == chk_q[i].line)) seen = 1'b1;
-          end
-          a_window : assert (seen)
-          else $error("held line %h has no window", chk_q[i].line);
-        end
-      end
-    end
-  end
 
 endmodule

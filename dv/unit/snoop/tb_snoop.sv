@@ -191,13 +191,12 @@ module tb_snoop;
         end
       end
 
-      // Held lines and their windows, with the AC of this cycle included
+      // Held lines and their windows, from the cycle after the AC handshake
       begin
         logic [LINE_W-1:0] want[$];
         int win_n;
         win_n = 0;
         foreach (sb_q[i]) if (sb_q[i].inv) want.push_back(sb_q[i].line);
-        if (ac_fire && snp_ac_kind) want.push_back(snp_ac_addr[PA_W-1:LINE_SHIFT]);
         for (int w = 0; w < HOLD_N; w++) begin
           if (sn_ax_win_valid[w]) begin
             int k[$];
