@@ -1529,10 +1529,47 @@ responses come in the order of the snoops. An observe snoop changes nothing.
 An invalidating snoop gets its response only after every holder of table
 state has applied it. The block holds the line of each invalidating snoop from
 its AC handshake to its CR handshake, up to 4 at once, and keeps
-``snp_ac_ready`` low while 4 are held. It issues no read to a held line until
-the CR handshake, because a read issued earlier could return the data as it
-was before the write. The snoop path waits on no AXI channel, so a snoop
-completes while the memory is stalled.
+``snp_ac_ready`` low while 4 are held. An observe snoop also takes one of the
+4 places until its CR, so ``snp_ac_ready`` is low while 4 snoops of either
+kind await their CR. The block issues no read to a held line until the CR
+handshake, because a read issued earlier could return the data as it was
+before the write. The hold covers every read whose ``m_axi_arvalid`` rises
+from the second cycle after the AC handshake. A read presented earlier is not
+withdrawn, and its fill is poisoned instead. The snoop path waits on no AXI channel, so a
+snoop completes while the memory is stalled.
+
+Response time
+-------------
+
+The table gives the cycles from the AC handshake to the CR handshake while
+``snp_cr_ready`` is high and no earlier snoop is waiting for its CR. CRs
+leave in AC order, so a snoop can also wait for the CRs ahead of it, one per
+cycle at most.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15
+
+   * - Snoop
+     - Cycles
+   * - Observe
+     - 1
+   * - Invalidating, no walk-cache entry from the line and the walk cache
+       otherwise idle
+     - 5
+   * - Invalidating, walk-cache entries from the line, per depth of the
+       cascade to their children
+     - 1 more
+   * - Invalidating, worst case (deepest cascade, or the walk cache kept busy
+       by INVALs, replacements or other snoops)
+     - 13
+
+A snoop is applied to every holder in the cycle after its AC handshake. Its CR
+can be sent once the record of consumed lines has turned the matching walks
+into replays (three cycles later) and the walk cache has finished the cascade
+that the snoop started. The walk cache reports only that some invalidation is
+in progress, so the block waits until it reports none, but never longer than
+the longest cascade, which ends within 11 cycles of the application.
 
 Holders
 -------
@@ -1571,6 +1608,16 @@ point, the last read it consumes or its last successful AtomicCompare. Its
 result was then valid in memory at that instant. A walk whose own lines are
 rewritten forever by another agent has no progress guarantee, because each
 rewrite may change its answer. Every other walk completes.
+
+A result that has left its walk but whose response is not yet sent is not
+affected by a snoop, and the block keeps no record of its lines. A request can
+attach to a walk only until the walk checks its leaf, and the leaf check is at
+or before the commit point. Requests stay attached when the walk replays, and
+the result is that of the final pass. Every attached request was therefore
+accepted before the commit point, and memory as it stood at that instant lies
+between the request's acceptance and its response, as `Invariants`_ requires.
+Snoops keep the block's own caches coherent. To remove a translation from the
+clients and from responses not yet sent, you issue INVAL and SYNC.
 
 Registers
 =========

@@ -56,16 +56,19 @@ Units
    * - Register file
      - ``alb_regs``
      - APB4 slave with every software-visible register
+   * - Snoop unit
+     - ``alb_snoop``
+     - AC and CR handshakes, 4 snoops from AC to CR in AC order, held lines
+       for the memory master, application to every holder
    * - Common
      - ``alb_fifo``, ``alb_rr_arb``, ``alb_wrr_arb``, ``alb_rr_tree``,
        ``alb_ram_1p``, ``alb_ram_1r1w``
      - FIFO, arbiters and RAM wrappers
 
-The snoop unit, command queue processor, fault queue and hashed walker are
-not built yet. Their inputs to the other units are held idle at the top
-level, and the top-level ports of the snoop and shootdown interfaces are held
-in a defined idle state (``snp_ac_ready``, ``snp_cr_valid`` and
-``cl_sd_valid`` low).
+The command queue processor, fault queue and hashed walker are not built
+yet. Their inputs to the other units are held idle at the top level, and the
+top-level shootdown ports are held in a defined idle state (``cl_sd_valid``
+low).
 
 Signal names
 ============
@@ -73,8 +76,8 @@ Signal names
 A signal between units carries the prefix of the unit that drives it and then
 the prefix of the unit that receives it: ``in_`` (intake), ``pb_`` (pending
 buffer), ``cc_`` (context cache), ``wc_`` (walk cache), ``we_`` (walk engine),
-``lb_`` (line buffer), ``ax_`` (memory master), ``rg_`` (registers), and for
-the units to come ``sn_`` (snoop), ``cq_`` (command queue) and ``fq_`` (fault
+``lb_`` (line buffer), ``ax_`` (memory master), ``rg_`` (registers), ``sn_``
+(snoop), and for the units to come ``cq_`` (command queue) and ``fq_`` (fault
 queue). For example ``pb_cc_lk_valid`` is driven by the pending buffer into
 the context cache. Per-walk and per-client vectors are packed, with index
 ``i`` at ``[i*W +: W]``. A ``_valid`` without a ``_ready`` is always taken by
@@ -254,7 +257,16 @@ pool victim restart from the walk start, and a snoop restarts from its
 earliest matching point. The record holds 256 slots: 16 fixed slots for the
 context lines, one per walk, and a shared pool of 240. A snoop line is
 registered, compared with every slot in the next cycle and reduced per walk
-to its earliest restart point in the cycle after.
+to its earliest restart point in the cycle after. A line recorded in the
+cycle of the compare is matched from a register in the reduce cycle.
+
+The free pooled slot for the next request is chosen one cycle ahead by a tree
+search over the slot flops, and is offered as a one-hot register, so the
+step that issues a request in the cycle of an R beat only enables the
+offered slot. Releases at restarts and walk ends are registered and applied
+one cycle later. A slot that stays valid for that cycle can only add a
+replay. The youngest walk that holds pooled slots replays from its start only
+when every pooled slot is in use.
 
 Context cache
 -------------
@@ -301,6 +313,39 @@ round-robin. An R beat is routed through the ID table to its owner in the
 next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
 time. An AtomicCompare finishes when both its R beat and its B response are
 in.
+
+Snoop unit
+----------
+
+The snoop unit keeps the snoops between AC and CR in a 4-entry ring in AC
+order, each with its line, its kind and an age counter. ``snp_ac_ready`` is a
+flop that is high while fewer than 4 entries will be in use in the next cycle,
+so the first snoop after reset is taken at the second edge. An observe snoop
+is complete when it is written. An invalidating snoop is registered and
+presented in the next cycle to the line buffer, the context cache, the walk
+cache, the record of consumed lines and the pending buffer, which drops its
+context answers in flight and buffered, as it does for an INVAL. The CR of
+the oldest entry leaves once that entry is complete.
+
+An invalidating entry is complete from the cycle after its age reaches 3 with
+``wc_busy`` low, or its age reaches 11. By age 3 the record has turned every
+matching walk into a replay and the line buffer and context cache have
+applied the snoop. ``wc_busy`` is high from the walk cache's match cycle to
+the end of every cascade, so a low value at age 3 or later means that this
+snoop's cascade has ended. An age of 11 covers the deepest cascade, so a walk
+cache kept busy by other work delays a CR by at most that.
+
+Each invalidating entry drives one of the 4 held-line outputs
+(``sn_ax_win_*``) from the cycle after its AC handshake to its CR handshake.
+The outputs come from flops, which keeps the snoop port off the read issue
+path. A read that the memory master chooses in the cycle of the AC handshake
+is not held, and the application in the next cycle poisons its fill.
+
+The record of consumed lines answers a snoop two cycles after it is
+presented. In the second of those cycles the walk engine drops any walk-cache
+fill of a walk that the snoop matches, because the walk cache has already
+compared the snoop with the fill register. Later fills of that walk are
+stopped by its pending restart.
 
 Register file
 -------------
