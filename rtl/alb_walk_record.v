@@ -74,12 +74,17 @@ module alb_walk_record (
   reg [ALB_WALK_N*ALB_RP_W-1:0] free_points_q;
   reg [SLOT_N-1:0] slot_free;
 
-  // Allocation of the last cycle, matched against the snoop of that cycle
+  // Allocation of the last cycle, written to its slot in this cycle
   reg last_valid_q;
+  reg [SLOT_N-1:0] last_onehot_q;
   reg [ALB_LINE_W-1:0] last_line_q;
   reg [ALB_WALK_W-1:0] last_walk_q;
   reg [ALB_RP_W-1:0] last_point_q;
+  wire last_write;
   wire last_hit;
+  reg early_hit_q;
+  reg [ALB_WALK_W-1:0] early_walk_q;
+  reg [ALB_RP_W-1:0] early_point_q;
 
   wire [SLOT_W-1:0] ctx_slot;
   reg [SLOT_N-1:0] slot_match;
@@ -101,7 +106,7 @@ module alb_walk_record (
   generate
     for (g = 0; g < SLOT_P; g = g + 1) begin : gen_cand
       if ((g >= ALB_WALK_N) && (g < SLOT_N)) begin : gen_pool
-        assign slot_cand[g] = !slot_valid[g] && !alloc_onehot[g];
+        assign slot_cand[g] = !slot_valid[g] && !alloc_onehot[g] && !(last_valid_q && last_onehot_q[g]);
       end else begin : gen_none
         assign slot_cand[g] = 1'b0;
       end
@@ -177,13 +182,37 @@ module alb_walk_record (
     end
   end
 
+  // Register each allocation and write its slot in the next cycle
+  // The late request then loads only these flops. An allocation whose walk restarted at or before
+  // its point in the allocation cycle is dropped here by the registered release.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q  <= 1'b0;
+      last_onehot_q <= {SLOT_N{1'b0}};
+      last_line_q   <= {ALB_LINE_W{1'b0}};
+      last_walk_q   <= {ALB_WALK_W{1'b0}};
+      last_point_q  <= {ALB_RP_W{1'b0}};
+    end else begin
+      last_valid_q <= alloc_take;
+      if (alloc_take) begin
+        last_onehot_q <= alloc_onehot;
+        last_line_q   <= rec_alloc_line;
+        last_walk_q   <= rec_alloc_walk;
+        last_point_q  <= rec_alloc_point;
+      end
+    end
+  end
+  assign last_write = last_valid_q &&
+                      !(free_walks_q[last_walk_q] &&
+                        (last_point_q >= free_points_q[last_walk_q*ALB_RP_W+:ALB_RP_W]));
+
   // Update the slots
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= {SLOT_N{1'b0}};
     end else begin
       for (s = 0; s < SLOT_N; s = s + 1) begin
-        slot_valid[s] <= (slot_valid[s] && !slot_free[s]) || (alloc_take && alloc_onehot[s]) ||
+        slot_valid[s] <= (slot_valid[s] && !slot_free[s]) || (last_write && last_onehot_q[s]) ||
                          (rec_ctx_valid && (ctx_slot == s[SLOT_W-1:0]));
       end
     end
@@ -192,10 +221,10 @@ module alb_walk_record (
   // Slot payload needs no reset because the valid bit qualifies it
   always @(posedge clk) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      if (alloc_take && alloc_onehot[s]) begin
-        slot_line[s]  <= rec_alloc_line;
-        slot_walk[s]  <= rec_alloc_walk;
-        slot_point[s] <= rec_alloc_point;
+      if (last_valid_q && last_onehot_q[s]) begin
+        slot_line[s]  <= last_line_q;
+        slot_walk[s]  <= last_walk_q;
+        slot_point[s] <= last_point_q;
       end
     end
     if (rec_ctx_valid) begin
@@ -226,20 +255,16 @@ module alb_walk_record (
     end
   end
 
-  // Keep the allocation of this cycle for a match in the next
+  // Match the allocation being written in the compare cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
-      last_line_q  <= {ALB_LINE_W{1'b0}};
-      last_walk_q  <= {ALB_WALK_W{1'b0}};
-      last_point_q <= {ALB_RP_W{1'b0}};
+      early_hit_q   <= 1'b0;
+      early_walk_q  <= {ALB_WALK_W{1'b0}};
+      early_point_q <= {ALB_RP_W{1'b0}};
     end else begin
-      last_valid_q <= alloc_take;
-      if (alloc_take) begin
-        last_line_q  <= rec_alloc_line;
-        last_walk_q  <= rec_alloc_walk;
-        last_point_q <= rec_alloc_point;
-      end
+      early_hit_q   <= snoop_valid_q && last_write && (last_line_q == snoop_line_q);
+      early_walk_q  <= last_walk_q;
+      early_point_q <= last_point_q;
     end
   end
 
@@ -254,6 +279,7 @@ module alb_walk_record (
       compare_line_q <= snoop_line_q;
     end
   end
+  // Match the allocation of the compare cycle from its register
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
 
   // Reduce the matches to the earliest restart point of each walk
@@ -263,6 +289,9 @@ module alb_walk_record (
       if (match_q[s] && slot_valid[s]) begin
         walk_point_hit[slot_walk[s]*POINT_N+slot_point[s]] = 1'b1;
       end
+    end
+    if (early_hit_q) begin
+      walk_point_hit[early_walk_q*POINT_N+early_point_q] = 1'b1;
     end
     if (last_hit) begin
       walk_point_hit[last_walk_q*POINT_N+last_point_q] = 1'b1;
