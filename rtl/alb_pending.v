@@ -61,6 +61,7 @@ module alb_pending (
     cq_inv_vmid,
     cq_inv_va,
     sn_pb_inv_valid,
+    sn_pb_inv_ctxid,
     pb_rg_busy
 );
 
@@ -189,6 +190,7 @@ module alb_pending (
   input wire [ALB_VA_W-1:0] cq_inv_va;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sn_pb_inv_valid;
+  input wire [ALB_CTXID_W-1:0] sn_pb_inv_ctxid;
 
   output wire pb_rg_busy;
 
@@ -252,6 +254,8 @@ module alb_pending (
   wire lk_accept;
   wire lk_answer;
   wire ctx_flush;
+  reg sn_ctx_hit;
+  reg [PB_SK_W-1:0] sk_off;
   wire lk_hit;
   wire lk_miss;
   wire lk_fault;
@@ -438,8 +442,19 @@ module alb_pending (
   assign lk_accept = pb_cc_lk_valid && cc_pb_lk_ready;
   assign dq_pop = lk_accept;
 
-  // Drop the context answers in flight and buffered on an INVAL or an invalidating snoop
-  assign ctx_flush = cq_inv_valid || sn_pb_inv_valid;
+  // Drop the context answers in flight and buffered on an INVAL, or on a snoop of the line of
+  // one of their entries
+  always @(*) begin
+    sn_ctx_hit = (lk1_valid_q && (lk1_ctxid_q == sn_pb_inv_ctxid)) ||
+                 (lk2_valid_q && (lk2_ctxid_q == sn_pb_inv_ctxid));
+    for (i = 0; i < PB_SK_N; i = i + 1) begin
+      sk_off = i[PB_SK_W-1:0] - sk_rd_q;
+      if ({1'b0, sk_off} < sk_count_q) begin
+        sn_ctx_hit = sn_ctx_hit || (sk_ctxid_q[i] == sn_pb_inv_ctxid);
+      end
+    end
+  end
+  assign ctx_flush = cq_inv_valid || (sn_pb_inv_valid && sn_ctx_hit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

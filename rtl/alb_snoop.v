@@ -10,6 +10,7 @@ module alb_snoop (
     snp_cr_valid,
     snp_cr_ready,
     wc_busy,
+    rg_cc_base,
     sn_lb_inv_valid,
     sn_lb_inv_line,
     sn_cc_inv_valid,
@@ -19,6 +20,7 @@ module alb_snoop (
     sn_we_inv_valid,
     sn_we_inv_line,
     sn_pb_inv_valid,
+    sn_pb_inv_ctxid,
     sn_ax_win_valid,
     sn_ax_win_line
 );
@@ -56,6 +58,11 @@ module alb_snoop (
   // Walk-cache cascade in progress
   input wire wc_busy;
 
+  // Context table base, whose low bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ALB_PA_W-1:0] rg_cc_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Application to the holders
   output wire sn_lb_inv_valid;
   output wire [ALB_LINE_W-1:0] sn_lb_inv_line;
@@ -66,6 +73,7 @@ module alb_snoop (
   output wire sn_we_inv_valid;
   output wire [ALB_LINE_W-1:0] sn_we_inv_line;
   output wire sn_pb_inv_valid;
+  output wire [ALB_CTXID_W-1:0] sn_pb_inv_ctxid;
 
   // Held lines for the read hold of the memory master
   output reg [ALB_SNP_WIN_N-1:0] sn_ax_win_valid;
@@ -84,6 +92,9 @@ module alb_snoop (
   // Application register
   reg ap_valid_q;
   reg [ALB_LINE_W-1:0] ap_line_q;
+  reg ap_table_q;
+  reg [ALB_CTXID_W-1:0] ap_ctxid_q;
+  wire [ALB_LINE_W-1:0] ac_offset;
 
   wire ac_fire;
   wire ac_inv;
@@ -165,14 +176,21 @@ module alb_snoop (
   end
 
   // Apply an invalidating snoop to every holder in the cycle after AC
+  // Find the context entry held in the line, one entry per line of the table
+  assign ac_offset = ac_line - rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ap_valid_q <= 1'b0;
       ap_line_q  <= {ALB_LINE_W{1'b0}};
+      ap_table_q <= 1'b0;
+      ap_ctxid_q <= {ALB_CTXID_W{1'b0}};
     end else begin
       ap_valid_q <= ac_inv;
       if (ac_inv) begin
-        ap_line_q <= ac_line;
+        ap_line_q  <= ac_line;
+        ap_table_q <= (ac_offset[ALB_LINE_W-1:ALB_CTXID_W] == {(ALB_LINE_W - ALB_CTXID_W) {1'b0}});
+        ap_ctxid_q <= ac_offset[ALB_CTXID_W-1:0];
       end
     end
   end
@@ -185,7 +203,8 @@ module alb_snoop (
   assign sn_wc_inv_line = ap_line_q;
   assign sn_we_inv_valid = ap_valid_q;
   assign sn_we_inv_line = ap_line_q;
-  assign sn_pb_inv_valid = ap_valid_q;
+  assign sn_pb_inv_valid = ap_valid_q && ap_table_q;
+  assign sn_pb_inv_ctxid = ap_ctxid_q;
 
   // Hold the line from the cycle after the AC handshake to the CR handshake
   // A read chosen in the cycle of the AC handshake is not held, to keep the snoop port off the

@@ -397,6 +397,7 @@ module alb_top (
   wire [ALB_LINE_W-1:0] sn_we_inv_line;
   wire sn_we_inv_valid;
   wire sn_pb_inv_valid;
+  wire [ALB_CTXID_W-1:0] sn_pb_inv_ctxid;
   assign cq_ax_rd_addr = {ALB_PA_W{1'b0}};
   assign cq_ax_rd_tag = {ALB_RD_TAG_W{1'b0}};
   assign cq_ax_rd_valid = 1'b0;
@@ -552,6 +553,7 @@ module alb_top (
       .cq_inv_vmid(cq_inv_vmid),
       .cq_inv_va(cq_inv_va),
       .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_pb_inv_ctxid(sn_pb_inv_ctxid),
       .pb_rg_busy(pb_rg_busy)
   );
 
@@ -909,6 +911,7 @@ module alb_top (
       .snp_cr_valid(snp_cr_valid),
       .snp_cr_ready(snp_cr_ready),
       .wc_busy(wc_busy),
+      .rg_cc_base(rg_cc_base),
       .sn_lb_inv_valid(sn_lb_inv_valid),
       .sn_lb_inv_line(sn_lb_inv_line),
       .sn_cc_inv_valid(sn_cc_inv_valid),
@@ -918,6 +921,7 @@ module alb_top (
       .sn_we_inv_valid(sn_we_inv_valid),
       .sn_we_inv_line(sn_we_inv_line),
       .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_pb_inv_ctxid(sn_pb_inv_ctxid),
       .sn_ax_win_valid(sn_ax_win_valid),
       .sn_ax_win_line(sn_ax_win_line)
   );

@@ -139,6 +139,7 @@ module tb_mut_pending;
       .cq_inv_vmid        (cq_inv_vmid),
       .cq_inv_va          (cq_inv_va),
       .sn_pb_inv_valid    (1'b0),
+      .sn_pb_inv_ctxid    ('0),
       .pb_rg_busy         (pb_rg_busy)
   );
 

@@ -27,6 +27,8 @@ module tb_snoop;
   logic sn_we_inv_valid;
   logic [LINE_W-1:0] sn_we_inv_line;
   logic sn_pb_inv_valid;
+  logic [15:0] sn_pb_inv_ctxid;
+  logic [PA_W-1:0] rg_cc_base;
   logic [HOLD_N-1:0] sn_ax_win_valid;
   logic [HOLD_N*LINE_W-1:0] sn_ax_win_line;
 
@@ -46,6 +48,7 @@ module tb_snoop;
       .snp_cr_valid   (snp_cr_valid),
       .snp_cr_ready   (snp_cr_ready),
       .wc_busy        (wc_busy),
+      .rg_cc_base     (rg_cc_base),
       .sn_lb_inv_valid(sn_lb_inv_valid),
       .sn_lb_inv_line (sn_lb_inv_line),
       .sn_cc_inv_valid(sn_cc_inv_valid),
@@ -55,6 +58,7 @@ module tb_snoop;
       .sn_we_inv_valid(sn_we_inv_valid),
       .sn_we_inv_line (sn_we_inv_line),
       .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_pb_inv_ctxid(sn_pb_inv_ctxid),
       .sn_ax_win_valid(sn_ax_win_valid),
       .sn_ax_win_line (sn_ax_win_line)
   );
@@ -114,6 +118,7 @@ module tb_snoop;
   int max_held = 0;
   int ready_full_seen = 0;
   bit reset_seen = 1'b0;
+  int pb_applied = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -166,13 +171,20 @@ module tb_snoop;
 
       // Every holder gets the same application, one cycle after its AC
       check((sn_lb_inv_valid == sn_we_inv_valid) && (sn_cc_inv_valid == sn_we_inv_valid) &&
-            (sn_wc_inv_valid == sn_we_inv_valid) && (sn_pb_inv_valid == sn_we_inv_valid),
-            "holders applied together");
+            (sn_wc_inv_valid == sn_we_inv_valid), "holders applied together");
+      check(!sn_pb_inv_valid || sn_we_inv_valid, "pending buffer applied with the holders");
       if (sn_we_inv_valid) begin
         bit found;
         found = 1'b0;
         check((sn_lb_inv_line == sn_we_inv_line) && (sn_cc_inv_line == sn_we_inv_line) &&
               (sn_wc_inv_line == sn_we_inv_line), "holders see one line");
+        begin
+          logic [LINE_W-1:0] offset;
+          offset = sn_we_inv_line - rg_cc_base[PA_W-1:LINE_SHIFT];
+          check(sn_pb_inv_valid == (offset < 65536), "context entry found in the table only");
+          if (sn_pb_inv_valid) check(sn_pb_inv_ctxid == offset[15:0], "context ID of the line");
+          if (sn_pb_inv_valid) pb_applied++;
+        end
         foreach (sb_q[i]) begin
           if (!found && sb_q[i].inv && !sb_q[i].applied) begin
             found = 1'b1;
@@ -304,6 +316,8 @@ module tb_snoop;
     snp_ac_addr = '0;
     snp_ac_kind = 1'b0;
     snp_cr_ready = 1'b0;
+    // The table starts two lines into the pool of snooped lines
+    rg_cc_base = {LINE_W'(64'h0000_1234_5002), 6'h0};
 
     // Leave reset with a snoop waiting
     $display("tb_snoop: AC in the first cycle after reset");
@@ -364,7 +378,9 @@ module tb_snoop;
     end
     drain();
 
-    $display("tb_snoop: %0d snoops, %0d invalidating, %0d CRs", total_ac, total_inv, total_cr);
+    $display("tb_snoop: %0d snoops, %0d invalidating, %0d CRs, %0d in the context table", total_ac,
+             total_inv, total_cr, pb_applied);
+    check(pb_applied > 0, "snoops of context-table lines seen");
     if (failed == 0) $display("PASS tb_snoop: %0d checks", passed);
     else $display("FAIL tb_snoop: %0d of %0d checks failed", failed, passed + failed);
     if (failed != 0) $fatal(1, "tb_snoop failed");
