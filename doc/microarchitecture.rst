@@ -257,16 +257,19 @@ pool victim restart from the walk start, and a snoop restarts from its
 earliest matching point. The record holds 256 slots: 16 fixed slots for the
 context lines, one per walk, and a shared pool of 240. A snoop line is
 registered, compared with every slot in the next cycle and reduced per walk
-to its earliest restart point in the cycle after. A line recorded in the
-cycle of the compare is matched from a register in the reduce cycle.
+to its earliest restart point in the cycle after.
 
-The free pooled slot for the next request is chosen one cycle ahead by a tree
-search over the slot flops, and is offered as a one-hot register, so the
-step that issues a request in the cycle of an R beat only enables the
-offered slot. Releases at restarts and walk ends are registered and applied
-one cycle later. A slot that stays valid for that cycle can only add a
-replay. The youngest walk that holds pooled slots replays from its start only
-when every pooled slot is in use.
+The step that issues a request in the cycle of an R beat loads only a
+register with the request's line, walk and restart point, and the slot is
+written from it in the next cycle. The slot was chosen one cycle ahead by a
+tree search over the slot flops and is held as a one-hot register. A snoop
+compare also matches the register and the request of its own cycle, so no
+line is missed while it is on its way to its slot. Releases at restarts and
+walk ends are registered and applied one cycle later, and they also drop a
+registered request of a walk that restarted at or before its point. A slot
+that stays valid for that cycle can only add a replay. The youngest walk
+that holds pooled slots replays from its start only when every pooled slot is
+in use.
 
 Context cache
 -------------
@@ -323,9 +326,12 @@ flop that is high while fewer than 4 entries will be in use in the next cycle,
 so the first snoop after reset is taken at the second edge. An observe snoop
 is complete when it is written. An invalidating snoop is registered and
 presented in the next cycle to the line buffer, the context cache, the walk
-cache, the record of consumed lines and the pending buffer, which drops its
-context answers in flight and buffered, as it does for an INVAL. The CR of
-the oldest entry leaves once that entry is complete.
+cache and the record of consumed lines. When the line holds a context entry,
+its context ID also goes to the pending buffer, which drops its context
+answers in flight and buffered, as it does for an INVAL, if one of them is for
+that context. A context bundle taken before the snoop could otherwise start a
+walk after the CR. The CR of the oldest entry leaves once that entry is
+complete.
 
 An invalidating entry is complete from the cycle after its age reaches 3 with
 ``wc_busy`` low, or its age reaches 11. By age 3 the record has turned every

@@ -65,6 +65,13 @@ Unit tests
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
        lanes, burst type and result, the hazard hold, plain writes, random
        latency, reordering, interleaving and backpressure
+   * - ``snoop``
+     - A snoop in the first cycle after reset, random AC and CR traffic with
+       backpressure, four held lines and AC refused, a walk cache that stays
+       busy (CR at the cascade bound), mixed kinds on two lines, reset in
+       mid-traffic. A scoreboard checks the application of each snoop, the
+       held lines against the windows, CR order, the earliest and the latest
+       CR
    * - ``mut_*``
      - Directed tests added to kill planted faults (see ``dv/mutants``)
 
