@@ -94,7 +94,10 @@ module alb_snoop (
   reg [ALB_LINE_W-1:0] ap_line_q;
   reg ap_table_q;
   reg [ALB_CTXID_W-1:0] ap_ctxid_q;
-  wire [ALB_LINE_W-1:0] ac_offset;
+  wire [ALB_LINE_W-1:0] base_line;
+  wire [ALB_LINE_W-ALB_CTXID_W-1:0] base_high_next;
+  wire ac_low_below;
+  wire ac_table;
 
   wire ac_fire;
   wire ac_inv;
@@ -177,7 +180,14 @@ module alb_snoop (
 
   // Apply an invalidating snoop to every holder in the cycle after AC
   // Find the context entry held in the line, one entry per line of the table
-  assign ac_offset = ac_line - rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT];
+  // The high part is compared with the base and the base plus one, both from flops, to keep the
+  // long subtraction off the path from the snoop port.
+  assign base_line = rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT];
+  assign base_high_next = base_line[ALB_LINE_W-1:ALB_CTXID_W] + 1'b1;
+  assign ac_low_below = ac_line[ALB_CTXID_W-1:0] < base_line[ALB_CTXID_W-1:0];
+  assign ac_table = ac_low_below ? (ac_line[ALB_LINE_W-1:ALB_CTXID_W] == base_high_next) :
+                                   (ac_line[ALB_LINE_W-1:ALB_CTXID_W] ==
+                                    base_line[ALB_LINE_W-1:ALB_CTXID_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,8 +199,8 @@ module alb_snoop (
       ap_valid_q <= ac_inv;
       if (ac_inv) begin
         ap_line_q  <= ac_line;
-        ap_table_q <= (ac_offset[ALB_LINE_W-1:ALB_CTXID_W] == {(ALB_LINE_W - ALB_CTXID_W) {1'b0}});
-        ap_ctxid_q <= ac_offset[ALB_CTXID_W-1:0];
+        ap_table_q <= ac_table;
+        ap_ctxid_q <= ac_line[ALB_CTXID_W-1:0] - base_line[ALB_CTXID_W-1:0];
       end
     end
   end

@@ -364,6 +364,16 @@ module tb_snoop;
     wait_cycles(2000);
     drain();
 
+    // A table whose base sits below a 64 Ki-line boundary
+    $display("tb_snoop: context table across a 64 Ki-line boundary");
+    rg_cc_base = {LINE_W'(64'h0000_1233_FFFE), 6'h0};
+    traffic_on = 1'b1;
+    line_pool = 6;
+    cr_rate = 80;
+    wait_cycles(1000);
+    drain();
+    rg_cc_base = {LINE_W'(64'h0000_1234_5002), 6'h0};
+
     // Reset in the middle of traffic, then an AC at once
     $display("tb_snoop: reset in mid traffic");
     for (int r = 0; r < 8; r++) begin
