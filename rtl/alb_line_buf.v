@@ -123,6 +123,7 @@ module alb_line_buf (
 
   // Invalidation matches of the previous cycle
   reg [ALB_LB_N-1:0] lb_inv_hit_q;
+  reg [ALB_LB_N-1:0] lb_inv_keep_q;
 
   integer i;
   genvar g;
@@ -165,11 +166,20 @@ module alb_line_buf (
     end
   endgenerate
 
+  // Spare from poisoning a filling line whose read is not yet issued, because the read is held
+  // until the invalidation is over and returns the new data
+  wire [ALB_LB_N-1:0] lb_rd_unissued;
+
+  assign lb_rd_unissued = lb_rd_pend | ((lb_ax_rd_valid && !ax_lb_rd_ready) ?
+      ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_ax_rd_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_inv_hit_q <= {ALB_LB_N{1'b0}};
+      lb_inv_hit_q  <= {ALB_LB_N{1'b0}};
+      lb_inv_keep_q <= {ALB_LB_N{1'b0}};
     end else begin
-      lb_inv_hit_q <= lb_inv_hit;
+      lb_inv_hit_q  <= lb_inv_hit;
+      lb_inv_keep_q <= lb_inv_hit & lb_fill & lb_rd_unissued;
     end
   end
 
@@ -186,7 +196,8 @@ module alb_line_buf (
 
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
-  assign lb_r_poison = lb_poison[ax_lb_r_tag] || lb_inv_apply[ax_lb_r_tag];
+  assign lb_r_poison = lb_poison[ax_lb_r_tag] ||
+      (lb_inv_apply[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
   assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
 
@@ -336,7 +347,8 @@ module alb_line_buf (
           if (lb_inv_apply[i]) begin
             lb_valid[i] <= 1'b0;
           end
-          if (lb_fill[i] && (lb_inv_apply[i] || (lb_r_line_oh[i] && ax_lb_r_err))) begin
+          if (lb_fill[i] && ((lb_inv_apply[i] && !lb_inv_keep_q[i]) ||
+                             (lb_r_line_oh[i] && ax_lb_r_err))) begin
             lb_poison[i] <= 1'b1;
           end
           if (lb_r_line_oh[i] && lb_r_good) begin
