@@ -303,7 +303,10 @@ memory master. In the next cycle the hit beat is read from four RAM banks of
 select. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
-walks still waiting is read again in the same line.
+walks still waiting is read again in the same line. An invalidation poisons a
+filling line only when its read has been accepted by the memory master. A
+read still queued is held there by the snoop or AtomicCompare hold and
+returns the new data.
 
 Memory master
 -------------
