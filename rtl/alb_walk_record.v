@@ -87,6 +87,14 @@ module alb_walk_record (
   reg [ALB_RP_W-1:0] early_point_q;
 
   wire [SLOT_W-1:0] ctx_slot;
+
+  // Context line of a start, written to its slot in the next cycle
+  reg ctx_valid_q;
+  reg [ALB_WALK_W-1:0] ctx_walk_q;
+  reg [ALB_LINE_W-1:0] ctx_line_q;
+  wire ctx_hit;
+  reg ctx_early_hit_q;
+  reg [ALB_WALK_W-1:0] ctx_early_walk_q;
   reg [SLOT_N-1:0] slot_match;
   reg [SLOT_N-1:0] match_q;
   reg snoop_valid_q;
@@ -159,7 +167,7 @@ module alb_walk_record (
   end
   assign rec_alloc_ready = alloc_found;
   assign rec_pool_empty = &slot_valid[SLOT_N-1:ALB_WALK_N];
-  assign ctx_slot = {{(SLOT_W - ALB_WALK_W) {1'b0}}, rec_ctx_walk};
+  assign ctx_slot = {{(SLOT_W - ALB_WALK_W) {1'b0}}, ctx_walk_q};
 
   // Register the release, so the late restart decisions end at these flops
   // A slot stays valid one cycle longer, which can only add a replay, and an allocation made in
@@ -206,6 +214,21 @@ module alb_walk_record (
                       !(free_walks_q[last_walk_q] &&
                         (last_point_q >= free_points_q[last_walk_q*ALB_RP_W+:ALB_RP_W]));
 
+  // Register the context line of a start, which comes late from dispatch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid_q <= 1'b0;
+      ctx_walk_q  <= {ALB_WALK_W{1'b0}};
+      ctx_line_q  <= {ALB_LINE_W{1'b0}};
+    end else begin
+      ctx_valid_q <= rec_ctx_valid;
+      if (rec_ctx_valid) begin
+        ctx_walk_q <= rec_ctx_walk;
+        ctx_line_q <= rec_ctx_line;
+      end
+    end
+  end
+
   // Update the slots
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +236,7 @@ module alb_walk_record (
     end else begin
       for (s = 0; s < SLOT_N; s = s + 1) begin
         slot_valid[s] <= (slot_valid[s] && !slot_free[s]) || (last_write && last_onehot_q[s]) ||
-                         (rec_ctx_valid && (ctx_slot == s[SLOT_W-1:0]));
+                         (ctx_valid_q && (ctx_slot == s[SLOT_W-1:0]));
       end
     end
   end
@@ -227,9 +250,9 @@ module alb_walk_record (
         slot_point[s] <= last_point_q;
       end
     end
-    if (rec_ctx_valid) begin
-      slot_line[ctx_slot]  <= rec_ctx_line;
-      slot_walk[ctx_slot]  <= rec_ctx_walk;
+    if (ctx_valid_q) begin
+      slot_line[ctx_slot]  <= ctx_line_q;
+      slot_walk[ctx_slot]  <= ctx_walk_q;
       slot_point[ctx_slot] <= ALB_RP_CTX;
     end
   end
@@ -245,26 +268,27 @@ module alb_walk_record (
     end
   end
 
-  // Compare every slot, the context slots written in this cycle included
+  // Compare every slot
   always @(*) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
       slot_match[s] = snoop_valid_q && slot_valid[s] && (slot_line[s] == snoop_line_q);
-    end
-    if (snoop_valid_q && rec_ctx_valid && (rec_ctx_line == snoop_line_q)) begin
-      slot_match[ctx_slot] = 1'b1;
     end
   end
 
   // Match the allocation being written in the compare cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_hit_q   <= 1'b0;
-      early_walk_q  <= {ALB_WALK_W{1'b0}};
-      early_point_q <= {ALB_RP_W{1'b0}};
+      early_hit_q      <= 1'b0;
+      early_walk_q     <= {ALB_WALK_W{1'b0}};
+      early_point_q    <= {ALB_RP_W{1'b0}};
+      ctx_early_hit_q  <= 1'b0;
+      ctx_early_walk_q <= {ALB_WALK_W{1'b0}};
     end else begin
-      early_hit_q   <= snoop_valid_q && last_write && (last_line_q == snoop_line_q);
-      early_walk_q  <= last_walk_q;
-      early_point_q <= last_point_q;
+      early_hit_q      <= snoop_valid_q && last_write && (last_line_q == snoop_line_q);
+      early_walk_q     <= last_walk_q;
+      early_point_q    <= last_point_q;
+      ctx_early_hit_q  <= snoop_valid_q && ctx_valid_q && (ctx_line_q == snoop_line_q);
+      ctx_early_walk_q <= ctx_walk_q;
     end
   end
 
@@ -279,8 +303,9 @@ module alb_walk_record (
       compare_line_q <= snoop_line_q;
     end
   end
-  // Match the allocation of the compare cycle from its register
+  // Match the allocation and the start of the compare cycle from their registers
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
+  assign ctx_hit = compare_valid_q && ctx_valid_q && (ctx_line_q == compare_line_q);
 
   // Reduce the matches to the earliest restart point of each walk
   always @(*) begin
@@ -295,6 +320,12 @@ module alb_walk_record (
     end
     if (last_hit) begin
       walk_point_hit[last_walk_q*POINT_N+last_point_q] = 1'b1;
+    end
+    if (ctx_early_hit_q) begin
+      walk_point_hit[ctx_early_walk_q*POINT_N+ALB_RP_CTX] = 1'b1;
+    end
+    if (ctx_hit) begin
+      walk_point_hit[ctx_walk_q*POINT_N+ALB_RP_CTX] = 1'b1;
     end
   end
 
