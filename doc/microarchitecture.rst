@@ -262,8 +262,9 @@ to its earliest restart point in the cycle after.
 The step that issues a request in the cycle of an R beat loads only a
 register with the request's line, walk and restart point, and the slot is
 written from it in the next cycle. The slot was chosen one cycle ahead by a
-tree search over the slot flops and is held as a one-hot register. A snoop
-compare also matches the register and the request of its own cycle, so no
+tree search over the slot flops and is held as a one-hot register. The
+context line of a walk start is registered the same way. A snoop compare also
+matches these registers and the request and start of its own cycle, so no
 line is missed while it is on its way to its slot. Releases at restarts and
 walk ends are registered and applied one cycle later, and they also drop a
 registered request of a walk that restarted at or before its point. A slot
