@@ -66,14 +66,14 @@ Units
      - ``alb_cmdq``, ``alb_sd_queue``
      - Ring fetch up to two lines ahead, INVAL broadcast, SYNC, completion
        write, 16 shootdown ports with 4 shootdowns per client
+   * - Snoop unit
+     - ``alb_snoop``
+     - AC and CR handshakes, 4 snoops from AC to CR in AC order, held lines
+       for the memory master, application to every holder
    * - Common
      - ``alb_fifo``, ``alb_rr_arb``, ``alb_wrr_arb``, ``alb_rr_tree``,
        ``alb_ram_1p``, ``alb_ram_1r1w``
      - FIFO, arbiters and RAM wrappers
-
-The snoop unit is not built yet. Its inputs to the other units are held idle
-at the top level, and the snoop port is held in a defined idle state
-(``snp_ac_ready`` and ``snp_cr_valid`` low).
 
 Signal names
 ============
@@ -81,9 +81,8 @@ Signal names
 A signal between units carries the prefix of the unit that drives it and then
 the prefix of the unit that receives it: ``in_`` (intake), ``pb_`` (pending
 buffer), ``cc_`` (context cache), ``wc_`` (walk cache), ``we_`` (walk engine),
-``lb_`` (line buffer), ``ax_`` (memory master), ``rg_`` (registers), and for
-the units to come ``sn_`` (snoop), ``cq_`` (command queue) and ``fq_`` (fault
-queue). For example ``pb_cc_lk_valid`` is driven by the pending buffer into
+``lb_`` (line buffer), ``ax_`` (memory master), ``rg_`` (registers), ``sn_``
+(snoop), ``cq_`` (command queue) and ``fq_`` (fault queue). For example ``pb_cc_lk_valid`` is driven by the pending buffer into
 the context cache. Per-walk and per-client vectors are packed, with index
 ``i`` at ``[i*W +: W]``. A ``_valid`` without a ``_ready`` is always taken by
 the receiver.
@@ -286,6 +285,19 @@ context lines, one per walk, and a shared pool of 240. A snoop line is
 registered, compared with every slot in the next cycle and reduced per walk
 to its earliest restart point in the cycle after.
 
+The step that issues a request in the cycle of an R beat loads only a
+register with the request's line, walk and restart point, and the slot is
+written from it in the next cycle. The slot was chosen one cycle ahead by a
+tree search over the slot flops and is held as a one-hot register. The
+context line of a walk start is registered the same way. A snoop compare also
+matches these registers and the request and start of its own cycle, so no
+line is missed while it is on its way to its slot. Releases at restarts and
+walk ends are registered and applied one cycle later, and they also drop a
+registered request of a walk that restarted at or before its point. A slot
+that stays valid for that cycle can only add a replay. The youngest walk
+that holds pooled slots replays from its start only when every pooled slot is
+in use.
+
 Hashed walks
 ------------
 
@@ -372,7 +384,10 @@ memory master. In the next cycle the hit beat is read from four RAM banks of
 select. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
-walks still waiting is read again in the same line.
+walks still waiting is read again in the same line. An invalidation poisons a
+filling line only when its read has been accepted by the memory master. A
+read still queued is held there by the snoop or AtomicCompare hold and
+returns the new data.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line
@@ -423,6 +438,42 @@ ignored. Clearing ``FQ_CTRL.EN`` drops the records that have not reached the
 write stage. A record already in the write stage is still written, because
 the write port holds its valid until the handshake. The unit never has more
 than 8 writes in flight, ignored ones included.
+
+Snoop unit
+----------
+
+The snoop unit keeps the snoops between AC and CR in a 4-entry ring in AC
+order, each with its line, its kind and an age counter. ``snp_ac_ready`` is a
+flop that is high while fewer than 4 entries will be in use in the next cycle,
+so the first snoop after reset is taken at the second edge. An observe snoop
+is complete when it is written. An invalidating snoop is registered and
+presented in the next cycle to the line buffer, the context cache, the walk
+cache and the record of consumed lines. When the line holds a context entry,
+its context ID also goes to the pending buffer, which drops its context
+answers in flight and buffered, as it does for an INVAL, if one of them is for
+that context. A context bundle taken before the snoop could otherwise start a
+walk after the CR. The CR of the oldest entry leaves once that entry is
+complete.
+
+An invalidating entry is complete from the cycle after its age reaches 3 with
+``wc_busy`` low, or its age reaches 11. By age 3 the record has turned every
+matching walk into a replay and the line buffer and context cache have
+applied the snoop. ``wc_busy`` is high from the walk cache's match cycle to
+the end of every cascade, so a low value at age 3 or later means that this
+snoop's cascade has ended. An age of 11 covers the deepest cascade, so a walk
+cache kept busy by other work delays a CR by at most that.
+
+Each invalidating entry drives one of the 4 held-line outputs
+(``sn_ax_win_*``) from the cycle after its AC handshake to its CR handshake.
+The outputs come from flops, which keeps the snoop port off the read issue
+path. A read that the memory master chooses in the cycle of the AC handshake
+is not held, and the application in the next cycle poisons its fill.
+
+The record of consumed lines answers a snoop two cycles after it is
+presented. In the second of those cycles the walk engine drops any walk-cache
+fill of a walk that the snoop matches, because the walk cache has already
+compared the snoop with the fill register. Later fills of that walk are
+stopped by its pending restart.
 
 Register file
 -------------

@@ -414,18 +414,8 @@ module alb_top (
   wire sn_wc_inv_valid;
   wire [ALB_LINE_W-1:0] sn_we_inv_line;
   wire sn_we_inv_valid;
-
-  // Hold the snoop inputs of the holders idle
-  assign sn_ax_win_line = {(ALB_SNP_WIN_N * ALB_LINE_W) {1'b0}};
-  assign sn_ax_win_valid = {ALB_SNP_WIN_N{1'b0}};
-  assign sn_cc_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_cc_inv_valid = 1'b0;
-  assign sn_lb_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_lb_inv_valid = 1'b0;
-  assign sn_wc_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_wc_inv_valid = 1'b0;
-  assign sn_we_inv_line = {ALB_LINE_W{1'b0}};
-  assign sn_we_inv_valid = 1'b0;
+  wire sn_pb_inv_valid;
+  wire [ALB_CTXID_W-1:0] sn_pb_inv_ctxid;
 
   alb_regs u_regs (
       .clk(clk),
@@ -552,6 +542,8 @@ module alb_top (
       .cq_inv_asid(cq_inv_asid),
       .cq_inv_vmid(cq_inv_vmid),
       .cq_inv_va(cq_inv_va),
+      .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_pb_inv_ctxid(sn_pb_inv_ctxid),
       .pb_rg_busy(pb_rg_busy),
       .we_pb_res_s2(we_pb_res_s2),
       .we_pb_res_addr(we_pb_res_addr),
@@ -1002,8 +994,30 @@ module alb_top (
       .cl_sd_ack(cl_sd_ack)
   );
 
-  // Snoop port idle until the snoop unit is built
-  assign snp_ac_ready = 1'b0;
-  assign snp_cr_valid = 1'b0;
+  // Snoop unit
+  alb_snoop u_snoop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snp_ac_valid(snp_ac_valid),
+      .snp_ac_ready(snp_ac_ready),
+      .snp_ac_addr(snp_ac_addr),
+      .snp_ac_kind(snp_ac_kind),
+      .snp_cr_valid(snp_cr_valid),
+      .snp_cr_ready(snp_cr_ready),
+      .wc_busy(wc_busy),
+      .rg_cc_base(rg_cc_base),
+      .sn_lb_inv_valid(sn_lb_inv_valid),
+      .sn_lb_inv_line(sn_lb_inv_line),
+      .sn_cc_inv_valid(sn_cc_inv_valid),
+      .sn_cc_inv_line(sn_cc_inv_line),
+      .sn_wc_inv_valid(sn_wc_inv_valid),
+      .sn_wc_inv_line(sn_wc_inv_line),
+      .sn_we_inv_valid(sn_we_inv_valid),
+      .sn_we_inv_line(sn_we_inv_line),
+      .sn_pb_inv_valid(sn_pb_inv_valid),
+      .sn_pb_inv_ctxid(sn_pb_inv_ctxid),
+      .sn_ax_win_valid(sn_ax_win_valid),
+      .sn_ax_win_line(sn_ax_win_line)
+  );
 
 endmodule

@@ -153,6 +153,8 @@ module tb_mut_pending;
       .cq_inv_asid        (cq_inv_asid),
       .cq_inv_vmid        (cq_inv_vmid),
       .cq_inv_va          (cq_inv_va),
+      .sn_pb_inv_valid    (1'b0),
+      .sn_pb_inv_ctxid    ('0),
       .pb_rg_busy         (pb_rg_busy),
       .we_pb_res_s2       (1'b0),
       .we_pb_res_addr     ({ALB_PA_W{1'b0}}),
