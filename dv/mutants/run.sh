@@ -9,7 +9,8 @@ usage() {
 Usage: bash dv/mutants/run.sh [--table FILE] [--limit SECONDS] [--prove] [ID...]
 
 Each row of the table is applied to its own copy of the repository under
-build/mutants/ID, and the row's unit test runs there. A mutant is killed when
+build/mutants/ID, and the row's test runs there: a unit test, or a top-level
+test written top:NAME. A mutant is killed when
 the test fails for any reason but a build error or the wall-clock limit, which
 is three times the test's own time on the unmodified design plus 60 seconds
 unless --limit is given. The run fails when a mutant that is not waived
@@ -76,14 +77,20 @@ copy_repo() {
 build_check() {
   local dir=$1 test=$2 file=$3 module
   module=$(awk '/^module / { sub(/^module +/, ""); sub(/[^A-Za-z0-9_].*$/, ""); print; exit }' "$dir/$file")
+  local list="dv/unit/$test/files.f"
+  [ "${test#top:}" != "$test" ] && list=rtl/alb.f
   (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-    $(grep -E '^rtl/.*\.v$' "dv/unit/$test/files.f") --top-module "$module")
+    $(grep -E '^rtl/.*\.v$' "$list") --top-module "$module")
 }
 
 # Run a unit test under the time limit
 run_test() {
   local dir=$1 test=$2 seconds=$3
-  (cd "$dir" && timeout --kill-after=10 "$seconds" make -s unit UNIT="$test" SEED=1)
+  if [ "${test#top:}" != "$test" ]; then
+    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s top TEST="${test#top:}" SEED=1)
+  else
+    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s unit UNIT="$test" SEED=1)
+  fi
 }
 
 # Give the testbench's closing line, or the last line it printed
@@ -185,9 +192,9 @@ if ! copy_repo "$build/unmodified"; then
 fi
 for test in $(cut -f6 "$rows" | sort -u); do
   [ "$test" = "-" ] && continue
-  log=$build/unmodified/$test.log
+  log=$build/unmodified/${test#top:}.log
   t0=$SECONDS
-  if [ ! -f "dv/unit/$test/files.f" ]; then
+  if [ "${test#top:}" = "$test" ] && [ ! -f "dv/unit/$test/files.f" ]; then
     echo "  $test: no such unit test"
     base_ok[$test]=0
     continue
@@ -234,7 +241,9 @@ while IFS=$'\t' read -r id file old new kind test status; do
     unrun=$((unrun + 1))
     continue
   fi
-  if ! grep -qxF "$file" "dv/unit/$test/files.f"; then
+  list="dv/unit/$test/files.f"
+  [ "${test#top:}" != "$test" ] && list=rtl/alb.f
+  if ! grep -qxF "$file" "$list"; then
     echo "$id  CANNOT RUN  $test does not read $file"
     problems+=("$id: $test does not read $file")
     unrun=$((unrun + 1))
