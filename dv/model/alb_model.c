@@ -400,14 +400,14 @@ static int access_allowed(uint64_t bits, uint32_t acc)
 }
 
 /* Fetch and check the context entry */
-static uint32_t context_fetch(eval_t *ev, uint32_t ctxid, ctx_t *c)
+static uint32_t context_read(eval_t *ev, uint32_t ctxid, ctx_t *c, int check_enable)
 {
     uint64_t base;
     uint32_t num;
     uint32_t probe;
 
     memset(c, 0, sizeof(*c));
-    if ((read_reg(ev, ALB_REG_CTRL) & 1u) == 0)
+    if (check_enable && (read_reg(ev, ALB_REG_CTRL) & 1u) == 0)
         return fail(ev, ALB_FAULT_DISABLED, "CTRL.EN clear");
 
     base = ((uint64_t)(read_reg(ev, ALB_REG_CTX_BASE_HI) & 0x00FFFFFFu) << 32) |
@@ -460,6 +460,11 @@ static uint32_t context_fetch(eval_t *ev, uint32_t ctxid, ctx_t *c)
             return fail(at(ev, 0, 0, 0, c->addr), ALB_FAULT_CONTEXT, "context %u HORDER[%u] code %u", ctxid, probe, code);
     }
     return ALB_FAULT_NONE;
+}
+
+static uint32_t context_fetch(eval_t *ev, uint32_t ctxid, ctx_t *c)
+{
+    return context_read(ev, ctxid, c, 1);
 }
 
 /*
@@ -1011,7 +1016,8 @@ static void ring_advance(uint32_t tail, uint64_t cycle)
         uint64_t high = image_current((base + 16ull * ring_tail + 8) & PA_MASK);
         uint32_t op = (uint32_t)(low & 0xFF);
 
-        if (op == 0x01) {
+        /* Skip an INVAL of an illegal scope, which is never executed */
+        if (op == 0x01 && ((low >> 8) & 7) <= ALB_SCOPE_ALL) {
             inval_t *entry = inval_append(KIND_INVAL, cycle);
             entry->scope = (uint32_t)((low >> 8) & 7);
             entry->ctxid = (uint32_t)((low >> 16) & 0xFFFF);
@@ -1146,10 +1152,14 @@ static int inval_covers(const inval_t *inval, uint32_t ctxid, uint64_t va, uint3
     if (inval->scope == ALB_SCOPE_CTX)
         return inval->ctxid == ctxid;
 
+    /* A context or disabled fault carries no ASID or VMID */
+    if (fault == ALB_FAULT_CONTEXT || fault == ALB_FAULT_DISABLED)
+        return 0;
+
     /* Read the context as it stood when the INVAL was issued */
     memset(&ev, 0, sizeof(ev));
     ev.t = inval->cycle;
-    if (context_fetch(&ev, ctxid, &c))
+    if (context_read(&ev, ctxid, &c, 0))
         return 0;
     vmid = c.s2mode == ALB_S2_BARE ? 0 : c.vmid;
     if (inval->vmid != vmid)
@@ -1163,6 +1173,24 @@ static int inval_covers(const inval_t *inval, uint32_t ctxid, uint64_t va, uint3
     if (inval->scope == ALB_SCOPE_VA)
         return ((inval->va ^ va) >> inval_shift(&c, fault, span)) == 0;
     return 0;
+}
+
+int alb_model_in_scope(uint32_t scope, uint32_t cmd_ctxid, uint32_t asid, uint32_t vmid, uint64_t cmd_va,
+                       uint32_t ctxid, uint64_t va, uint32_t fault, uint32_t span, uint64_t cycle)
+{
+    inval_t inval;
+
+    memset(&inval, 0, sizeof(inval));
+    inval.kind = KIND_INVAL;
+    inval.scope = scope;
+    inval.ctxid = cmd_ctxid & 0xFFFF;
+    inval.asid = asid & 0xFFFF;
+    inval.vmid = vmid & 0x3FFF;
+    inval.va = cmd_va;
+    inval.cycle = cycle;
+    if (scope > ALB_SCOPE_ALL)
+        return 0;
+    return inval_covers(&inval, ctxid & 0xFFFF, va, fault, span);
 }
 
 /* Whether memory holds every A/D update of the walk by cycle t */

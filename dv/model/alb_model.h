@@ -66,7 +66,8 @@ extern "C" {
  * AtomicCompare is kept with its cycle, and a write takes effect at its own
  * cycle. Register writes carry the register's new 32-bit value. A write of
  * CMDQ_TAIL logs the INVAL and SYNC commands that it makes visible, read
- * from the ring as it stands at that call.
+ * from the ring as it stands at that call. An INVAL with an illegal scope is
+ * not logged.
  */
 void alb_model_reset(void);
 void alb_mem_write64(uint64_t addr, uint64_t data, uint64_t cycle);
@@ -121,6 +122,16 @@ void alb_model_inval(uint32_t scope, uint32_t ctxid, uint32_t asid, uint32_t vmi
 int alb_model_shootdown(uint32_t client, uint32_t scope, uint32_t ctxid, uint32_t asid,
                         uint32_t vmid, uint64_t va, uint64_t cycle);
 void alb_model_sync(uint64_t cycle);
+
+/*
+ * Whether a response (context, VA, fault and span) lies in the scope of an
+ * INVAL with the given fields, by the context as it stood at cycle. A
+ * translation matches scope VA inside its span page, and a fault inside the
+ * largest leaf of its context's mode. A context or disabled fault matches
+ * only scopes context and all.
+ */
+int alb_model_in_scope(uint32_t scope, uint32_t cmd_ctxid, uint32_t asid, uint32_t vmid, uint64_t cmd_va,
+                       uint32_t ctxid, uint64_t va, uint32_t fault, uint32_t span, uint64_t cycle);
 
 /*
  * Block reset, options and other checks. alb_model_dut_reset returns the

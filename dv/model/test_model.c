@@ -913,6 +913,22 @@ static void test_inval(void)
     alb_model_sync(9200);
     response("second SYNC covers the INVAL ALL", 0, 5, 0, 0x0000001234567000ull, 0, 8950, 9300, F_NONE,
              0x12346, S4K, S4K, 0xD7);
+
+    /* Scope of held translations and faults */
+    result(alb_model_in_scope(0, 0, 0x11, 0, 0x40700000ull, 0, 0x40603000ull, F_NONE, S2M, 9400) == 1,
+           "INVAL by VA covers a 2 MiB span", "missed");
+    result(alb_model_in_scope(0, 0, 0x11, 0, 0x40700000ull, 0, 0x40603000ull, F_NONE, S4K, 9400) == 0,
+           "INVAL by VA misses another 4 KiB page", "matched");
+    result(alb_model_in_scope(0, 0, 0x11, 0, 0x3FF00000ull, 0, 0x1A00000ull, F_PAGE, 0, 9400) == 1,
+           "INVAL by VA covers a fault inside the 1 GiB leaf of Sv39", "missed");
+    result(alb_model_in_scope(0, 0, 0x11, 0, 0x40000000ull, 0, 0x1A00000ull, F_PAGE, 0, 9400) == 0,
+           "INVAL by VA misses a fault in another 1 GiB slot of Sv39", "matched");
+    result(alb_model_in_scope(1, 0, 0x11, 0, 0, 3, 0x1A00000ull, F_CONTEXT, 0, 9400) == 0,
+           "INVAL by ASID misses a context fault", "matched");
+    result(alb_model_in_scope(3, 3, 0x11, 0, 0, 3, 0x1A00000ull, F_CONTEXT, 0, 9400) == 1,
+           "INVAL by context covers a context fault", "missed");
+    result(alb_model_in_scope(5, 3, 0x11, 0, 0, 3, 0x1A00000ull, F_NONE, S4K, 9400) == 0,
+           "illegal scope covers nothing", "matched");
 }
 
 int main(void)
