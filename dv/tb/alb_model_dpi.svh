@@ -23,3 +23,21 @@ import "DPI-C" function int alb_model_expect(input int unsigned ctxid, input lon
                                              output int unsigned size, output int unsigned span,
                                              output int unsigned perm);
 import "DPI-C" function void alb_model_dut_reset(input longint unsigned cycle);
+
+// Commands and fault records
+import "DPI-C" function int alb_model_shootdown(input int unsigned client, input int unsigned scope,
+                                                input int unsigned ctxid, input int unsigned asid,
+                                                input int unsigned vmid, input longint unsigned va,
+                                                input longint unsigned cycle);
+import "DPI-C" function void alb_model_sync(input longint unsigned cycle);
+import "DPI-C" function int alb_model_in_scope(input int unsigned scope, input int unsigned cmd_ctxid,
+                                               input int unsigned asid, input int unsigned vmid,
+                                               input longint unsigned cmd_va, input int unsigned ctxid,
+                                               input longint unsigned va, input int unsigned fault,
+                                               input int unsigned span, input longint unsigned cycle);
+import "DPI-C" function int alb_model_check_record(input int unsigned client, input int unsigned tag,
+                                                   input int unsigned ctxid, input longint unsigned va,
+                                                   input int unsigned acc, input longint unsigned t_accept,
+                                                   input longint unsigned t_rsp, input longint unsigned word0,
+                                                   input longint unsigned word1, input longint unsigned word2,
+                                                   input longint unsigned word3);

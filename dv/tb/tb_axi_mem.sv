@@ -69,6 +69,9 @@ module tb_axi_mem
   bit verbose;
   bit amo_trace;
 
+  // Extra B latency of AtomicCompares
+  int unsigned amo_b_extra;
+
   // Command ring window, empty while the tests leave the ring unused
   longint unsigned cmdq_lo;
   longint unsigned cmdq_hi;
@@ -363,6 +366,7 @@ module tb_axi_mem
         r.error_beat = 0;
         rd_q.push_back(r);
         b.amo = 1;
+        b.due += 64'(amo_b_extra);
       end else begin
         for (int k = 0; k <= int'(a.len); k++) begin
           w = w_q.pop_front();

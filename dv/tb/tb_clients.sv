@@ -46,7 +46,9 @@ module tb_clients
   int unsigned extra_pulses[N];
   int unsigned limit[N];
   int unsigned sd_ready_pct = 80;
-  int unsigned sd_ack_pct = 30;
+  int unsigned sd_delay_min[N];
+  int unsigned sd_delay_max[N];
+  bit sd_block[N];
   bit drive_in_reset;
   longint unsigned seed = 1;
   bit quiet;
@@ -80,12 +82,53 @@ module tb_clients
   int unsigned credits_held[N];
   int unsigned buf_used[N];
   int unsigned unreported[N];
-  int unsigned sd_pending[N];
   int unsigned sd_seen[N];
   int unsigned tag_next[N];
 
   longint unsigned rng;
   int unsigned gap_left[N];
+
+  // TLB slice: every translation and fault received, until a shootdown drops it
+  typedef struct {
+    bit [15:0] ctxid;
+    bit [63:0] va;
+    bit [2:0] span;
+    bit [3:0] fault;
+    longint unsigned cycle;
+  } held_t;
+
+  typedef struct {
+    bit [2:0] scope;
+    bit [15:0] ctxid;
+    bit [15:0] asid;
+    bit [13:0] vmid;
+    bit [63:0] va;
+    longint unsigned cycle;
+    longint unsigned due;
+  } shootdown_t;
+
+  // Fault response, for the fault-record check
+  typedef struct {
+    int unsigned client;
+    int unsigned tag;
+    bit [15:0] ctxid;
+    bit [63:0] va;
+    bit [1:0] acc;
+    int unsigned fault;
+    longint unsigned t_accept;
+    longint unsigned t_rsp;
+    bit loose;
+  } fault_rsp_t;
+
+  int unsigned tlb_max = 512;
+  held_t tlb[N][$];
+  shootdown_t sd_q[N][$];
+  int unsigned sd_acked[N];
+  longint unsigned sd_last_ack_cycle;
+  longint unsigned sd_last_handshake_cycle;
+  int unsigned tlb_dropped;
+  fault_rsp_t fault_log[$];
+  bit log_faults;
 
   function automatic int unsigned draw(int unsigned n);
     if (n == 0) return 0;
@@ -107,6 +150,8 @@ module tb_clients
       slots[i] = 15;
       drain_pct[i] = 100;
       release_pct[i] = 100;
+      sd_delay_min[i] = 0;
+      sd_delay_max[i] = 8;
       hold[i] = 0;
       extra_pulses[i] = 0;
       limit[i] = ALB_CCFG_LIMIT_RESET;
@@ -226,6 +271,12 @@ module tb_clients
       tb_fail($sformatf("client %0d tag %0d ctx %0d va %h: ppn %h, test expects %h", i, tag, r.ctxid,
                         r.va, ppn, r.exp_ppn));
 
+    // Hold the result, and log a recorded fault for the fault queue
+    hold_result(i, r, fault, span);
+    if (log_faults && fault != ALB_FAULT_NONE && fault != ALB_FAULT_DISABLED)
+      fault_log.push_back('{i, tag, r.ctxid, r.va, r.acc, fault, out_cycle[i][tag], cycle_now,
+                            r.err_check || r.no_model});
+
     // An A/D update covering the request is in memory before its response
     if (r.amo_check && fault == 0) begin
       if (!amo_done_cycle.exists(r.amo_addr))
@@ -235,6 +286,54 @@ module tb_clients
         tb_fail($sformatf("client %0d tag %0d: response at %0d, AtomicCompare of %h at %0d", i, tag,
                           cycle_now, r.amo_addr, amo_done_cycle[r.amo_addr]));
     end
+  endfunction
+
+  function automatic void hold_result(int unsigned i, req_t r, int unsigned fault, int unsigned span);
+    held_t h;
+    h.ctxid = r.ctxid;
+    h.va = r.va & ~64'hFFF;
+    h.span = 3'(span);
+    h.fault = 4'(fault);
+    h.cycle = cycle_now;
+    tlb[i].push_back(h);
+    if (tlb[i].size() > tlb_max) void'(tlb[i].pop_front());
+  endfunction
+
+  // Drop every held result in the scope of a shootdown, received up to its handshake
+  function automatic void apply_shootdown(int unsigned i, shootdown_t sd);
+    int unsigned kept;
+    held_t keep[$];
+    foreach (tlb[i][k]) begin
+      if (tlb[i][k].cycle <= sd.cycle &&
+          alb_model_in_scope(sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va, tlb[i][k].ctxid,
+                             tlb[i][k].va, tlb[i][k].fault, tlb[i][k].span, cycle_now) != 0)
+        tlb_dropped++;
+      else keep.push_back(tlb[i][k]);
+    end
+    tlb[i] = keep;
+  endfunction
+
+  // Take one shootdown at its handshake
+  function automatic void take_shootdown(int unsigned i);
+    shootdown_t sd;
+    sd.scope = sd_scope[i*ALB_SCOPE_W+:ALB_SCOPE_W];
+    sd.ctxid = sd_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W];
+    sd.asid = sd_asid[i*ALB_ASID_W+:ALB_ASID_W];
+    sd.vmid = sd_vmid[i*ALB_VMID_W+:ALB_VMID_W];
+    sd.va = sd_va[i*ALB_VA_W+:ALB_VA_W];
+    sd.cycle = cycle_now;
+    sd.due = cycle_now + 64'(sd_delay_min[i]) +
+        64'(draw(sd_delay_max[i] >= sd_delay_min[i] ? sd_delay_max[i] - sd_delay_min[i] + 1 : 1));
+    sd_seen[i]++;
+    sd_last_handshake_cycle = cycle_now;
+    if (sd.scope > ALB_SCOPE_ALL)
+      tb_fail($sformatf("client %0d: shootdown with illegal scope %0d", i, sd.scope));
+    if (alb_model_shootdown(i, sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va, cycle_now) != 0)
+      tb_fail($sformatf("client %0d: %s", i, alb_model_last_error()));
+    if (!quiet)
+      $display("[%0d] client %0d: shootdown scope %0d ctx %0d asid %0d vmid %0d va %h", cycle_now, i,
+               sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va);
+    sd_q[i].push_back(sd);
   endfunction
 
   // Record one accepted request
@@ -315,7 +414,8 @@ module tb_clients
         credits_held[i] = 0;
         buf_used[i] = 0;
         unreported[i] = slots[i] + extra_pulses[i];
-        sd_pending[i] = 0;
+        sd_q[i].delete();
+        tlb[i].delete();
         gap_left[i] = 0;
         if (armed[i]) begin
           present(i, armed_req[i]);
@@ -360,20 +460,14 @@ module tb_clients
           rsp_credit[i] <= 0;
         end
 
-        // Shootdowns, acked in order
-        if (sd_valid[i] && sd_ready[i]) begin
-          sd_pending[i]++;
-          sd_seen[i]++;
-          if (!quiet)
-            $display("[%0d] client %0d: shootdown scope %0d ctx %0d asid %0d vmid %0d va %h", cycle_now,
-                     i, sd_scope[i*ALB_SCOPE_W+:ALB_SCOPE_W], sd_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W],
-                     sd_asid[i*ALB_ASID_W+:ALB_ASID_W], sd_vmid[i*ALB_VMID_W+:ALB_VMID_W],
-                     sd_va[i*ALB_VA_W+:ALB_VA_W]);
-        end
-        sd_ready[i] <= draw(100) < sd_ready_pct;
-        if (sd_pending[i] != 0 && draw(100) < sd_ack_pct) begin
+        // Shootdowns, each acked in order once its delay has passed and its scope is dropped
+        if (sd_valid[i] && sd_ready[i]) take_shootdown(i);
+        sd_ready[i] <= draw(100) < sd_ready_pct && !sd_block[i];
+        if (sd_q[i].size() != 0 && sd_q[i][0].due <= cycle_now) begin
+          apply_shootdown(i, sd_q[i].pop_front());
           sd_ack[i] <= 1;
-          sd_pending[i]--;
+          sd_acked[i]++;
+          sd_last_ack_cycle = cycle_now + 1;
         end else begin
           sd_ack[i] <= 0;
         end
