@@ -35,8 +35,10 @@
     int unsigned burst;
     bit amo;
     int unsigned beats;
-    logic [127:0] data[2];
-    logic [15:0] strb[2];
+    logic [127:0] data0;
+    logic [127:0] data1;
+    logic [15:0] strb0;
+    logic [15:0] strb1;
     longint unsigned aw_cycle;
     longint unsigned w_cycle;
     int unsigned sync_seq;
@@ -46,6 +48,7 @@
     logic [127:0] data;
     logic [15:0] strb;
     logic last;
+    longint unsigned cycle;
   } mon_beat_t;
 
   typedef struct {
@@ -110,6 +113,7 @@
   endfunction
 
   task automatic cmdq_setup(int unsigned log2, longint unsigned base = CMD_RING_BASE, bit enable = 1);
+    /*verilator no_inline_task*/
     ring_base = base;
     ring_log2 = log2;
     for (int unsigned k = 0; k < (2 << log2); k++) mem_write(base + 8 * k, 0);
@@ -124,6 +128,7 @@
   endtask
 
   function automatic void cmd_state_clear();
+    /*verilator no_inline_task*/
     cmds.delete();
     inval_open.delete();
     ring_tail_sw = 0;
@@ -135,17 +140,16 @@
     client_en_sw = '1;
   endfunction
 
-  // Wait for a free slot, then write one command into the ring
-  task automatic cmd_put(bit [63:0] low, bit [63:0] high);
+  // Write one command into the ring. The tests publish and wait often enough that the ring never
+  // fills, and a ring that fills fails the test.
+  function automatic void cmd_put(bit [63:0] low, bit [63:0] high);
+    /*verilator no_inline_task*/
     cmd_t c;
-    while (((ring_tail_sw + 1) & ring_mask()) == ring_head_seen) begin
-      if (ring_tail_pub != ring_tail_sw) cmd_publish();
-      cmd_wait("room in the ring");
-      if (cmd_stalled) begin
-        // Overwrite the oldest command so that the test can run to its end
-        ring_head_seen = (ring_head_seen + 1) & ring_mask();
-        void'(cmds.pop_front());
-      end
+    if (((ring_tail_sw + 1) & ring_mask()) == ring_head_seen) begin
+      if (!cmd_stalled) tb_fail("command ring full, the test must wait for the head first");
+      // Drop the oldest command so that a test with a stalled processor runs to its end
+      ring_head_seen = (ring_head_seen + 1) & ring_mask();
+      void'(cmds.pop_front());
     end
     c = '{default: 0};
     c.seq = cmd_seq++;
@@ -164,32 +168,36 @@
     cmds.push_back(c);
     if (c.is_inval) inval_open.push_back(c);
     ring_tail_sw = (ring_tail_sw + 1) & ring_mask();
-  endtask
+  endfunction
 
-  task automatic cmd_inval(int unsigned scope, int unsigned ctxid, int unsigned asid, int unsigned vmid,
-                           longint unsigned va);
+  function automatic void cmd_inval(int unsigned scope, int unsigned ctxid, int unsigned asid,
+                                    int unsigned vmid, longint unsigned va);
+    /*verilator no_inline_task*/
     cmd_put(64'(ALB_OP_INVAL) | 64'(scope) << ALB_CMD_SCOPE_LO | 64'(ctxid & 16'hFFFF) << ALB_CMD_CTXID_LO |
             64'(asid & 16'hFFFF) << ALB_CMD_ASID_LO | 64'(vmid & 14'h3FFF) << ALB_CMD_VMID_LO, va);
-  endtask
+  endfunction
 
   // SYNC, with a fresh completion word when WR is set
-  task automatic cmd_sync(bit wr, bit irq);
+  function automatic void cmd_sync(bit wr, bit irq);
+    /*verilator no_inline_task*/
     longint unsigned addr;
     addr = CMD_DONE_BASE + 4 * (done_word_next % 4096);
     done_word_next++;
     cmd_put(64'(ALB_OP_SYNC) | 64'(wr) << ALB_CMD_SYNC_WR | 64'(irq) << ALB_CMD_SYNC_IRQ |
             64'(32'hD000_0000 | 32'(done_word_next)) << ALB_CMD_SYNC_DATA_LO, addr);
-  endtask
+  endfunction
 
   // INVAL of a context's own ASID and VMID
-  task automatic cmd_inval_ctx(int unsigned scope, int unsigned id, longint unsigned va = 0);
+  function automatic void cmd_inval_ctx(int unsigned scope, int unsigned id, longint unsigned va = 0);
+    /*verilator no_inline_task*/
     ctx_t c;
     c = cctx[id];
     cmd_inval(scope, id, c.asid, c.s2mode != 0 ? c.vmid : 0, va);
-  endtask
+  endfunction
 
   // Make the written commands visible with one tail write
   task automatic cmd_publish();
+    /*verilator no_inline_task*/
     apb_write(ALB_REG_CMDQ_TAIL, 32'(ring_tail_sw));
     foreach (cmds[k])
       if (!cmds[k].published) begin
@@ -206,6 +214,7 @@
 
   // Read the head and retire the commands that it passed
   task automatic cmd_poll();
+    /*verilator no_inline_task*/
     bit [31:0] head;
     int unsigned passed;
     if (cmd_stalled) return;
@@ -232,6 +241,7 @@
 
   // Wait until the block has completed every published command
   task automatic cmd_wait(string what, int unsigned timeout = 20000);
+    /*verilator no_inline_task*/
     longint unsigned start;
     bit [31:0] status;
     start = cycle_now;
@@ -258,6 +268,7 @@
   // Check the processor stopped with one error code at one slot, then resume
   task automatic cmd_expect_error(int unsigned code, int unsigned slot, string what,
                                   int unsigned timeout = 5000);
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] head;
     bit [31:0] irq;
@@ -279,6 +290,7 @@
   endtask
 
   task automatic cmd_resume(string what);
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] value;
     apb_write(ALB_REG_IRQ_STATUS, 32'(1) << ALB_IRQ_ERROR);
@@ -292,6 +304,7 @@
 
   // Replace a written command in memory, for the retry after an error
   function automatic void cmd_replace(int unsigned slot, bit [63:0] low, bit [63:0] high);
+    /*verilator no_inline_task*/
     mem_write(ring_base + 16 * 64'(slot), low);
     mem_write(ring_base + 16 * 64'(slot) + 8, high);
     foreach (cmds[k])
@@ -306,6 +319,7 @@
   endfunction
 
   task automatic client_en_write(bit [ALB_NCLI-1:0] en);
+    /*verilator no_inline_task*/
     apb_write(ALB_REG_CLIENT_EN, 32'(en));
     client_en_sw = en;
     sd_track_mask &= en;
@@ -315,12 +329,14 @@
   // SYNC completion and its checks
 
   function automatic int cmd_index(int unsigned seq);
+    /*verilator no_inline_task*/
     foreach (cmds[k]) if (cmds[k].seq == seq) return k;
     return -1;
   endfunction
 
   // Oldest SYNC not completed, with the silent ones ahead of it taken as done
   function automatic int oldest_sync();
+    /*verilator no_inline_task*/
     foreach (cmds[k]) begin
       if (cmds[k].is_sync && !cmds[k].done) begin
         if (!cmds[k].wr && !cmds[k].irq && cmds[k].published) begin
@@ -335,6 +351,7 @@
 
   // What must hold when a SYNC completes: acks, atomics and the clients' TLBs
   function automatic void sync_checks(int k, string at);
+    /*verilator no_inline_task*/
     cmd_t c;
     c = cmds[k];
     for (int i = 0; i < ALB_NCLI; i++)
@@ -365,6 +382,7 @@
   endfunction
 
   function automatic void sync_complete_seq(int unsigned seq, string how);
+    /*verilator no_inline_task*/
     int k;
     k = cmd_index(seq);
     if (k < 0 || cmds[k].done) return;
@@ -380,13 +398,14 @@
 
   // A plain write whose last W beat was taken
   function automatic void on_write_data(ref mon_write_t w);
+    /*verilator no_inline_task*/
     int k;
     logic [15:0] strb;
     longint unsigned addr;
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
-      if (w.len != 1 || w.burst != ALB_AXI_BURST_INCR || w.strb[0] != 16'hFFFF || w.strb[1] != 16'hFFFF)
+      if (w.len != 1 || w.burst != ALB_AXI_BURST_INCR || w.strb0 != 16'hFFFF || w.strb1 != 16'hFFFF)
         tb_fail($sformatf("fault record write at %h: AWLEN %0d AWBURST %0d WSTRB %h %h", w.addr, w.len, w.burst,
-                          w.strb[0], w.strb[1]));
+                          w.strb0, w.strb1));
       return;
     end
     k = oldest_sync();
@@ -396,20 +415,21 @@
     end
     addr = cmds[k].high & 64'h00FF_FFFF_FFFF_FFFC;
     strb = 16'hF << (4 * addr[3:2]);
-    if (w.addr != (addr & ~64'hF) || w.len != 0 || w.burst != ALB_AXI_BURST_INCR || w.strb[0] != strb ||
-        w.data[0][32*addr[3:2]+:32] != cmds[k].low[63:32])
+    if (w.addr != (addr & ~64'hF) || w.len != 0 || w.burst != ALB_AXI_BURST_INCR || w.strb0 != strb ||
+        w.data0[32*addr[3:2]+:32] != cmds[k].low[63:32])
       tb_fail($sformatf("SYNC completion write at %h len %0d strb %h data %h, expected %h len 0 strb %h data %h",
-                        w.addr, w.len, w.strb[0], w.data[0], addr & ~64'hF, strb, cmds[k].low[63:32]));
+                        w.addr, w.len, w.strb0, w.data0, addr & ~64'hF, strb, cmds[k].low[63:32]));
     cmds[k].w_seen = 1;
-    cmds[k].w_cycle = cycle_now;
+    cmds[k].w_cycle = w.w_cycle;
     w.sync_seq = cmds[k].seq;
-    mon_sync_w_cycle = cycle_now;
+    mon_sync_w_cycle = w.w_cycle;
     mon_sync_w_count++;
     sync_checks(k, "its completion write");
   endfunction
 
   // B of a plain write
   function automatic void on_write_resp(mon_write_t w, logic [1:0] resp);
+    /*verilator no_inline_task*/
     int k;
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       fq_take_record(w, resp);
@@ -428,6 +448,7 @@
   endfunction
 
   function automatic void on_irq_cmd();
+    /*verilator no_inline_task*/
     int k;
     mon_irq_cmd_rise = cycle_now;
     k = oldest_sync();
@@ -477,18 +498,21 @@
         mon_aw_q.push_back(w);
         if (w.amo) mon_amos.push_back('{w.id, cycle_now, 0, 0});
       end
-      if (m_axi_wvalid && m_axi_wready) mon_w_q.push_back('{m_axi_wdata, m_axi_wstrb, m_axi_wlast});
+      if (m_axi_wvalid && m_axi_wready) mon_w_q.push_back('{m_axi_wdata, m_axi_wstrb, m_axi_wlast, cycle_now});
       while (mon_aw_q.size() != 0 && mon_w_q.size() > mon_aw_q[0].len) begin
         w = mon_aw_q.pop_front();
         for (int b = 0; b <= int'(w.len); b++) begin
           mon_beat_t beat;
           beat = mon_w_q.pop_front();
-          if (b < 2) begin
-            w.data[b] = beat.data;
-            w.strb[b] = beat.strb;
+          if (b == 0) begin
+            w.data0 = beat.data;
+            w.strb0 = beat.strb;
+          end else begin
+            w.data1 = beat.data;
+            w.strb1 = beat.strb;
           end
+          w.w_cycle = beat.cycle;
         end
-        w.w_cycle = cycle_now;
         if (!w.amo) begin
           on_write_data(w);
           mon_b_q.push_back(w);
@@ -523,6 +547,7 @@
   endfunction
 
   task automatic fq_setup(int unsigned log2, bit enable = 1);
+    /*verilator no_inline_task*/
     fq_base = FQ_RING_BASE;
     fq_log2 = log2;
     for (int unsigned k = 0; k < (4 << log2); k++) mem_write(fq_base + 8 * k, 0);
@@ -539,6 +564,7 @@
 
   // Match a written record with the oldest fault response of its client and tag
   function automatic void fq_take_record(mon_write_t w, logic [1:0] resp);
+    /*verilator no_inline_task*/
     longint unsigned word[4];
     int found;
     int unsigned client;
@@ -555,10 +581,10 @@
     if (w.addr != fq_base + 32 * 64'(fq_tail_exp))
       tb_fail($sformatf("fault record written at %h, expected slot %0d at %h", w.addr, fq_tail_exp,
                         fq_base + 32 * 64'(fq_tail_exp)));
-    word[0] = w.data[0][63:0];
-    word[1] = w.data[0][127:64];
-    word[2] = w.data[1][63:0];
-    word[3] = w.data[1][127:64];
+    word[0] = w.data0[63:0];
+    word[1] = w.data0[127:64];
+    word[2] = w.data1[63:0];
+    word[3] = w.data1[127:64];
     client = 32'(word[0][11:8]);
     tag = 32'(word[0][23:16]);
     found = -1;
@@ -611,6 +637,7 @@
 
   // Software side: read the records up to the tail and move the head
   task automatic fq_consume();
+    /*verilator no_inline_task*/
     bit [31:0] tail;
     apb_read(ALB_REG_FQ_TAIL, tail);
     apb_write(ALB_REG_FQ_HEAD, tail);
@@ -618,6 +645,7 @@
 
   // Wait until every fault response has its record, or was dropped
   task automatic fq_drain(string what, bit consume = 1, int unsigned timeout = 20000);
+    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle_now;
     while (u_cli.fault_log.size() != 0 && cycle_now - start < timeout) begin
@@ -640,6 +668,7 @@
   endtask
 
   task automatic check_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     apb_read(addr, value);
     if ((value & mask) != (expected & mask))
@@ -654,6 +683,7 @@
 
   // Reset and program the block, with the clients of hold_mask holding every response credit
   task automatic cmd_bring_up(int unsigned lat, int unsigned log2, bit [ALB_NCLI-1:0] hold_mask = '0);
+    /*verilator no_inline_task*/
     // Let the agents' own initial values settle first
     @(posedge clk);
     mem_setup(lat, 1, 0, 0);
@@ -672,11 +702,13 @@
   endtask
 
   function automatic void release_credits();
+    /*verilator no_inline_task*/
     for (int i = 0; i < ALB_NCLI; i++) u_cli.hold[i] = 0;
   endfunction
 
   // Pages whose walks read distinct leaf lines, so that the line buffer drops earlier lines
   function automatic void flood_build(int unsigned lines);
+    /*verilator no_inline_task*/
     if (cctx.exists(FLOOD_CTX)) return;
     cctx[FLOOD_CTX] = new_radix_ctx(FLOOD_CTX, ALB_S1_SV39, 0, 0, 0);
     for (int unsigned k = 0; k < lines; k++)
@@ -687,6 +719,7 @@
   // Evict the line buffer by walks of one client. The tests rewrite a table line without a snoop
   // only after this, so the block must read it again.
   task automatic flood_lines(int unsigned client, int unsigned lines);
+    /*verilator no_inline_task*/
     flood_build(lines);
     for (int unsigned k = 0; k < lines; k++)
       send_expect(client, FLOOD_CTX, FLOOD_VA + 64'(k) * 64'h8000, ALB_ACC_READ, 0, 64'h7_0000 + 64'(k));
@@ -698,6 +731,7 @@
   longint unsigned main_root[int unsigned];
 
   function automatic void twin_ctx(int unsigned id, int unsigned mode, bit adue);
+    /*verilator no_inline_task*/
     cctx[id] = new_radix_ctx(id, mode, 0, adue, 0);
     main_root[id] = cctx[id].s1root;
     alt_root[id] = alloc_root(0, 0);
@@ -706,6 +740,7 @@
   // Map a page in both trees of a twin context
   function automatic void twin_map(int unsigned id, longint unsigned va, int unsigned size,
                                    longint unsigned ppn_main, longint unsigned ppn_alt, bit [7:0] flags);
+    /*verilator no_inline_task*/
     ctx_t c;
     c = cctx[id];
     c.s1root = main_root[id];
@@ -716,6 +751,7 @@
 
   // Point a twin context at one of its trees
   function automatic void twin_select(int unsigned id, bit alt);
+    /*verilator no_inline_task*/
     cctx[id].s1root = alt ? alt_root[id] : main_root[id];
     write_ctx(id, cctx[id]);
   endfunction
@@ -742,7 +778,7 @@
         cmd_wait("INVAL ALL and SYNC");
         if (mem_read(CMD_DONE_BASE) % (64'h1 << 32) != 64'hD000_0001)
           tb_fail($sformatf("completion word reads %h, expected D0000001", mem_read(CMD_DONE_BASE)));
-        for (int unsigned scope = 0; scope <= ALB_SCOPE_ALL && !done; scope++) begin
+        for (int unsigned scope = 0; scope <= ALB_SCOPE_ALL; scope++) begin
           cmd_inval_ctx(scope, scope % 4, canon(brand64(), cctx[scope % 4].s1mode));
           cmd_sync(brand(2), 1);
           cmd_sync(1, 1);
@@ -760,6 +796,7 @@
   endtask
 
   function automatic ctx_t ctxs_of(int unsigned id);
+    /*verilator no_inline_task*/
     ctx_t c;
     bit [127:0] beat0;
     longint unsigned addr;
@@ -1064,7 +1101,14 @@
       flood_lines(15, 256);
 
       // Walks in flight at the INVAL
-      for (int k = 0; k < 12; k++) send(2 + k, brand(nctx), slot_va(cctx[k % nctx].s1mode, 2) + 64'(brand(16)) * 64'h1000, ALB_ACC_READ);
+      for (int k = 0; k < 12; k++) begin
+        int unsigned c;
+        c = brand(nctx);
+        send(2 + k, c, slot_va(cctx[c].s1mode, 2) + 64'(brand(16)) * 64'h1000, ALB_ACC_READ);
+      end
+
+      // A context entry is rewritten below, so every request must be accepted before it
+      while (u_cli.pending_requests() != 0) @(posedge clk);
       wait_cycles(brand(60));
       case (scope)
         ALB_SCOPE_VA: cmd_inval(scope, 0, cctx[id].asid, 0, brand(2) ? slot_va(cctx[id].s1mode, 3) + (brand64() & 64'h1F_F000) :
@@ -1133,7 +1177,14 @@
     build_random_world(10, 0);
     for (int k = 0; k < 4; k++) cctx[k] = ctxs_of(k);
     for (int unsigned log2 = 2; log2 <= 4; log2++) begin
+      bit [31:0] status;
+      longint unsigned start;
+      // Base and size change only with the processor disabled and idle
       apb_write(ALB_REG_CMDQ_CTRL, 0);
+      start = cycle_now;
+      do apb_read(ALB_REG_CMDQ_STATUS, status);
+      while (status[ALB_CMDQ_STATUS_BUSY] && cycle_now - start < 2000);
+      if (status[ALB_CMDQ_STATUS_BUSY]) tb_fail("CMDQ_STATUS.BUSY set with an empty ring and EN clear");
       cmdq_setup(log2);
       for (int batch = 0; batch < 24; batch++) begin
         n = 1 + brand((1 << log2) - 1);
@@ -1478,11 +1529,13 @@
   endtask
 
   function automatic int unsigned pool_size_count();
+    /*verilator no_inline_task*/
     return pool_va.size();
   endfunction
 
   // New leaf for one page of the random world
   function automatic void rewrite_pool_page(int unsigned p, int round);
+    /*verilator no_inline_task*/
     int unsigned id;
     bit [7:0] flags;
     id = pool_ctx[p];
@@ -1496,6 +1549,7 @@
   // Fault queue
 
   task automatic fq_bring_up(int unsigned log2);
+    /*verilator no_inline_task*/
     cmd_bring_up(knob("LAT", 20), 4);
     fq_setup(log2);
     fq_drop_ok = 0;
@@ -1506,6 +1560,7 @@
 
   // Requests that fault with every cause of a single-stage context
   task automatic fault_mix(int unsigned count);
+    /*verilator no_inline_task*/
     longint unsigned va;
     int unsigned id;
     longint unsigned line;
@@ -1550,6 +1605,7 @@
 
   // Contexts and pages for fault_mix
   task automatic fault_world();
+    /*verilator no_inline_task*/
     ctx_t c;
     cctx[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 0, 0);
     cctx[1] = new_radix_ctx(1, ALB_S1_SV48, 0, 0, 1);
