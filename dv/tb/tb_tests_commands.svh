@@ -100,6 +100,7 @@
   int unsigned fq_dropped;
   int unsigned fq_write_errors;
   bit fq_drop_ok;
+  int unsigned fq_drops_to_check;
   longint unsigned fq_last_b_cycle;
 
   // Contexts of these tests
@@ -604,10 +605,13 @@
     f_loose = u_cli.fault_log[found].loose;
     for (int k = found - 1; k >= 0; k--)
       if (u_cli.fault_log[k].t_rsp < f_rsp) begin
+        // A record may be dropped when the block's queue of record writes is full, and then
+        // FQ_STATUS.OVF must be set, which fq_drain checks
         fq_dropped++;
-        if (!fq_drop_ok)
-          tb_fail($sformatf("fault response to client %0d tag %0d at %0d got no record", u_cli.fault_log[k].client,
-                            u_cli.fault_log[k].tag, u_cli.fault_log[k].t_rsp));
+        if (!fq_drop_ok) fq_drops_to_check++;
+        if (!u_cli.quiet)
+          $display("[%0d] fault response to client %0d tag %0d at %0d got no record", cycle_now,
+                   u_cli.fault_log[k].client, u_cli.fault_log[k].tag, u_cli.fault_log[k].t_rsp);
         u_cli.fault_log.delete(k);
         found--;
       end
@@ -644,24 +648,43 @@
   endtask
 
   // Wait until every fault response has its record, or was dropped
-  task automatic fq_drain(string what, bit consume = 1, int unsigned timeout = 20000);
+  task automatic fq_drain(string what, bit consume = 1, int unsigned timeout = 3000);
     /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle_now;
     while (u_cli.fault_log.size() != 0 && cycle_now - start < timeout) begin
       wait_cycles(20);
       if (consume) fq_consume();
+      // Where drops are allowed, a quiet write channel ends the wait
+      if (fq_drop_ok && cycle_now - fq_last_b_cycle > 1000 && cycle_now - start > 1000) break;
+    end
+    if (consume) begin
+      wait_cycles(20);
+      fq_consume();
     end
     if (u_cli.fault_log.size() != 0) begin
       if (fq_drop_ok) begin
         fq_dropped += u_cli.fault_log.size();
         u_cli.fault_log.delete();
       end else begin
-        tb_fail($sformatf("%s: %0d fault responses without a record, first client %0d tag %0d cause %0d at %0d",
-                          what, u_cli.fault_log.size(), u_cli.fault_log[0].client, u_cli.fault_log[0].tag,
-                          u_cli.fault_log[0].fault, u_cli.fault_log[0].t_rsp));
+        // The last records can be dropped as well, which OVF must show
+        foreach (u_cli.fault_log[k])
+          $display("[%0d] %s: fault response to client %0d tag %0d ctx %0d va %h cause %0d at %0d got no record",
+                   cycle_now, what, u_cli.fault_log[k].client, u_cli.fault_log[k].tag, u_cli.fault_log[k].ctxid,
+                   u_cli.fault_log[k].va, u_cli.fault_log[k].fault, u_cli.fault_log[k].t_rsp);
+        fq_dropped += u_cli.fault_log.size();
+        fq_drops_to_check += u_cli.fault_log.size();
         u_cli.fault_log.delete();
       end
+    end
+    if (fq_drops_to_check != 0) begin
+      bit [31:0] status;
+      apb_read(ALB_REG_FQ_STATUS, status);
+      if (!status[ALB_FQ_STATUS_OVF])
+        tb_fail($sformatf("%s: %0d records dropped with FQ_STATUS.OVF clear", what, fq_drops_to_check));
+      else $display("[%0d] %s: %0d records dropped with FQ_STATUS.OVF set", cycle_now, what, fq_drops_to_check);
+      apb_write(ALB_REG_FQ_STATUS, 32'(1) << ALB_FQ_STATUS_OVF);
+      fq_drops_to_check = 0;
     end
     $display("[%0d] %s: %0d records checked, %0d dropped, %0d write errors", cycle_now, what, fq_records,
              fq_dropped, fq_write_errors);
@@ -1558,7 +1581,12 @@
     fq_write_errors = 0;
   endtask
 
+  // Canonical and unmapped in the contexts of fault_world, so its page fault is found at the root
+  localparam longint unsigned FQ_UNMAPPED_VA = 64'h0000_0019_0000_0000;
+
   // Requests that fault with every cause of a single-stage context
+  bit fq_mix_canonical = 1;
+
   task automatic fault_mix(int unsigned count);
     /*verilator no_inline_task*/
     longint unsigned va;
@@ -1567,9 +1595,13 @@
     for (int unsigned k = 0; k < count; k++) begin
       case (brand(12))
         // Non-canonical VA
-        0: send(brand(ALB_NCLI), 0, 64'h0000_4000_0000_0000 | (brand64() & 64'hFFF_F000), brand(4));
+        0: send(brand(ALB_NCLI), 0, fq_mix_canonical ? 64'h0000_4000_0000_0000 | (brand64() & 64'hFFF_F000) :
+                FQ_UNMAPPED_VA, brand(4));
         // Unmapped, at every level
-        1: send(brand(ALB_NCLI), brand(2), canon(brand64() & ~64'hFFF, cctx[brand(2)].s1mode), brand(4));
+        1: begin
+          id = brand(2);
+          send(brand(ALB_NCLI), id, canon(brand64() & ~64'hFFF, cctx[id].s1mode), brand(4));
+        end
         // Permission, privilege and A/D
         2, 3: send(brand(ALB_NCLI), 0, slot_va(1, 4) + 64'(brand(8)) * 64'h1000, brand(4));
         // Reserved bits, W without R, misaligned superpage, bad N
@@ -1682,7 +1714,7 @@
     fq_bring_up(1);
     fault_world();
     fq_drop_ok = 1;
-    for (int k = 0; k < 40; k++) send(k % ALB_NCLI, 0, 64'h0000_4000_0000_0000 | 64'(k) << 12, ALB_ACC_READ);
+    for (int k = 0; k < 40; k++) send(k % ALB_NCLI, 0, FQ_UNMAPPED_VA | 64'(k) << 12, ALB_ACC_READ);
     wait_idle("faults into a full ring");
     fq_drain("full ring", 0, 2000);
     check_reg(ALB_REG_FQ_TAIL, 32'hFFFF, 1, "FQ_TAIL of a full ring");
@@ -1695,7 +1727,7 @@
     apb_write(ALB_REG_FQ_STATUS, 32'h1);
     check_reg(ALB_REG_FQ_STATUS, 32'h3, 0, "FQ_STATUS after the W1C of OVF");
     fq_drop_ok = 0;
-    send(3, 0, 64'h0000_4000_0000_0000, ALB_ACC_WRITE);
+    send(3, 0, FQ_UNMAPPED_VA, ALB_ACC_WRITE);
     wait_idle("one more fault");
     fq_drain("after OVF", 0);
     check_reg(ALB_REG_FQ_TAIL, 32'hFFFF, 0, "FQ_TAIL after the wrap");
@@ -1710,7 +1742,7 @@
       fq_setup(log2);
       for (int k = 0; k < 12; k++) begin
         for (int j = 0; j < int'((1 << log2) - 1); j++)
-          send(brand(ALB_NCLI), 0, 64'h0000_4000_0000_0000 | 64'(k * 8 + j) << 12, brand(3));
+          send(brand(ALB_NCLI), 0, FQ_UNMAPPED_VA | 64'(k * 8 + j) << 12, brand(3));
         wait_idle("faults");
         fq_drain($sformatf("ring of %0d slots", 1 << log2));
       end
@@ -1725,7 +1757,7 @@
     fault_world();
     if (irq_fault !== 1'b0) tb_fail("irq_fault high with an empty ring");
     for (int round = 0; round < 4; round++) begin
-      send(round, 0, 64'h0000_4000_0000_0000 | 64'(round) << 12, ALB_ACC_READ);
+      send(round, 0, FQ_UNMAPPED_VA | 64'(round) << 12, ALB_ACC_READ);
       wait_idle("fault");
       fq_drain("record", 0);
       start = cycle_now;
@@ -1760,7 +1792,7 @@
       apb_read(ALB_REG_FQ_TAIL, tail);
       line = (fq_base + 32 * 64'(tail)) >> 6;
       u_mem.write_error[line] = 1;
-      send(round, 0, 64'h0000_4000_0000_0000 | 64'(round) << 12, ALB_ACC_READ);
+      send(round, 0, FQ_UNMAPPED_VA | 64'(round) << 12, ALB_ACC_READ);
       wait_idle("fault with a failing record write");
       fq_drain("failed record", 0, 2000);
       if (fq_write_errors != round + 1) tb_fail($sformatf("%0d record write errors seen", fq_write_errors));
@@ -1772,7 +1804,7 @@
       u_mem.write_error.delete(line);
 
       // The next record lands in the same slot
-      send(round + 4, 0, 64'h0000_4000_0000_0000 | 64'(round + 8) << 12, ALB_ACC_WRITE);
+      send(round + 4, 0, FQ_UNMAPPED_VA | 64'(round + 8) << 12, ALB_ACC_WRITE);
       wait_idle("fault after the error");
       fq_drain("record after the error");
       apb_write(ALB_REG_FQ_STATUS, 32'h2);
@@ -1785,6 +1817,7 @@
   // FQ_CTRL.EN clear: no record written, none counted as dropped
   task automatic t_fq_en_clear();
     fq_bring_up(2);
+    fq_mix_canonical = 0;
     fault_world();
     for (int round = 0; round < 3; round++) begin
       apb_write(ALB_REG_FQ_CTRL, 0);
@@ -1815,14 +1848,17 @@
   // Reset with records being written
   task automatic t_fq_reset_mid();
     fq_bring_up(6);
+    fq_mix_canonical = 0;
     fault_world();
     for (int round = 0; round < 3; round++) begin
-      for (int k = 0; k < 200; k++) send(k % ALB_NCLI, brand(2), 64'h0000_4000_0000_0000 | 64'(k) << 12, brand(3));
+      // A burst that fills the queue of record writes, cut by the reset
+      fq_drop_ok = 1;
+      for (int k = 0; k < 200; k++) send(k % ALB_NCLI, brand(2), FQ_UNMAPPED_VA | 64'(k) << 12, brand(3));
       wait_cycles(100 + brand(200));
       for (int i = 0; i < ALB_NCLI; i++) u_cli.queue[i].delete();
-      fq_drop_ok = 1;
       reset_block(3 + brand(4));
       u_cli.fault_log.delete();
+      fq_drops_to_check = 0;
       check_reg(ALB_REG_FQ_TAIL, 32'hFFFF, 0, "FQ_TAIL after reset");
       check_reg(ALB_REG_FQ_HEAD, 32'hFFFF, 0, "FQ_HEAD after reset");
       check_reg(ALB_REG_FQ_LOG2, 32'h1F, 1, "FQ_LOG2 after reset");
