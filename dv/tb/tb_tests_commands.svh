@@ -79,6 +79,7 @@
   int unsigned mon_sd_max_open;
   longint unsigned mon_last_ack_edge;
   bit [ALB_NCLI-1:0] client_en_sw;
+  int unsigned hs_while_disabled[ALB_NCLI];
 
   // Write and atomic tracking
   mon_write_t mon_aw_q[$];
@@ -86,6 +87,7 @@
   mon_write_t mon_b_q[$];
   mon_amo_t mon_amos[$];
   logic irq_cmd_q;
+  int unsigned irq_owed;
   longint unsigned mon_irq_cmd_rise;
   longint unsigned mon_sync_w_cycle;
   int unsigned mon_sync_w_count;
@@ -114,7 +116,6 @@
   endfunction
 
   task automatic cmdq_setup(int unsigned log2, longint unsigned base = CMD_RING_BASE, bit enable = 1);
-    /*verilator no_inline_task*/
     ring_base = base;
     ring_log2 = log2;
     for (int unsigned k = 0; k < (2 << log2); k++) mem_write(base + 8 * k, 0);
@@ -129,13 +130,13 @@
   endtask
 
   function automatic void cmd_state_clear();
-    /*verilator no_inline_task*/
     cmds.delete();
     inval_open.delete();
     ring_tail_sw = 0;
     ring_tail_pub = 0;
     ring_head_seen = 0;
     invals_put = 0;
+    irq_owed = 0;
     for (int i = 0; i < ALB_NCLI; i++) ack_base[i] = mon_sd_acks[i];
     sd_track_mask = '1;
     client_en_sw = '1;
@@ -144,7 +145,6 @@
   // Write one command into the ring. The tests publish and wait often enough that the ring never
   // fills, and a ring that fills fails the test.
   function automatic void cmd_put(bit [63:0] low, bit [63:0] high);
-    /*verilator no_inline_task*/
     cmd_t c;
     if (((ring_tail_sw + 1) & ring_mask()) == ring_head_seen) begin
       if (!cmd_stalled) tb_fail("command ring full, the test must wait for the head first");
@@ -173,14 +173,12 @@
 
   function automatic void cmd_inval(int unsigned scope, int unsigned ctxid, int unsigned asid,
                                     int unsigned vmid, longint unsigned va);
-    /*verilator no_inline_task*/
     cmd_put(64'(ALB_OP_INVAL) | 64'(scope) << ALB_CMD_SCOPE_LO | 64'(ctxid & 16'hFFFF) << ALB_CMD_CTXID_LO |
             64'(asid & 16'hFFFF) << ALB_CMD_ASID_LO | 64'(vmid & 14'h3FFF) << ALB_CMD_VMID_LO, va);
   endfunction
 
   // SYNC, with a fresh completion word when WR is set
   function automatic void cmd_sync(bit wr, bit irq);
-    /*verilator no_inline_task*/
     longint unsigned addr;
     addr = CMD_DONE_BASE + 4 * (done_word_next % 4096);
     done_word_next++;
@@ -190,7 +188,6 @@
 
   // INVAL of a context's own ASID and VMID
   function automatic void cmd_inval_ctx(int unsigned scope, int unsigned id, longint unsigned va = 0);
-    /*verilator no_inline_task*/
     ctx_t c;
     c = cctx[id];
     cmd_inval(scope, id, c.asid, c.s2mode != 0 ? c.vmid : 0, va);
@@ -198,7 +195,6 @@
 
   // Make the written commands visible with one tail write
   task automatic cmd_publish();
-    /*verilator no_inline_task*/
     apb_write(ALB_REG_CMDQ_TAIL, 32'(ring_tail_sw));
     foreach (cmds[k])
       if (!cmds[k].published) begin
@@ -213,14 +209,21 @@
     ring_tail_pub = ring_tail_sw;
   endtask
 
-  // Read the head and retire the commands that it passed
+  // Read the head, and let the monitor retire the commands that it passed
+  bit [31:0] poll_head;
+  bit poll_pending;
+
   task automatic cmd_poll();
-    /*verilator no_inline_task*/
     bit [31:0] head;
-    int unsigned passed;
     if (cmd_stalled) return;
     apb_read(ALB_REG_CMDQ_HEAD, head);
-    head &= 32'(ring_mask());
+    poll_head = head & 32'(ring_mask());
+    poll_pending = 1;
+    while (poll_pending) @(posedge clk);
+  endtask
+
+  function automatic void retire_commands(bit [31:0] head);
+    int unsigned passed;
     passed = (32'(head) - ring_head_seen) & ring_mask();
     if (passed > cmds.size()) begin
       tb_fail($sformatf("CMDQ_HEAD %0d passed %0d commands, only %0d written", head, passed, cmds.size()));
@@ -228,21 +231,21 @@
     end
     for (int unsigned k = 0; k < passed; k++) begin
       cmd_t c;
-      c = cmds.pop_front();
+      c = cmds[0];
       if (c.is_sync && !c.done) begin
+        // irq_cmd is a level: it may rise a cycle after the head moves, and two SYNCs with IRQ
+        // that complete while IRQ_STATUS.CMD is set raise it once
         if (c.wr && !c.b_ok)
           tb_fail($sformatf("CMDQ_HEAD moved past the SYNC in slot %0d before its completion write", c.slot));
-        else if (c.irq && !irq_cmd)
-          tb_fail($sformatf("CMDQ_HEAD moved past the SYNC in slot %0d with IRQ_STATUS.CMD clear", c.slot));
         sync_complete_seq(c.seq, "head");
       end
+      void'(cmds.pop_front());
     end
     ring_head_seen = head;
-  endtask
+  endfunction
 
   // Wait until the block has completed every published command
   task automatic cmd_wait(string what, int unsigned timeout = 20000);
-    /*verilator no_inline_task*/
     longint unsigned start;
     bit [31:0] status;
     start = cycle_now;
@@ -269,7 +272,6 @@
   // Check the processor stopped with one error code at one slot, then resume
   task automatic cmd_expect_error(int unsigned code, int unsigned slot, string what,
                                   int unsigned timeout = 5000);
-    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] head;
     bit [31:0] irq;
@@ -291,7 +293,6 @@
   endtask
 
   task automatic cmd_resume(string what);
-    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] value;
     apb_write(ALB_REG_IRQ_STATUS, 32'(1) << ALB_IRQ_ERROR);
@@ -305,7 +306,6 @@
 
   // Replace a written command in memory, for the retry after an error
   function automatic void cmd_replace(int unsigned slot, bit [63:0] low, bit [63:0] high);
-    /*verilator no_inline_task*/
     mem_write(ring_base + 16 * 64'(slot), low);
     mem_write(ring_base + 16 * 64'(slot) + 8, high);
     foreach (cmds[k])
@@ -320,9 +320,9 @@
   endfunction
 
   task automatic client_en_write(bit [ALB_NCLI-1:0] en);
-    /*verilator no_inline_task*/
     apb_write(ALB_REG_CLIENT_EN, 32'(en));
     client_en_sw = en;
+    for (int i = 0; i < ALB_NCLI; i++) hs_while_disabled[i] = 0;
     sd_track_mask &= en;
   endtask
 
@@ -330,17 +330,17 @@
   // SYNC completion and its checks
 
   function automatic int cmd_index(int unsigned seq);
-    /*verilator no_inline_task*/
     foreach (cmds[k]) if (cmds[k].seq == seq) return k;
     return -1;
   endfunction
 
   // Oldest SYNC not completed, with the silent ones ahead of it taken as done
-  function automatic int oldest_sync();
-    /*verilator no_inline_task*/
+  // For a completion write, a SYNC with only IRQ ahead of it has completed as well, its edge
+  // lost while IRQ_STATUS.CMD was still set
+  function automatic int oldest_sync(bit for_write = 0);
     foreach (cmds[k]) begin
       if (cmds[k].is_sync && !cmds[k].done) begin
-        if (!cmds[k].wr && !cmds[k].irq && cmds[k].published) begin
+        if (cmds[k].published && !cmds[k].wr && (!cmds[k].irq || (for_write && irq_cmd))) begin
           sync_complete_seq(cmds[k].seq, "a later completion");
           continue;
         end
@@ -352,7 +352,6 @@
 
   // What must hold when a SYNC completes: acks, atomics and the clients' TLBs
   function automatic void sync_checks(int k, string at);
-    /*verilator no_inline_task*/
     cmd_t c;
     c = cmds[k];
     for (int i = 0; i < ALB_NCLI; i++)
@@ -383,13 +382,13 @@
   endfunction
 
   function automatic void sync_complete_seq(int unsigned seq, string how);
-    /*verilator no_inline_task*/
     int k;
     k = cmd_index(seq);
     if (k < 0 || cmds[k].done) return;
     if (!cmds[k].w_seen) sync_checks(k, how);
     cmds[k].done = 1;
     cmds[k].done_cycle = cycle_now;
+    if (how == "head" && cmds[k].irq && !irq_cmd) irq_owed++;
     syncs_done++;
     if (cmds[k].logged) alb_model_sync(cycle_now);
     while (inval_open.size() != 0 && inval_open[0].seq < seq) void'(inval_open.pop_front());
@@ -399,7 +398,6 @@
 
   // A plain write whose last W beat was taken
   function automatic void on_write_data(ref mon_write_t w);
-    /*verilator no_inline_task*/
     int k;
     logic [15:0] strb;
     longint unsigned addr;
@@ -409,7 +407,7 @@
                           w.strb0, w.strb1));
       return;
     end
-    k = oldest_sync();
+    k = oldest_sync(1);
     if (k < 0 || !cmds[k].wr) begin
       tb_fail($sformatf("plain write at %h that is no SYNC completion or fault record", w.addr));
       return;
@@ -430,7 +428,6 @@
 
   // B of a plain write
   function automatic void on_write_resp(mon_write_t w, logic [1:0] resp);
-    /*verilator no_inline_task*/
     int k;
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       fq_take_record(w, resp);
@@ -449,9 +446,13 @@
   endfunction
 
   function automatic void on_irq_cmd();
-    /*verilator no_inline_task*/
     int k;
     mon_irq_cmd_rise = cycle_now;
+    // A SYNC that the head passed before its edge was seen takes this edge
+    if (irq_owed != 0) begin
+      irq_owed--;
+      return;
+    end
     k = oldest_sync();
     if (k < 0 || !cmds[k].irq) begin
       tb_fail("irq_cmd rose with no SYNC with IRQ outstanding");
@@ -472,11 +473,19 @@
       mon_b_q.delete();
       mon_amos.delete();
       irq_cmd_q <= 1'b0;
+      for (int i = 0; i < ALB_NCLI; i++) mon_sd_hs[i] = mon_sd_acks[i];
     end else begin
       for (int i = 0; i < ALB_NCLI; i++) begin
         if (cl_sd_valid[i] && cl_sd_ready[i]) begin
           mon_sd_hs[i]++;
-          if (!client_en_sw[i]) tb_fail($sformatf("client %0d: shootdown while disabled in CLIENT_EN", i));
+          // A shootdown already presented when the client was disabled keeps its valid until its
+          // handshake, by the handshake rule. No other may follow.
+          if (!client_en_sw[i]) begin
+            hs_while_disabled[i]++;
+            if (hs_while_disabled[i] > 1)
+              tb_fail($sformatf("client %0d: %0d shootdowns taken while disabled in CLIENT_EN", i,
+                                hs_while_disabled[i]));
+          end
         end
         if (cl_sd_ack[i]) begin
           mon_sd_acks[i]++;
@@ -537,6 +546,10 @@
 
       if (irq_cmd && !irq_cmd_q) on_irq_cmd();
       irq_cmd_q <= irq_cmd;
+      if (poll_pending) begin
+        retire_commands(poll_head);
+        poll_pending = 0;
+      end
     end
   end
 
@@ -548,7 +561,6 @@
   endfunction
 
   task automatic fq_setup(int unsigned log2, bit enable = 1);
-    /*verilator no_inline_task*/
     fq_base = FQ_RING_BASE;
     fq_log2 = log2;
     for (int unsigned k = 0; k < (4 << log2); k++) mem_write(fq_base + 8 * k, 0);
@@ -565,7 +577,6 @@
 
   // Match a written record with the oldest fault response of its client and tag
   function automatic void fq_take_record(mon_write_t w, logic [1:0] resp);
-    /*verilator no_inline_task*/
     longint unsigned word[4];
     int found;
     int unsigned client;
@@ -641,7 +652,6 @@
 
   // Software side: read the records up to the tail and move the head
   task automatic fq_consume();
-    /*verilator no_inline_task*/
     bit [31:0] tail;
     apb_read(ALB_REG_FQ_TAIL, tail);
     apb_write(ALB_REG_FQ_HEAD, tail);
@@ -649,7 +659,6 @@
 
   // Wait until every fault response has its record, or was dropped
   task automatic fq_drain(string what, bit consume = 1, int unsigned timeout = 3000);
-    /*verilator no_inline_task*/
     longint unsigned start;
     start = cycle_now;
     while (u_cli.fault_log.size() != 0 && cycle_now - start < timeout) begin
@@ -691,7 +700,6 @@
   endtask
 
   task automatic check_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
-    /*verilator no_inline_task*/
     bit [31:0] value;
     apb_read(addr, value);
     if ((value & mask) != (expected & mask))
@@ -706,7 +714,6 @@
 
   // Reset and program the block, with the clients of hold_mask holding every response credit
   task automatic cmd_bring_up(int unsigned lat, int unsigned log2, bit [ALB_NCLI-1:0] hold_mask = '0);
-    /*verilator no_inline_task*/
     // Let the agents' own initial values settle first
     @(posedge clk);
     mem_setup(lat, 1, 0, 0);
@@ -725,13 +732,11 @@
   endtask
 
   function automatic void release_credits();
-    /*verilator no_inline_task*/
     for (int i = 0; i < ALB_NCLI; i++) u_cli.hold[i] = 0;
   endfunction
 
   // Pages whose walks read distinct leaf lines, so that the line buffer drops earlier lines
   function automatic void flood_build(int unsigned lines);
-    /*verilator no_inline_task*/
     if (cctx.exists(FLOOD_CTX)) return;
     cctx[FLOOD_CTX] = new_radix_ctx(FLOOD_CTX, ALB_S1_SV39, 0, 0, 0);
     for (int unsigned k = 0; k < lines; k++)
@@ -742,7 +747,6 @@
   // Evict the line buffer by walks of one client. The tests rewrite a table line without a snoop
   // only after this, so the block must read it again.
   task automatic flood_lines(int unsigned client, int unsigned lines);
-    /*verilator no_inline_task*/
     flood_build(lines);
     for (int unsigned k = 0; k < lines; k++)
       send_expect(client, FLOOD_CTX, FLOOD_VA + 64'(k) * 64'h8000, ALB_ACC_READ, 0, 64'h7_0000 + 64'(k));
@@ -754,7 +758,6 @@
   longint unsigned main_root[int unsigned];
 
   function automatic void twin_ctx(int unsigned id, int unsigned mode, bit adue);
-    /*verilator no_inline_task*/
     cctx[id] = new_radix_ctx(id, mode, 0, adue, 0);
     main_root[id] = cctx[id].s1root;
     alt_root[id] = alloc_root(0, 0);
@@ -763,7 +766,6 @@
   // Map a page in both trees of a twin context
   function automatic void twin_map(int unsigned id, longint unsigned va, int unsigned size,
                                    longint unsigned ppn_main, longint unsigned ppn_alt, bit [7:0] flags);
-    /*verilator no_inline_task*/
     ctx_t c;
     c = cctx[id];
     c.s1root = main_root[id];
@@ -774,7 +776,6 @@
 
   // Point a twin context at one of its trees
   function automatic void twin_select(int unsigned id, bit alt);
-    /*verilator no_inline_task*/
     cctx[id].s1root = alt ? alt_root[id] : main_root[id];
     write_ctx(id, cctx[id]);
   endfunction
@@ -819,7 +820,6 @@
   endtask
 
   function automatic ctx_t ctxs_of(int unsigned id);
-    /*verilator no_inline_task*/
     ctx_t c;
     bit [127:0] beat0;
     longint unsigned addr;
@@ -979,6 +979,7 @@
     bit done;
     cmd_bring_up(knob("LAT", 20), 4, 16'h000F);
     twin_ctx(0, ALB_S1_SV39, 0);
+    cctx[0].s1root = alt_root[0];
     cctx[1] = new_radix_ctx(1, ALB_S1_SV48, 0, 0, 0);
     for (int unsigned p = 0; p < 32; p++)
       map_page(cctx[1], slot_va(2, 2) + 64'(p) * 64'h1000, ALB_SIZE_4K, 64'h3_0000 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
@@ -986,6 +987,9 @@
       twin_map(0, slot_va(1, 2) + 64'(p) * 64'h1000, ALB_SIZE_4K, 64'h1_0000 + 64'(p), 64'h2_0000 + 64'(p),
                PTE_V | PTE_RWX | PTE_AD);
     for (int round = 0; round < 4; round++) begin
+      // A reset takes back the credits that the held clients returned in the last round
+      if (round != 0) cmd_bring_up(knob("LAT", 20), 4, 16'h000F);
+      twin_select(0, 0);
       for (int i = 0; i < 4; i++)
         for (int k = 0; k < 4; k++)
           send(i, 0, slot_va(1, 2) + 64'(brand(32)) * 64'h1000, brand(3));
@@ -1002,7 +1006,7 @@
           done = 1;
         end
         begin
-          twin_select(0, round % 2 == 0);
+          twin_select(0, 1);
           if (round % 2 == 0) cmd_inval(ALB_SCOPE_CTX, 0, cctx[0].asid, 0, 0);
           else cmd_inval(ALB_SCOPE_ALL, 0, 0, 0, 0);
           cmd_sync(1, round >= 2);
@@ -1015,9 +1019,7 @@
       release_credits();
       wait_idle("held responses after the SYNC");
       u_cli.clear_stats();
-      for (int i = 0; i < 4; i++) u_cli.hold[i] = 1;
     end
-    release_credits();
   endtask
 
   // DR-18: the SYNC waits for an AtomicCompare issued before its INVAL was applied
@@ -1303,7 +1305,7 @@
       client_en_write(16'hFFFF & ~16'h0028);
       cmd_wait("SYNC after clients 3 and 5 were disabled", 2000);
       wait_cycles(50);
-      if (cl_sd_valid[3] || cl_sd_valid[5]) tb_fail("shootdown valid to a disabled client");
+      if (cl_sd_valid[5]) tb_fail("shootdown valid to disabled client 5, which had taken every one");
 
       // Clear what the disabled clients owe before they are enabled again, because the block cannot
       // tell a late ack from the ack of a new shootdown
@@ -1312,6 +1314,9 @@
       u_cli.sd_delay_max[5] = 8;
       foreach (u_cli.sd_q[5][k]) u_cli.sd_q[5][k].due = cycle_now;
       while (u_cli.sd_q[5].size() != 0) @(posedge clk);
+      wait_cycles(50);
+      if (cl_sd_valid[3]) tb_fail("shootdown valid to disabled client 3 after it took the presented one");
+      while (u_cli.sd_q[3].size() != 0) @(posedge clk);
 
       // Enabled again: later INVALs reach both and SYNC waits for them
       client_en_write(16'hFFFF);
@@ -1552,13 +1557,11 @@
   endtask
 
   function automatic int unsigned pool_size_count();
-    /*verilator no_inline_task*/
     return pool_va.size();
   endfunction
 
   // New leaf for one page of the random world
   function automatic void rewrite_pool_page(int unsigned p, int round);
-    /*verilator no_inline_task*/
     int unsigned id;
     bit [7:0] flags;
     id = pool_ctx[p];
@@ -1572,7 +1575,6 @@
   // Fault queue
 
   task automatic fq_bring_up(int unsigned log2);
-    /*verilator no_inline_task*/
     cmd_bring_up(knob("LAT", 20), 4);
     fq_setup(log2);
     fq_drop_ok = 0;
@@ -1588,7 +1590,6 @@
   bit fq_mix_canonical = 1;
 
   task automatic fault_mix(int unsigned count);
-    /*verilator no_inline_task*/
     longint unsigned va;
     int unsigned id;
     longint unsigned line;
@@ -1637,7 +1638,6 @@
 
   // Contexts and pages for fault_mix
   task automatic fault_world();
-    /*verilator no_inline_task*/
     ctx_t c;
     cctx[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 0, 0);
     cctx[1] = new_radix_ctx(1, ALB_S1_SV48, 0, 0, 1);
