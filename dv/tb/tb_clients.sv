@@ -34,6 +34,9 @@ module tb_clients
     output logic [             ALB_NCLI-1:0] sd_ack
 );
 
+  // An ack pulse with no shootdown outstanding, which the block ignores
+  logic [ALB_NCLI-1:0] sd_ack_stray;
+
   localparam int N = ALB_NCLI;
   localparam int TAGS = 1 << ALB_TAG_W;
 
@@ -46,6 +49,7 @@ module tb_clients
   int unsigned extra_pulses[N];
   int unsigned limit[N];
   int unsigned sd_ready_pct = 80;
+  int unsigned sd_stray_pct;
   int unsigned sd_delay_min[N];
   int unsigned sd_delay_max[N];
   bit sd_block[N];
@@ -145,6 +149,7 @@ module tb_clients
     rsp_credit = '0;
     sd_ready = '0;
     sd_ack = '0;
+    sd_ack_stray = '0;
     for (int i = 0; i < N; i++) begin
       gap_max[i] = 0;
       slots[i] = 15;
@@ -431,6 +436,7 @@ module tb_clients
       total_outstanding = 0;
       sd_ready <= '0;
       sd_ack <= '0;
+      sd_ack_stray <= '0;
     end else begin
       for (int i = 0; i < N; i++) begin
         // Request handshake
@@ -463,11 +469,15 @@ module tb_clients
         // Shootdowns, each acked in order once its delay has passed and its scope is dropped
         if (sd_valid[i] && sd_ready[i]) take_shootdown(i);
         sd_ready[i] <= draw(100) < sd_ready_pct && !sd_block[i];
+        sd_ack_stray[i] <= 0;
         if (sd_q[i].size() != 0 && sd_q[i][0].due <= cycle_now) begin
           apply_shootdown(i, sd_q[i].pop_front());
           sd_ack[i] <= 1;
           sd_acked[i]++;
           sd_last_ack_cycle = cycle_now + 1;
+        end else if (sd_q[i].size() == 0 && !(sd_valid[i] && sd_ready[i]) && draw(100) < sd_stray_pct) begin
+          sd_ack[i] <= 1;
+          sd_ack_stray[i] <= 1;
         end else begin
           sd_ack[i] <= 0;
         end

@@ -487,7 +487,7 @@
                                 hs_while_disabled[i]));
           end
         end
-        if (cl_sd_ack[i]) begin
+        if (cl_sd_ack[i] && !u_cli.sd_ack_stray[i]) begin
           mon_sd_acks[i]++;
           mon_last_ack_edge = cycle_now;
         end
@@ -724,6 +724,7 @@
       u_cli.sd_delay_max[i] = knob("SDMAX", 8);
     end
     u_cli.sd_ready_pct = knob("SDREADY", 80);
+    u_cli.sd_stray_pct = knob("STRAY", 0);
     if (hold_mask != 0) watchdog_cycles = 64'(knob("WDOG", 80000));
     fq_active = 0;
     reset_block(8);
