@@ -126,6 +126,78 @@ It is run and reported, and it does not fail the suite.
    * - ``nested``, ``nested_faults``, ``hashed``, ``hashed_chain``
      - Nested and hashed walks (``expect-fail`` in this release)
 
+Command and fault-queue tests
+-----------------------------
+
+These runs are listed in ``dv/tests/cases/top_commands.txt``. The testbench
+writes commands into the ring in memory and the tail over APB. Each client
+agent holds the translations and faults it receives, drops those in the scope
+of a shootdown (by VA against the response's ``span`` page, or against the
+largest leaf of the mode for a fault) after a programmable delay, and then
+acks. When a SYNC completes, the testbench checks that every enabled client
+has acked every earlier shootdown, that no client still holds a result
+covered by one of those INVALs, and that no AtomicCompare issued before them
+is outstanding. The reference model checks every later response against
+memory as it stood after the INVAL's tail write (Invariant 3), and every
+fault record against the walk.
+
+A table line that the block has read is rewritten only after other walks
+have flooded the line buffer, or before an INVAL ALL, because the snoop unit
+is not part of these tests. Scope context is exercised by switching the
+context's root table, which only that INVAL makes visible.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``cmd_basic``
+     - INVAL of every scope and SYNC of every kind under traffic, the
+       shootdown count per client and the completion word
+   * - ``inval_va_superpage``, ``inval_va_fault``, ``inval_va_split_page``
+     - Unsent 64 KiB, 2 MiB and 1 GiB results, queued page faults and a
+       queued context fault, and a first-stage page split by the second
+       stage, each hit by an INVAL at another 4 KiB page of its span (DR-3,
+       DR-16)
+   * - ``inval_final_step``
+     - INVAL by context at every offset from 0 to 360 cycles after a request
+   * - ``sync_no_credits``
+     - SYNC completes while four clients hold no credits and have done
+       entries, and other clients keep walking (DR-5)
+   * - ``sync_amo_in_flight``
+     - SYNC waits for an AtomicCompare whose B the memory delays (DR-18)
+   * - ``sync_mid_nested``
+     - SYNC in the middle of cold nested walks
+   * - ``inval_scopes``
+     - Every scope against client TLBs, unsent results, walks in flight and
+       the block's caches
+   * - ``sd_backpressure``
+     - Slow shootdown handshakes and acks, at most 4 awaiting acks per
+       client, responses flowing while the ring is stalled, stray acks
+   * - ``cmdq_wrap``, ``cmd_errors``
+     - Rings of 4, 8 and 16 slots across the wrap, and each command error
+       (fetch, opcode, scope, completion write) resumed by W1C
+   * - ``client_en_clear``
+     - CLIENT_EN cleared with shootdowns queued and unacked, then set again
+   * - ``cmd_reset_mid``, ``cmd_first_cycle``
+     - Reset with commands in flight, and a tail write whose setup phase is
+       in the first cycle after reset
+   * - ``cmd_soak``
+     - Random traffic, INVALs and SYNCs, held credits, and table and context
+       rewrites made visible by INVAL ALL
+   * - ``perf_sync``
+     - SYNC latency after the last ack, with the INVAL in a line's last slot
+       and across the wrap, to the last W beat and to ``irq_cmd``. It fails
+       above 64 cycles.
+   * - ``fq_records``, ``fq_records_nested``
+     - Every fault cause written with its fields, checked against the
+       model's record
+   * - ``fq_overflow``, ``fq_wrap``, ``fq_irq``, ``fq_write_err``,
+       ``fq_en_clear``, ``fq_reset_mid``
+     - OVF with every request still answered, wrap, ``irq_fault``, record
+       write error, FQ_CTRL.EN clear, and reset with records being written
+
 Planned tests
 =============
 
@@ -158,18 +230,6 @@ review and the protocol models. Each will be written with its unit.
    * - ``evicted_parent_rewrite``
      - A rewrite of an evicted parent's PTE is seen by the next walk
      - snoop unit
-   * - ``inval_va_superpage``, ``inval_va_split_page``, ``inval_va_fault``,
-       ``inval_final_step``
-     - INVAL by VA against done entries of 64 KiB, 2 MiB and 1 GiB pages,
-       a first-stage page split by the second stage, queued faults, and a
-       walk's final step
-     - command queue
-   * - ``sync_no_credits``
-     - INVAL and SYNC while a client holds no credits and has done entries
-     - command queue
-   * - ``sync_amo_in_flight``
-     - SYNC waits for an AtomicCompare issued before the INVAL was applied
-     - command queue
    * - ``poison_all_fills``
      - Every fill in flight poisoned, with ID and line counts, and a SYNC
        and a context fetch still completing
@@ -188,7 +248,3 @@ review and the protocol models. Each will be written with its unit.
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``
      - Cold Sv48 over Sv48x4 latency, and warm Sv48 over Sv57x4 walks
      - nested walks
-   * - ``perf_sync``
-     - SYNC latency with the INVAL in a line's last slot and across the
-       ring's wrap
-     - command queue
