@@ -110,9 +110,14 @@ module alb_walk_engine_chk #(
         end
       end
       // The record releases slots one cycle after the walk ends
+      logic was_free_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) was_free_q <= 1'b1;
+        else was_free_q <= (wk_state[w] == ST_FREE);
+      end
       a_free_no_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (wk_state[w] == ST_FREE) && ($past(wk_state[w]) == ST_FREE) |-> !slot_owner[w]);
+        (wk_state[w] == ST_FREE) && was_free_q |-> !slot_owner[w]);
 
       // Beats only for walks waiting on one
       assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
