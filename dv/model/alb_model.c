@@ -257,6 +257,7 @@ typedef struct {
     uint64_t update_addr;
     uint64_t update_word[4];
     uint64_t update_bits[4];
+    uint64_t update_value[4];
     char why[200];
 
     uint64_t error_from;
@@ -381,6 +382,7 @@ static void note_update(eval_t *ev, uint64_t addr, uint64_t bits)
     if (ev->updates < 4) {
         ev->update_word[ev->updates] = addr & PA_MASK & ~7ull;
         ev->update_bits[ev->updates] = bits;
+        ev->update_value[ev->updates] = image_value_at(addr & PA_MASK & ~7ull, ev->t);
     }
     ev->updates++;
 }
@@ -877,6 +879,26 @@ faulted:
 
 static eval_t scratch;
 
+/* ------------------------------------------------------------------------ */
+/* Requests outstanding in the block, for the A/D update rule */
+
+typedef struct {
+    uint32_t client;
+    uint32_t tag;
+    uint32_t ctxid;
+    uint64_t va;
+    uint32_t acc;
+    uint64_t accept;
+} request_t;
+
+#define REQUESTS_MAX 1024
+
+static request_t requests[REQUESTS_MAX];
+static uint32_t request_count;
+static int requests_followed;
+static char amo_error[768];
+static eval_t amo_scratch;
+
 static const char *size_name(uint32_t size)
 {
     static const char *names[8] = {"4K", "64K", "2M", "1G", "512G", "size5", "size6", "size7"};
@@ -922,6 +944,9 @@ void alb_model_reset(void)
     ring_tail = 0;
     amo_violations = 0;
     last_error[0] = 0;
+    amo_error[0] = 0;
+    request_count = 0;
+    requests_followed = 0;
 }
 
 void alb_model_dut_reset(uint64_t cycle)
@@ -944,6 +969,9 @@ void alb_model_dut_reset(uint64_t cycle)
     }
     for (client = 0; client < CLIENTS; client++)
         client_next[client] = inval_count;
+
+    /* Drop the requests that the reset took away */
+    request_count = 0;
 }
 
 void alb_model_set_ad_strict(int on)
@@ -961,24 +989,110 @@ uint64_t alb_mem_read64(uint64_t addr)
     return image_current(addr & PA_MASK & ~7ull);
 }
 
+void alb_model_request(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
+                       uint64_t cycle)
+{
+    requests_followed = 1;
+    if (request_count == REQUESTS_MAX) {
+        fprintf(stderr, "alb_model: more than %u requests outstanding\n", REQUESTS_MAX);
+        exit(2);
+    }
+    requests[request_count].client = client;
+    requests[request_count].tag = tag;
+    requests[request_count].ctxid = ctxid & 0xFFFF;
+    requests[request_count].va = va;
+    requests[request_count].acc = acc > ALB_ACC_EXEC ? ALB_ACC_READ : acc;
+    requests[request_count].accept = cycle;
+    request_count++;
+}
+
+void alb_model_request_done(uint32_t client, uint32_t tag)
+{
+    uint32_t i;
+
+    for (i = 0; i < request_count; i++) {
+        if (requests[i].client == client && requests[i].tag == tag) {
+            requests[i] = requests[--request_count];
+            return;
+        }
+    }
+}
+
+/*
+ * Bits of an update at key that one request's walk needs at some instant
+ * from its acceptance to the update, with the word read as cmp.
+ */
+static uint64_t request_needs(const request_t *request, uint64_t key, uint64_t cmp, uint64_t cycle)
+{
+    uint64_t t = request->accept;
+    uint64_t bits = 0;
+    uint32_t i;
+
+    for (;;) {
+        uint64_t next = NEVER;
+
+        amo_scratch.error_from = 0;
+        amo_scratch.error_to = 0;
+        evaluate(request->ctxid, request->va, request->acc, t, 1, &amo_scratch);
+        for (i = 0; i < amo_scratch.updates && i < 4; i++) {
+            if (amo_scratch.update_word[i] == key && amo_scratch.update_value[i] == cmp)
+                bits |= amo_scratch.update_bits[i];
+        }
+        for (i = 0; i < amo_scratch.read_count; i++) {
+            uint64_t change = image_next_change(amo_scratch.reads[i], t);
+            if (change < next)
+                next = change;
+        }
+        if (next == NEVER || next > cycle)
+            break;
+        t = next;
+    }
+    return bits;
+}
+
 uint64_t alb_mem_amo_compare64(uint64_t addr, uint64_t cmp, uint64_t swap, uint64_t cycle)
 {
     uint64_t key = addr & PA_MASK & ~7ull;
     uint64_t old = image_current(key);
     uint64_t flags = PTE_A | PTE_D;
+    uint64_t needed = (swap & ~cmp) & flags;
+    uint64_t covered = 0;
+    uint32_t i;
 
     /* Check that an update only sets A and D */
     if ((swap & ~flags) != (cmp & ~flags) || (cmp & ~swap & flags) != 0 || swap == cmp) {
         amo_violations++;
-        snprintf(last_error, sizeof(last_error),
+        snprintf(amo_error, sizeof(amo_error),
                  "AtomicCompare at 0x%llx cycle %llu changes more than setting A/D: compare 0x%016llx "
                  "swap 0x%016llx",
                  (unsigned long long)key, (unsigned long long)cycle, (unsigned long long)cmp,
                  (unsigned long long)swap);
+        snprintf(last_error, sizeof(last_error), "%s", amo_error);
+    } else if (requests_followed) {
+        /* Check that an outstanding request needs every bit that the update sets */
+        for (i = 0; i < request_count && (covered & needed) != needed; i++) {
+            if (requests[i].accept <= cycle)
+                covered |= request_needs(&requests[i], key, cmp, cycle);
+        }
+        if ((covered & needed) != needed) {
+            amo_violations++;
+            snprintf(amo_error, sizeof(amo_error),
+                     "AtomicCompare at 0x%llx cycle %llu (compare 0x%016llx swap 0x%016llx) sets %s%s that no "
+                     "outstanding request needs over the image since its acceptance (%u outstanding)",
+                     (unsigned long long)key, (unsigned long long)cycle, (unsigned long long)cmp,
+                     (unsigned long long)swap, (needed & ~covered & PTE_A) ? "A" : "",
+                     (needed & ~covered & PTE_D) ? "D" : "", request_count);
+            snprintf(last_error, sizeof(last_error), "%s", amo_error);
+        }
     }
     if (old == cmp)
         image_write(key, swap, cycle);
     return old;
+}
+
+const char *alb_model_amo_error(void)
+{
+    return amo_error;
 }
 
 void alb_mem_error(uint64_t addr, uint64_t cycle)
@@ -1246,7 +1360,8 @@ int alb_model_check(uint32_t client, uint32_t ctxid, uint64_t va, uint32_t acc, 
     for (;;) {
         uint64_t next = NEVER;
 
-        scratch.error_from = start;
+        /* An error excuses a fault only if the walk at this instant reached its line before it */
+        scratch.error_from = t;
         scratch.error_to = t_rsp;
         evaluate(ctxid, va, acc, t, 1, &scratch);
         instants++;
@@ -1336,7 +1451,7 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
         uint64_t record[4];
         uint64_t next = NEVER;
 
-        scratch.error_from = t_accept;
+        scratch.error_from = t;
         scratch.error_to = t_rsp;
         evaluate(ctxid, va, acc, t, 1, &scratch);
         make_record(&scratch, client, tag, ctxid, va, acc, record);

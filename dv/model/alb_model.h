@@ -76,9 +76,10 @@ void alb_model_reg_write(uint32_t offset, uint32_t value, uint64_t cycle);
 
 /*
  * An AXI error returned for a read of the line that holds addr, or for an
- * AtomicCompare to addr. A response may then be an access fault (table line)
- * or a context fault (context entry) when its walk reads that line while the
- * error lies in its window.
+ * AtomicCompare to addr, at the cycle of the error beat. A response may then
+ * be an access fault (table line) or a context fault (context entry) when its
+ * walk over the image at some instant of its window reads that line and the
+ * error comes at or after that instant, before the response.
  */
 void alb_mem_error(uint64_t addr, uint64_t cycle);
 
@@ -132,6 +133,19 @@ void alb_model_sync(uint64_t cycle);
 void alb_model_dut_reset(uint64_t cycle);
 void alb_model_set_ad_strict(int on);
 uint32_t alb_model_amo_violations(void);
+
+/*
+ * Requests outstanding in the block. Once alb_model_request has been
+ * called, every AtomicCompare must set only bits that an outstanding request
+ * needs: the walk of that request over the image at some cycle from its
+ * acceptance to the update reaches the updated word as the compare value,
+ * passes its leaf with the stage's ADUE set, and finds A clear, or D clear
+ * for a write. alb_model_amo_error gives the latest broken update rule.
+ */
+void alb_model_request(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
+                       uint64_t cycle);
+void alb_model_request_done(uint32_t client, uint32_t tag);
+const char *alb_model_amo_error(void);
 
 #ifdef __cplusplus
 }

@@ -915,6 +915,95 @@ static void test_inval(void)
              0x12346, S4K, S4K, 0xD7);
 }
 
+static void amo_rule(const char *name, int allowed, uint64_t addr, uint64_t cmp, uint64_t swap,
+                     uint64_t cycle)
+{
+    uint32_t before = alb_model_amo_violations();
+    uint64_t word = alb_mem_read64(addr);
+
+    /* Put the word back after the update, so that each case starts from the same image */
+    alb_mem_amo_compare64(addr, cmp, swap, cycle);
+    alb_mem_write64(addr, word, cycle + 1);
+    result((alb_model_amo_violations() == before) == allowed, name,
+           allowed ? alb_model_amo_error() : "not flagged");
+}
+
+static void test_error_reach_and_amo_need(void)
+{
+    uint64_t va_err = 0x0000003000000000ull;
+    uint64_t va_new = 0x0000003000200000ull;
+    uint64_t old_leaf;
+    uint64_t new_leaf;
+    uint64_t pointer;
+    uint64_t va_a = 0x0000003100000000ull;
+    uint64_t va_b = 0x0000003100001000ull;
+    uint64_t leaf_a;
+    uint64_t leaf_b;
+    uint64_t leaf_c;
+    uint64_t pte_a = pte(0x931, V | R | W);
+    uint64_t pte_b = pte(0x932, V | R | W | A);
+    uint64_t pte_c = pte(0x933, V | R | W | U);
+
+    printf("model: AXI errors on the walk's path, and A/D updates that a request needs\n");
+
+    /* A leaf, then its level-1 pointer moved to another leaf table */
+    setup_cycle = 10000;
+    old_leaf = map(&host, sv48_root, 4, 0, va_err, 0, pte(0x901, V | R | W | A | D));
+    new_leaf = map(&host, sv48_root, 4, 0, va_new, 0, pte(0x902, V | R | W | A | D));
+    pointer = sv48_root * 4096 + 8 * ((va_err >> 39) & 0x1FF);
+    pointer = ((alb_mem_read64(pointer) >> 10) & ((1ull << 44) - 1)) * 4096 + 8 * ((va_err >> 30) & 0x1FF);
+    pointer = ((alb_mem_read64(pointer) >> 10) & ((1ull << 44) - 1)) * 4096 + 8 * ((va_err >> 21) & 0x1FF);
+    alb_mem_write64(pointer, pte(new_leaf >> 12, V), 10300);
+
+    alb_mem_error(old_leaf, 10250);
+    response("error on the leaf line after the walk reached it", 1, 0, 1, va_err, 0, 10200, 10280, F_ACCESS, 0,
+             0, 0, 0);
+    response("error on the leaf line before acceptance", 0, 0, 1, va_err, 0, 10260, 10290, F_ACCESS, 0, 0, 0,
+             0);
+    alb_mem_error(new_leaf, 10290);
+    response("error on a line that the walk reaches only after the error", 0, 0, 1, va_err, 0, 10270, 10440,
+             F_ACCESS, 0, 0, 0, 0);
+    alb_mem_error(old_leaf, 10400);
+    response("error on a line that the walk left before the error", 0, 0, 1, va_err, 0, 10350, 10500, F_ACCESS,
+             0, 0, 0, 0);
+    alb_mem_error(new_leaf, 10450);
+    response("error on the new leaf line after the pointer moved", 1, 0, 1, va_err, 0, 10350, 10500, F_ACCESS, 0,
+             0, 0, 0);
+    response("error on the old leaf line, walk accepted before the move", 1, 0, 1, va_err, 0, 10200, 10500,
+             F_ACCESS, 0, 0, 0, 0);
+
+    /* Leaves with A clear, A set and D clear, and U set under a supervisor context */
+    setup_cycle = 11000;
+    leaf_a = map(&host, sv48_root, 4, 0, va_a, 0, pte_a);
+    leaf_b = map(&host, sv48_root, 4, 0, va_b, 0, pte_b);
+    leaf_c = map(&host, sv48_root, 4, 0, va_b + 0x1000, 0, pte_c);
+    amo_rule("update before any request is followed", 1, leaf_a, pte_a, pte_a | A, 11010);
+
+    alb_model_request(0, 5, 1, va_a, 0, 11100);
+    amo_rule("A for a read of a leaf with A clear", 1, leaf_a, pte_a, pte_a | A, 11150);
+    amo_rule("D for a read", 0, leaf_a, pte_a, pte_a | A | D, 11170);
+    amo_rule("compare value that the walk never read", 0, leaf_a, pte_a | X, pte_a | X | A, 11180);
+    amo_rule("update of a leaf that no request walks", 0, leaf_b, pte_b, pte_b | D, 11190);
+    alb_model_request(1, 9, 1, va_b, 1, 11200);
+    amo_rule("D for a write of a leaf with D clear", 1, leaf_b, pte_b, pte_b | D, 11210);
+    alb_model_request(2, 3, 1, va_a, 3, 11230);
+    alb_model_request_done(0, 5);
+    amo_rule("A for the reserved access code, a read", 1, leaf_a, pte_a, pte_a | A, 11240);
+    alb_model_request_done(2, 3);
+    amo_rule("A after every request of the leaf was answered", 0, leaf_a, pte_a, pte_a | A, 11260);
+    alb_model_request(3, 1, 1, va_b + 0x1000, 0, 11300);
+    amo_rule("A for a leaf that fails its privilege check", 0, leaf_c, pte_c, pte_c | A, 11310);
+    alb_model_request(4, 1, 0, 0x0000001234567000ull, 0, 11320);
+    alb_mem_write64(leaf_ring, pte(0x12345, V | R | W | U), 11320);
+    amo_rule("A with ADUE clear", 0, leaf_ring, pte(0x12345, V | R | W | U), pte(0x12345, V | R | W | U | A),
+             11330);
+    alb_model_dut_reset(11400);
+    alb_model_reg_write(0x010, (uint32_t)CTX_TABLE, 11401);
+    alb_model_reg_write(0x018, 0x200, 11401);
+    alb_model_reg_write(0x004, 1, 11401);
+    amo_rule("A after a reset dropped the requests", 0, leaf_a, pte_a, pte_a | A, 11410);
+}
+
 int main(void)
 {
     alb_model_reset();
@@ -937,6 +1026,7 @@ int main(void)
     test_window();
     test_ad_strict();
     test_inval();
+    test_error_reach_and_amo_need();
 
     printf("model: %u checks passed, %u failed\n", passed, failed);
     return failed ? 1 : 0;
