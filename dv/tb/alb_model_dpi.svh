@@ -23,3 +23,10 @@ import "DPI-C" function int alb_model_expect(input int unsigned ctxid, input lon
                                              output int unsigned size, output int unsigned span,
                                              output int unsigned perm);
 import "DPI-C" function void alb_model_dut_reset(input longint unsigned cycle);
+import "DPI-C" function void alb_mem_error(input longint unsigned addr, input longint unsigned cycle);
+import "DPI-C" function int unsigned alb_model_amo_violations();
+import "DPI-C" function void alb_model_request(input int unsigned client, input int unsigned tag,
+                                               input int unsigned ctxid, input longint unsigned va,
+                                               input int unsigned acc, input longint unsigned cycle);
+import "DPI-C" function void alb_model_request_done(input int unsigned client, input int unsigned tag);
+import "DPI-C" function string alb_model_amo_error();

@@ -4,6 +4,7 @@ dv/tb/tb_defs.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_clients.sv
+dv/tb/tb_snoop_agent.sv
 dv/tb/tb.sv
 dv/checkers/alb_axi_master_chk.sv
 dv/checkers/alb_ctx_cache_chk.sv

@@ -71,7 +71,7 @@ module tb;
   logic [ALB_AXI_ID_W-1:0] m_axi_bid;
   logic [1:0] m_axi_bresp;
 
-  // Snoop port, idle in these tests
+  // Snoop port
   logic snp_ac_valid;
   logic snp_ac_ready;
   logic [ALB_PA_W-1:0] snp_ac_addr;
@@ -241,6 +241,48 @@ module tb;
       .sd_ack(cl_sd_ack)
   );
 
+  tb_snoop_agent u_snp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ac_valid(snp_ac_valid),
+      .ac_ready(snp_ac_ready),
+      .ac_addr(snp_ac_addr),
+      .ac_kind(snp_ac_kind),
+      .cr_valid(snp_cr_valid),
+      .cr_ready(snp_cr_ready),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arburst(m_axi_arburst),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .rid(m_axi_rid),
+      .rlast(m_axi_rlast)
+  );
+
+  // Requests outstanding in the block, for the model's A/D update rule
+  int unsigned amo_violations_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < ALB_NCLI; i++) begin
+        if (cl_rsp_valid[i]) alb_model_request_done(i, cl_rsp_tag[i*ALB_TAG_W+:ALB_TAG_W]);
+        if (cl_req_valid[i] && cl_req_ready[i])
+          alb_model_request(i, cl_req_tag[i*ALB_TAG_W+:ALB_TAG_W], cl_req_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W],
+                            cl_req_va[i*ALB_VA_W+:ALB_VA_W], cl_req_acc[i*ALB_ACC_W+:ALB_ACC_W], cycle_now);
+      end
+    end
+  end
+
+  // Report each broken A/D update rule as the memory makes the update
+  always @(negedge clk) begin
+    if (alb_model_amo_violations() != amo_violations_seen) begin
+      amo_violations_seen = alb_model_amo_violations();
+      tb_fail_kind("A/D update rule", $sformatf("model: %s", alb_model_amo_error()));
+    end
+  end
+
   // Clock and cycle count
   always #5 clk = ~clk;
 
@@ -255,10 +297,6 @@ module tb;
 
   // Idle inputs
   initial begin
-    snp_ac_valid = 1'b0;
-    snp_ac_addr = '0;
-    snp_ac_kind = 1'b0;
-    snp_cr_ready = 1'b1;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;

@@ -69,6 +69,12 @@ module tb_axi_mem
   bit verbose;
   bit amo_trace;
 
+  // Snoop window: a read sampled at its AR keeps the line as it stood then, whenever it returns
+  int unsigned sample_at_ar_pct;
+  int unsigned tail_delay;
+  bit tail_delay_line[longint unsigned];
+  int amo_latency = -1;
+
   // Command ring window, empty while the tests leave the ring unused
   longint unsigned cmdq_lo;
   longint unsigned cmdq_hi;
@@ -104,6 +110,8 @@ module tb_axi_mem
     bit amo_error;
     int unsigned error_beat;
     bit error;
+    bit sampled;
+    logic [4*ALB_AXI_DATA_W-1:0] sample;
   } rd_t;
 
   typedef struct {
@@ -275,6 +283,11 @@ module tb_axi_mem
                    r.error_beat, error_every_beat ? " on every beat" : " only");
       end
     end
+    if (sample_at_ar_pct != 0 && draw(100) < sample_at_ar_pct) begin
+      r.sampled = 1;
+      for (int k = 0; k <= int'(r.len) && k < 4; k++)
+        r.sample[k*ALB_AXI_DATA_W+:ALB_AXI_DATA_W] = read_beat(beat_addr(r.addr, r.len, r.burst, k));
+    end
     rd_busy[arid]++;
     reads_seen++;
     rd_q.push_back(r);
@@ -332,6 +345,7 @@ module tb_axi_mem
       b.id = a.id;
       b.resp = err ? ALB_AXI_RESP_SLVERR : ALB_AXI_RESP_OKAY;
       b.due = cycle_now + 64'(write_latency);
+      if (a.atop == ALB_AXI_ATOP_COMPARE && amo_latency >= 0) b.due = cycle_now + 64'(amo_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE) begin
         w = w_q.pop_front();
         if (!w.last) tb_fail_kind("AXI AtomicCompare beat without WLAST", "AXI: AtomicCompare beat without WLAST");
@@ -342,6 +356,7 @@ module tb_axi_mem
         amos_seen++;
         if (err) begin
           old = alb_mem_read64(p);
+          alb_mem_error(p, cycle_now);
         end else begin
           old = alb_mem_amo_compare64(p, cmp, swap, cycle_now);
           if (old != cmp) amo_mismatches++;
@@ -356,7 +371,7 @@ module tb_axi_mem
         r.addr = a.addr;
         r.len = 0;
         r.burst = ALB_AXI_BURST_INCR;
-        r.due = cycle_now + 64'(latency);
+        r.due = cycle_now + 64'(amo_latency >= 0 ? amo_latency : latency);
         r.amo = 1;
         r.amo_data = a.addr[3] ? {old, 64'h0} : {64'h0, old};
         r.error = err;
@@ -512,6 +527,9 @@ module tb_axi_mem
             end
             r_open = 0;
           end else begin
+            // Hold the beats after the first of a chosen line
+            if (r.beat == 1 && !r.amo && tail_delay != 0 && tail_delay_line.exists(line_of(r.addr)))
+              r.due = cycle_now + 64'(tail_delay);
             rd_q[k] = r;
           end
         end
@@ -532,9 +550,10 @@ module tb_axi_mem
             rdata <= r.amo_data;
             rresp <= r.error ? ALB_AXI_RESP_SLVERR : ALB_AXI_RESP_OKAY;
           end else begin
-            rdata <= read_beat(a);
+            rdata <= r.sampled ? r.sample[r.beat*ALB_AXI_DATA_W+:ALB_AXI_DATA_W] : read_beat(a);
             if (r.error && (error_every_beat || r.error_beat == r.beat)) begin
               rresp <= ALB_AXI_RESP_SLVERR;
+              alb_mem_error(a, cycle_now + 1);
               read_errors_sent++;
               if (verbose) $display("[%0d] memory: SLVERR on beat %0d of read ID %0d at %h", cycle_now, r.beat, r.id, a);
             end else begin
