@@ -321,7 +321,7 @@ module tb_snoop_agent
           timed_at.delete(i);
           i--;
         end
-      if (stream_pct != 0 && draw(100) < stream_pct) begin
+      if (stream_pct != 0 && pending.size() < 4 && draw(100) < stream_pct) begin
         pending.push_back(make_op((stream_base >> 6) + 64'(draw(stream_lines)), draw(100) < 80));
         stream_sent++;
       end

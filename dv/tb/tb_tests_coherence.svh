@@ -1,9 +1,860 @@
 // Snoop and coherence tests
 
+  ctx_t coh_ctxs[int unsigned];
+
+  // Leaves that the rewriting agent may change, with their original words
+  longint unsigned coh_slot[$];
+  longint unsigned coh_word[$];
+
+  // Memory, agent and block set up for a coherence test
+  task automatic coh_bring_up(int lat, int reorder, int interleave, int stall_pct, int sample_pct);
+    mem_setup(lat, reorder, interleave, stall_pct);
+    u_mem.sample_at_ar_pct = knob("SAMPLE", sample_pct);
+    u_snp.seed = seed;
+    u_snp.cr_ready_pct = knob("CRRDY", 100);
+    u_snp.cr_stall_max = knob("CRSTALL", 0);
+    u_snp.observe_pct = knob("OBSERVE", 0);
+    u_snp.quiet = knob("AGENT_TRACE", 0) == 0;
+    bring_up();
+  endtask
+
+  task automatic agent_idle(string what);
+    int unsigned waited;
+    waited = 0;
+    while (u_snp.busy() != 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_snp.busy() != 0) tb_fail($sformatf("%s: the agent still has %0d snoops or writes after %0d cycles", what,
+                                             u_snp.busy(), waited));
+  endtask
+
+  // Rewrite one word through the agent
+  function automatic void agent_write(longint unsigned addr, longint unsigned data);
+    u_snp.rewrite(addr, data);
+  endfunction
+
+  function automatic void agent_report(string what);
+    int unsigned typical;
+    int unsigned worst;
+    real mean;
+    u_snp.latency_figures(typical, worst, mean);
+    $display("%s: agent sent %0d invalidating and %0d observe snoops (%0d to unused lines), %0d writes snooped, %0d written directly, %0d CRs",
+             what, u_snp.invalidates_sent, u_snp.observes_sent, u_snp.stream_sent, u_snp.writes_snooped,
+             u_snp.writes_direct, u_snp.cr_count);
+    $display("%s: AC handshake to CR valid %0d cycles typical, %0d worst, %.2f mean over %0d snoops", what,
+             typical, worst, mean, u_snp.latency.size());
+    $display("%s: at most %0d reads outstanding", what, u_mem.max_reads_outstanding);
+    if (u_snp.ac_count != u_snp.cr_count + u_snp.held.size() + u_snp.dropped_by_reset)
+      tb_fail($sformatf("%s: %0d snoops accepted, %0d answered", what, u_snp.ac_count, u_snp.cr_count));
+  endfunction
+
+  // Queue a request whose result the model gives over the image as it stands now
+  function automatic void send_now(int unsigned client, int unsigned ctxid, longint unsigned va,
+                                   int unsigned acc);
+    int unsigned fault;
+    longint unsigned ppn;
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    void'(alb_model_expect(ctxid, va, acc, cycle_now, fault, ppn, size, span, perm));
+    send_expect(client, ctxid, va, acc, fault, ppn);
+  endfunction
+
+  // Leaf table in a fresh page, which the block has never read
+  function automatic longint unsigned fresh_leaf_table(longint unsigned va, int unsigned count,
+                                                       longint unsigned ppn, bit [7:0] flags);
+    longint unsigned table_pa;
+    table_pa = alloc_pages(1, 1);
+    for (int unsigned k = 0; k < count; k++)
+      mem_write(table_pa + 8 * 64'(((va >> 12) + k) & 64'h1FF), make_pte(ppn + k, flags));
+    return table_pa;
+  endfunction
+
+  // Pointer table in a fresh page, with one leaf table for each region a stride apart
+  function automatic longint unsigned fresh_pointer_table(longint unsigned va, int unsigned regions,
+                                                          longint unsigned ppn, bit [7:0] flags,
+                                                          longint unsigned stride = 64'h20_0000);
+    longint unsigned table_pa;
+    longint unsigned leaf_pa;
+    longint unsigned region_va;
+    table_pa = alloc_pages(1, 1);
+    for (int unsigned r = 0; r < regions; r++) begin
+      region_va = va + 64'(r) * stride;
+      leaf_pa = fresh_leaf_table(region_va, 1, ppn + 64'(r) * 16, flags);
+      mem_write(table_pa + 8 * 64'((region_va >> 21) & 64'h1FF), make_pte(leaf_pa >> 12, PTE_V));
+    end
+    return table_pa;
+  endfunction
+
+  // Wait until a snoop is held between its AC and its CR
+  task automatic wait_ac(string what);
+    int unsigned waited;
+    waited = 0;
+    while (u_snp.held.size() == 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_snp.held.size() == 0) tb_fail($sformatf("%s: no snoop accepted within %0d cycles", what, waited));
+  endtask
+
+  // Wait for the CR count to pass a value
+  task automatic wait_cr(int unsigned count, string what);
+    int unsigned waited;
+    waited = 0;
+    while (u_snp.cr_count <= count && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_snp.cr_count <= count) tb_fail($sformatf("%s: no CR within %0d cycles", what, waited));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-1: reads issued before the CR return the old line
+
+  task automatic t_snoop_window_read();
+    longint unsigned base;
+    longint unsigned slot[8];
+    longint unsigned pte;
+    int unsigned k;
+    int unsigned crs;
+    int unsigned rounds;
+    coh_bring_up(100, 1, 0, 0, 100);
+    u_snp.snoop_always = 1;
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    base = slot_va(1, 2);
+    for (int p = 0; p < 8; p++) begin
+      map_page(coh_ctxs[0], base + 64'(p) * 4096, ALB_SIZE_4K, 64'h100 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      slot[p] = s1_slot(coh_ctxs[0], base + 64'(p) * 4096, 0);
+    end
+    // Cold leaf lines for the fill-in-flight rounds
+    for (int p = 0; p < 24; p++)
+      map_page(coh_ctxs[0], slot_va(1, 3) + 64'(p) * 64'h8000, ALB_SIZE_4K, 64'h200 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+    for (int p = 0; p < 8; p++) send_now(rr_client(), 0, base + 64'(p) * 4096, ALB_ACC_READ);
+    send_now(rr_client(), 0, slot_va(1, 3) + 64'h8000 * 23, ALB_ACC_READ);
+    wait_idle("snoop_window_read warm-up");
+
+    // A valid line snooped, with its CR held back while walks miss on it
+    rounds = knob("ROUNDS", 16);
+    for (int r = 0; r < int'(rounds); r++) begin
+      k = brand(8);
+      pte = make_pte(64'h1000 + 64'(r), PTE_V | PTE_RWX | PTE_AD);
+      u_snp.cr_ready_pct = 0;
+      crs = u_snp.cr_count;
+      agent_write(slot[k], pte);
+      wait_ac("snoop_window_read");
+      for (int p = 0; p < 8; p++) send(rr_client(), 0, base + 64'(p) * 4096 + 64'(brand(4096)), brand(3));
+      wait_cycles(brand(300));
+      u_snp.cr_ready_pct = 100;
+      wait_cr(crs, "snoop_window_read");
+      @(posedge clk);
+      for (int p = 0; p < 8; p++) send_now(rr_client(), 0, base + 64'(p) * 4096, brand(3));
+      wait_idle("snoop_window_read round");
+    end
+
+    // A fill in flight snooped at a chosen delay after its AR
+    for (int p = 0; p < 23; p++) begin
+      longint unsigned va;
+      longint unsigned leaf;
+      va = slot_va(1, 3) + 64'(p) * 64'h8000;
+      leaf = s1_slot(coh_ctxs[0], va, 0);
+      u_snp.ar_op = u_snp.make_op(leaf >> 6, 1);
+      u_snp.ar_op.has_write = 1;
+      u_snp.ar_op.addr = leaf;
+      u_snp.ar_op.data = make_pte(64'h3000 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      u_snp.ar_line = leaf >> 6;
+      u_snp.ar_delay = (p * 7) % 120;
+      u_snp.ar_armed = 1;
+      crs = u_snp.cr_count;
+      send(rr_client(), 0, va, ALB_ACC_READ);
+      wait_cr(crs, test_name);
+      @(posedge clk);
+      send_now(rr_client(), 0, va, ALB_ACC_READ);
+      wait_idle("snoop_window_read fill in flight");
+    end
+    agent_report("snoop_window_read");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-2: a fill of a line reordered around the block's AtomicCompare to it
+
+  task automatic t_amo_fill_race();
+    longint unsigned va[16];
+    longint unsigned leaf[16];
+    coh_bring_up(100, 1, 1, 0, 100);
+    u_mem.tail_delay = knob("TAIL", 300);
+    u_mem.amo_latency = knob("AMOLAT", 8);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < 16; p++) begin
+      va[p] = slot_va(1, 2) + 64'(p) * 64'h8000;
+      map_page(coh_ctxs[0], va[p], ALB_SIZE_4K, 64'h400 + 64'(p), PTE_V | PTE_RWX);
+      map_page(coh_ctxs[0], va[p] + 64'h1000, ALB_SIZE_4K, 64'h500 + 64'(p), PTE_V | PTE_RWX);
+      leaf[p] = s1_slot(coh_ctxs[0], va[p], 0);
+    end
+    // Warm the walk cache down to the leaf table through a page in another line
+    map_page(coh_ctxs[0], slot_va(1, 2) + 64'h1F_0000, ALB_SIZE_4K, 64'h4FF, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, 0, slot_va(1, 2) + 64'h1F_0000, ALB_ACC_READ);
+    wait_idle("amo_fill_race warm-up");
+    for (int p = 0; p < 16; p++) u_mem.tail_delay_line[leaf[p] >> 6] = 1;
+
+    // The read's first beat, the AtomicCompare and its response, then the rest of the line
+    for (int p = 0; p < 16; p++) begin
+      send(0, 0, va[p], p % 2 == 0 ? ALB_ACC_READ : ALB_ACC_EXEC);
+      if (p % 4 == 1) begin
+        wait_cycles(2);
+        send(1, 0, va[p] + 64'h1000, ALB_ACC_READ);
+      end
+      wait_idle("amo_fill_race first access");
+      // A write needs D, and compares against the PTE as the block holds it
+      send_now(2, 0, va[p], ALB_ACC_WRITE);
+      send_now(3, 0, va[p] + 64'h1000, ALB_ACC_READ);
+      wait_idle("amo_fill_race second access");
+      if ((mem_read(leaf[p]) & 64'hC0) != 64'hC0)
+        tb_fail($sformatf("page %0d: PTE %h after a write, A and D expected", p, mem_read(leaf[p])));
+    end
+    $display("amo_fill_race: %0d AtomicCompares, %0d failed their compare", u_mem.amos_seen, u_mem.amo_mismatches);
+    if (u_mem.amo_mismatches != 0)
+      tb_fail($sformatf("%0d AtomicCompares compared against a stale PTE", u_mem.amo_mismatches));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-4: snoops to lines that no walk uses
+
+  task automatic t_snoop_unrelated_stream();
+    coh_bring_up(100, 1, 1, 10, 50);
+    for (int i = 0; i < ALB_NCLI; i++) u_cli.gap_max[i] = knob("GAP", 3);
+    build_random_world(40, 1);
+    u_snp.stream_pct = knob("STREAM", 40);
+    random_traffic(knob("N", 4000), 5, "snoop_unrelated_stream");
+    u_snp.stream_pct = 0;
+    agent_idle("snoop_unrelated_stream");
+    agent_report("snoop_unrelated_stream");
+    if (u_snp.stream_sent < 100) tb_fail("snoop_unrelated_stream: fewer than 100 snoops sent");
+  endtask
+
+  // Cold walks one at a time, with and without the stream: equal reads mean no replays
+  task automatic t_replay_count();
+    longint unsigned va[$];
+    int unsigned ctx_of[$];
+    int unsigned reads[2][$];
+    int unsigned reads_before;
+    int unsigned differ;
+    coh_bring_up(100, 0, 0, 0, 0);
+    for (int unsigned m = 1; m <= 3; m++) begin
+      coh_ctxs[m] = new_radix_ctx(m, m, 0, 1, 0);
+      for (int p = 0; p < 12; p++) begin
+        va.push_back(slot_va(m, 64'(1 + p * 37)) + 64'(brand(512)) * 4096);
+        ctx_of.push_back(m);
+        map_page(coh_ctxs[m], va[va.size() - 1], ALB_SIZE_4K, 64'h700 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      end
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      reset_block(4);
+      configure(64, 1);
+      u_snp.stream_pct = pass == 0 ? 0 : knob("STREAM", 50);
+      foreach (va[k]) begin
+        reads_before = u_mem.reads_seen;
+        send_now(0, ctx_of[k], va[k], ALB_ACC_READ);
+        wait_idle("replay_count walk");
+        reads[pass].push_back(u_mem.reads_seen - reads_before);
+      end
+      u_snp.stream_pct = 0;
+      agent_idle("replay_count");
+    end
+    differ = 0;
+    foreach (va[k])
+      if (reads[0][k] != reads[1][k]) begin
+        differ++;
+        tb_fail($sformatf("walk %0d (ctx %0d va %h): %0d reads cold, %0d under unrelated snoops", k, ctx_of[k], va[k],
+                          reads[0][k], reads[1][k]));
+      end
+    $display("replay_count: %0d walks, %0d with extra reads under %0d unrelated snoops", va.size(), differ,
+             u_snp.stream_sent);
+    agent_report("replay_count");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-9: every table fill snooped while in flight
+
+  task automatic t_poison_all_fills();
+    longint unsigned va;
+    longint unsigned accept;
+    coh_bring_up(knob("LAT", 300), 1, 1, 0, 50);
+    for (int unsigned id = 0; id < 6; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV48, 0, 1, 0);
+    for (int p = 0; p < 64; p++)
+      map_page(coh_ctxs[p % 4], slot_va(2, 64'(1 + p)) + 64'(p) * 64'h20_1000, ALB_SIZE_4K, 64'h800 + 64'(p),
+               PTE_V | PTE_RWX | PTE_AD);
+    map_page(coh_ctxs[5], slot_va(2, 3), ALB_SIZE_4K, 64'h8FF, PTE_V | PTE_RWX | PTE_AD);
+    u_snp.poison_max = knob("POISON", 2);
+    for (int p = 0; p < 64; p++) send_now(p % ALB_NCLI, p % 4, slot_va(2, 64'(1 + p)) + 64'(p) * 64'h20_1000, brand(3));
+
+    // A context fetch while every fill is poisoned
+    wait_cycles(knob("CTX_AT", 400));
+    accept = cycle_now;
+    send_now(15, 5, slot_va(2, 3), ALB_ACC_READ);
+    wait_idle("poison_all_fills");
+    $display("poison_all_fills: request on an unfetched context answered after %0d cycles",
+             u_cli.last_rsp_cycle - accept);
+    if (u_mem.max_reads_outstanding > 32)
+      tb_fail($sformatf("%0d reads outstanding, at most 32 allowed", u_mem.max_reads_outstanding));
+    agent_report("poison_all_fills");
+    if (u_snp.invalidates_sent < 64) tb_fail("poison_all_fills: fewer fills snooped than walks");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-10: rewrite of a walk-cache parent after it was evicted
+
+  task automatic t_evicted_parent_rewrite();
+    longint unsigned target[8];
+    longint unsigned parent[8];
+    int unsigned churn;
+    longint unsigned fresh;
+    coh_bring_up(20, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
+    churn = knob("CHURN", 600);
+    for (int j = 0; j < 8; j++) begin
+      target[j] = slot_va(2, 64'(3 + j)) + 64'h345_6000;
+      map_page(coh_ctxs[0], target[j], ALB_SIZE_4K, 64'h900 + 64'(j), PTE_V | PTE_RWX | PTE_AD);
+      // Level-2 parents for even chains, level-1 parents for odd ones
+      parent[j] = s1_slot(coh_ctxs[0], target[j], j % 2 == 0 ? 2 : 1);
+    end
+    for (int c = 0; c < int'(churn); c++)
+      map_page(coh_ctxs[0], slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_SIZE_4K, 64'hA000 + 64'(c),
+               PTE_V | PTE_RWX | PTE_AD);
+    for (int round = 0; round < 2; round++) begin
+      for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], ALB_ACC_READ);
+      wait_idle("evicted_parent_rewrite warm-up");
+
+      // Evict the parents with walks through other pointers
+      for (int c = 0; c < int'(churn); c++)
+        send(rr_client(), 0, slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_ACC_READ);
+      wait_idle("evicted_parent_rewrite churn");
+
+      // Point every parent at fresh tables that map the target elsewhere
+      for (int j = 0; j < 8; j++) begin
+        if (j % 2 == 0) fresh = fresh_pointer_table(target[j], 1, 64'h10000 * 64'(round + 1) + 64'(j) * 256,
+                                                    PTE_V | PTE_RWX | PTE_AD);
+        else fresh = fresh_leaf_table(target[j], 1, 64'h20000 * 64'(round + 1) + 64'(j), PTE_V | PTE_RWX | PTE_AD);
+        agent_write(parent[j], make_pte(fresh >> 12, PTE_V));
+      end
+      agent_idle("evicted_parent_rewrite rewrite");
+      for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], brand(3));
+      wait_idle("evicted_parent_rewrite check");
+    end
+    agent_report("evicted_parent_rewrite");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DR-13: many cold deep walks at once, their lines snooped
+
+  task automatic t_record_pool_full();
+    longint unsigned va;
+    coh_bring_up(knob("LAT", 150), 1, 1, 0, 50);
+    for (int unsigned id = 0; id < 4; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV57, 0, 1, 0);
+    u_snp.poison_max = knob("POISON", 1);
+    for (int round = 0; round < knob("ROUNDS", 3); round++)
+      for (int p = 0; p < 64; p++) begin
+        va = canon((64'(round * 64 + p + 1) << 48) | (64'(p) << 39) | (64'(p) << 30) | (64'(p) << 21), ALB_S1_SV57);
+        map_page(coh_ctxs[p % 4], va, ALB_SIZE_4K, 64'hB00 + 64'(p), PTE_V | PTE_RWX | (p % 3 == 0 ? 8'h0 : PTE_AD));
+      end
+    for (int round = 0; round < knob("ROUNDS", 3); round++) begin
+      for (int p = 0; p < 64; p++) begin
+        va = canon((64'(round * 64 + p + 1) << 48) | (64'(p) << 39) | (64'(p) << 30) | (64'(p) << 21), ALB_S1_SV57);
+        send_now(p % ALB_NCLI, p % 4, va, brand(3));
+      end
+      wait_idle("record_pool_full");
+    end
+    agent_report("record_pool_full");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A leaf's V cleared by the other agent between its read and its AtomicCompare
+
+  task automatic t_snoop_pte_before_amo();
+    longint unsigned va;
+    longint unsigned leaf;
+    int unsigned crs;
+    coh_bring_up(100, 1, 0, 0, 100);
+    u_mem.amo_latency = knob("AMOLAT", 30);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < 40; p++)
+      map_page(coh_ctxs[0], slot_va(1, 2) + 64'(p) * 64'h8000, ALB_SIZE_4K, 64'hC00 + 64'(p), PTE_V | PTE_RWX);
+    map_page(coh_ctxs[0], slot_va(1, 2) + 64'h1F_F000, ALB_SIZE_4K, 64'hCFF, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, 0, slot_va(1, 2) + 64'h1F_F000, ALB_ACC_READ);
+    wait_idle("snoop_pte_before_amo warm-up");
+    for (int p = 0; p < 40; p++) begin
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      leaf = s1_slot(coh_ctxs[0], va, 0);
+      u_snp.ar_op = u_snp.make_op(leaf >> 6, 1);
+      u_snp.ar_op.has_write = 1;
+      u_snp.ar_op.addr = leaf;
+      u_snp.ar_op.data = mem_read(leaf) & ~64'h1;
+      u_snp.ar_line = leaf >> 6;
+      u_snp.ar_delay = 90 + (p * 3) % 60;
+      u_snp.ar_armed = 1;
+      crs = u_snp.cr_count;
+      send(1, 0, va, p % 3 == 0 ? ALB_ACC_READ : ALB_ACC_WRITE);
+      wait_idle("snoop_pte_before_amo");
+      wait_cr(crs, test_name);
+      @(posedge clk);
+      send_now(2, 0, va, ALB_ACC_READ);
+      wait_idle("snoop_pte_before_amo after the CR");
+    end
+    $display("snoop_pte_before_amo: %0d translations and %0d page faults, %0d AtomicCompares (%0d failed)",
+             u_cli.fault_count[0], u_cli.fault_count[ALB_FAULT_PAGE], u_mem.amos_seen, u_mem.amo_mismatches);
+    agent_report("snoop_pte_before_amo");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A request joins a walk after its last read while the line is rewritten
+
+  task automatic t_join_after_last_read();
+    longint unsigned va;
+    longint unsigned leaf;
+    longint unsigned fired;
+    coh_bring_up(100, 1, 0, 0, 100);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < 48; p++)
+      map_page(coh_ctxs[0], slot_va(1, 2) + 64'(p) * 64'h8000, ALB_SIZE_4K, 64'hD00 + 64'(p),
+               PTE_V | PTE_RWX | (p % 2 == 0 ? PTE_AD : 8'h0));
+    map_page(coh_ctxs[0], slot_va(1, 2) + 64'h1F_F000, ALB_SIZE_4K, 64'hDFF, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, 0, slot_va(1, 2) + 64'h1F_F000, ALB_ACC_READ);
+    wait_idle("join_after_last_read warm-up");
+    for (int p = 0; p < 48; p++) begin
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      leaf = s1_slot(coh_ctxs[0], va, 0);
+      u_snp.beat_op = u_snp.make_op(leaf >> 6, 1);
+      u_snp.beat_op.has_write = 1;
+      u_snp.beat_op.addr = leaf;
+      u_snp.beat_op.data = make_pte(64'hE00 + 64'(p), PTE_V | PTE_RWX | (p % 2 == 0 ? PTE_AD : 8'h0));
+      u_snp.beat_line = leaf >> 6;
+      u_snp.beat_index = 0;
+      u_snp.beat_delay = 0;
+      fired = u_snp.beat_fire_cycle;
+      u_snp.beat_armed = 1;
+      send(3, 0, va, ALB_ACC_READ);
+      while (u_snp.beat_fire_cycle == fired) @(posedge clk);
+      wait_cycles((p / 2) % 12);
+      send(4, 0, va + 64'h10, p % 4 < 2 ? ALB_ACC_READ : ALB_ACC_WRITE);
+      wait_idle("join_after_last_read");
+      send_now(5, 0, va, ALB_ACC_READ);
+      wait_idle("join_after_last_read after the rewrite");
+    end
+    agent_report("join_after_last_read");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counterexamples of the protocol models
+
+  // Two snoops to one pointer line back to back, with walks sent at each CR
+  task automatic t_snoop_same_line_pair();
+    longint unsigned target[8];
+    longint unsigned pointer[8];
+    longint unsigned fresh;
+    int unsigned crs;
+    coh_bring_up(30, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
+    // Level-2 pointers 16 to 23 share one line of the level-2 table
+    for (int j = 0; j < 8; j++) begin
+      target[j] = slot_va(2, 64'(16 + j)) + 64'h123_4000;
+      map_page(coh_ctxs[0], target[j], ALB_SIZE_4K, 64'hF00 + 64'(j), PTE_V | PTE_RWX | PTE_AD);
+      pointer[j] = s1_slot(coh_ctxs[0], target[j], 2);
+    end
+    for (int round = 0; round < knob("ROUNDS", 8); round++) begin
+      for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], ALB_ACC_READ);
+      wait_idle("snoop_same_line_pair warm-up");
+      crs = u_snp.cr_count;
+      for (int s = 0; s < 2; s++) begin
+        int unsigned j;
+        j = (round + 3 * s) % 8;
+        fresh = fresh_pointer_table(target[j], 1, 64'h30000 + 64'(round * 2 + s) * 64'h100 + 64'(j),
+                                    PTE_V | PTE_RWX | PTE_AD);
+        agent_write(pointer[j], make_pte(fresh >> 12, PTE_V));
+      end
+      // Walks through every pointer of the line right after each CR
+      for (int s = 0; s < 2; s++) begin
+        while (u_snp.cr_count < crs + s + 1) @(posedge clk);
+        for (int j = 0; j < 8; j++) send_now(j, 0, target[j], ALB_ACC_READ);
+      end
+      wait_idle("snoop_same_line_pair");
+    end
+    agent_report("snoop_same_line_pair");
+  endtask
+
+  // A child filled in the walk cache around the cycle its parent is snooped
+  task automatic t_wc_fill_during_cascade();
+    longint unsigned base;
+    longint unsigned parent;
+    longint unsigned fresh;
+    longint unsigned child_line;
+    longint unsigned fired;
+    int unsigned crs;
+    int unsigned version;
+    coh_bring_up(40, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
+    base = slot_va(2, 5);
+    version = 0;
+    parent = s1_slot(coh_ctxs[0], base, 2);
+    fresh = fresh_pointer_table(base, 8, 64'h40000, PTE_V | PTE_RWX | PTE_AD, 64'h100_0000);
+    mem_write(parent, make_pte(fresh >> 12, PTE_V));
+    for (int it = 0; it < knob("ROUNDS", 32); it++) begin
+      int unsigned region;
+      region = 1 + it % 7;
+      // Warm the parent through region 0 only
+      send_now(0, 0, base, ALB_ACC_READ);
+      wait_idle("wc_fill_during_cascade warm-up");
+      child_line = (fresh + 64 * 64'(region)) >> 6;
+      version++;
+      fresh = fresh_pointer_table(base, 8, 64'h40000 + 64'(version) * 64'h1000, PTE_V | PTE_RWX | PTE_AD,
+                                  64'h100_0000);
+      u_snp.beat_op = u_snp.make_op(parent >> 6, 1);
+      u_snp.beat_op.has_write = 1;
+      u_snp.beat_op.addr = parent;
+      u_snp.beat_op.data = make_pte(fresh >> 12, PTE_V);
+      u_snp.beat_line = child_line;
+      u_snp.beat_index = 0;
+      u_snp.beat_delay = it / 7 % 5;
+      fired = u_snp.beat_fire_cycle;
+      crs = u_snp.cr_count;
+      u_snp.beat_armed = 1;
+      send(1, 0, base + 64'(region) * 64'h100_0000, ALB_ACC_READ);
+      wait_cr(crs, test_name);
+      @(posedge clk);
+      for (int r = 0; r < 8; r++) send_now(2 + r, 0, base + 64'(r) * 64'h100_0000, ALB_ACC_READ);
+      wait_idle("wc_fill_during_cascade");
+    end
+    agent_report("wc_fill_during_cascade");
+  endtask
+
+  // Walk-cache lookups in the cycles around a cascade
+  task automatic t_wc_lookup_during_cascade();
+    longint unsigned base;
+    longint unsigned parent;
+    longint unsigned fresh;
+    int unsigned version;
+    coh_bring_up(40, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
+    base = slot_va(2, 6);
+    version = 0;
+    parent = s1_slot(coh_ctxs[0], base, 2);
+    fresh = fresh_pointer_table(base, 8, 64'h50000, PTE_V | PTE_RWX | PTE_AD, 64'h100_0000);
+    mem_write(parent, make_pte(fresh >> 12, PTE_V));
+    for (int it = 0; it < knob("ROUNDS", 24); it++) begin
+      for (int r = 0; r < 8; r++) send_now(r, 0, base + 64'(r) * 64'h100_0000, ALB_ACC_READ);
+      wait_idle("wc_lookup_during_cascade warm-up");
+      version++;
+      fresh = fresh_pointer_table(base, 8, 64'h50000 + 64'(version) * 64'h1000, PTE_V | PTE_RWX | PTE_AD,
+                                  64'h100_0000);
+      agent_write(parent, make_pte(fresh >> 12, PTE_V));
+      wait_ac("wc_lookup_during_cascade");
+      // Requests land on lookups from the AC on, one per cycle
+      for (int d = 0; d < 8; d++) begin
+        if (d >= it % 4) send(d, 0, base + 64'((d + it) % 8) * 64'h100_0000 + 64'(brand(4096)), ALB_ACC_READ);
+        @(posedge clk);
+      end
+      agent_idle("wc_lookup_during_cascade");
+      for (int r = 0; r < 8; r++) send_now(8 + r, 0, base + 64'(r) * 64'h100_0000, ALB_ACC_READ);
+      wait_idle("wc_lookup_during_cascade");
+    end
+    agent_report("wc_lookup_during_cascade");
+  endtask
+
+  // A pointer line snooped while a walk takes a pointer from it in the step pipeline
+  task automatic t_snoop_vs_step_lookup();
+    longint unsigned base;
+    longint unsigned child;
+    longint unsigned fresh;
+    longint unsigned accepted;
+    int unsigned acs;
+    coh_bring_up(40, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
+    for (int g = 0; g < 8; g++)
+      for (int r = 0; r < 8; r++)
+        map_page(coh_ctxs[0], slot_va(2, 7) + (64'(g * 8 + r) << 21), ALB_SIZE_4K, 64'h6000 + 64'(g * 8 + r),
+                 PTE_V | PTE_RWX | PTE_AD);
+    for (int it = 0; it < knob("ROUNDS", 56); it++) begin
+      int unsigned g;
+      int unsigned r;
+      g = it / 7;
+      r = 1 + it % 7;
+      // Region 0 of the group brings the pointer line into the line buffer
+      send_now(0, 0, slot_va(2, 7) + (64'(g * 8) << 21), ALB_ACC_READ);
+      wait_idle("snoop_vs_step_lookup warm-up");
+      child = s1_slot(coh_ctxs[0], slot_va(2, 7) + (64'(g * 8 + r) << 21), 1);
+      fresh = fresh_leaf_table(slot_va(2, 7) + (64'(g * 8 + r) << 21), 1, 64'h7000 + 64'(it) * 16, PTE_V | PTE_RWX | PTE_AD);
+      send(1, 0, slot_va(2, 7) + (64'(g * 8 + r) << 21), ALB_ACC_READ);
+      accepted = u_cli.last_accept_cycle[1];
+      while (u_cli.last_accept_cycle[1] == accepted) @(posedge clk);
+      wait_cycles(it % 9);
+      agent_write(child, make_pte(fresh >> 12, PTE_V));
+      agent_idle("snoop_vs_step_lookup");
+      wait_idle("snoop_vs_step_lookup walk");
+      send_now(2, 0, slot_va(2, 7) + (64'(g * 8 + r) << 21), ALB_ACC_READ);
+      wait_idle("snoop_vs_step_lookup");
+    end
+    agent_report("snoop_vs_step_lookup");
+  endtask
+
+  // A snoop applied around the cycle in which a fill's last beat arrives, with walks waiting on the line
+  task automatic t_fill_last_beat_at_snoop();
+    longint unsigned va;
+    longint unsigned leaf;
+    longint unsigned fired;
+    int unsigned combo;
+    coh_bring_up(60, 0, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < 60; p++)
+      for (int k = 0; k < 3; k++)
+        map_page(coh_ctxs[0], slot_va(1, 2) + 64'(p) * 64'h8000 + 64'(k * 3) * 4096, ALB_SIZE_4K,
+                 64'h8000 + 64'(p * 4 + k), PTE_V | PTE_RWX | PTE_AD);
+    map_page(coh_ctxs[0], slot_va(1, 2) + 64'h1F_F000, ALB_SIZE_4K, 64'h8FFF, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, 0, slot_va(1, 2) + 64'h1F_F000, ALB_ACC_READ);
+    wait_idle("fill_last_beat_at_snoop warm-up");
+    for (int p = 0; p < 60; p++) begin
+      combo = p % 15;
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      leaf = s1_slot(coh_ctxs[0], va, 0);
+      u_snp.beat_op = u_snp.make_op(leaf >> 6, 1);
+      if (p % 2 == 1) begin
+        u_snp.beat_op.has_write = 1;
+        u_snp.beat_op.addr = leaf;
+        u_snp.beat_op.data = make_pte(64'h9000 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      end
+      u_snp.beat_line = leaf >> 6;
+      u_snp.beat_index = 1 + combo / 5;
+      u_snp.beat_delay = combo % 5;
+      fired = u_snp.beat_fire_cycle;
+      u_snp.beat_armed = 1;
+      send(1, 0, va, ALB_ACC_READ);
+      wait_cycles(3);
+      send(2, 0, va + 64'h3000, ALB_ACC_READ);
+      send(3, 0, va + 64'h6000, ALB_ACC_WRITE);
+      wait_idle("fill_last_beat_at_snoop");
+      if (u_snp.beat_fire_cycle == fired) u_snp.beat_armed = 0;
+      agent_idle("fill_last_beat_at_snoop");
+      send_now(4, 0, va, ALB_ACC_READ);
+      wait_idle("fill_last_beat_at_snoop after the CR");
+    end
+    agent_report("fill_last_beat_at_snoop");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic with the second agent rewriting leaves, pointers and context entries
+
+  // Note the words that the agent may rewrite, before any traffic reads them
+  function automatic void coh_collect_targets();
+    longint unsigned addr;
+    coh_slot.delete();
+    coh_word.delete();
+    for (int k = 0; k < tb.pool_va.size(); k++) begin
+      int unsigned id;
+      int unsigned mode;
+      id = tb.pool_ctx[k];
+      mode = tb.ctxs[id].s1mode;
+      if (mode < ALB_S1_SV39 || mode > ALB_S1_SV57) continue;
+      addr = s1_slot(tb.ctxs[id], tb.pool_va[k], int'(level_of_size(tb.pool_size[k])));
+      coh_slot.push_back(addr);
+      coh_word.push_back(mem_read(addr));
+      if (level_of_size(tb.pool_size[k]) + 1 < top_level(mode) + 1 && brand(4) == 0) begin
+        addr = s1_slot(tb.ctxs[id], tb.pool_va[k], int'(level_of_size(tb.pool_size[k])) + 1);
+        coh_slot.push_back(addr);
+        coh_word.push_back(mem_read(addr));
+      end
+    end
+    for (int unsigned id = 0; id < 4; id++) begin
+      coh_slot.push_back(CTX_TABLE_BASE + 64 * 64'(id));
+      coh_word.push_back(mem_read(CTX_TABLE_BASE + 64 * 64'(id)));
+    end
+  endfunction
+
+  bit coh_done;
+
+  // One rewrite and, later, its undo
+  task automatic coh_rewriter(int unsigned gap_max);
+    int unsigned k;
+    longint unsigned word;
+    longint unsigned changed;
+    while (!coh_done) begin
+      wait_cycles(1 + brand(gap_max));
+      if (coh_done) break;
+      k = brand(coh_slot.size());
+      word = coh_word[k];
+      if (coh_slot[k] >= CTX_TABLE_BASE && coh_slot[k] < CTX_TABLE_END) begin
+        // Mode, update enables, UMODE or ASID of a context
+        case (brand(4))
+          0: changed = word ^ (64'h1 << ALB_CTX_S1ADUE);
+          1: changed = (word & ~64'hE) | (64'(1 + brand(3)) << 1);
+          2: changed = word ^ (64'h1 << ALB_CTX_ASID_LO);
+          default: changed = word & ~64'h1;
+        endcase
+      end else if ((word & 64'hE) == 0) begin
+        // Pointer: invalid for a while
+        changed = word & ~64'h1;
+      end else begin
+        case (brand(5))
+          0: changed = word & ~64'h1;
+          1: changed = word ^ (64'(1 + brand(255)) << 10);
+          2: changed = word & ~64'(PTE_AD);
+          3: changed = word ^ 64'(PTE_W | PTE_X);
+          default: changed = word | 64'(PTE_AD);
+        endcase
+      end
+      agent_write(coh_slot[k], changed);
+      wait_cycles(brand(4 * gap_max));
+      agent_write(coh_slot[k], word);
+    end
+  endtask
+
+  task automatic coh_soak(string what, int unsigned count, int unsigned gap_max);
+    coh_done = 0;
+    coh_collect_targets();
+    fork
+      begin
+        random_traffic(count, 5, what);
+        coh_done = 1;
+      end
+      coh_rewriter(gap_max);
+    join
+    agent_idle(what);
+    for (int k = 0; k < 8; k++) $display("%s: %0d responses with fault %0d", what, u_cli.fault_count[k], k);
+    agent_report(what);
+  endtask
+
+  task automatic t_snoop_soak();
+    coh_bring_up(knob("LAT", 100), 1, 1, 10, 50);
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      u_cli.gap_max[i] = knob("GAP", 3);
+      u_cli.drain_pct[i] = 50 + brand(50);
+    end
+    u_snp.observe_pct = knob("OBSERVE", 3);
+    build_random_world(60, 1);
+    coh_soak("snoop_soak", knob("N", 6000), knob("RWGAP", 40));
+  endtask
+
+  // CR held back at random, in runs
+  task automatic t_cr_backpressure();
+    coh_bring_up(100, 1, 1, 10, 50);
+    u_snp.cr_ready_pct = knob("CRRDY", 30);
+    u_snp.cr_stall_max = knob("CRSTALL", 40);
+    u_snp.observe_pct = knob("OBSERVE", 5);
+    u_snp.stream_pct = knob("STREAM", 10);
+    for (int i = 0; i < ALB_NCLI; i++) u_cli.gap_max[i] = knob("GAP", 4);
+    build_random_world(40, 1);
+    coh_soak("cr_backpressure", knob("N", 3000), knob("RWGAP", 20));
+    if (u_snp.latency.size() == 0) tb_fail("cr_backpressure: no snoop answered");
+  endtask
+
+  // Reset of the block with snoops, rewrites and walks in flight
+  task automatic t_reset_snoop();
+    coh_bring_up(100, 1, 1, 0, 50);
+    u_snp.observe_pct = 3;
+    u_snp.stream_pct = 10;
+    build_random_world(30, 0);
+    coh_collect_targets();
+    for (int round = 0; round < knob("ROUNDS", 3); round++) begin
+      coh_done = 0;
+      fork
+        begin
+          for (int k = 0; k < 600; k++) u_cli.push(k % ALB_NCLI, pool_request(5));
+          wait_cycles(200 + brand(600));
+          coh_done = 1;
+        end
+        coh_rewriter(15);
+      join
+      $display("[%0d] reset with %0d requests and %0d snoops outstanding", cycle_now, u_cli.total_outstanding,
+               u_snp.held.size());
+      for (int i = 0; i < ALB_NCLI; i++) u_cli.queue[i].delete();
+      reset_block(3 + brand(5));
+      configure(64, 1);
+      random_traffic(500, 5, "traffic after reset");
+      agent_idle("reset_snoop");
+    end
+    u_snp.stream_pct = 0;
+    agent_report("reset_snoop");
+    if (u_snp.dropped_by_reset == 0) $display("reset_snoop: no snoop was outstanding at a reset");
+  endtask
+
+  // A snoop raised in the first cycle after reset is accepted at the second edge
+  task automatic t_snoop_first_cycle();
+    longint unsigned line;
+    coh_bring_up(100, 1, 0, 0, 50);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    map_page(coh_ctxs[0], slot_va(1, 1), ALB_SIZE_4K, 64'h123, PTE_V | PTE_RWX | PTE_AD);
+    line = s1_slot(coh_ctxs[0], slot_va(1, 1), 0) >> 6;
+    for (int round = 0; round < 4; round++) begin
+      send_now(0, 0, slot_va(1, 1), ALB_ACC_READ);
+      wait_idle("snoop_first_cycle traffic");
+      #2;
+      rst_n = 1'b0;
+      alb_model_dut_reset(cycle_now);
+      repeat (2 + brand(3)) @(posedge clk);
+      @(negedge clk);
+      u_snp.first_op = u_snp.make_op(line, round % 2 == 0);
+      u_snp.first_armed = 1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      if (snp_ac_valid !== 1'b1) tb_fail("snoop_first_cycle: AC valid not raised in the first cycle after reset");
+      wait_cycles(20);
+      if (u_snp.first_ac_after_reset != u_snp.reset_release + 1)
+        tb_fail($sformatf("snoop_first_cycle: snoop accepted at %0d, reset released at %0d, expected the second edge",
+                          u_snp.first_ac_after_reset, u_snp.reset_release));
+      else
+        $display("[%0d] snoop_first_cycle: snoop accepted at the second edge after reset (%0d)", cycle_now,
+                 u_snp.first_ac_after_reset);
+      agent_idle("snoop_first_cycle");
+      configure(64, 1);
+    end
+    agent_report("snoop_first_cycle");
+  endtask
+
+  // AC-to-CR latency, idle and under traffic
+  task automatic t_perf_snoop();
+    int unsigned typical;
+    int unsigned worst;
+    real mean;
+    coh_bring_up(100, 1, 1, 0, 50);
+    build_random_world(40, 0);
+    for (int k = 0; k < 200; k++) begin
+      u_snp.snoop((64'h0000_0070_0000_0000 + 64'(k) * 64), k % 4 != 0);
+      wait_cycles(brand(8));
+    end
+    agent_idle("perf_snoop idle");
+    u_snp.latency_figures(typical, worst, mean);
+    $display("perf_snoop: idle block, AC handshake to CR valid %0d cycles typical, %0d worst, %.2f mean over %0d snoops",
+             typical, worst, mean, u_snp.latency.size());
+    u_snp.latency.delete();
+    u_snp.stream_pct = knob("STREAM", 10);
+    u_snp.observe_pct = 3;
+    coh_soak("perf_snoop", knob("N", 3000), 10);
+    u_snp.latency_figures(typical, worst, mean);
+    $display("perf_snoop: under traffic, AC handshake to CR valid %0d cycles typical, %0d worst, %.2f mean over %0d snoops",
+             typical, worst, mean, u_snp.latency.size());
+  endtask
+
   // Dispatch a test of this group by name
   task automatic run_test_coherence(output bit found);
     found = 1;
     case (test_name)
+      "snoop_window_read": t_snoop_window_read();
+      "amo_fill_race": t_amo_fill_race();
+      "snoop_unrelated_stream": t_snoop_unrelated_stream();
+      "replay_count": t_replay_count();
+      "poison_all_fills": t_poison_all_fills();
+      "evicted_parent_rewrite": t_evicted_parent_rewrite();
+      "record_pool_full": t_record_pool_full();
+      "snoop_pte_before_amo": t_snoop_pte_before_amo();
+      "join_after_last_read": t_join_after_last_read();
+      "snoop_same_line_pair": t_snoop_same_line_pair();
+      "wc_fill_during_cascade": t_wc_fill_during_cascade();
+      "wc_lookup_during_cascade": t_wc_lookup_during_cascade();
+      "snoop_vs_step_lookup": t_snoop_vs_step_lookup();
+      "fill_last_beat_at_snoop": t_fill_last_beat_at_snoop();
+      "snoop_soak": t_snoop_soak();
+      "cr_backpressure": t_cr_backpressure();
+      "reset_snoop": t_reset_snoop();
+      "snoop_first_cycle": t_snoop_first_cycle();
+      "perf_snoop": t_perf_snoop();
       default: found = 0;
     endcase
   endtask
