@@ -247,7 +247,7 @@ module tb_clients
       tb_fail($sformatf("client %0d: request accepted with %0d outstanding, limit %0d", i, out_count[i],
                         limit[i]));
     // An entry freed by a response can take a request at the same edge
-    if (total_outstanding - $countones(rsp_valid) >= ALB_PEND_N)
+    if (int'(total_outstanding) - int'($countones(rsp_valid)) >= ALB_PEND_N)
       tb_fail($sformatf("client %0d: request accepted with %0d outstanding in the block", i,
                         total_outstanding));
     out_valid[i][tag] = 1;

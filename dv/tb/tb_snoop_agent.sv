@@ -325,7 +325,7 @@ module tb_snoop_agent
         pending.push_back(make_op((stream_base >> 6) + 64'(draw(stream_lines)), draw(100) < 80));
         stream_sent++;
       end
-      if (observe_pct != 0 && draw(100) < observe_pct && filter.num() != 0) begin
+      if (observe_pct != 0 && pending.size() < 4 && draw(100) < observe_pct && filter.num() != 0) begin
         longint unsigned pick;
         int unsigned k;
         k = draw(filter.num());

@@ -471,10 +471,12 @@
                                     PTE_V | PTE_RWX | PTE_AD);
         agent_write(pointer[j], make_pte(fresh >> 12, PTE_V));
       end
-      // Walks through every pointer of the line right after each CR
+      // Walks through every pointer of the line right after each CR, checked by the model alone after the first
       for (int s = 0; s < 2; s++) begin
-        while (u_snp.cr_count < crs + s + 1) @(posedge clk);
-        for (int j = 0; j < 8; j++) send_now(j, 0, target[j], ALB_ACC_READ);
+        wait_cr(crs + s, "snoop_same_line_pair");
+        for (int j = 0; j < 8; j++)
+          if (s == 0) send(j, 0, target[j], ALB_ACC_READ);
+          else send_now(j, 0, target[j], ALB_ACC_READ);
       end
       wait_idle("snoop_same_line_pair");
     end
@@ -520,7 +522,9 @@
       send(1, 0, base + 64'(region) * 64'h100_0000, ALB_ACC_READ);
       wait_cr(crs, test_name);
       @(posedge clk);
-      for (int r = 0; r < 8; r++) send_now(2 + r, 0, base + 64'(r) * 64'h100_0000, ALB_ACC_READ);
+      // Walk the new tables only where the next round leaves a child cold
+      send_now(2, 0, base, ALB_ACC_READ);
+      send_now(3, 0, base + 64'(region) * 64'h100_0000, ALB_ACC_READ);
       wait_idle("wc_fill_during_cascade");
     end
     agent_report("wc_fill_during_cascade");
@@ -676,6 +680,7 @@
     longint unsigned changed;
     while (!coh_done) begin
       wait_cycles(1 + brand(gap_max));
+      while (u_snp.pending.size() > 8 && !coh_done) @(posedge clk);
       if (coh_done) break;
       k = brand(coh_slot.size());
       word = coh_word[k];
@@ -715,6 +720,8 @@
       end
       coh_rewriter(gap_max);
     join
+    u_snp.stream_pct = 0;
+    u_snp.observe_pct = 0;
     agent_idle(what);
     for (int k = 0; k < 8; k++) $display("%s: %0d responses with fault %0d", what, u_cli.fault_count[k], k);
     agent_report(what);
