@@ -672,41 +672,53 @@
   endfunction
 
   bit coh_done;
+  bit coh_broken[$];
 
-  // One rewrite and, later, its undo
+  // Rewrites that last: a new PPN or new flags of a leaf, and V or a context field cleared until a later pick
   task automatic coh_rewriter(int unsigned gap_max);
     int unsigned k;
     longint unsigned word;
     longint unsigned changed;
+    while (coh_broken.size() < coh_slot.size()) coh_broken.push_back(0);
     while (!coh_done) begin
       wait_cycles(1 + brand(gap_max));
       while (u_snp.pending.size() > 8 && !coh_done) @(posedge clk);
       if (coh_done) break;
       k = brand(coh_slot.size());
       word = coh_word[k];
+      if (coh_broken[k]) begin
+        coh_broken[k] = 0;
+        agent_write(coh_slot[k], word);
+        continue;
+      end
       if (coh_slot[k] >= CTX_TABLE_BASE && coh_slot[k] < CTX_TABLE_END) begin
-        // Mode, update enables, UMODE or ASID of a context
+        // Update enables, mode, ASID or V of a context
         case (brand(4))
           0: changed = word ^ (64'h1 << ALB_CTX_S1ADUE);
           1: changed = (word & ~64'hE) | (64'(1 + brand(3)) << 1);
           2: changed = word ^ (64'h1 << ALB_CTX_ASID_LO);
           default: changed = word & ~64'h1;
         endcase
+        coh_broken[k] = 1;
       end else if ((word & 64'hE) == 0) begin
-        // Pointer: invalid for a while
         changed = word & ~64'h1;
+        coh_broken[k] = 1;
       end else begin
+        changed = word;
         case (brand(5))
-          0: changed = word & ~64'h1;
-          1: changed = word ^ (64'(1 + brand(255)) << 10);
+          0: begin
+            changed = word & ~64'h1;
+            coh_broken[k] = 1;
+          end
+          // PPN bits 34:27, which keep every page size aligned
+          1: changed = word ^ (64'(1 + brand(255)) << 37);
           2: changed = word & ~64'(PTE_AD);
-          3: changed = word ^ 64'(PTE_W | PTE_X);
+          3: changed = word ^ 64'(PTE_X);
           default: changed = word | 64'(PTE_AD);
         endcase
+        if (!coh_broken[k]) coh_word[k] = changed;
       end
       agent_write(coh_slot[k], changed);
-      wait_cycles(brand(4 * gap_max));
-      agent_write(coh_slot[k], word);
     end
   endtask
 
