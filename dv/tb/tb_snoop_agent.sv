@@ -85,6 +85,10 @@ module tb_snoop_agent
   bit first_armed;
   op_t first_op;
 
+  // Context and command fetches: the cycle each AR was raised and its address
+  longint unsigned fetch_raised[$];
+  longint unsigned fetch_addr[$];
+
   // Statistics
   int unsigned ac_count;
   int unsigned cr_count;
@@ -251,6 +255,10 @@ module tb_snoop_agent
                          $sformatf("snoop: read of line %h raised at %0d, after the AC of a snoop to it at %0d and before its CR",
                                    line << 6, ar_start, held[i].ac_cycle));
         filter[line] = 1;
+        if (arburst == ALB_AXI_BURST_INCR) begin
+          fetch_raised.push_back(ar_start);
+          fetch_addr.push_back(64'(araddr));
+        end
         read_line[arid] = line;
         read_beat[arid] = 0;
         if (ar_armed && ar_line == line) begin

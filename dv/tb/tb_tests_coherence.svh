@@ -279,26 +279,45 @@
   task automatic t_poison_all_fills();
     longint unsigned va;
     longint unsigned accept;
+    longint unsigned first_ar;
+    int unsigned in_flight;
     coh_bring_up(knob("LAT", 300), 1, 1, 0, 50);
-    for (int unsigned id = 0; id < 6; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV48, 0, 1, 0);
-    for (int p = 0; p < 64; p++)
-      map_page(coh_ctxs[p % 4], slot_va(2, 64'(1 + p)) + 64'(p) * 64'h20_1000, ALB_SIZE_4K, 64'h800 + 64'(p),
-               PTE_V | PTE_RWX | PTE_AD);
-    map_page(coh_ctxs[5], slot_va(2, 3), ALB_SIZE_4K, 64'h8FF, PTE_V | PTE_RWX | PTE_AD);
+    for (int unsigned id = 0; id < 12; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV48, 0, 1, 0);
+    // Every walk in its own 512 GiB region, so that no two share a table line below the root
+    for (int p = 0; p < 15 * 4; p++)
+      map_page(coh_ctxs[p % 4], canon(64'(1 + p) << 39, ALB_S1_SV48) + 64'(p) * 64'h20_1000, ALB_SIZE_4K,
+               64'h800 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+    for (int unsigned id = 4; id < 12; id++) map_page(coh_ctxs[id], slot_va(2, 3), ALB_SIZE_4K, 64'h8F0 + 64'(id), PTE_V | PTE_RWX | PTE_AD);
     u_snp.poison_max = knob("POISON", 2);
-    for (int p = 0; p < 64; p++) send_now(p % ALB_NCLI, p % 4, slot_va(2, 64'(1 + p)) + 64'(p) * 64'h20_1000, brand(3));
+    for (int round = 0; round < 4; round++) begin
+      // Fifteen cold walks, every table fill snooped while in flight
+      for (int p = 0; p < 15; p++)
+        send_now(p, (round * 15 + p) % 4, canon(64'(1 + round * 15 + p) << 39, ALB_S1_SV48) +
+                 64'(round * 15 + p) * 64'h20_1000, brand(3));
 
-    // A context fetch while every fill is poisoned
-    wait_cycles(knob("CTX_AT", 400));
-    accept = cycle_now;
-    send_now(15, 5, slot_va(2, 3), ALB_ACC_READ);
-    wait_idle("poison_all_fills");
-    $display("poison_all_fills: request on an unfetched context answered after %0d cycles",
-             u_cli.last_rsp_cycle - accept);
+      // A request on an unfetched context, whose fetch must find a read ID, once most fills are in flight
+      for (int waited = 0; waited < 3000 && u_mem.reads_outstanding() < knob("FILLS", 14); waited++) @(posedge clk);
+      wait_cycles(brand(knob("CTX_AT", 40)));
+      accept = u_snp.invalidates_sent;
+      in_flight = u_mem.reads_outstanding();
+      send_now(15, 4 + round, slot_va(2, 3), ALB_ACC_READ);
+      while (u_cli.answered[15] == u_cli.accepted[15] - 1 || u_cli.accepted[15] != round + 1) @(posedge clk);
+      first_ar = 0;
+      foreach (u_snp.fetch_raised[i])
+        if (first_ar == 0 && u_snp.fetch_raised[i] >= u_cli.last_accept_cycle[15] &&
+            u_snp.fetch_addr[i] == CTX_TABLE_BASE + 64 * 64'(4 + round))
+          first_ar = u_snp.fetch_raised[i];
+      $display("poison_all_fills: %0d reads outstanding, context fetch raised %0d cycles after the request handshake, answered after %0d cycles, %0d fills snooped meanwhile",
+               in_flight, first_ar - u_cli.last_accept_cycle[15], u_cli.last_latency[15], u_snp.invalidates_sent - accept);
+      if (first_ar == 0) tb_fail("poison_all_fills: no fetch of the unfetched context seen");
+      else if (first_ar - u_cli.last_accept_cycle[15] > 32)
+        tb_fail("poison_all_fills: the context fetch waited more than 32 cycles with walk contexts free");
+      wait_idle("poison_all_fills");
+    end
     if (u_mem.max_reads_outstanding > 32)
       tb_fail($sformatf("%0d reads outstanding, at most 32 allowed", u_mem.max_reads_outstanding));
     agent_report("poison_all_fills");
-    if (u_snp.invalidates_sent < 64) tb_fail("poison_all_fills: fewer fills snooped than walks");
+    if (u_snp.invalidates_sent < 60) tb_fail("poison_all_fills: fewer fills snooped than walks");
   endtask
 
   // ---------------------------------------------------------------------------
