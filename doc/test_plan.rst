@@ -72,6 +72,13 @@ Top-level tests
 ===============
 
 The runs, with seeds and plusargs, are listed in ``dv/tests/cases/top_*.txt``, one file per group of tests.
+In the coherence tests a second agent rewrites table words while traffic
+runs. It snoops a line when a snoop filter says that the block may hold it
+(the block has read the line since its last invalidating snoop), and the
+write takes effect at the CR handshake. The memory samples a read at its AR,
+so a read issued before the CR returns the old line. The reference model
+checks each response against the image with these writes, and checks that an
+outstanding request needs every A/D update.
 A run marked ``expect-fail`` tests a feature that this release does not build.
 It is run and reported, and it does not fail the suite.
 
@@ -114,6 +121,40 @@ It is run and reported, and it does not fail the suite.
    * - ``latency``, ``throughput``
      - Cold single-stage latency, request handshake to first context fetch,
        and the throughput target
+   * - ``snoop_window_read``
+     - A line rewritten by the other agent while its CR is held back and
+       while its fill is in flight. Memory serves the old line to every read
+       issued before the CR, and a walk accepted after the CR sees the new
+       PTE
+   * - ``amo_fill_race``
+     - A fill whose beats after the first return after the AtomicCompare to
+       its line, so a stale copy would fail the next compare
+   * - ``snoop_unrelated_stream``, ``replay_count``
+     - A steady stream of snoops to lines no walk uses. Every walk
+       completes, and cold walks make as many reads as without the stream
+   * - ``poison_all_fills``
+     - Every table fill snooped in flight, at most 32 reads outstanding, and
+       a context fetch raised at once meanwhile
+   * - ``evicted_parent_rewrite``
+     - The PTE of an evicted walk-cache parent rewritten, then walked
+   * - ``record_pool_full``
+     - Many cold Sv57 walks at once with their lines snooped
+   * - ``snoop_pte_before_amo``, ``join_after_last_read``
+     - V cleared between a leaf's read and its AtomicCompare, and a request
+       that joins after a walk's last read while the line is rewritten
+   * - ``snoop_same_line_pair``, ``wc_fill_during_cascade``,
+       ``wc_lookup_during_cascade``, ``snoop_vs_step_lookup``,
+       ``fill_last_beat_at_snoop``
+     - The counterexamples of the protocol models, each swept over the
+       cycles around its race
+   * - ``snoop_soak``, ``cr_backpressure``
+     - Random traffic while the other agent rewrites leaves, pointers and
+       context entries, with observe snoops and CR backpressure
+   * - ``reset_snoop``, ``snoop_first_cycle``
+     - Reset with snoops and rewrites in flight, and a snoop raised in the
+       first cycle after reset and accepted at the second edge
+   * - ``perf_snoop``
+     - Cycles from AC handshake to CR valid, idle and under traffic
    * - ``nested``, ``nested_faults``, ``hashed``, ``hashed_chain``
      - Nested and hashed walks (``expect-fail`` in this release)
 
@@ -130,25 +171,6 @@ review and the protocol models. Each will be written with its unit.
    * - Test
      - What it will check
      - Waits on
-   * - ``snoop_window_read``
-     - Memory serves old data to any read issued before the CR of a snoop
-       to its line
-     - snoop unit
-   * - ``amo_fill_race``
-     - A fill of a line reordered around an AtomicCompare to it
-     - snoop unit
-   * - ``snoop_unrelated_stream``, ``replay_count``
-     - A stream of snoops to lines no walk used causes no replay, and
-       replays equal true hits
-     - snoop unit
-   * - ``snoop_same_line_pair``, ``snoop_vs_step_lookup``,
-       ``fill_last_beat_at_snoop``, ``wc_fill_during_cascade``,
-       ``wc_lookup_during_cascade``
-     - The counterexamples of the protocol models
-     - snoop unit
-   * - ``evicted_parent_rewrite``
-     - A rewrite of an evicted parent's PTE is seen by the next walk
-     - snoop unit
    * - ``inval_va_superpage``, ``inval_va_split_page``, ``inval_va_fault``,
        ``inval_final_step``
      - INVAL by VA against done entries of 64 KiB, 2 MiB and 1 GiB pages,
@@ -161,10 +183,12 @@ review and the protocol models. Each will be written with its unit.
    * - ``sync_amo_in_flight``
      - SYNC waits for an AtomicCompare issued before the INVAL was applied
      - command queue
-   * - ``poison_all_fills``
-     - Every fill in flight poisoned, with ID and line counts, and a SYNC
-       and a context fetch still completing
-     - snoop unit, command queue
+   * - ``poison_all_fills`` with a SYNC
+     - A SYNC completing while every fill in flight is poisoned
+     - command queue
+   * - ``hash_chain_compact``
+     - A hashed chain compacted by another agent
+     - hashed walker
    * - ``mode_matrix``, ``host_guest_alias``
      - Every first-stage mode over every second-stage mode, and host and
        guest contexts with equal tags at the top level
@@ -173,9 +197,6 @@ review and the protocol models. Each will be written with its unit.
      - A first-stage A/D update through a guest-table page whose
        second-stage D is clear sets second-stage D first
      - nested walks
-   * - ``hash_chain_compact``, ``record_pool_full``
-     - A hashed chain compacted by another agent, and a full record pool
-     - hashed walker, snoop unit
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``
      - Cold Sv48 over Sv48x4 latency, and warm Sv48 over Sv57x4 walks
      - nested walks
