@@ -172,6 +172,36 @@
       send_now(rr_client(), 0, va, ALB_ACC_READ);
       wait_idle("snoop_window_read fill in flight");
     end
+
+    // A context entry rewritten while its fetch is in flight: the new root maps the page elsewhere
+    for (int p = 0; p < 12; p++) begin
+      int unsigned id;
+      longint unsigned va;
+      ctx_t moved;
+      id = 1 + p;
+      coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV39, 0, 1, 0);
+      va = slot_va(1, 5);
+      map_page(coh_ctxs[id], va, ALB_SIZE_4K, 64'h5000 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      moved = coh_ctxs[id];
+      moved.s1root = alloc_root(0, 0);
+      map_page(moved, va, ALB_SIZE_4K, 64'h5100 + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      u_snp.ar_op = u_snp.make_op((CTX_TABLE_BASE + 64 * 64'(id)) >> 6, 1);
+      u_snp.ar_op.has_write = 1;
+      u_snp.ar_op.addr = CTX_TABLE_BASE + 64 * 64'(id);
+      u_snp.ar_op.data = (mem_read(CTX_TABLE_BASE + 64 * 64'(id)) & 64'h3F_FFFF_FFFF) | (moved.s1root << 38);
+      if ((moved.s1root >> 26) != (coh_ctxs[id].s1root >> 26))
+        tb_fail("snoop_window_read: the new root differs above bit 25 of its PPN, in the second word");
+      u_snp.ar_line = (CTX_TABLE_BASE + 64 * 64'(id)) >> 6;
+      u_snp.ar_delay = (p * 11) % 110;
+      u_snp.ar_armed = 1;
+      crs = u_snp.cr_count;
+      send(rr_client(), id, va, ALB_ACC_READ);
+      send(rr_client(), id, va, ALB_ACC_WRITE);
+      wait_cr(crs, "snoop_window_read context");
+      @(posedge clk);
+      send_now(rr_client(), id, va, ALB_ACC_READ);
+      wait_idle("snoop_window_read context fetch in flight");
+    end
     agent_report("snoop_window_read");
   endtask
 
