@@ -1068,20 +1068,45 @@ uint64_t alb_mem_amo_compare64(uint64_t addr, uint64_t cmp, uint64_t swap, uint6
                  (unsigned long long)key, (unsigned long long)cycle, (unsigned long long)cmp,
                  (unsigned long long)swap);
         snprintf(last_error, sizeof(last_error), "%s", amo_error);
-    } else if (requests_followed) {
-        /* Check that an outstanding request needs every bit that the update sets */
+    } else if (requests_followed && old == cmp) {
+        /*
+         * Check that an outstanding request needs every bit that the update
+         * sets. A failed compare changes nothing, and the walk that read a
+         * copy older than the block's own update restarts.
+         */
         for (i = 0; i < request_count && (covered & needed) != needed; i++) {
             if (requests[i].accept <= cycle)
                 covered |= request_needs(&requests[i], key, cmp, cycle);
         }
         if ((covered & needed) != needed) {
+            int length;
+            uint32_t shown = 0;
+
             amo_violations++;
-            snprintf(amo_error, sizeof(amo_error),
-                     "AtomicCompare at 0x%llx cycle %llu (compare 0x%016llx swap 0x%016llx) sets %s%s that no "
-                     "outstanding request needs over the image since its acceptance (%u outstanding)",
-                     (unsigned long long)key, (unsigned long long)cycle, (unsigned long long)cmp,
-                     (unsigned long long)swap, (needed & ~covered & PTE_A) ? "A" : "",
-                     (needed & ~covered & PTE_D) ? "D" : "", request_count);
+            length = snprintf(amo_error, sizeof(amo_error),
+                              "AtomicCompare at 0x%llx cycle %llu (compare 0x%016llx swap 0x%016llx) sets %s%s that no "
+                              "outstanding request needs over the image since its acceptance (%u outstanding)",
+                              (unsigned long long)key, (unsigned long long)cycle, (unsigned long long)cmp,
+                              (unsigned long long)swap, (needed & ~covered & PTE_A) ? "A" : "",
+                              (needed & ~covered & PTE_D) ? "D" : "", request_count);
+
+            /* Name the requests whose walk at the update reaches the word's line */
+            for (i = 0; i < request_count && shown < 3; i++) {
+                uint32_t j;
+                int reaches = 0;
+
+                evaluate(requests[i].ctxid, requests[i].va, requests[i].acc, cycle, 1, &amo_scratch);
+                for (j = 0; j < amo_scratch.read_count; j++)
+                    reaches |= (amo_scratch.reads[j] >> 6) == (key >> 6);
+                if (!reaches || length >= (int)sizeof(amo_error) - 1)
+                    continue;
+                length += snprintf(amo_error + length, sizeof(amo_error) - (size_t)length,
+                                   "; client %u tag %u ctx %u va 0x%llx acc %u accepted %llu: fault %u %s",
+                                   requests[i].client, requests[i].tag, requests[i].ctxid,
+                                   (unsigned long long)requests[i].va, requests[i].acc,
+                                   (unsigned long long)requests[i].accept, amo_scratch.fault, amo_scratch.why);
+                shown++;
+            }
             snprintf(last_error, sizeof(last_error), "%s", amo_error);
         }
     }

@@ -136,8 +136,8 @@ uint32_t alb_model_amo_violations(void);
 
 /*
  * Requests outstanding in the block. Once alb_model_request has been
- * called, every AtomicCompare must set only bits that an outstanding request
- * needs: the walk of that request over the image at some cycle from its
+ * called, every AtomicCompare that succeeds must set only bits that an
+ * outstanding request needs: the walk of that request over the image at some cycle from its
  * acceptance to the update reaches the updated word as the compare value,
  * passes its leaf with the stage's ADUE set, and finds A clear, or D clear
  * for a write. alb_model_amo_error gives the latest broken update rule.

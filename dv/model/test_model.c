@@ -982,7 +982,7 @@ static void test_error_reach_and_amo_need(void)
     alb_model_request(0, 5, 1, va_a, 0, 11100);
     amo_rule("A for a read of a leaf with A clear", 1, leaf_a, pte_a, pte_a | A, 11150);
     amo_rule("D for a read", 0, leaf_a, pte_a, pte_a | A | D, 11170);
-    amo_rule("compare value that the walk never read", 0, leaf_a, pte_a | X, pte_a | X | A, 11180);
+    amo_rule("failed compare, which changes nothing", 1, leaf_a, pte_a | X, pte_a | X | A, 11180);
     amo_rule("update of a leaf that no request walks", 0, leaf_b, pte_b, pte_b | D, 11190);
     alb_model_request(1, 9, 1, va_b, 1, 11200);
     amo_rule("D for a write of a leaf with D clear", 1, leaf_b, pte_b, pte_b | D, 11210);

@@ -36,6 +36,7 @@ module tb_snoop_agent
     longint unsigned data;
     longint unsigned ac_cycle;
     longint unsigned cr_seen;
+    bit alone;
   } op_t;
 
   // Knobs, set by the test
@@ -99,6 +100,8 @@ module tb_snoop_agent
   int unsigned stream_sent;
   int unsigned dropped_by_reset;
   int unsigned latency[$];
+  int unsigned alone_invalidate[$];
+  int unsigned alone_observe[$];
   longint unsigned last_ac_cycle;
   longint unsigned last_cr_cycle;
   longint unsigned first_ac_after_reset;
@@ -167,9 +170,14 @@ module tb_snoop_agent
   // Latency figures, AC handshake to the first cycle of CR valid
   function automatic void latency_figures(output int unsigned typical, output int unsigned worst,
                                           output real mean);
+    figures_of(latency, typical, worst, mean);
+  endfunction
+
+  function automatic void figures_of(input int unsigned list[$], output int unsigned typical,
+                                     output int unsigned worst, output real mean);
     int unsigned sorted[$];
     longint unsigned sum;
-    sorted = latency;
+    sorted = list;
     sorted.sort();
     sum = 0;
     foreach (sorted[i]) sum += sorted[i];
@@ -243,14 +251,19 @@ module tb_snoop_agent
       if (cr_valid && held.size() != 0 && held[0].cr_seen == 0) begin
         held[0].cr_seen = cycle_now;
         latency.push_back(int'(cycle_now - held[0].ac_cycle));
+        if (held[0].alone) begin
+          if (held[0].invalidate) alone_invalidate.push_back(int'(cycle_now - held[0].ac_cycle));
+          else alone_observe.push_back(int'(cycle_now - held[0].ac_cycle));
+        end
       end
 
       // Reads: no read of a held line raised after its AC, then the filter
       if (arvalid && !ar_wait_q) ar_start = cycle_now;
       if (arvalid && arready) begin
         line = 64'(araddr) >> 6;
+        // The hold covers a read whose valid rises from the second cycle after the AC handshake
         foreach (held[i])
-          if (held[i].invalidate && held[i].line == line && ar_start > held[i].ac_cycle)
+          if (held[i].invalidate && held[i].line == line && ar_start > held[i].ac_cycle + 1)
             tb_fail_kind("read of a held line",
                          $sformatf("snoop: read of line %h raised at %0d, after the AC of a snoop to it at %0d and before its CR",
                                    line << 6, ar_start, held[i].ac_cycle));
@@ -288,12 +301,14 @@ module tb_snoop_agent
       end
 
       // AC handshake
+      // Snoops of either kind take one of the places until their CR
       if (ac_valid && ac_ready) begin
-        if (current.invalidate && held_invalidates() >= ALB_SNP_WIN_N)
+        if (held.size() >= ALB_SNP_WIN_N)
           tb_fail_kind("snoop over the window",
-                       $sformatf("snoop: AC accepted with %0d invalidating snoops held", held_invalidates()));
+                       $sformatf("snoop: AC accepted with %0d snoops awaiting their CR", held.size()));
         current.ac_cycle = cycle_now;
         current.cr_seen = 0;
+        current.alone = held.size() == 0 || (cr_valid && cr_ready && held.size() == 1);
         if (current.invalidate) begin
           filter.delete(current.line);
           invalidates_sent++;

@@ -722,30 +722,36 @@
 
   bit coh_done;
   bit coh_broken[$];
+  int unsigned coh_broken_list[$];
 
   // Rewrites that last: a new PPN or new flags of a leaf, and V or a context field cleared until a later pick
   task automatic coh_rewriter(int unsigned gap_max);
     int unsigned k;
     longint unsigned word;
     longint unsigned changed;
+    coh_broken.delete();
+    coh_broken_list.delete();
     while (coh_broken.size() < coh_slot.size()) coh_broken.push_back(0);
     while (!coh_done) begin
       wait_cycles(1 + brand(gap_max));
       while (u_snp.pending.size() > 8 && !coh_done) @(posedge clk);
       if (coh_done) break;
-      k = brand(coh_slot.size());
-      word = coh_word[k];
-      if (coh_broken[k]) begin
+      // Put back the oldest broken word half of the time
+      if (coh_broken_list.size() != 0 && brand(2) == 0) begin
+        k = coh_broken_list.pop_front();
         coh_broken[k] = 0;
-        agent_write(coh_slot[k], word);
+        agent_write(coh_slot[k], coh_word[k]);
         continue;
       end
+      k = brand(coh_slot.size());
+      if (coh_broken[k]) continue;
+      word = coh_word[k];
       if (coh_slot[k] >= CTX_TABLE_BASE && coh_slot[k] < CTX_TABLE_END) begin
-        // Update enables, mode, ASID or V of a context
-        case (brand(4))
-          0: changed = word ^ (64'h1 << ALB_CTX_S1ADUE);
-          1: changed = (word & ~64'hE) | (64'(1 + brand(3)) << 1);
-          2: changed = word ^ (64'h1 << ALB_CTX_ASID_LO);
+        // Update enable, ASID, mode or V of a context
+        case (brand(8))
+          0, 1, 2: changed = word ^ (64'h1 << ALB_CTX_S1ADUE);
+          3, 4, 5: changed = word ^ (64'h1 << ALB_CTX_ASID_LO);
+          6: changed = (word & ~64'hE) | (64'(1 + brand(3)) << 1);
           default: changed = word & ~64'h1;
         endcase
         coh_broken[k] = 1;
@@ -767,6 +773,7 @@
         endcase
         if (!coh_broken[k]) coh_word[k] = changed;
       end
+      if (coh_broken[k]) coh_broken_list.push_back(k);
       agent_write(coh_slot[k], changed);
     end
   endtask
@@ -795,7 +802,7 @@
       u_cli.drain_pct[i] = 50 + brand(50);
     end
     u_snp.observe_pct = knob("OBSERVE", 3);
-    build_random_world(60, 1);
+    build_random_world(knob("PAGES", 12), 1);
     coh_soak("snoop_soak", knob("N", 6000), knob("RWGAP", 40));
   endtask
 
@@ -898,6 +905,16 @@
     u_snp.latency_figures(typical, worst, mean);
     $display("perf_snoop: under traffic, AC handshake to CR valid %0d cycles typical, %0d worst, %.2f mean over %0d snoops",
              typical, worst, mean, u_snp.latency.size());
+
+    // Snoops with no earlier CR to wait for, against the response time of the specification
+    u_snp.figures_of(u_snp.alone_observe, typical, worst, mean);
+    $display("perf_snoop: observe with no CR ahead, %0d cycles typical, %0d worst, %.2f mean over %0d",
+             typical, worst, mean, u_snp.alone_observe.size());
+    if (worst > 1) tb_fail($sformatf("perf_snoop: observe snoop answered after %0d cycles, 1 expected", worst));
+    u_snp.figures_of(u_snp.alone_invalidate, typical, worst, mean);
+    $display("perf_snoop: invalidating with no CR ahead, %0d cycles typical, %0d worst, %.2f mean over %0d",
+             typical, worst, mean, u_snp.alone_invalidate.size());
+    if (worst > 13) tb_fail($sformatf("perf_snoop: invalidating snoop answered after %0d cycles, at most 13 expected", worst));
   endtask
 
   // Dispatch a test of this group by name
