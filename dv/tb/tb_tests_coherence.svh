@@ -778,16 +778,34 @@
     end
   endtask
 
+  // Queue random requests over the pool, returning once the last is accepted, so that the rewrites
+  // stop before the walks still in flight must finish
+  task automatic coh_traffic(int unsigned count, string what);
+    int unsigned sent;
+    sent = 0;
+    while (sent < count || u_cli.pending_requests() != 0) begin
+      for (int i = 0; i < ALB_NCLI && sent < count; i++) begin
+        if (u_cli.queue[i].size() < 4) begin
+          u_cli.push(i, pool_request(5));
+          sent++;
+          if (sent % 1000 == 0) $display("[%0d] %s: %0d of %0d requests queued", cycle_now, what, sent, count);
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
   task automatic coh_soak(string what, int unsigned count, int unsigned gap_max);
     coh_done = 0;
     coh_collect_targets();
     fork
       begin
-        random_traffic(count, 5, what);
+        coh_traffic(count, what);
         coh_done = 1;
       end
       coh_rewriter(gap_max);
     join
+    wait_idle(what);
     u_snp.stream_pct = 0;
     u_snp.observe_pct = 0;
     agent_idle(what);
