@@ -146,6 +146,10 @@ It is run and reported, and it does not fail the suite.
      - The PTE of an evicted walk-cache parent rewritten, then walked
    * - ``record_pool_full``
      - Many cold Sv57 walks at once with their lines snooped
+   * - ``amo_hit_window``
+     - A read accepted after memory made an AtomicCompare that sets D, and
+       before its response reaches the block, must see D (``expect-fail``:
+       the line-buffer copy is invalidated only at the response)
    * - ``snoop_pte_before_amo``, ``join_after_last_read``
      - V cleared between a leaf's read and its AtomicCompare, and a request
        that joins after a walk's last read while the line is rewritten

@@ -455,6 +455,32 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // A request accepted after memory made an AtomicCompare, before its response reaches the block
+
+  task automatic t_amo_hit_window();
+    longint unsigned va;
+    int unsigned amos;
+    coh_bring_up(100, 1, 0, 0, 100);
+    u_mem.amo_latency = knob("AMOLAT", 200);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int p = 0; p < 8; p++)
+      map_page(coh_ctxs[0], slot_va(1, 2) + 64'(p) * 64'h8000, ALB_SIZE_4K, 64'hA00 + 64'(p), PTE_V | PTE_RWX | PTE_A);
+    for (int p = 0; p < 8; p++) begin
+      va = slot_va(1, 2) + 64'(p) * 64'h8000;
+      // Bring the line in with a read, which needs no update
+      send_now(0, 0, va, ALB_ACC_READ);
+      wait_idle("amo_hit_window warm-up");
+      // A write sets D, and a read is accepted once memory holds D
+      amos = u_mem.amos_seen;
+      send(1, 0, va, ALB_ACC_WRITE);
+      while (u_mem.amos_seen == amos) @(posedge clk);
+      wait_cycles(p * 4);
+      send_now(2, 0, va, ALB_ACC_READ);
+      wait_idle("amo_hit_window");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A request joins a walk after its last read while the line is rewritten
 
   task automatic t_join_after_last_read();
@@ -948,6 +974,7 @@
       "record_pool_full": t_record_pool_full();
       "snoop_pte_before_amo": t_snoop_pte_before_amo();
       "join_after_last_read": t_join_after_last_read();
+      "amo_hit_window": t_amo_hit_window();
       "snoop_same_line_pair": t_snoop_same_line_pair();
       "wc_fill_during_cascade": t_wc_fill_during_cascade();
       "wc_lookup_during_cascade": t_wc_lookup_during_cascade();
