@@ -8,6 +8,7 @@
 #include <string.h>
 
 #define NEVER UINT64_MAX
+#define UPDATES_MAX 16
 #define PA_MASK ((1ull << 56) - 1)
 #define PPN_MASK ((1ull << 44) - 1)
 #define REG_KEY(offset) ((1ull << 63) | (uint64_t)(offset))
@@ -255,8 +256,8 @@ typedef struct {
     uint32_t perm;
     uint32_t updates;
     uint64_t update_addr;
-    uint64_t update_word[4];
-    uint64_t update_bits[4];
+    uint64_t update_word[UPDATES_MAX];
+    uint64_t update_bits[UPDATES_MAX];
     char why[200];
 
     uint64_t error_from;
@@ -378,7 +379,7 @@ static void note_update(eval_t *ev, uint64_t addr, uint64_t bits)
         ev->error_table = 1;
     if (ev->updates == 0)
         ev->update_addr = addr;
-    if (ev->updates < 4) {
+    if (ev->updates < UPDATES_MAX) {
         ev->update_word[ev->updates] = addr & PA_MASK & ~7ull;
         ev->update_bits[ev->updates] = bits;
     }
@@ -1170,7 +1171,7 @@ static int updates_made(const eval_t *ev, uint64_t t)
 {
     uint32_t i;
 
-    if (ev->updates > 4)
+    if (ev->updates > UPDATES_MAX)
         return 0;
     for (i = 0; i < ev->updates; i++) {
         if ((image_value_at(ev->update_word[i], t) & ev->update_bits[i]) != ev->update_bits[i])

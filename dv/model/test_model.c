@@ -610,6 +610,115 @@ static void test_nested_other(void)
     expect_fault("bare over Sv57x4, GPA bit 59", 21, 0x0800000000000000ull, 0, 10, F_GUEST);
 }
 
+/* Check one fault record built from the record layout */
+static void record(const char *name, int accept, uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va,
+                   uint32_t acc, uint64_t cause, uint64_t s2, uint64_t level, uint64_t gpa, uint64_t addr);
+
+static void test_probe_and_width(void)
+{
+    context_t c;
+    uint64_t root;
+    uint64_t table[4];
+    uint64_t s2_leaf[5];
+    uint64_t s1_leaf;
+    uint64_t va = 0x0000004000203000ull;
+    uint32_t bucket;
+    int level;
+
+    printf("model: probe order, chain bound, GPA width and nested updates\n");
+
+    /* Contexts 0x130 and 0x131: a page present at 4 KiB and 2 MiB, probed in both orders */
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.s1mode = 4;
+    c.umode = 1;
+    c.hbase = 0x700;
+    c.hlog2 = 4;
+    c.hbound = 2;
+    c.hnprobe = 2;
+    c.horder = 0 | 2 << 3;
+    put_context(0x130, &c);
+    c.horder = 2 | 0 << 3;
+    put_context(0x131, &c);
+    hash_host_base = 0x700000ull;
+    put_entry(bucket_of(0x40201000ull, 12, 0x130, 4), 0, V | R | U | A, 0, 0xA000, 0x130, 0x40201, 0, 0);
+    put_entry(bucket_of(0x40201000ull, 21, 0x130, 4), 1, V | R | W | U | A | D, 2, 0xB0000, 0x130, 0x201, 0, 0);
+    put_entry(bucket_of(0x40201000ull, 12, 0x131, 4), 2, V | R | U | A, 0, 0xA000, 0x131, 0x40201, 0, 0);
+    put_entry(bucket_of(0x40201000ull, 21, 0x131, 4), 3, V | R | W | U | A | D, 2, 0xB0000, 0x131, 0x201, 0, 0);
+    expect("hashed 4 KiB probed first", 0x130, 0x40201000ull, 0, 10, F_NONE, 0xA000, S4K, S4K, 0x53);
+    expect("hashed 2 MiB probed first", 0x131, 0x40201000ull, 0, 10, F_NONE, 0xB0001, S2M, S2M, 0xD7);
+    expect_fault("hashed 4 KiB first refuses a write", 0x130, 0x40201000ull, 1, 10, F_PAGE);
+
+    /* Context 0x132: a chain of exactly HBOUND buckets, pointer bits 30:24 ignored */
+    c.horder = 0;
+    c.hnprobe = 1;
+    c.hbase = 0x710;
+    put_context(0x132, &c);
+    hash_host_base = 0x710000ull;
+    bucket = bucket_of(0x77000ull, 12, 0x132, 4);
+    put_pointer(bucket, 0x7F000011u);
+    put_entry(0x11, 3, V | R | U | A, 0, 0x77, 0x132, 0x77, 0, 0);
+    expect("hashed chain of HBOUND buckets", 0x132, 0x77000ull, 0, 10, F_NONE, 0x77, S4K, S4K, 0x53);
+
+    /* Context 0x133: HLOG2 0 folds every page into bucket 0 */
+    c.hlog2 = 0;
+    c.hbase = 0x720;
+    put_context(0x133, &c);
+    hash_host_base = 0x720000ull;
+    put_entry(0, 1, V | R | U | A, 0, 0x99, 0x133, 0x123456789ull, 0, 0);
+    expect("hashed HLOG2 0 uses bucket 0", 0x133, 0x123456789000ull, 0, 10, F_NONE, 0x99, S4K, S4K, 0x53);
+    hash_host_base = HASH_BASE_PPN * 4096;
+
+    /* Second-stage misaligned 2 MiB leaf, bare over Sv48x4 */
+    map(&host, s2_root48, 4, 1, 0x66600000ull, 1, pte(0x40010, V | R | W | U | A | D));
+    expect_fault("second-stage misaligned 2 MiB", 5, 0x66600000ull, 0, 10, F_GUEST);
+
+    /* Context 25: Sv39 over Sv39x4 whose root GPA is 2^41 */
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.s1mode = 1;
+    c.s2mode = 1;
+    c.vmid = 0x19;
+    c.s1root = 1ull << 29;
+    c.s2root = s2_root39;
+    put_context(25, &c);
+    expect_fault("first-stage root GPA wider than 41 bits", 25, 0x1000, 0, 10, F_GUEST);
+    record("record of a root GPA wider than the second stage", 1, 6, 0x30, 25, 0x1000, 0, F_GUEST, 1, 0,
+           (1ull << 41), 0);
+
+    /* Context 26: Sv48 over Sv48x4 with A clear everywhere, so a write makes seven updates */
+    root = host_pages(4, 4);
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.s1mode = 2;
+    c.s2mode = 2;
+    c.s1adue = 1;
+    c.s2adue = 1;
+    c.vmid = 0x1A;
+    c.umode = 1;
+    c.s1root = 0x80300;
+    c.s2root = root;
+    put_context(26, &c);
+    for (level = 0; level < 4; level++) {
+        table[level] = 0x80303 - (uint64_t)level;
+        s2_leaf[level] = map(&host, root, 4, 1, table[level] << 12, 0, pte(table[level] + 0x100000, V | R | W | U));
+    }
+    for (level = 3; level > 0; level--)
+        put(((table[level] << 12) + guest.offset) + 8 * ((va >> (12 + 9 * level)) & 0x1FF), pte(table[level - 1], V));
+    s1_leaf = (table[0] << 12) + guest.offset + 8 * ((va >> 12) & 0x1FF);
+    put(s1_leaf, pte(0x12345, V | R | W | U));
+    s2_leaf[4] = map(&host, root, 4, 1, 0x12345000ull, 0, pte(0x5555, V | R | W | U));
+    expect("Sv48 over Sv48x4, every A and D set by update", 26, va, 1, 10, F_NONE, 0x5555, S4K, S4K, 0x57 | D);
+    response("nested write before its seven updates", 0, 0, 26, va, 1, 10, 14000, F_NONE, 0x5555, S4K, S4K,
+             0xD7);
+    for (level = 0; level < 4; level++)
+        alb_mem_write64(s2_leaf[level], alb_mem_read64(s2_leaf[level]) | A | (level == 0 ? D : 0), 15000);
+    alb_mem_write64(s1_leaf, alb_mem_read64(s1_leaf) | A | D, 15000);
+    alb_mem_write64(s2_leaf[4], alb_mem_read64(s2_leaf[4]) | A | D, 15000);
+    response("nested write after its seven updates", 1, 0, 26, va, 1, 10, 16000, F_NONE, 0x5555, S4K, S4K,
+             0xD7);
+}
+
 static void test_hashed(void)
 {
     context_t c;
@@ -933,6 +1042,7 @@ int main(void)
     test_nested_ad();
     test_hashed();
     test_nested_other();
+    test_probe_and_width();
     test_records();
     test_window();
     test_ad_strict();
