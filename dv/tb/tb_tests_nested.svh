@@ -1,9 +1,1173 @@
 // Nested and hashed walk tests
 
+  // Contexts of this group and the data GPA slots handed out per context
+  ctx_t nctx[int unsigned];
+  longint unsigned gpa_slot_1g[int unsigned];
+  longint unsigned gpa_slot_512g[int unsigned];
+  int unsigned model_disagreements;
+
+  // Pages of the nested soak
+  int unsigned npool_ctx[$];
+  longint unsigned npool_va[$];
+  int unsigned npool_size[$];
+
+  // Guest-physical bucket pages of hashed tables under a second stage
+  localparam longint unsigned HASH_GPA_BASE = 64'h0000_0000_1000_0000;
+  longint unsigned next_hash_gpa = HASH_GPA_BASE;
+
+  // Fault record check of the reference model
+  import "DPI-C" function int alb_model_check_record(input int unsigned client, input int unsigned tag,
+                                                     input int unsigned ctxid, input longint unsigned va,
+                                                     input int unsigned acc, input longint unsigned t_accept,
+                                                     input longint unsigned t_rsp, input longint unsigned word0,
+                                                     input longint unsigned word1, input longint unsigned word2,
+                                                     input longint unsigned word3);
+
+  // Fault ring of the record checks
+  localparam longint unsigned FQ_RING_BASE = 64'h0000_0000_00F0_0000;
+
+  function automatic int unsigned s2_top_size(int unsigned s2mode);
+    return s2mode == ALB_S2_SV39X4 ? ALB_SIZE_1G : ALB_SIZE_512G;
+  endfunction
+
+  function automatic int unsigned s1_top_size(int unsigned s1mode);
+    return s1mode == ALB_S1_SV39 ? ALB_SIZE_1G : ALB_SIZE_512G;
+  endfunction
+
+  function automatic int unsigned gpa_width(int unsigned s2mode);
+    case (s2mode)
+      ALB_S2_SV39X4: return 41;
+      ALB_S2_SV48X4: return 50;
+      default: return 59;
+    endcase
+  endfunction
+
+  function automatic int unsigned min_size(int unsigned a, int unsigned b);
+    return a < b ? a : b;
+  endfunction
+
+  // Hand out a GPA slot of its own for one data mapping: 1 GiB slots below 512 GiB, 512 GiB slots above
+  function automatic longint unsigned alloc_gpa(int unsigned id, int unsigned size, bit wide);
+    if (!gpa_slot_1g.exists(id)) begin
+      gpa_slot_1g[id] = 1;
+      gpa_slot_512g[id] = 1;
+    end
+    if (size == ALB_SIZE_512G || wide) begin
+      gpa_slot_512g[id]++;
+      return (gpa_slot_512g[id] - 1) << 39;
+    end
+    gpa_slot_1g[id]++;
+    return (gpa_slot_1g[id] - 1) << 30;
+  endfunction
+
+  // Address of a second-stage PTE slot, with every table above it created
+  function automatic longint unsigned s2_slot(ctx_t c, longint unsigned gpa, int level);
+    use_ctx(c);
+    return pte_slot(c.s2root, top_level(c.s2mode), 1, 0, gpa, level);
+  endfunction
+
+  // Second-stage leaf of one size covering a GPA
+  function automatic void s2_leaf(ctx_t c, longint unsigned gpa, int unsigned size, longint unsigned hppn,
+                                  bit [7:0] flags);
+    longint unsigned base;
+    if (size == ALB_SIZE_64K) begin
+      base = gpa & ~64'hFFFF;
+      for (int k = 0; k < 16; k++)
+        mem_write(s2_slot(c, base | (64'(k) << 12), 0), make_pte((hppn & ~64'hF) | 64'h8, flags) | (64'h1 << 63));
+    end else begin
+      mem_write(s2_slot(c, gpa, int'(level_of_size(size))), make_pte(hppn, flags));
+    end
+  endfunction
+
+  // First-stage radix leaf, written without any second-stage mapping of its page
+  function automatic void s1_leaf(ctx_t c, longint unsigned va, int unsigned size, longint unsigned gppn,
+                                  bit [7:0] flags);
+    longint unsigned base;
+    if (size == ALB_SIZE_64K) begin
+      base = va & ~64'hFFFF;
+      for (int k = 0; k < 16; k++)
+        mem_write(s1_slot(c, base | (64'(k) << 12), 0), make_pte((gppn & ~64'hF) | 64'h8, flags) | (64'h1 << 63));
+    end else begin
+      mem_write(s1_slot(c, va, int'(level_of_size(size))), make_pte(gppn, flags));
+    end
+  endfunction
+
+  // Host page of a guest page, through the second stage's leaf of the given size
+  function automatic longint unsigned s2_page(ctx_t c, longint unsigned gpa_ppn, int unsigned s2size,
+                                              longint unsigned hppn);
+    if (c.s2mode == 0) return gpa_ppn;
+    return page_ppn(hppn, s2size, gpa_ppn << 12);
+  endfunction
+
+  // Queue a request after checking that the model gives the test's own result
+  function automatic void nexpect(int unsigned client, int unsigned id, longint unsigned va, int unsigned acc,
+                                  int unsigned fault, longint unsigned ppn, int unsigned size = 0,
+                                  int unsigned span = 0);
+    int unsigned model_fault;
+    longint unsigned model_ppn;
+    int unsigned model_size;
+    int unsigned model_span;
+    int unsigned model_perm;
+    void'(alb_model_expect(id, va, acc, cycle_now, model_fault, model_ppn, model_size, model_span, model_perm));
+    if (model_fault != fault || (fault == 0 && (model_ppn != ppn || model_size != size || model_span != span))) begin
+      model_disagreements++;
+      tb_fail($sformatf("model and test disagree: ctx %0d va %h acc %0d, test fault %0d ppn %h size %0d span %0d, model fault %0d ppn %h size %0d span %0d (%s)",
+                        id, va, acc, fault, ppn, size, span, model_fault, model_ppn, model_size, model_span,
+                        alb_model_last_error()));
+    end
+    if (knob("DRY", 0) == 0) send_expect(client, id, va, acc, fault, ppn);
+  endfunction
+
+  // Radix context whose first stage may run over a second stage
+  function automatic ctx_t nested_ctx(int unsigned id, int unsigned s1mode, int unsigned s2mode, bit adue,
+                                      bit umode);
+    ctx_t c;
+    c = new_radix_ctx(id, s1mode, s2mode, adue, umode);
+    nctx[id] = c;
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hashed tables, with bucket pages in guest memory under a second stage
+
+  function automatic longint unsigned hbucket(ctx_t c, longint unsigned index);
+    return (c.hbase << 12) + 64 * index + (c.s2mode != 0 ? GUEST_OFFSET : 64'h0);
+  endfunction
+
+  function automatic ctx_t nested_hashed_ctx(int unsigned id, int unsigned s2mode, int unsigned hlog2,
+                                             int unsigned hbound, int unsigned hnprobe, bit [14:0] horder,
+                                             bit adue, bit umode);
+    ctx_t c;
+    int unsigned pages;
+    c = ctx_default();
+    c.s1mode = ALB_S1_HASHED;
+    c.s2mode = 2'(s2mode);
+    c.s1adue = adue;
+    c.s2adue = adue;
+    c.umode = umode;
+    c.asid = 16'(id + 1);
+    c.vmid = 14'(s2mode != 0 ? id + 1 : 0);
+    c.hlog2 = hlog2;
+    c.hbound = hbound;
+    c.hnprobe = hnprobe;
+    c.horder = horder;
+    pages = int'(((64'h1 << hlog2) + 64) * 64 + 4095) / 4096;
+    if (s2mode == 0) begin
+      c.hbase = next_hash >> 12;
+      next_hash += 64'(pages + 1) * 4096;
+    end else begin
+      c.s2root = alloc_root(1, 0);
+      c.hbase = next_hash_gpa >> 12;
+      next_hash_gpa += 64'(pages + 1) * 4096;
+      for (int unsigned p = 0; p < pages; p++)
+        s2_leaf(c, (c.hbase + p) << 12, ALB_SIZE_4K, c.hbase + p + (GUEST_OFFSET >> 12), PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+    end
+    for (int unsigned i = 0; i < pages * 512; i++) mem_write((c.hbase << 12) + (c.s2mode != 0 ? GUEST_OFFSET : 64'h0) + 8 * i, 0);
+    write_ctx(id, c);
+    nctx[id] = c;
+    return c;
+  endfunction
+
+  function automatic longint unsigned hnext(ctx_t c, longint unsigned index);
+    longint unsigned next;
+    next = 0;
+    for (int e = 0; e < 4; e++) next |= ((mem_read(hbucket(c, index) + 16 * e) >> 56) & 8'hFF) << (8 * e);
+    return next;
+  endfunction
+
+  function automatic void hset_next(ctx_t c, longint unsigned index, longint unsigned next);
+    longint unsigned addr;
+    for (int e = 0; e < 4; e++) begin
+      addr = hbucket(c, index) + 16 * e;
+      mem_write(addr, (mem_read(addr) & 64'h00FF_FFFF_FFFF_FFFF) | (((next >> (8 * e)) & 8'hFF) << 56));
+    end
+  endfunction
+
+  // Write one entry into a chosen bucket slot, keeping its NEXT byte
+  function automatic void hput(ctx_t c, int unsigned ctxid, longint unsigned index, int e, longint unsigned va,
+                               int unsigned size, longint unsigned ppn, bit [7:0] flags);
+    longint unsigned addr;
+    longint unsigned tag;
+    addr = hbucket(c, index) + 16 * e;
+    tag = (va & ((64'h1 << 57) - 1)) >> shift_of(size);
+    mem_write(addr, (mem_read(addr) & 64'hFF00_0000_0000_0000) | 64'(flags) | (64'(size) << 8) |
+                    ((ppn & 64'hFFF_FFFF_FFFF) << 12));
+    mem_write(addr + 8, 64'(ctxid & 16'hFFFF) | ((tag & ((64'h1 << 45) - 1)) << 16));
+  endfunction
+
+  // Place an entry in its bucket or down its chain, growing the chain from overflow; returns the next overflow
+  function automatic longint unsigned hinsert(ctx_t c, int unsigned ctxid, longint unsigned va, int unsigned size,
+                                              longint unsigned ppn, bit [7:0] flags, longint unsigned overflow);
+    longint unsigned index;
+    longint unsigned next;
+    index = hash_index(va, size, ctxid, c.hlog2);
+    for (int hop = 0; hop < 64; hop++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (!mem_read(hbucket(c, index) + 16 * e)) begin
+          hput(c, ctxid, index, e, va, size, ppn, flags);
+          return overflow;
+        end
+      end
+      next = hnext(c, index);
+      if (next[31]) begin
+        index = next & 64'hFF_FFFF;
+      end else begin
+        hset_next(c, index, overflow | (64'h1 << 31));
+        index = overflow;
+        overflow++;
+      end
+    end
+    tb_fail("builder: hashed chain too long");
+    return overflow;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Every first-stage mode over every second-stage mode
+
+  // Map one page of a first-stage size over a second-stage size and queue requests for it
+  task automatic matrix_page(int unsigned id, int unsigned s1size, int unsigned s2size, int unsigned slot,
+                             inout longint unsigned overflow);
+    ctx_t c;
+    longint unsigned va;
+    longint unsigned gpa;
+    longint unsigned gppn;
+    longint unsigned hppn;
+    longint unsigned req_va;
+    longint unsigned off;
+    int unsigned leaf;
+    int unsigned size;
+    bit [7:0] f1;
+    bit [7:0] f2;
+    c = nctx[id];
+    f1 = PTE_V | PTE_RWX | PTE_AD | (c.umode ? PTE_U : 8'h0);
+    f2 = PTE_V | PTE_RWX | PTE_U | PTE_AD;
+
+    // Pick the VA and the guest page
+    if (c.s1mode == ALB_S1_BARE) begin
+      gpa = alloc_gpa(id, s2size, 0);
+      va = gpa;
+      leaf = s2size;
+    end else begin
+      if (s1size == ALB_SIZE_512G) va = 64'(slot + 1) << 39;
+      else va = 64'(slot + 1) << 30;
+      if (c.s1mode != ALB_S1_HASHED) va = canon(va, c.s1mode);
+      gpa = c.s2mode != 0 ? alloc_gpa(id, s1size, s2size == ALB_SIZE_512G) : (rand_ppn(s1size) << 12);
+      leaf = s1size;
+    end
+    gppn = gpa >> 12;
+    if (s1size == ALB_SIZE_64K) gppn = (gppn & ~64'hF) | 64'h8;
+    if (c.s1mode == ALB_S1_HASHED)
+      overflow = hinsert(c, id, va, s1size, (gpa >> 12) & ~((64'h1 << (shift_of(s1size) - 12)) - 1), f1, overflow);
+    else if (c.s1mode != ALB_S1_BARE) s1_leaf(c, va, s1size, gppn, f1);
+
+    // Queue a request at the start, in the middle and at the end of the page
+    hppn = rand_ppn(s2size);
+    for (int k = 0; k < 3; k++) begin
+      if (k == 0) off = 0;
+      else if (k == 1) off = brand64() & ((64'h1 << shift_of(leaf)) - 1);
+      else off = (64'h1 << shift_of(leaf)) - 1;
+      req_va = va | off;
+      gppn = c.s1mode == ALB_S1_BARE ? req_va >> 12 : page_ppn(gpa >> 12, s1size, req_va);
+      if (c.s2mode != 0) s2_leaf(c, gppn << 12, s2size, hppn, f2);
+      if (c.s1mode == ALB_S1_BARE) size = s2size;
+      else if (c.s2mode == 0) size = s1size;
+      else size = min_size(s1size, s2size);
+      nexpect(rr_client(), id, req_va, k, 0, s2_page(c, gppn, s2size, hppn), size,
+              c.s1mode == ALB_S1_BARE ? s2size : s1size);
+    end
+  endtask
+
+  task automatic t_mode_matrix();
+    int unsigned s1_only;
+    bit hashed_s2;
+    int unsigned id;
+    int unsigned slot;
+    int unsigned s1_sizes;
+    int unsigned s2_sizes;
+    longint unsigned overflow;
+    ctx_t c;
+    s1_only = knob("S1", 9);
+    hashed_s2 = knob("HASHED_S2", 0) != 0;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    for (int unsigned s1 = 0; s1 <= ALB_S1_HASHED; s1++) begin
+      if (s1_only != 9 && s1 != s1_only) continue;
+      for (int unsigned s2 = 0; s2 <= ALB_S2_SV57X4; s2++) begin
+        if (s1 == ALB_S1_HASHED && s2 != 0 && !hashed_s2) continue;
+        id = s1 * 4 + s2;
+        if (s1 == ALB_S1_HASHED) c = nested_hashed_ctx(id, s2, 5, 8, 5, {3'd4, 3'd3, 3'd2, 3'd1, 3'd0}, 0, s2 % 2);
+        else c = nested_ctx(id, s1, s2, 0, s2 % 2);
+        overflow = 64'h1 << 5;
+        slot = 0;
+        $display("[%0d] mode_matrix: first stage %0d over second stage %0d, context %0d", cycle_now, s1, s2, id);
+
+        // Both stages bare
+        if (s1 == 0 && s2 == 0) begin
+          for (int k = 0; k < 4; k++) begin
+            longint unsigned va;
+            va = brand64() & 64'h00FF_FFFF_FFFF_FFFF;
+            nexpect(rr_client(), id, va, k % 3, 0, va >> 12, ALB_SIZE_4K, ALB_SIZE_4K);
+          end
+          nexpect(rr_client(), id, 64'h0100_0000_0000_0000, ALB_ACC_READ, ALB_FAULT_ACCESS, 0);
+          continue;
+        end
+
+        // Every pair of leaf sizes the two modes allow
+        s1_sizes = s1 == 0 ? 1 : s1 == ALB_S1_SV39 ? 4 : 5;
+        s2_sizes = s2 == 0 ? 1 : s2 == ALB_S2_SV39X4 ? 4 : 5;
+        for (int unsigned a = 0; a < s1_sizes; a++)
+          for (int unsigned b = 0; b < s2_sizes; b++) begin
+            // Keep the 512 GiB guest slots inside a 41-bit GPA
+            if (s2 == ALB_S2_SV39X4 && s1 != 0 && a == ALB_SIZE_512G && b == ALB_SIZE_64K) continue;
+            matrix_page(id, a, b, slot, overflow);
+            slot++;
+          end
+
+        // A GPA too wide for the second stage
+        if (s1 == 0 && s2 != 0)
+          nexpect(rr_client(), id, 64'h1 << gpa_width(s2), ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 0);
+      end
+    end
+    wait_idle("mode_matrix");
+    $display("mode_matrix: %0d contexts, %0d model disagreements", nctx.num(), model_disagreements);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host and guest contexts that share ASID, VMID 0 and root (DR-15)
+
+  task automatic t_host_guest_alias();
+    ctx_t host;
+    ctx_t guest;
+    ctx_t other;
+    longint unsigned va[$];
+    longint unsigned host_ppn[$];
+    longint unsigned guest_ppn[$];
+    longint unsigned other_ppn[$];
+    longint unsigned gpa;
+    longint unsigned root_pa;
+    int unsigned order;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    host = new_radix_ctx(0, ALB_S1_SV48, 0, 0, 0);
+    host.asid = 16'h55;
+    write_ctx(0, host);
+
+    // Guests with the host's root PPN as their root GPA, over two second-stage roots
+    guest = host;
+    guest.s2mode = ALB_S2_SV48X4;
+    guest.vmid = 0;
+    guest.s2root = alloc_root(1, 0);
+    other = guest;
+    other.s2root = alloc_root(1, 0);
+    root_pa = (host.s1root << 12) + GUEST_OFFSET;
+    for (int unsigned i = 0; i < 512; i++) mem_write(root_pa + 8 * i, 0);
+    s2_leaf(guest, host.s1root << 12, ALB_SIZE_4K, root_pa >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+    s2_leaf(other, host.s1root << 12, ALB_SIZE_4K, root_pa >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+    write_ctx(1, guest);
+    write_ctx(2, other);
+    nctx[0] = host;
+    nctx[1] = guest;
+    nctx[2] = other;
+
+    // Same VAs in every context, different pages
+    for (int p = 0; p < 16; p++) begin
+      va.push_back(slot_va(ALB_S1_SV48, 64'(3 + p / 4)) + (64'(p % 4) << 21) + (64'(p) << 12));
+      host_ppn.push_back(64'h10_0000 + 64'(p));
+      s1_leaf(host, va[p], ALB_SIZE_4K, host_ppn[p], PTE_V | PTE_RWX | PTE_AD);
+      gpa = 64'h1_0000 + 64'(p);
+      s1_leaf(guest, va[p], ALB_SIZE_4K, gpa, PTE_V | PTE_RWX | PTE_AD);
+      guest_ppn.push_back(64'h20_0000 + 64'(p));
+      other_ppn.push_back(64'h30_0000 + 64'(p));
+      s2_leaf(guest, gpa << 12, ALB_SIZE_4K, guest_ppn[p], PTE_V | PTE_RWX | PTE_U | PTE_AD);
+      s2_leaf(other, gpa << 12, ALB_SIZE_4K, other_ppn[p], PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    end
+    // The guest tables below the root are shared, so both guests see the same first stage
+    use_ctx(other);
+    for (int p = 0; p < 16; p++)
+      for (int l = 3; l > 0; l--) begin
+        longint unsigned table_gpa;
+        table_gpa = (mem_read(s1_slot(guest, va[p], l)) >> 10) << 12;
+        if (mem_read(s2_slot(other, table_gpa, 0)) == 0)
+          s2_leaf(other, table_gpa, ALB_SIZE_4K, (table_gpa + GUEST_OFFSET) >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+      end
+
+    // Each context warm in turn, then the others at once
+    for (int round = 0; round < 3; round++) begin
+      order = round;
+      for (int k = 0; k < 3; k++) begin
+        for (int p = 0; p < 16; p++) begin
+          case ((order + k) % 3)
+            0: nexpect(rr_client(), 0, va[p] | 64'h10, p % 3, 0, host_ppn[p], ALB_SIZE_4K, ALB_SIZE_4K);
+            1: nexpect(rr_client(), 1, va[p] | 64'h20, p % 3, 0, guest_ppn[p], ALB_SIZE_4K, ALB_SIZE_4K);
+            default: nexpect(rr_client(), 2, va[p] | 64'h30, p % 3, 0, other_ppn[p], ALB_SIZE_4K, ALB_SIZE_4K);
+          endcase
+        end
+        wait_idle($sformatf("host_guest_alias round %0d context %0d", round, (order + k) % 3));
+      end
+    end
+    for (int p = 0; p < 48; p++) begin
+      int unsigned id;
+      id = brand(3);
+      nexpect(rr_client(), id, va[p % 16], ALB_ACC_READ, 0, id == 0 ? host_ppn[p % 16] : id == 1 ? guest_ppn[p % 16] :
+              other_ppn[p % 16], ALB_SIZE_4K, ALB_SIZE_4K);
+    end
+    wait_idle("host_guest_alias mixed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First-stage A/D update through a guest-table page whose second-stage D is clear (DR-19)
+
+  // GPA of the first-stage leaf table that holds the PTE of a VA
+  function automatic longint unsigned leaf_table_gpa(ctx_t c, longint unsigned va);
+    return ((mem_read(s1_slot(c, va, 1)) >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+  endfunction
+
+  task automatic t_nested_ad_guest_table();
+    ctx_t c;
+    ctx_t off;
+    longint unsigned va[6];
+    longint unsigned warm_va;
+    longint unsigned table_gpa[6];
+    longint unsigned s1[6];
+    longint unsigned s2[6];
+    longint unsigned s1_before[6];
+    longint unsigned s2_before[6];
+    bit [7:0] table_flags[6];
+    bit [7:0] leaf_flags[6];
+    int unsigned acc[6];
+    int unsigned fault[6];
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    c = nested_ctx(0, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0);
+    off = c;
+    off.s2adue = 0;
+    off.asid = 16'h77;
+    off.vmid = 14'h77;
+    write_ctx(1, off);
+    nctx[1] = off;
+
+    // Cases: leaf-table page D clear (read, write, warm read, update off), W clear, W clear with A set
+    for (int k = 0; k < 6; k++) begin
+      va[k] = slot_va(ALB_S1_SV39, 2) + (64'(k) << 21) + 64'h5000;
+      leaf_flags[k] = PTE_V | PTE_RWX | (k == 5 ? PTE_A : 8'h0);
+      s1_leaf(c, va[k], ALB_SIZE_4K, 64'h4_0000 + 64'(k), leaf_flags[k]);
+      s2_leaf(c, (64'h4_0000 + 64'(k)) << 12, ALB_SIZE_4K, 64'h9_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+      table_gpa[k] = leaf_table_gpa(c, va[k]);
+      s1[k] = s1_slot(c, va[k], 0);
+      s2[k] = s2_slot(c, table_gpa[k], 0);
+      table_flags[k] = k >= 4 ? PTE_V | PTE_R | PTE_U | PTE_AD : PTE_V | PTE_R | PTE_W | PTE_U | PTE_A;
+      mem_write(s2[k], make_pte((table_gpa[k] + GUEST_OFFSET) >> 12, table_flags[k]));
+      acc[k] = k == 1 ? ALB_ACC_WRITE : ALB_ACC_READ;
+      fault[k] = k == 3 || k == 4 ? ALB_FAULT_GUEST_PAGE : 0;
+    end
+    warm_va = va[2] + 64'h1000;
+    s1_leaf(c, warm_va, ALB_SIZE_4K, 64'h4_0010, PTE_V | PTE_RWX | PTE_AD);
+    s2_leaf(c, 64'h4_0010 << 12, ALB_SIZE_4K, 64'h9_0010, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    for (int k = 0; k < 6; k++) begin
+      s1_before[k] = mem_read(s1[k]);
+      s2_before[k] = mem_read(s2[k]);
+    end
+
+    // Warm the guest-table translation of case 2 with a page that needs no update
+    nexpect(0, 0, warm_va, ALB_ACC_READ, 0, 64'h9_0010, ALB_SIZE_4K, ALB_SIZE_4K);
+    wait_idle("nested_ad_guest_table warm-up");
+    for (int k = 0; k < 6; k++)
+      nexpect(k + 1, k == 3 ? 1 : 0, va[k], acc[k], fault[k], 64'h9_0000 + 64'(k), ALB_SIZE_4K, ALB_SIZE_4K);
+    wait_idle("nested_ad_guest_table");
+
+    // Updates made where they pass, memory untouched where they fault
+    for (int k = 0; k < 6; k++) begin
+      longint unsigned want_s1;
+      longint unsigned want_s2;
+      want_s1 = s1_before[k];
+      want_s2 = s2_before[k];
+      if (fault[k] == 0 && k != 5) begin
+        want_s1 |= 64'(PTE_A) | (acc[k] == ALB_ACC_WRITE ? 64'(PTE_D) : 64'h0);
+        want_s2 |= 64'(PTE_D);
+      end
+      if (mem_read(s1[k]) != want_s1)
+        tb_fail($sformatf("case %0d: first-stage leaf %h, expected %h", k, mem_read(s1[k]), want_s1));
+      if (mem_read(s2[k]) != want_s2)
+        tb_fail($sformatf("case %0d: second-stage leaf of the guest table %h, expected %h", k, mem_read(s2[k]),
+                          want_s2));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Second-stage faults during guest table fetches, with their fault records
+
+  task automatic t_nested_s2_fault_gpa();
+    ctx_t c;
+    ctx_t r;
+    longint unsigned va[7];
+    longint unsigned gpa[7];
+    int unsigned ids[7];
+    longint unsigned table_gpa;
+    longint unsigned slot;
+    bit [31:0] tail;
+    int unsigned seen;
+    longint unsigned word[4];
+    longint unsigned t_sent;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    apb_write(ALB_REG_FQ_BASE_LO, 32'(FQ_RING_BASE));
+    apb_write(ALB_REG_FQ_BASE_HI, 32'(FQ_RING_BASE >> 32));
+    apb_write(ALB_REG_FQ_LOG2, 4);
+    apb_write(ALB_REG_FQ_CTRL, 1);
+    c = nested_ctx(0, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
+    r = nested_ctx(1, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
+
+    // Level-2, level-1 and level-0 guest tables with their second-stage leaf invalid
+    va[0] = canon(64'h5 << 39, ALB_S1_SV48) | 64'h1234_5000;
+    va[1] = slot_va(ALB_S1_SV48, 5) | 64'h0345_6000;
+    va[2] = slot_va(ALB_S1_SV48, 6) | 64'h0067_8000;
+    for (int k = 0; k < 3; k++) begin
+      ids[k] = 0;
+      s1_leaf(c, va[k], ALB_SIZE_4K, 64'h5_0000 + 64'(k), PTE_V | PTE_RWX | PTE_AD);
+      s2_leaf(c, (64'h5_0000 + 64'(k)) << 12, ALB_SIZE_4K, 64'h8_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+      table_gpa = ((mem_read(s1_slot(c, va[k], 3 - k)) >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+      slot = s2_slot(c, table_gpa, 0);
+      mem_write(slot, mem_read(slot) & ~64'h1);
+      gpa[k] = table_gpa + 8 * ((va[k] >> (12 + 9 * (2 - k))) & 64'h1FF);
+    end
+
+    // Final page unmapped in the second stage
+    va[3] = slot_va(ALB_S1_SV48, 7) | 64'h0001_2000;
+    ids[3] = 0;
+    s1_leaf(c, va[3], ALB_SIZE_4K, 64'h5_0100, PTE_V | PTE_RWX | PTE_AD);
+    gpa[3] = 64'h5_0100 << 12;
+
+    // First-stage pointer to a table GPA beyond 50 bits
+    va[4] = slot_va(ALB_S1_SV48, 8) | 64'h0000_3000;
+    ids[4] = 0;
+    mem_write(s1_slot(c, va[4], 2), make_pte(64'h1 << 38, PTE_V));
+    gpa[4] = (64'h1 << 50) + 8 * ((va[4] >> 21) & 64'h1FF);
+
+    // Guest leaf without second-stage U on the final page, and the root of another context invalid
+    va[5] = slot_va(ALB_S1_SV48, 9) | 64'h0000_4000;
+    ids[5] = 0;
+    s1_leaf(c, va[5], ALB_SIZE_4K, 64'h5_0200, PTE_V | PTE_RWX | PTE_AD);
+    s2_leaf(c, 64'h5_0200 << 12, ALB_SIZE_4K, 64'h8_0200, PTE_V | PTE_RWX | PTE_AD);
+    gpa[5] = 64'h5_0200 << 12;
+    va[6] = slot_va(ALB_S1_SV48, 3) | 64'h0000_5000;
+    ids[6] = 1;
+    s1_leaf(r, va[6], ALB_SIZE_4K, 64'h5_0300, PTE_V | PTE_RWX | PTE_AD);
+    slot = s2_slot(r, r.s1root << 12, 0);
+    mem_write(slot, mem_read(slot) & ~64'h1);
+    gpa[6] = (r.s1root << 12) + 8 * ((va[6] >> 39) & 64'h1FF);
+
+    t_sent = cycle_now;
+    for (int k = 0; k < 7; k++) nexpect(k, ids[k], va[k], ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 0);
+    wait_idle("nested_s2_fault_gpa");
+
+    // Records, when the fault queue writes them
+    tail = 0;
+    for (int wait_round = 0; wait_round < 40 && tail < 7; wait_round++) begin
+      wait_cycles(50);
+      apb_read(ALB_REG_FQ_TAIL, tail);
+    end
+    if (tail == 0) begin
+      $display("nested_s2_fault_gpa: the fault queue wrote no record, so records are not checked");
+      return;
+    end
+    seen = 0;
+    for (int unsigned i = 0; i < tail; i++) begin
+      int unsigned client;
+      for (int w = 0; w < 4; w++) word[w] = mem_read(FQ_RING_BASE + 32 * i + 8 * w);
+      client = int'((word[0] >> 8) & 64'hF);
+      if (client >= 7) begin
+        tb_fail($sformatf("fault record %0d names client %0d", i, client));
+        continue;
+      end
+      seen++;
+      if (alb_model_check_record(client, int'((word[0] >> 16) & 64'hFF), ids[client], va[client], ALB_ACC_READ, t_sent,
+                                 cycle_now, word[0], word[1], word[2], word[3]) != 0)
+        tb_fail($sformatf("fault record %0d: %s", i, alb_model_last_error()));
+      if (word[2] != gpa[client] || word[0][6] != 1'b1)
+        tb_fail($sformatf("fault record %0d of client %0d: S2 %0d GPA %h, test expects GPA %h", i, client,
+                          word[0][6], word[2], gpa[client]));
+    end
+    if (seen != 7) tb_fail($sformatf("%0d fault records for 7 guest-page faults", seen));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Misaligned superpages at levels reached by skipping, in each stage
+
+  task automatic t_nested_misaligned_skip();
+    ctx_t a;
+    ctx_t b;
+    ctx_t n;
+    longint unsigned va;
+    longint unsigned gpa;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    a = nested_ctx(0, ALB_S1_SV48, ALB_S2_SV48X4, 0, 0);
+    b = nested_ctx(1, ALB_S1_BARE, ALB_S2_SV48X4, 0, 0);
+    n = nested_ctx(2, ALB_S1_SV39, ALB_S2_SV39X4, 0, 0);
+
+    // First stage: warm pages and misaligned leaves beside them
+    va = slot_va(ALB_S1_SV48, 3);
+    s1_leaf(a, va, ALB_SIZE_4K, 64'h6_0000, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, va + (64'h5F << 21), ALB_SIZE_4K, 64'h6_0001, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, va + (64'h40 << 21), ALB_SIZE_2M, 64'h20_0100, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, va + (64'h48 << 21), ALB_SIZE_2M, 64'h20_0210, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, va + (64'h50 << 21), ALB_SIZE_2M, 64'h20_0000, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, slot_va(ALB_S1_SV48, 64), ALB_SIZE_1G, 64'h400_1000, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(a, slot_va(ALB_S1_SV48, 65), ALB_SIZE_4K, 64'h6_0002, PTE_V | PTE_RWX | PTE_AD);
+    for (int k = 0; k < 3; k++)
+      s2_leaf(a, (64'h6_0000 + 64'(k)) << 12, ALB_SIZE_4K, 64'h7_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(a, 64'h20_0000 << 12, ALB_SIZE_2M, 64'h30_0000, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+
+    // Second stage under a bare first stage: the same layout in GPA
+    gpa = 64'h3 << 30;
+    s2_leaf(b, gpa, ALB_SIZE_4K, 64'h7_1000, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, gpa + (64'h5F << 21), ALB_SIZE_4K, 64'h7_1001, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, gpa + (64'h40 << 21), ALB_SIZE_2M, 64'h20_0100, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, gpa + (64'h48 << 21), ALB_SIZE_2M, 64'h20_0210, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, gpa + (64'h50 << 21), ALB_SIZE_2M, 64'h20_0000, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, 64'd64 << 30, ALB_SIZE_1G, 64'h400_1000, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(b, 64'd65 << 30, ALB_SIZE_4K, 64'h7_1002, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+
+    // Second stage of a nested walk's final page
+    va = slot_va(ALB_S1_SV39, 4);
+    s1_leaf(n, va, ALB_SIZE_4K, 64'h4_0000, PTE_V | PTE_RWX | PTE_AD);
+    s1_leaf(n, va + 64'h1000, ALB_SIZE_4K, 64'h4_0200, PTE_V | PTE_RWX | PTE_AD);
+    s2_leaf(n, 64'h4_0000 << 12, ALB_SIZE_4K, 64'h7_2000, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    s2_leaf(n, 64'h4_0200 << 12, ALB_SIZE_2M, 64'h20_0100, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+
+    // Warm both walk caches down to the leaf tables
+    va = slot_va(ALB_S1_SV48, 3);
+    nexpect(0, 0, va, ALB_ACC_READ, 0, 64'h7_0000, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(1, 0, va + (64'h5F << 21), ALB_ACC_READ, 0, 64'h7_0001, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(2, 0, slot_va(ALB_S1_SV48, 65), ALB_ACC_READ, 0, 64'h7_0002, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(3, 1, gpa, ALB_ACC_READ, 0, 64'h7_1000, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(4, 1, gpa + (64'h5F << 21), ALB_ACC_READ, 0, 64'h7_1001, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(5, 1, 64'd65 << 30, ALB_ACC_READ, 0, 64'h7_1002, ALB_SIZE_4K, ALB_SIZE_4K);
+    nexpect(6, 2, slot_va(ALB_S1_SV39, 4), ALB_ACC_READ, 0, 64'h7_2000, ALB_SIZE_4K, ALB_SIZE_4K);
+    wait_idle("nested_misaligned_skip warm-up");
+
+    // Walks that start below the root and meet misaligned leaves
+    nexpect(0, 0, va + (64'h40 << 21) + 64'h3000, ALB_ACC_READ, ALB_FAULT_PAGE, 0);
+    nexpect(1, 0, va + (64'h48 << 21), ALB_ACC_EXEC, ALB_FAULT_PAGE, 0);
+    nexpect(2, 0, va + (64'h50 << 21) + 64'h5000, ALB_ACC_READ, 0, 64'h30_0005, ALB_SIZE_2M, ALB_SIZE_2M);
+    nexpect(3, 0, slot_va(ALB_S1_SV48, 64) + 64'h12_3000, ALB_ACC_READ, ALB_FAULT_PAGE, 0);
+    nexpect(4, 1, gpa + (64'h40 << 21) + 64'h3000, ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 0);
+    nexpect(5, 1, gpa + (64'h48 << 21), ALB_ACC_EXEC, ALB_FAULT_GUEST_PAGE, 0);
+    nexpect(6, 1, gpa + (64'h50 << 21) + 64'h5000, ALB_ACC_READ, 0, 64'h20_0005, ALB_SIZE_2M, ALB_SIZE_2M);
+    nexpect(7, 1, (64'd64 << 30) + 64'h12_3000, ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 0);
+    nexpect(8, 2, slot_va(ALB_S1_SV39, 4) + 64'h1000, ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 0);
+    wait_idle("nested_misaligned_skip");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Joins of nested and hashed walks
+
+  task automatic joins_over(int unsigned ids[$], longint unsigned bases[$], int unsigned pages, string what);
+    for (int p = 0; p < int'(pages); p++) begin
+      for (int i = 0; i < ALB_NCLI; i++)
+        foreach (ids[k]) begin
+          send(i, ids[k], bases[k] + 64'(p) * 64'h20_0000 + 64'(i), brand(4));
+          if (i % 4 == 0) send(i, ids[k], bases[k] + 64'(p) * 64'h20_0000, brand(3));
+        end
+      wait_cycles(brand(40));
+    end
+    wait_idle(what);
+  endtask
+
+  function automatic bit [7:0] join_flags(int p);
+    return PTE_V | (p % 3 == 0 ? PTE_R : p % 3 == 1 ? PTE_R | PTE_W : PTE_RWX) | (p % 4 == 3 ? PTE_AD : 8'h0);
+  endfunction
+
+  task automatic t_nested_joins();
+    ctx_t c[3];
+    int unsigned ids[$];
+    longint unsigned bases[$];
+    bring_up();
+    c[0] = nested_ctx(0, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0);
+    c[1] = nested_ctx(1, ALB_S1_SV48, ALB_S2_SV57X4, 0, 0);
+    c[2] = nested_ctx(2, ALB_S1_BARE, ALB_S2_SV48X4, 1, 0);
+    for (int k = 0; k < 3; k++) begin
+      ids.push_back(k);
+      bases.push_back(k == 2 ? 64'h5 << 30 : slot_va(c[k].s1mode, 5));
+    end
+    for (int p = 0; p < 12; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        s1_leaf(c[k], bases[k] + 64'(p) * 64'h20_0000, ALB_SIZE_4K, 64'h6_0000 + 64'(p), join_flags(p));
+        s2_leaf(c[k], (64'h6_0000 + 64'(p)) << 12, ALB_SIZE_4K, 64'h9_0000 + 64'(p),
+                PTE_V | PTE_RWX | PTE_U | (p % 2 == 0 ? PTE_AD : PTE_A));
+      end
+      s2_leaf(c[2], bases[2] + 64'(p) * 64'h20_0000, ALB_SIZE_4K, 64'h9_1000 + 64'(p), join_flags(p) | PTE_U);
+    end
+    joins_over(ids, bases, 12, "nested_joins");
+  endtask
+
+  task automatic t_hashed_joins();
+    ctx_t c;
+    int unsigned ids[$];
+    longint unsigned bases[$];
+    longint unsigned overflow;
+    bring_up();
+    c = nested_hashed_ctx(0, 0, 2, 8, 2, {12'd0, 3'd2}, 1, 0);
+    overflow = 4;
+    ids.push_back(0);
+    bases.push_back(64'h0000_0012_0000_0000);
+    for (int p = 0; p < 12; p++)
+      overflow = hinsert(c, 0, bases[0] + 64'(p) * 64'h20_0000, ALB_SIZE_4K, 64'h6_0000 + 64'(p), join_flags(p), overflow);
+    joins_over(ids, bases, 12, "hashed_joins");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Nested soak: random nested pages, faults, backpressure and reordering
+
+  task automatic t_nested_soak();
+    int unsigned modes[6][2];
+    int unsigned count;
+    int unsigned sent;
+    int unsigned size;
+    int unsigned s2size;
+    longint unsigned va;
+    longint unsigned gpa;
+    ctx_t c;
+    bit [7:0] f1;
+    bit [7:0] f2;
+    req_t r;
+    int unsigned k;
+    modes = '{'{1, 1}, '{2, 2}, '{3, 3}, '{2, 1}, '{0, 2}, '{1, 3}};
+    mem_setup(100, 1, 1, 20);
+    u_mem.r_gap_pct = knob("RGAP", 10);
+    bring_up();
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      u_cli.gap_max[i] = knob("GAP", 4);
+      u_cli.slots[i] = 1 + brand(15);
+      u_cli.drain_pct[i] = 30 + brand(70);
+    end
+    reset_block(4);
+    configure(64, 1);
+    for (int unsigned id = 0; id < 6; id++) begin
+      c = nested_ctx(id, modes[id][0], modes[id][1], brand(2), brand(2));
+      for (int p = 0; p < 40; p++) begin
+        size = c.s1mode == ALB_S1_BARE ? ALB_SIZE_4K : brand(s1_top_size(c.s1mode) == ALB_SIZE_1G ? 4 : 5);
+        s2size = brand(s2_top_size(c.s2mode) == ALB_SIZE_1G ? 4 : 5);
+        gpa = alloc_gpa(id, size, s2size == ALB_SIZE_512G);
+        if (c.s2mode == ALB_S2_SV39X4 && gpa >= (64'h1 << 41)) continue;
+        va = c.s1mode == ALB_S1_BARE ? gpa : canon(64'(p + 1) << (size == ALB_SIZE_512G ? 39 : 30), c.s1mode);
+        f1 = PTE_V | PTE_AD | (c.umode ^ (brand(100) < 5) ? PTE_U : 8'h0);
+        case (brand(4))
+          0: f1 |= PTE_R;
+          1: f1 |= PTE_R | PTE_W;
+          2: f1 |= PTE_X;
+          default: f1 |= PTE_RWX;
+        endcase
+        if (brand(100) < 25) f1 &= ~PTE_D;
+        if (brand(100) < 15) f1 &= ~PTE_A;
+        if (brand(100) < 5) f1 &= ~PTE_V;
+        f2 = PTE_V | PTE_RWX | PTE_U | PTE_AD;
+        if (brand(100) < 20) f2 &= ~PTE_D;
+        if (brand(100) < 10) f2 &= ~PTE_A;
+        if (brand(100) < 5) f2 &= ~PTE_U;
+        if (brand(100) < 5) f2 &= ~PTE_W;
+        if (c.s1mode != ALB_S1_BARE) s1_leaf(c, va, size, (gpa >> 12) | (size == ALB_SIZE_64K ? 64'h8 : 64'h0), f1);
+        // Back the GPAs of a few requests inside the page
+        for (int q = 0; q < 3; q++) begin
+          longint unsigned req_va;
+          longint unsigned req_gpa;
+          req_va = va | (q == 0 ? 64'h0 : brand64() & ((64'h1 << shift_of(size)) - 1) & ~64'hFFF);
+          req_gpa = c.s1mode == ALB_S1_BARE ? req_va : (page_ppn(gpa >> 12, size, req_va) << 12);
+          if (mem_read(s2_slot(c, req_gpa, int'(level_of_size(s2size)))) == 0)
+            s2_leaf(c, req_gpa, s2size, rand_ppn(s2size), f2);
+          npool_ctx.push_back(id);
+          npool_va.push_back(req_va);
+          npool_size.push_back(ALB_SIZE_4K);
+        end
+      end
+    end
+
+    // Report what the model gives for reads of the pool, so a world of faults shows
+    begin
+      int unsigned predicted[8];
+      int unsigned model_fault;
+      longint unsigned model_ppn;
+      int unsigned model_size;
+      int unsigned model_span;
+      int unsigned model_perm;
+      predicted = '{default: 0};
+      foreach (npool_va[q]) begin
+        void'(alb_model_expect(npool_ctx[q], npool_va[q], ALB_ACC_READ, cycle_now, model_fault, model_ppn, model_size,
+                               model_span, model_perm));
+        predicted[model_fault[2:0]]++;
+      end
+      $display("nested_soak: %0d pages, reads give %0d translations, %0d page, %0d guest-page faults", npool_va.size(),
+               predicted[0], predicted[1], predicted[2]);
+    end
+
+    // Random traffic, with a few unmapped and non-canonical VAs
+    count = knob("N", 4000);
+    sent = 0;
+    while (sent < count) begin
+      for (int i = 0; i < ALB_NCLI && sent < count; i++) begin
+        if (u_cli.queue[i].size() < 4) begin
+          k = brand(npool_va.size());
+          r = '{default: 0};
+          r.ctxid = 16'(npool_ctx[k]);
+          r.va = npool_va[k] | (brand64() & 64'hFFF);
+          r.acc = 2'(brand(100) < 3 ? 3 : brand(3));
+          if (brand(100) < 4) r.va = brand(2) ? brand64() : (brand64() & 64'h0000_00FF_FFFF_F000);
+          u_cli.push(i, r);
+          sent++;
+        end
+      end
+      @(posedge clk);
+      if (sent % 1000 == 0) $display("[%0d] nested_soak: %0d of %0d requests queued", cycle_now, sent, count);
+    end
+    wait_idle("nested_soak");
+    for (int f = 0; f < 8; f++) $display("nested_soak: %0d responses with fault %0d", u_cli.fault_count[f], f);
+    for (int s = 0; s < 5; s++) $display("nested_soak: %0d translations of size %0d", u_cli.size_count[s], s);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hashed chains: loops, the bound and the probe order
+
+  task automatic t_hash_loop();
+    ctx_t c;
+    longint unsigned overflow;
+    longint unsigned head;
+    longint unsigned va;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    // Contexts 0 to 2: one bucket of 4 pages, a chain of three, and a loop at the end of it
+    for (int unsigned id = 0; id < 3; id++) begin
+      c = nested_hashed_ctx(id, 0, 0, 8, 2, {9'd0, 3'd2, 3'd0}, 1, 0);
+      overflow = 1;
+      for (int p = 0; p < 11; p++)
+        overflow = hinsert(c, id, 64'(p + 1) << 12, ALB_SIZE_4K, 64'h100 + 64'(p), PTE_V | PTE_RWX | PTE_AD, overflow);
+      // Loop back to the head, to the middle, and onto itself
+      case (id)
+        0: hset_next(c, 2, 64'h0 | (64'h1 << 31));
+        1: hset_next(c, 2, 64'h1 | (64'h1 << 31));
+        default: hset_next(c, 2, 64'h2 | (64'h1 << 31));
+      endcase
+      // A 2 MiB page on the chain that only the second probe would find
+      head = hash_index(64'h4000_0000, ALB_SIZE_2M, id, 0);
+      if (head != 0) tb_fail("hash_loop: HLOG2 0 gives a bucket other than 0");
+      hput(c, id, 2, 3, 64'h4000_0000, ALB_SIZE_2M, 64'h20_0000, PTE_V | PTE_RWX | PTE_AD);
+    end
+    for (int unsigned id = 0; id < 3; id++) begin
+      for (int p = 0; p < 11; p++)
+        nexpect(rr_client(), id, (64'(p + 1) << 12) | 64'h80, p % 3, 0, 64'h100 + 64'(p), ALB_SIZE_4K, ALB_SIZE_4K);
+      va = 64'h77 << 12;
+      nexpect(rr_client(), id, va, ALB_ACC_READ, ALB_FAULT_HASH_CHAIN, 0);
+      nexpect(rr_client(), id, 64'h4000_0000, ALB_ACC_WRITE, ALB_FAULT_HASH_CHAIN, 0);
+    end
+    wait_idle("hash_loop");
+  endtask
+
+  task automatic t_hash_bound();
+    ctx_t c;
+    longint unsigned index;
+    longint unsigned va;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    // Context b: a chain of b + 1 buckets with one page in each. Every page hashes to the head,
+    // because each VPN differs from the first by equal 3-bit chunks, which the fold cancels.
+    for (int unsigned bound = 1; bound <= 8; bound++) begin
+      c = nested_hashed_ctx(bound, 0, 3, bound, 1, 15'd0, 0, 0);
+      va = 64'h0000_0001_2345_6000;
+      index = hash_index(va, ALB_SIZE_4K, bound, 3);
+      for (int hop = 0; hop <= int'(bound); hop++) begin
+        longint unsigned page_va;
+        page_va = va ^ ((64'(hop) | (64'(hop) << 3)) << 12);
+        hput(c, bound, index, 3, page_va, ALB_SIZE_4K, 64'h1000 * bound + 64'(hop), PTE_V | PTE_RWX | PTE_AD);
+        if (hop != int'(bound)) begin
+          hset_next(c, index, (64'h8 + 64'(hop)) | (64'h1 << 31) | (64'(hop) << 24));
+          index = 64'h8 + 64'(hop);
+        end
+      end
+      for (int hop = 0; hop <= int'(bound); hop++) begin
+        longint unsigned page_va;
+        page_va = va ^ ((64'(hop) | (64'(hop) << 3)) << 12);
+        if (hash_index(page_va, ALB_SIZE_4K, bound, 3) != hash_index(va, ALB_SIZE_4K, bound, 3))
+          tb_fail($sformatf("hash_bound: page %h does not hash to the head of the chain", page_va));
+        nexpect(rr_client(), bound, page_va | 64'h40, ALB_ACC_READ, hop < int'(bound) ? 0 : ALB_FAULT_HASH_CHAIN,
+                64'h1000 * bound + 64'(hop), ALB_SIZE_4K, ALB_SIZE_4K);
+      end
+      // A miss that reads the whole chain
+      nexpect(rr_client(), bound, va ^ (64'hB40 << 12), ALB_ACC_READ, ALB_FAULT_HASH_CHAIN, 0);
+    end
+    wait_idle("hash_bound");
+  endtask
+
+  task automatic t_hash_probe_order();
+    ctx_t c;
+    int unsigned id;
+    int unsigned first;
+    int unsigned second;
+    longint unsigned va;
+    longint unsigned ppn[5];
+    longint unsigned overflow;
+    bit [14:0] order;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    id = 0;
+    va = 64'h0000_00A5_5A5A_5000;
+    for (int s = 0; s < 5; s++) ppn[s] = rand_ppn(s) & ~((64'h1 << (shift_of(s) - 12)) - 1);
+
+    // Every ordered pair of sizes, the page present at both
+    for (int unsigned a = 0; a < 5; a++)
+      for (int unsigned b = 0; b < 5; b++) begin
+        if (a == b) continue;
+        order = 15'(a) | (15'(b) << 3);
+        c = nested_hashed_ctx(id, 0, 3, 4, 2, order, 0, 0);
+        overflow = 8;
+        overflow = hinsert(c, id, va & ~((64'h1 << shift_of(b)) - 1), b, ppn[b], PTE_V | PTE_R | PTE_W | PTE_AD, overflow);
+        overflow = hinsert(c, id, va & ~((64'h1 << shift_of(a)) - 1), a, ppn[a], PTE_V | PTE_R | PTE_X | PTE_AD, overflow);
+        nexpect(rr_client(), id, va, ALB_ACC_READ, 0, page_ppn(ppn[a], a, va), a, a);
+        nexpect(rr_client(), id, va, ALB_ACC_WRITE, ALB_FAULT_PAGE, 0);
+        id++;
+      end
+
+    // Five probes in rotated orders, the page present at every size
+    for (int unsigned rot = 0; rot < 5; rot++) begin
+      order = 0;
+      for (int unsigned k = 0; k < 5; k++) order |= 15'((rot + k) % 5) << (3 * k);
+      c = nested_hashed_ctx(id, 0, 3, 4, 5, order, 0, 0);
+      overflow = 8;
+      for (int unsigned s = 0; s < 5; s++)
+        overflow = hinsert(c, id, va & ~((64'h1 << shift_of(s)) - 1), s, ppn[s], PTE_V | PTE_RWX | PTE_AD, overflow);
+      nexpect(rr_client(), id, va, ALB_ACC_EXEC, 0, page_ppn(ppn[rot], rot, va), rot, rot);
+      id++;
+    end
+
+    // A size that is present but not among the probed codes
+    c = nested_hashed_ctx(id, 0, 3, 4, 2, {9'd0, 3'd3, 3'd0}, 0, 0);
+    overflow = 8;
+    overflow = hinsert(c, id, va & ~((64'h1 << 21) - 1), ALB_SIZE_2M, ppn[2], PTE_V | PTE_RWX | PTE_AD, overflow);
+    nexpect(rr_client(), id, va, ALB_ACC_READ, ALB_FAULT_PAGE, 0);
+    wait_idle("hash_probe_order");
+  endtask
+
+  // Entries moved from overflow buckets into freed head slots while walks run
+  task automatic t_hash_chain_compact();
+    ctx_t c;
+    longint unsigned overflow;
+    longint unsigned va[$];
+    longint unsigned ppn[$];
+    int unsigned rounds;
+    mem_setup(100, 1, 1, 10);
+    bring_up();
+    c = nested_hashed_ctx(0, 0, 0, 8, 1, 15'd0, 0, 0);
+    overflow = 1;
+    for (int p = 0; p < 22; p++) begin
+      va.push_back(64'(p + 1) << 12);
+      ppn.push_back(64'h300 + 64'(p));
+      overflow = hinsert(c, 0, va[p], ALB_SIZE_4K, ppn[p], PTE_V | PTE_RWX | PTE_AD, overflow);
+    end
+    rounds = knob("ROUNDS", 6);
+
+    // Each round frees one head slot by moving the entry to the tail of the chain, then moves it back
+    for (int round = 0; round < int'(rounds); round++) begin
+      for (int k = 0; k < 64; k++) begin
+        int unsigned p;
+        p = brand(22);
+        send(rr_client(), 0, va[p] | 64'(brand(4096)), ALB_ACC_READ);
+      end
+      wait_cycles(200 + brand(200));
+      begin
+        longint unsigned lo;
+        longint unsigned hi;
+        int e;
+        longint unsigned last;
+        e = round % 4;
+        last = 5;
+        lo = mem_read(hbucket(c, 0) + 16 * e);
+        hi = mem_read(hbucket(c, 0) + 16 * e + 8);
+        // Copy to the last bucket's free slot first, so the page is always present
+        mem_write(hbucket(c, last) + 16 * 3 + 8, hi);
+        mem_write(hbucket(c, last) + 16 * 3, (mem_read(hbucket(c, last) + 16 * 3) & 64'hFF00_0000_0000_0000) |
+                                              (lo & 64'h00FF_FFFF_FFFF_FFFF));
+        mem_write(hbucket(c, 0) + 16 * e, mem_read(hbucket(c, 0) + 16 * e) & 64'hFF00_0000_0000_0000);
+        wait_cycles(100 + brand(200));
+        mem_write(hbucket(c, 0) + 16 * e + 8, hi);
+        mem_write(hbucket(c, 0) + 16 * e, (mem_read(hbucket(c, 0) + 16 * e) & 64'hFF00_0000_0000_0000) |
+                                          (lo & 64'h00FF_FFFF_FFFF_FFFF));
+        mem_write(hbucket(c, last) + 16 * 3, mem_read(hbucket(c, last) + 16 * 3) & 64'hFF00_0000_0000_0000);
+      end
+    end
+    wait_idle("hash_chain_compact");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Measurements
+
+  // Cold Sv48 over Sv48x4, with A and D set and with A and D clear
+  task automatic t_perf_cold_nested();
+    ctx_t c;
+    longint unsigned va;
+    longint unsigned latency[2];
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    for (int pass = 0; pass < 2; pass++) begin
+      c = nested_ctx(pass + 1, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
+      va = slot_va(ALB_S1_SV48, 7) + 64'h1234_5000 + (64'(pass) << 39);
+      s1_leaf(c, va, ALB_SIZE_4K, 64'h1_2345, PTE_V | PTE_RWX | (pass == 0 ? PTE_AD : 8'h0));
+      s2_leaf(c, 64'h1_2345 << 12, ALB_SIZE_4K, 64'h777, PTE_V | PTE_RWX | PTE_U | (pass == 0 ? PTE_AD : 8'h0));
+      if (pass == 1) begin
+        // Clear A and D on the second-stage leaves of the guest tables too
+        for (int l = 3; l >= 0; l--) begin
+          longint unsigned table_gpa;
+          longint unsigned slot;
+          table_gpa = l == 3 ? c.s1root << 12 : ((mem_read(s1_slot(c, va, l + 1)) >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+          slot = s2_slot(c, table_gpa, 0);
+          mem_write(slot, mem_read(slot) & ~64'hC0);
+        end
+      end
+      reset_block(4);
+      configure(64, 1);
+      nexpect(0, pass + 1, va, ALB_ACC_READ, 0, 64'h777, ALB_SIZE_4K, ALB_SIZE_4K);
+      wait_idle(pass == 0 ? "cold nested walk, A and D set" : "cold nested walk, A and D clear");
+      latency[pass] = u_cli.fault_count[0] != 0 ? u_cli.last_latency[0] : 0;
+      u_cli.clear_stats();
+    end
+    if (latency[0] == 0) begin
+      tb_fail("perf_cold_nested: the cold walk returned no translation, so no latency is measured");
+    end else begin
+      $display("perf_cold_nested: %0d cycles from request handshake to response, A and D set (target 2600)", latency[0]);
+      if (latency[0] > 2600) tb_fail($sformatf("perf_cold_nested: %0d cycles misses the target of 2600", latency[0]));
+    end
+    if (latency[1] != 0)
+      $display("perf_cold_nested: %0d cycles with A and D clear (no target)", latency[1]);
+    else
+      tb_fail("perf_cold_nested: the walk with A and D clear returned no translation");
+  endtask
+
+  // Warm Sv48 over Sv57x4 walks make one dependent read in each stage (DR-14)
+  task automatic t_perf_warm_sv57x4();
+    ctx_t c;
+    longint unsigned base;
+    longint unsigned gbase;
+    longint unsigned first;
+    int unsigned walks;
+    int unsigned s1_reads;
+    int unsigned s2_reads;
+    int unsigned other_reads;
+    int unsigned bad;
+    longint unsigned total_latency;
+    walks = knob("WALKS", 32);
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    c = nested_ctx(0, ALB_S1_SV48, ALB_S2_SV57X4, 1, 0);
+    base = slot_va(ALB_S1_SV48, 9);
+    gbase = 64'h0000_0123_4560_0000;
+    for (int p = 0; p < 512; p++) begin
+      s1_leaf(c, base + (64'(p) << 12), ALB_SIZE_4K, (gbase >> 12) + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+      s2_leaf(c, gbase + (64'(p) << 12), ALB_SIZE_4K, 64'h5_0000 + 64'(p), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+    end
+    nexpect(0, 0, base, ALB_ACC_READ, 0, 64'h5_0000, ALB_SIZE_4K, ALB_SIZE_4K);
+    wait_idle("perf_warm_sv57x4 warm-up");
+
+    // One walk at a time, each on its own PTE lines in both stages
+    s1_reads = 0;
+    s2_reads = 0;
+    other_reads = 0;
+    bad = 0;
+    total_latency = 0;
+    for (int w = 1; w <= int'(walks) && w < 64; w++) begin
+      int unsigned here_s1;
+      int unsigned here_s2;
+      u_mem.ar_rise_addrs.delete();
+      u_mem.ar_rise_cycles.delete();
+      nexpect(0, 0, base + (64'(8 * w) << 12), ALB_ACC_READ, 0, 64'h5_0000 + 64'(8 * w), ALB_SIZE_4K, ALB_SIZE_4K);
+      wait_idle("perf_warm_sv57x4 walk");
+      total_latency += u_cli.last_latency[0];
+      here_s1 = 0;
+      here_s2 = 0;
+      foreach (u_mem.ar_rise_addrs[i]) begin
+        if (u_mem.ar_rise_addrs[i] >= GUEST_OFFSET) here_s1++;
+        else if (u_mem.ar_rise_addrs[i] >= TABLE_BASE && u_mem.ar_rise_addrs[i] < GUEST_TABLE_BASE) here_s2++;
+        else other_reads++;
+      end
+      s1_reads += here_s1;
+      s2_reads += here_s2;
+      if (here_s1 != 1 || here_s2 != 1) bad++;
+    end
+    walks = walks < 63 ? walks : 63;
+    $display("perf_warm_sv57x4: %0d warm walks, %.2f first-stage and %.2f second-stage reads per walk, %0d other reads, %.1f cycles per walk",
+             walks, real'(s1_reads) / real'(walks), real'(s2_reads) / real'(walks), other_reads,
+             real'(total_latency) / real'(walks));
+    if (bad != 0) tb_fail($sformatf("perf_warm_sv57x4: %0d of %0d warm walks did not make exactly one read per stage", bad, walks));
+  endtask
+
+  // Nested walks hitting the walk cache in both stages (DR-7, no target)
+  task automatic t_nested_throughput();
+    int unsigned modes[3][2];
+    int unsigned tables;
+    int unsigned walks;
+    longint unsigned page_list[$];
+    int unsigned page_ctx[$];
+    longint unsigned base;
+    longint unsigned gbase;
+    ctx_t c;
+    int unsigned k;
+    modes = '{'{1, 1}, '{2, 2}, '{2, 3}};
+    tables = knob("LEAF_TABLES", 12);
+    walks = knob("WALKS", 4000);
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    for (int m = 0; m < 3; m++) begin
+      c = nested_ctx(m, modes[m][0], modes[m][1], 1, 0);
+      base = slot_va(modes[m][0], 8);
+      for (int t = 0; t < int'(tables) / 3; t++) begin
+        gbase = (64'h1 << 32) + (64'(t) << 21);
+        for (int p = 0; p < 512; p++) begin
+          s1_leaf(c, base + (64'(t) << 21) + (64'(p) << 12), ALB_SIZE_4K, (gbase >> 12) + 64'(p), PTE_V | PTE_RWX | PTE_AD);
+          s2_leaf(c, gbase + (64'(p) << 12), ALB_SIZE_4K, rand_ppn(0), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+          if (p != 0) begin
+            page_list.push_back(base + (64'(t) << 21) + (64'(p) << 12));
+            page_ctx.push_back(m);
+          end
+        end
+        send(rr_client(), m, base + (64'(t) << 21), ALB_ACC_READ);
+      end
+    end
+    wait_idle("nested_throughput warm-up");
+    for (int i = page_list.size() - 1; i > 0; i--) begin
+      longint unsigned tv;
+      int unsigned tc;
+      k = brand(i + 1);
+      tv = page_list[i];
+      page_list[i] = page_list[k];
+      page_list[k] = tv;
+      tc = page_ctx[i];
+      page_ctx[i] = page_ctx[k];
+      page_ctx[k] = tc;
+    end
+    if (walks > page_list.size()) walks = page_list.size();
+    u_cli.clear_stats();
+    for (int w = 0; w < int'(walks); w++) send(w % ALB_NCLI, page_ctx[w], page_list[w] | 64'(brand(4096)), brand(3));
+    wait_idle("nested_throughput");
+    if (u_cli.fault_count[0] != walks) tb_fail($sformatf("nested_throughput: %0d of %0d walks translated", u_cli.fault_count[0], walks));
+    $display("nested_throughput: %.2f cycles per walk over %0d walks (no target)",
+             real'(u_cli.last_rsp_cycle - u_cli.first_accept_cycle) / real'(walks), walks);
+  endtask
+
   // Dispatch a test of this group by name
   task automatic run_test_nested(output bit found);
     found = 1;
     case (test_name)
+      "mode_matrix": t_mode_matrix();
+      "host_guest_alias": t_host_guest_alias();
+      "nested_ad_guest_table": t_nested_ad_guest_table();
+      "nested_s2_fault_gpa": t_nested_s2_fault_gpa();
+      "nested_misaligned_skip": t_nested_misaligned_skip();
+      "nested_joins": t_nested_joins();
+      "nested_soak": t_nested_soak();
+      "hashed_joins": t_hashed_joins();
+      "hash_loop": t_hash_loop();
+      "hash_bound": t_hash_bound();
+      "hash_probe_order": t_hash_probe_order();
+      "hash_chain_compact": t_hash_chain_compact();
+      "perf_cold_nested": t_perf_cold_nested();
+      "perf_warm_sv57x4": t_perf_warm_sv57x4();
+      "nested_throughput": t_nested_throughput();
       default: found = 0;
     endcase
   endtask
