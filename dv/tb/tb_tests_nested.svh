@@ -945,6 +945,105 @@
     wait_idle("hash_probe_order");
   endtask
 
+  // Hashed soak: random sizes, probe orders, chains and bad entries, with backpressure and reordering
+  task automatic t_hashed_soak();
+    ctx_t c;
+    longint unsigned overflow;
+    longint unsigned va;
+    longint unsigned ppn;
+    longint unsigned addr;
+    int unsigned size;
+    int unsigned count;
+    int unsigned sent;
+    int unsigned k;
+    bit [14:0] order;
+    bit [7:0] flags;
+    req_t r;
+    mem_setup(100, 1, 1, 20);
+    u_mem.r_gap_pct = knob("RGAP", 10);
+    bring_up();
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      u_cli.gap_max[i] = knob("GAP", 4);
+      u_cli.slots[i] = 1 + brand(15);
+      u_cli.drain_pct[i] = 30 + brand(70);
+    end
+    reset_block(4);
+    configure(64, 1);
+    for (int unsigned id = 0; id < 6; id++) begin
+      // Shuffle the five size codes
+      int unsigned codes[5];
+      for (int s = 0; s < 5; s++) codes[s] = s;
+      for (int s = 4; s > 0; s--) begin
+        int unsigned j;
+        int unsigned t;
+        j = brand(s + 1);
+        t = codes[s];
+        codes[s] = codes[j];
+        codes[j] = t;
+      end
+      order = 0;
+      for (int s = 0; s < 5; s++) order |= 15'(codes[s]) << (3 * s);
+      c = nested_hashed_ctx(id, 0, 2 + brand(4), 2 + brand(7), 3 + brand(3), order, brand(2), brand(2));
+      overflow = 64'h1 << c.hlog2;
+      for (int p = 0; p < 60; p++) begin
+        size = brand(5);
+        va = canon((brand64() & 64'h01FF_FFFF_FFFF_F000) & ~((64'h1 << shift_of(size)) - 1), ALB_S1_SV57);
+        ppn = rand_ppn(size) & ~((64'h1 << (shift_of(size) - 12)) - 1);
+        flags = PTE_V | PTE_AD | (c.umode ^ (brand(100) < 5) ? PTE_U : 8'h0);
+        case (brand(4))
+          0: flags |= PTE_R;
+          1: flags |= PTE_R | PTE_W;
+          2: flags |= PTE_X;
+          default: flags |= PTE_RWX;
+        endcase
+        if (brand(100) < 20) flags &= ~PTE_D;
+        if (brand(100) < 15) flags &= ~PTE_A;
+        if (brand(100) < 3) flags = (flags & ~PTE_R) | PTE_W;
+        if (brand(100) < 3 && size != ALB_SIZE_4K) ppn |= 64'h1;
+        overflow = hinsert(c, id, va, size, ppn, flags, overflow);
+        // A reserved bit in a few entries
+        if (brand(100) < 3) begin
+          addr = 0;
+          for (longint unsigned b = 0; b < overflow && addr == 0; b++)
+            for (int e = 0; e < 4; e++)
+              if (((mem_read(hbucket(c, b) + 16 * e + 8) >> 16) & ((64'h1 << 45) - 1)) ==
+                  ((va & ((64'h1 << 57) - 1)) >> shift_of(size)) && addr == 0)
+                addr = hbucket(c, b) + 16 * e;
+          if (addr != 0) begin
+            if (brand(2)) mem_write(addr, mem_read(addr) | (64'h1 << 11));
+            else mem_write(addr + 8, mem_read(addr + 8) | (64'h1 << 62));
+          end
+        end
+        npool_ctx.push_back(id);
+        npool_va.push_back(va);
+        npool_size.push_back(size);
+      end
+    end
+
+    // Random traffic over the pages, with misses and non-canonical VAs
+    count = knob("N", 4000);
+    sent = 0;
+    while (sent < count) begin
+      for (int i = 0; i < ALB_NCLI && sent < count; i++) begin
+        if (u_cli.queue[i].size() < 4) begin
+          k = brand(npool_va.size());
+          r = '{default: 0};
+          r.ctxid = 16'(npool_ctx[k]);
+          r.va = npool_va[k] | (brand64() & ((64'h1 << shift_of(npool_size[k])) - 1));
+          r.acc = 2'(brand(100) < 3 ? 3 : brand(3));
+          if (brand(100) < 5) r.va = brand(4) == 0 ? brand64() : canon(brand64(), ALB_S1_SV57);
+          u_cli.push(i, r);
+          sent++;
+        end
+      end
+      @(posedge clk);
+      if (sent % 1000 == 0) $display("[%0d] hashed_soak: %0d of %0d requests queued", cycle_now, sent, count);
+    end
+    wait_idle("hashed_soak");
+    for (int f = 0; f < 8; f++) $display("hashed_soak: %0d responses with fault %0d", u_cli.fault_count[f], f);
+    for (int s = 0; s < 5; s++) $display("hashed_soak: %0d translations of size %0d", u_cli.size_count[s], s);
+  endtask
+
   // Entries moved from overflow buckets into freed head slots while walks run
   task automatic t_hash_chain_compact();
     ctx_t c;
@@ -1161,6 +1260,7 @@
       "nested_joins": t_nested_joins();
       "nested_soak": t_nested_soak();
       "hashed_joins": t_hashed_joins();
+      "hashed_soak": t_hashed_soak();
       "hash_loop": t_hash_loop();
       "hash_bound": t_hash_bound();
       "hash_probe_order": t_hash_probe_order();
