@@ -800,6 +800,25 @@
                predicted[0], predicted[1], predicted[2]);
     end
 
+    // Show the walk of one page on request, for a failure's report
+    begin
+      longint unsigned probe_va;
+      int unsigned model_fault;
+      longint unsigned model_ppn;
+      int unsigned model_size;
+      int unsigned model_span;
+      int unsigned model_perm;
+      int updates;
+      if ($value$plusargs("PROBE_VA=%h", probe_va))
+        for (int unsigned acc = 0; acc < 3; acc++) begin
+          updates = alb_model_expect(knob("PROBE_CTX", 0), probe_va, acc, cycle_now, model_fault, model_ppn, model_size,
+                                     model_span, model_perm);
+          $display("nested_soak: ctx %0d va %h acc %0d gives fault %0d ppn %h size %0d span %0d perm %h with %0d updates (%s)",
+                   knob("PROBE_CTX", 0), probe_va, acc, model_fault, model_ppn, model_size, model_span, model_perm,
+                   updates, alb_model_last_error());
+        end
+    end
+
     // Random traffic, with a few unmapped and non-canonical VAs
     count = knob("N", 4000);
     sent = 0;
@@ -1148,6 +1167,7 @@
     int unsigned s1_reads;
     int unsigned s2_reads;
     int unsigned other_reads;
+    int unsigned steps;
     int unsigned bad;
     longint unsigned total_latency;
     walks = knob("WALKS", 32);
@@ -1163,36 +1183,57 @@
     nexpect(0, 0, base, ALB_ACC_READ, 0, 64'h5_0000, ALB_SIZE_4K, ALB_SIZE_4K);
     wait_idle("perf_warm_sv57x4 warm-up");
 
-    // One walk at a time, each on its own PTE lines in both stages
+    // One walk at a time, each on its own PTE lines in both stages. Reads issued within one read
+    // latency of the first read of a step belong to that step, so a read made beside another is
+    // counted but not as a dependent one.
     s1_reads = 0;
     s2_reads = 0;
     other_reads = 0;
+    steps = 0;
     bad = 0;
     total_latency = 0;
     for (int w = 1; w <= int'(walks) && w < 64; w++) begin
-      int unsigned here_s1;
-      int unsigned here_s2;
+      int unsigned step_count;
+      bit step_s1[4];
+      bit step_s2[4];
+      longint unsigned step_start;
       u_mem.ar_rise_addrs.delete();
       u_mem.ar_rise_cycles.delete();
       nexpect(0, 0, base + (64'(8 * w) << 12), ALB_ACC_READ, 0, 64'h5_0000 + 64'(8 * w), ALB_SIZE_4K, ALB_SIZE_4K);
       wait_idle("perf_warm_sv57x4 walk");
       total_latency += u_cli.last_latency[0];
-      here_s1 = 0;
-      here_s2 = 0;
+      step_count = 0;
+      step_s1 = '{default: 0};
+      step_s2 = '{default: 0};
+      step_start = 0;
       foreach (u_mem.ar_rise_addrs[i]) begin
-        if (u_mem.ar_rise_addrs[i] >= GUEST_OFFSET) here_s1++;
-        else if (u_mem.ar_rise_addrs[i] >= TABLE_BASE && u_mem.ar_rise_addrs[i] < GUEST_TABLE_BASE) here_s2++;
-        else other_reads++;
+        if (step_count == 0 || u_mem.ar_rise_cycles[i] >= step_start + u_mem.latency) begin
+          step_count++;
+          step_start = u_mem.ar_rise_cycles[i];
+        end
+        if (u_mem.ar_rise_addrs[i] >= GUEST_OFFSET) begin
+          s1_reads++;
+          if (step_count <= 4) step_s1[step_count-1] = 1;
+        end else if (u_mem.ar_rise_addrs[i] >= TABLE_BASE && u_mem.ar_rise_addrs[i] < GUEST_TABLE_BASE) begin
+          s2_reads++;
+          if (step_count <= 4) step_s2[step_count-1] = 1;
+        end else begin
+          other_reads++;
+        end
       end
-      s1_reads += here_s1;
-      s2_reads += here_s2;
-      if (here_s1 != 1 || here_s2 != 1) bad++;
+      steps += step_count;
+      if (step_count != 2 || !step_s1[0] || !step_s2[1]) begin
+        bad++;
+        foreach (u_mem.ar_rise_addrs[i])
+          $display("perf_warm_sv57x4: walk %0d read %0d at %h, cycle %0d", w, i, u_mem.ar_rise_addrs[i], u_mem.ar_rise_cycles[i]);
+      end
     end
     walks = walks < 63 ? walks : 63;
-    $display("perf_warm_sv57x4: %0d warm walks, %.2f first-stage and %.2f second-stage reads per walk, %0d other reads, %.1f cycles per walk",
-             walks, real'(s1_reads) / real'(walks), real'(s2_reads) / real'(walks), other_reads,
-             real'(total_latency) / real'(walks));
-    if (bad != 0) tb_fail($sformatf("perf_warm_sv57x4: %0d of %0d warm walks did not make exactly one read per stage", bad, walks));
+    $display("perf_warm_sv57x4: %0d warm walks, %.2f dependent reads per walk, %.2f first-stage and %.2f second-stage reads per walk, %0d other reads, %.1f cycles per walk",
+             walks, real'(steps) / real'(walks), real'(s1_reads) / real'(walks), real'(s2_reads) / real'(walks),
+             other_reads, real'(total_latency) / real'(walks));
+    if (bad != 0)
+      tb_fail($sformatf("perf_warm_sv57x4: %0d of %0d warm walks did not make one dependent first-stage read and then one second-stage read", bad, walks));
   endtask
 
   // Nested walks hitting the walk cache in both stages (DR-7, no target)
