@@ -114,8 +114,36 @@ It is run and reported, and it does not fail the suite.
    * - ``latency``, ``throughput``
      - Cold single-stage latency, request handshake to first context fetch,
        and the throughput target
-   * - ``nested``, ``nested_faults``, ``hashed``, ``hashed_chain``
-     - Nested and hashed walks (``expect-fail`` in this release)
+   * - ``nested``, ``nested_faults``, ``mode_matrix``
+     - Every first-stage mode, bare and hashed included, over every
+       second-stage mode and every pair of leaf sizes, GPA width checks and
+       second-stage faults
+   * - ``host_guest_alias``
+     - Host and guest contexts with equal ASID, VMID 0 and root, and two
+       guests that differ only in their second-stage root
+   * - ``nested_ad_guest_table``
+     - A first-stage A/D update through a guest-table page whose
+       second-stage D is clear, with second-stage update on and off, and
+       with second-stage W clear
+   * - ``nested_s2_fault_gpa``
+     - Second-stage faults on each guest table fetch, on the final page and
+       on a table GPA too wide, with their fault records
+   * - ``nested_misaligned_skip``
+     - A misaligned superpage at a level reached by skipping, in each stage
+   * - ``nested_joins``, ``hashed_joins``, ``nested_soak``, ``hashed_soak``
+     - Duplicate misses over nested and hashed walks, and random nested and
+       hashed traffic with faults, backpressure and reordering
+   * - ``hashed``, ``hashed_chain``, ``hash_loop``, ``hash_bound``,
+       ``hash_probe_order``
+     - Hashed probes of every size, chains up to and past ``HBOUND``, loops,
+       and a page present at two sizes in every probe order
+   * - ``hash_chain_compact``
+     - A hashed chain compacted while walks run (``expect-fail`` until the
+       snoop unit is built)
+   * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
+     - Cold Sv48 over Sv48x4 latency against its target and with A and D
+       clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
+       throughput of nested walks that hit both stages
 
 Planned tests
 =============
@@ -165,20 +193,9 @@ review and the protocol models. Each will be written with its unit.
      - Every fill in flight poisoned, with ID and line counts, and a SYNC
        and a context fetch still completing
      - snoop unit, command queue
-   * - ``mode_matrix``, ``host_guest_alias``
-     - Every first-stage mode over every second-stage mode, and host and
-       guest contexts with equal tags at the top level
-     - nested walks
-   * - ``nested_ad_guest_table``
-     - A first-stage A/D update through a guest-table page whose
-       second-stage D is clear sets second-stage D first
-     - nested walks
-   * - ``hash_chain_compact``, ``record_pool_full``
-     - A hashed chain compacted by another agent, and a full record pool
+   * - ``record_pool_full``
+     - A full record pool
      - hashed walker, snoop unit
-   * - ``perf_cold_nested``, ``perf_warm_sv57x4``
-     - Cold Sv48 over Sv48x4 latency, and warm Sv48 over Sv57x4 walks
-     - nested walks
    * - ``perf_sync``
      - SYNC latency with the INVAL in a line's last slot and across the
        ring's wrap
