@@ -1116,43 +1116,60 @@
   // ---------------------------------------------------------------------------
   // Measurements
 
-  // Cold Sv48 over Sv48x4, with A and D set and with A and D clear
+  // Cold Sv48 over Sv48x4, with A and D set and with A and D clear. Each guest table page and the
+  // final page lie in their own 512 GiB region, eight root entries apart, so that no two
+  // second-stage walks share a line and the walk makes all 24 dependent reads.
   task automatic t_perf_cold_nested();
     ctx_t c;
     longint unsigned va;
+    longint unsigned gpa[5];
+    longint unsigned pa[4];
     longint unsigned latency[2];
+    int unsigned reads[2];
+    bit [7:0] ad;
     mem_setup(100, 1, 0, 0);
     bring_up();
     for (int pass = 0; pass < 2; pass++) begin
-      c = nested_ctx(pass + 1, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
-      va = slot_va(ALB_S1_SV48, 7) + 64'h1234_5000 + (64'(pass) << 39);
-      s1_leaf(c, va, ALB_SIZE_4K, 64'h1_2345, PTE_V | PTE_RWX | (pass == 0 ? PTE_AD : 8'h0));
-      s2_leaf(c, 64'h1_2345 << 12, ALB_SIZE_4K, 64'h777, PTE_V | PTE_RWX | PTE_U | (pass == 0 ? PTE_AD : 8'h0));
-      if (pass == 1) begin
-        // Clear A and D on the second-stage leaves of the guest tables too
-        for (int l = 3; l >= 0; l--) begin
-          longint unsigned table_gpa;
-          longint unsigned slot;
-          table_gpa = l == 3 ? c.s1root << 12 : ((mem_read(s1_slot(c, va, l + 1)) >> 10) & 64'hFFF_FFFF_FFFF) << 12;
-          slot = s2_slot(c, table_gpa, 0);
-          mem_write(slot, mem_read(slot) & ~64'hC0);
-        end
+      ad = pass == 0 ? PTE_AD : 8'h0;
+      c = ctx_default();
+      c.s1mode = ALB_S1_SV48;
+      c.s2mode = ALB_S2_SV48X4;
+      c.s1adue = 1;
+      c.s2adue = 1;
+      c.asid = 16'(pass + 2);
+      c.vmid = 14'(pass + 2);
+      c.s2root = alloc_root(1, 0);
+      for (int k = 0; k < 5; k++) gpa[k] = 64'(1 + 8 * k + 64 * pass) << 39;
+      c.s1root = gpa[0] >> 12;
+      write_ctx(pass + 1, c);
+      nctx[pass + 1] = c;
+      va = slot_va(ALB_S1_SV48, 7) + 64'h1234_5000;
+      for (int l = 3; l >= 0; l--) begin
+        pa[3 - l] = alloc_pages(1, 1);
+        s2_leaf(c, gpa[3 - l], ALB_SIZE_4K, pa[3 - l] >> 12, PTE_V | PTE_R | PTE_W | PTE_U | ad);
+        if (l > 0) mem_write(pa[3 - l] + 8 * ((va >> (12 + 9 * l)) & 64'h1FF), make_pte(gpa[4 - l] >> 12, PTE_V));
+        else mem_write(pa[3] + 8 * ((va >> 12) & 64'h1FF), make_pte(gpa[4] >> 12, PTE_V | PTE_RWX | ad));
       end
+      s2_leaf(c, gpa[4], ALB_SIZE_4K, 64'h777, PTE_V | PTE_RWX | PTE_U | ad);
       reset_block(4);
       configure(64, 1);
+      u_mem.ar_rise_addrs.delete();
+      u_mem.ar_rise_cycles.delete();
       nexpect(0, pass + 1, va, ALB_ACC_READ, 0, 64'h777, ALB_SIZE_4K, ALB_SIZE_4K);
       wait_idle(pass == 0 ? "cold nested walk, A and D set" : "cold nested walk, A and D clear");
       latency[pass] = u_cli.fault_count[0] != 0 ? u_cli.last_latency[0] : 0;
+      reads[pass] = u_mem.ar_rise_addrs.size();
       u_cli.clear_stats();
     end
     if (latency[0] == 0) begin
       tb_fail("perf_cold_nested: the cold walk returned no translation, so no latency is measured");
     end else begin
-      $display("perf_cold_nested: %0d cycles from request handshake to response, A and D set (target 2600)", latency[0]);
+      $display("perf_cold_nested: %0d cycles from request handshake to response, A and D set, %0d reads (target 2600)",
+               latency[0], reads[0]);
       if (latency[0] > 2600) tb_fail($sformatf("perf_cold_nested: %0d cycles misses the target of 2600", latency[0]));
     end
     if (latency[1] != 0)
-      $display("perf_cold_nested: %0d cycles with A and D clear (no target)", latency[1]);
+      $display("perf_cold_nested: %0d cycles with A and D clear, %0d reads (no target)", latency[1], reads[1]);
     else
       tb_fail("perf_cold_nested: the walk with A and D clear returned no translation");
   endtask
