@@ -192,11 +192,36 @@ It is run and reported, and it does not fail the suite.
        first cycle after reset and accepted at the second edge
    * - ``perf_snoop``
      - Cycles from AC handshake to CR valid, idle and under traffic
-   * - ``hashed``, ``hashed_chain``
-     - Hashed walks over five sizes with chains and A/D updates, chains over
-       the bound and a looping chain
-   * - ``nested``, ``nested_faults``
-     - Nested walks (``expect-fail`` in this release)
+   * - ``nested``, ``nested_faults``, ``mode_matrix``
+     - Every first-stage mode, bare and hashed included, over every
+       second-stage mode and every pair of leaf sizes, GPA width checks and
+       second-stage faults
+   * - ``host_guest_alias``
+     - Host and guest contexts with equal ASID, VMID 0 and root, and two
+       guests that differ only in their second-stage root
+   * - ``nested_ad_guest_table``
+     - A first-stage A/D update through a guest-table page whose
+       second-stage D is clear, with second-stage update on and off, and
+       with second-stage W clear
+   * - ``nested_s2_fault_gpa``
+     - Second-stage faults on each guest table fetch, on the final page and
+       on a table GPA too wide, with their fault records
+   * - ``nested_misaligned_skip``
+     - A misaligned superpage at a level reached by skipping, in each stage
+   * - ``nested_joins``, ``hashed_joins``, ``nested_soak``, ``hashed_soak``
+     - Duplicate misses over nested and hashed walks, and random nested and
+       hashed traffic with faults, backpressure and reordering
+   * - ``hashed``, ``hashed_chain``, ``hash_loop``, ``hash_bound``,
+       ``hash_probe_order``
+     - Hashed probes of every size, chains up to and past ``HBOUND``, loops,
+       and a page present at two sizes in every probe order
+   * - ``hash_chain_compact``
+     - A hashed chain compacted while walks run (``expect-fail`` until the
+       snoop unit is built)
+   * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
+     - Cold Sv48 over Sv48x4 latency against its target and with A and D
+       clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
+       throughput of nested walks that hit both stages
 
 Command and fault-queue tests
 -----------------------------
@@ -283,14 +308,3 @@ review and the protocol models. Each will be written with its unit.
    * - Test
      - What it will check
      - Waits on
-   * - ``mode_matrix``, ``host_guest_alias``
-     - Every first-stage mode over every second-stage mode, and host and
-       guest contexts with equal tags at the top level
-     - nested walks
-   * - ``nested_ad_guest_table``
-     - A first-stage A/D update through a guest-table page whose
-       second-stage D is clear sets second-stage D first
-     - nested walks
-   * - ``perf_cold_nested``, ``perf_warm_sv57x4``
-     - Cold Sv48 over Sv48x4 latency, and warm Sv48 over Sv57x4 walks
-     - nested walks
