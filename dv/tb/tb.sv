@@ -429,6 +429,18 @@ module tb;
                  cl_req_valid[i], cl_req_ready[i], u_cli.queue[i].size(), u_cli.credits_held[i]);
   endfunction
 
+  bit test_go = 1'b0;
+  bit test_found = 1'b0;
+  bit test_done = 1'b0;
+
+  // Start the named test and wait for its end
+  task automatic start_test();
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_found) tb_fail($sformatf("unknown test %s", test_name));
+    else wait (test_done);
+  endtask
+
 `include "tb_drivers.svh"
 `include "tb_tests_coherence.svh"
 `include "tb_tests_nested.svh"
@@ -447,7 +459,7 @@ module tb;
     u_cli.seed = seed;
     alb_model_reset();
     mem_setup(100, 1, 0, 0);
-    run_test();
+    start_test();
     finish_test();
   end
 

@@ -1150,40 +1150,238 @@
     end
   endtask
 
-  task automatic run_test();
-    case (test_name)
-      "smoke": t_smoke();
-      "page_sizes": t_page_sizes();
-      "napot": t_napot();
-      "faults": t_faults();
-      "misaligned_skip": t_misaligned_skip();
-      "ad_update": t_ad_update();
-      "joins": t_joins();
-      "credits": t_credits();
-      "wrr": t_wrr();
-      "bare": t_bare();
-      "disabled": t_disabled();
-      "ctx_fault": t_ctx_fault();
-      "axi_err": t_axi_err();
-      "reorder_bp": t_reorder_bp();
-      "reset_mid": t_reset_mid();
-      "random_init": t_random_init();
-      "soak": t_soak();
-      "throughput": t_throughput();
-      "latency": t_latency();
-      "nested": t_nested();
-      "nested_faults": t_nested_faults();
-      "hashed": t_hashed();
-      "hashed_chain": t_hashed_chain();
-      "dr12_join_ad": t_dr12_join_ad();
-      "inval_ctrl_en": t_inval_ctrl_en();
-      "first_cycle_after_reset": t_first_cycle_after_reset();
-      default: begin
-        bit found = 0;
-        run_test_coherence(found);
-        if (!found) run_test_nested(found);
-        if (!found) run_test_commands(found);
-        if (!found) tb_fail($sformatf("unknown test %s", test_name));
-      end
-    endcase
-  endtask
+  // Start each test from an initial block of its own, so that every test is compiled as a
+  // separate coroutine rather than inlined into one
+  initial begin : run_smoke
+    wait (test_go);
+    if (test_name == "smoke") begin
+      test_found = 1'b1;
+      t_smoke();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_page_sizes
+    wait (test_go);
+    if (test_name == "page_sizes") begin
+      test_found = 1'b1;
+      t_page_sizes();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_napot
+    wait (test_go);
+    if (test_name == "napot") begin
+      test_found = 1'b1;
+      t_napot();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_faults
+    wait (test_go);
+    if (test_name == "faults") begin
+      test_found = 1'b1;
+      t_faults();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_misaligned_skip
+    wait (test_go);
+    if (test_name == "misaligned_skip") begin
+      test_found = 1'b1;
+      t_misaligned_skip();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_ad_update
+    wait (test_go);
+    if (test_name == "ad_update") begin
+      test_found = 1'b1;
+      t_ad_update();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_joins
+    wait (test_go);
+    if (test_name == "joins") begin
+      test_found = 1'b1;
+      t_joins();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_credits
+    wait (test_go);
+    if (test_name == "credits") begin
+      test_found = 1'b1;
+      t_credits();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_wrr
+    wait (test_go);
+    if (test_name == "wrr") begin
+      test_found = 1'b1;
+      t_wrr();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_bare
+    wait (test_go);
+    if (test_name == "bare") begin
+      test_found = 1'b1;
+      t_bare();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_disabled
+    wait (test_go);
+    if (test_name == "disabled") begin
+      test_found = 1'b1;
+      t_disabled();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_ctx_fault
+    wait (test_go);
+    if (test_name == "ctx_fault") begin
+      test_found = 1'b1;
+      t_ctx_fault();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_axi_err
+    wait (test_go);
+    if (test_name == "axi_err") begin
+      test_found = 1'b1;
+      t_axi_err();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_reorder_bp
+    wait (test_go);
+    if (test_name == "reorder_bp") begin
+      test_found = 1'b1;
+      t_reorder_bp();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_reset_mid
+    wait (test_go);
+    if (test_name == "reset_mid") begin
+      test_found = 1'b1;
+      t_reset_mid();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_random_init
+    wait (test_go);
+    if (test_name == "random_init") begin
+      test_found = 1'b1;
+      t_random_init();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_soak
+    wait (test_go);
+    if (test_name == "soak") begin
+      test_found = 1'b1;
+      t_soak();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_throughput
+    wait (test_go);
+    if (test_name == "throughput") begin
+      test_found = 1'b1;
+      t_throughput();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_latency
+    wait (test_go);
+    if (test_name == "latency") begin
+      test_found = 1'b1;
+      t_latency();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested
+    wait (test_go);
+    if (test_name == "nested") begin
+      test_found = 1'b1;
+      t_nested();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_faults
+    wait (test_go);
+    if (test_name == "nested_faults") begin
+      test_found = 1'b1;
+      t_nested_faults();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed
+    wait (test_go);
+    if (test_name == "hashed") begin
+      test_found = 1'b1;
+      t_hashed();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed_chain
+    wait (test_go);
+    if (test_name == "hashed_chain") begin
+      test_found = 1'b1;
+      t_hashed_chain();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_dr12_join_ad
+    wait (test_go);
+    if (test_name == "dr12_join_ad") begin
+      test_found = 1'b1;
+      t_dr12_join_ad();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_ctrl_en
+    wait (test_go);
+    if (test_name == "inval_ctrl_en") begin
+      test_found = 1'b1;
+      t_inval_ctrl_en();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_first_cycle_after_reset
+    wait (test_go);
+    if (test_name == "first_cycle_after_reset") begin
+      test_found = 1'b1;
+      t_first_cycle_after_reset();
+      test_done = 1'b1;
+    end
+  end

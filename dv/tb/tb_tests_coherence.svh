@@ -961,30 +961,184 @@
     if (worst > 13) tb_fail($sformatf("perf_snoop: invalidating snoop answered after %0d cycles, at most 13 expected", worst));
   endtask
 
-  // Dispatch a test of this group by name
-  task automatic run_test_coherence(output bit found);
-    found = 1;
-    case (test_name)
-      "snoop_window_read": t_snoop_window_read();
-      "amo_fill_race": t_amo_fill_race();
-      "snoop_unrelated_stream": t_snoop_unrelated_stream();
-      "replay_count": t_replay_count();
-      "poison_all_fills": t_poison_all_fills();
-      "evicted_parent_rewrite": t_evicted_parent_rewrite();
-      "record_pool_full": t_record_pool_full();
-      "snoop_pte_before_amo": t_snoop_pte_before_amo();
-      "join_after_last_read": t_join_after_last_read();
-      "amo_hit_window": t_amo_hit_window();
-      "snoop_same_line_pair": t_snoop_same_line_pair();
-      "wc_fill_during_cascade": t_wc_fill_during_cascade();
-      "wc_lookup_during_cascade": t_wc_lookup_during_cascade();
-      "snoop_vs_step_lookup": t_snoop_vs_step_lookup();
-      "fill_last_beat_at_snoop": t_fill_last_beat_at_snoop();
-      "snoop_soak": t_snoop_soak();
-      "cr_backpressure": t_cr_backpressure();
-      "reset_snoop": t_reset_snoop();
-      "snoop_first_cycle": t_snoop_first_cycle();
-      "perf_snoop": t_perf_snoop();
-      default: found = 0;
-    endcase
-  endtask
+  // Start each test from an initial block of its own, so that every test is compiled as a
+  // separate coroutine rather than inlined into one
+  initial begin : run_snoop_window_read
+    wait (test_go);
+    if (test_name == "snoop_window_read") begin
+      test_found = 1'b1;
+      t_snoop_window_read();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_amo_fill_race
+    wait (test_go);
+    if (test_name == "amo_fill_race") begin
+      test_found = 1'b1;
+      t_amo_fill_race();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_unrelated_stream
+    wait (test_go);
+    if (test_name == "snoop_unrelated_stream") begin
+      test_found = 1'b1;
+      t_snoop_unrelated_stream();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_replay_count
+    wait (test_go);
+    if (test_name == "replay_count") begin
+      test_found = 1'b1;
+      t_replay_count();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_poison_all_fills
+    wait (test_go);
+    if (test_name == "poison_all_fills") begin
+      test_found = 1'b1;
+      t_poison_all_fills();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_evicted_parent_rewrite
+    wait (test_go);
+    if (test_name == "evicted_parent_rewrite") begin
+      test_found = 1'b1;
+      t_evicted_parent_rewrite();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_record_pool_full
+    wait (test_go);
+    if (test_name == "record_pool_full") begin
+      test_found = 1'b1;
+      t_record_pool_full();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_pte_before_amo
+    wait (test_go);
+    if (test_name == "snoop_pte_before_amo") begin
+      test_found = 1'b1;
+      t_snoop_pte_before_amo();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_join_after_last_read
+    wait (test_go);
+    if (test_name == "join_after_last_read") begin
+      test_found = 1'b1;
+      t_join_after_last_read();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_amo_hit_window
+    wait (test_go);
+    if (test_name == "amo_hit_window") begin
+      test_found = 1'b1;
+      t_amo_hit_window();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_same_line_pair
+    wait (test_go);
+    if (test_name == "snoop_same_line_pair") begin
+      test_found = 1'b1;
+      t_snoop_same_line_pair();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_wc_fill_during_cascade
+    wait (test_go);
+    if (test_name == "wc_fill_during_cascade") begin
+      test_found = 1'b1;
+      t_wc_fill_during_cascade();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_wc_lookup_during_cascade
+    wait (test_go);
+    if (test_name == "wc_lookup_during_cascade") begin
+      test_found = 1'b1;
+      t_wc_lookup_during_cascade();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_vs_step_lookup
+    wait (test_go);
+    if (test_name == "snoop_vs_step_lookup") begin
+      test_found = 1'b1;
+      t_snoop_vs_step_lookup();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fill_last_beat_at_snoop
+    wait (test_go);
+    if (test_name == "fill_last_beat_at_snoop") begin
+      test_found = 1'b1;
+      t_fill_last_beat_at_snoop();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_soak
+    wait (test_go);
+    if (test_name == "snoop_soak") begin
+      test_found = 1'b1;
+      t_snoop_soak();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cr_backpressure
+    wait (test_go);
+    if (test_name == "cr_backpressure") begin
+      test_found = 1'b1;
+      t_cr_backpressure();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_reset_snoop
+    wait (test_go);
+    if (test_name == "reset_snoop") begin
+      test_found = 1'b1;
+      t_reset_snoop();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_snoop_first_cycle
+    wait (test_go);
+    if (test_name == "snoop_first_cycle") begin
+      test_found = 1'b1;
+      t_snoop_first_cycle();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_perf_snoop
+    wait (test_go);
+    if (test_name == "perf_snoop") begin
+      test_found = 1'b1;
+      t_perf_snoop();
+      test_done = 1'b1;
+    end
+  end

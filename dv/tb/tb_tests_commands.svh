@@ -1877,35 +1877,229 @@
   endtask
 
 
-  // Dispatch a test of this group by name
-  task automatic run_test_commands(output bit found);
-    found = 1;
-    case (test_name)
-      "cmd_basic": t_cmd_basic();
-      "inval_va_superpage": t_inval_va_superpage();
-      "inval_final_step": t_inval_final_step();
-      "inval_va_split_page": t_inval_va_split_page();
-      "inval_va_fault": t_inval_va_fault();
-      "sync_no_credits": t_sync_no_credits();
-      "sync_amo_in_flight": t_sync_amo_in_flight();
-      "sync_mid_nested": t_sync_mid_nested();
-      "inval_scopes": t_inval_scopes();
-      "sd_backpressure": t_sd_backpressure();
-      "cmdq_wrap": t_cmdq_wrap();
-      "cmd_errors": t_cmd_errors();
-      "client_en_clear": t_client_en_clear();
-      "cmd_reset_mid": t_cmd_reset_mid();
-      "cmd_first_cycle": t_cmd_first_cycle();
-      "cmd_soak": t_cmd_soak();
-      "perf_sync": t_perf_sync();
-      "fq_records": t_fq_records();
-      "fq_records_nested": t_fq_records_nested();
-      "fq_overflow": t_fq_overflow();
-      "fq_wrap": t_fq_wrap();
-      "fq_irq": t_fq_irq();
-      "fq_write_err": t_fq_write_err();
-      "fq_en_clear": t_fq_en_clear();
-      "fq_reset_mid": t_fq_reset_mid();
-      default: found = 0;
-    endcase
-  endtask
+  // Start each test from an initial block of its own, so that every test is compiled as a
+  // separate coroutine rather than inlined into one
+  initial begin : run_cmd_basic
+    wait (test_go);
+    if (test_name == "cmd_basic") begin
+      test_found = 1'b1;
+      t_cmd_basic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_va_superpage
+    wait (test_go);
+    if (test_name == "inval_va_superpage") begin
+      test_found = 1'b1;
+      t_inval_va_superpage();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_final_step
+    wait (test_go);
+    if (test_name == "inval_final_step") begin
+      test_found = 1'b1;
+      t_inval_final_step();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_va_split_page
+    wait (test_go);
+    if (test_name == "inval_va_split_page") begin
+      test_found = 1'b1;
+      t_inval_va_split_page();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_va_fault
+    wait (test_go);
+    if (test_name == "inval_va_fault") begin
+      test_found = 1'b1;
+      t_inval_va_fault();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_sync_no_credits
+    wait (test_go);
+    if (test_name == "sync_no_credits") begin
+      test_found = 1'b1;
+      t_sync_no_credits();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_sync_amo_in_flight
+    wait (test_go);
+    if (test_name == "sync_amo_in_flight") begin
+      test_found = 1'b1;
+      t_sync_amo_in_flight();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_sync_mid_nested
+    wait (test_go);
+    if (test_name == "sync_mid_nested") begin
+      test_found = 1'b1;
+      t_sync_mid_nested();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_inval_scopes
+    wait (test_go);
+    if (test_name == "inval_scopes") begin
+      test_found = 1'b1;
+      t_inval_scopes();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_sd_backpressure
+    wait (test_go);
+    if (test_name == "sd_backpressure") begin
+      test_found = 1'b1;
+      t_sd_backpressure();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cmdq_wrap
+    wait (test_go);
+    if (test_name == "cmdq_wrap") begin
+      test_found = 1'b1;
+      t_cmdq_wrap();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cmd_errors
+    wait (test_go);
+    if (test_name == "cmd_errors") begin
+      test_found = 1'b1;
+      t_cmd_errors();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_client_en_clear
+    wait (test_go);
+    if (test_name == "client_en_clear") begin
+      test_found = 1'b1;
+      t_client_en_clear();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cmd_reset_mid
+    wait (test_go);
+    if (test_name == "cmd_reset_mid") begin
+      test_found = 1'b1;
+      t_cmd_reset_mid();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cmd_first_cycle
+    wait (test_go);
+    if (test_name == "cmd_first_cycle") begin
+      test_found = 1'b1;
+      t_cmd_first_cycle();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_cmd_soak
+    wait (test_go);
+    if (test_name == "cmd_soak") begin
+      test_found = 1'b1;
+      t_cmd_soak();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_perf_sync
+    wait (test_go);
+    if (test_name == "perf_sync") begin
+      test_found = 1'b1;
+      t_perf_sync();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_records
+    wait (test_go);
+    if (test_name == "fq_records") begin
+      test_found = 1'b1;
+      t_fq_records();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_records_nested
+    wait (test_go);
+    if (test_name == "fq_records_nested") begin
+      test_found = 1'b1;
+      t_fq_records_nested();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_overflow
+    wait (test_go);
+    if (test_name == "fq_overflow") begin
+      test_found = 1'b1;
+      t_fq_overflow();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_wrap
+    wait (test_go);
+    if (test_name == "fq_wrap") begin
+      test_found = 1'b1;
+      t_fq_wrap();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_irq
+    wait (test_go);
+    if (test_name == "fq_irq") begin
+      test_found = 1'b1;
+      t_fq_irq();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_write_err
+    wait (test_go);
+    if (test_name == "fq_write_err") begin
+      test_found = 1'b1;
+      t_fq_write_err();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_en_clear
+    wait (test_go);
+    if (test_name == "fq_en_clear") begin
+      test_found = 1'b1;
+      t_fq_en_clear();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_fq_reset_mid
+    wait (test_go);
+    if (test_name == "fq_reset_mid") begin
+      test_found = 1'b1;
+      t_fq_reset_mid();
+      test_done = 1'b1;
+    end
+  end

@@ -15,16 +15,8 @@
   localparam longint unsigned HASH_GPA_BASE = 64'h0000_0000_1000_0000;
   longint unsigned next_hash_gpa = HASH_GPA_BASE;
 
-  // Fault record check of the reference model
-  import "DPI-C" function int alb_model_check_record(input int unsigned client, input int unsigned tag,
-                                                     input int unsigned ctxid, input longint unsigned va,
-                                                     input int unsigned acc, input longint unsigned t_accept,
-                                                     input longint unsigned t_rsp, input longint unsigned word0,
-                                                     input longint unsigned word1, input longint unsigned word2,
-                                                     input longint unsigned word3);
-
   // Fault ring of the record checks
-  localparam longint unsigned FQ_RING_BASE = 64'h0000_0000_00F0_0000;
+  localparam longint unsigned NESTED_FQ_BASE = 64'h0000_0000_00F0_0000;
 
   function automatic int unsigned s2_top_size(int unsigned s2mode);
     return s2mode == ALB_S2_SV39X4 ? ALB_SIZE_1G : ALB_SIZE_512G;
@@ -510,8 +502,8 @@
     longint unsigned t_sent;
     mem_setup(100, 1, 0, 0);
     bring_up();
-    apb_write(ALB_REG_FQ_BASE_LO, 32'(FQ_RING_BASE));
-    apb_write(ALB_REG_FQ_BASE_HI, 32'(FQ_RING_BASE >> 32));
+    apb_write(ALB_REG_FQ_BASE_LO, 32'(NESTED_FQ_BASE));
+    apb_write(ALB_REG_FQ_BASE_HI, 32'(NESTED_FQ_BASE >> 32));
     apb_write(ALB_REG_FQ_LOG2, 4);
     apb_write(ALB_REG_FQ_CTRL, 1);
     c = nested_ctx(0, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
@@ -573,7 +565,7 @@
     seen = 0;
     for (int unsigned i = 0; i < tail; i++) begin
       int unsigned client;
-      for (int w = 0; w < 4; w++) word[w] = mem_read(FQ_RING_BASE + 32 * i + 8 * w);
+      for (int w = 0; w < 4; w++) word[w] = mem_read(NESTED_FQ_BASE + 32 * i + 8 * w);
       client = int'((word[0] >> 8) & 64'hF);
       if (client >= 7) begin
         tb_fail($sformatf("fault record %0d names client %0d", i, client));
@@ -1306,26 +1298,148 @@
              real'(u_cli.last_rsp_cycle - u_cli.first_accept_cycle) / real'(walks), walks);
   endtask
 
-  // Dispatch a test of this group by name
-  task automatic run_test_nested(output bit found);
-    found = 1;
-    case (test_name)
-      "mode_matrix": t_mode_matrix();
-      "host_guest_alias": t_host_guest_alias();
-      "nested_ad_guest_table": t_nested_ad_guest_table();
-      "nested_s2_fault_gpa": t_nested_s2_fault_gpa();
-      "nested_misaligned_skip": t_nested_misaligned_skip();
-      "nested_joins": t_nested_joins();
-      "nested_soak": t_nested_soak();
-      "hashed_joins": t_hashed_joins();
-      "hashed_soak": t_hashed_soak();
-      "hash_loop": t_hash_loop();
-      "hash_bound": t_hash_bound();
-      "hash_probe_order": t_hash_probe_order();
-      "hash_chain_compact": t_hash_chain_compact();
-      "perf_cold_nested": t_perf_cold_nested();
-      "perf_warm_sv57x4": t_perf_warm_sv57x4();
-      "nested_throughput": t_nested_throughput();
-      default: found = 0;
-    endcase
-  endtask
+  // Start each test from an initial block of its own, so that every test is compiled as a
+  // separate coroutine rather than inlined into one
+  initial begin : run_mode_matrix
+    wait (test_go);
+    if (test_name == "mode_matrix") begin
+      test_found = 1'b1;
+      t_mode_matrix();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_host_guest_alias
+    wait (test_go);
+    if (test_name == "host_guest_alias") begin
+      test_found = 1'b1;
+      t_host_guest_alias();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_ad_guest_table
+    wait (test_go);
+    if (test_name == "nested_ad_guest_table") begin
+      test_found = 1'b1;
+      t_nested_ad_guest_table();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_s2_fault_gpa
+    wait (test_go);
+    if (test_name == "nested_s2_fault_gpa") begin
+      test_found = 1'b1;
+      t_nested_s2_fault_gpa();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_misaligned_skip
+    wait (test_go);
+    if (test_name == "nested_misaligned_skip") begin
+      test_found = 1'b1;
+      t_nested_misaligned_skip();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_joins
+    wait (test_go);
+    if (test_name == "nested_joins") begin
+      test_found = 1'b1;
+      t_nested_joins();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_soak
+    wait (test_go);
+    if (test_name == "nested_soak") begin
+      test_found = 1'b1;
+      t_nested_soak();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed_joins
+    wait (test_go);
+    if (test_name == "hashed_joins") begin
+      test_found = 1'b1;
+      t_hashed_joins();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed_soak
+    wait (test_go);
+    if (test_name == "hashed_soak") begin
+      test_found = 1'b1;
+      t_hashed_soak();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hash_loop
+    wait (test_go);
+    if (test_name == "hash_loop") begin
+      test_found = 1'b1;
+      t_hash_loop();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hash_bound
+    wait (test_go);
+    if (test_name == "hash_bound") begin
+      test_found = 1'b1;
+      t_hash_bound();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hash_probe_order
+    wait (test_go);
+    if (test_name == "hash_probe_order") begin
+      test_found = 1'b1;
+      t_hash_probe_order();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hash_chain_compact
+    wait (test_go);
+    if (test_name == "hash_chain_compact") begin
+      test_found = 1'b1;
+      t_hash_chain_compact();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_perf_cold_nested
+    wait (test_go);
+    if (test_name == "perf_cold_nested") begin
+      test_found = 1'b1;
+      t_perf_cold_nested();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_perf_warm_sv57x4
+    wait (test_go);
+    if (test_name == "perf_warm_sv57x4") begin
+      test_found = 1'b1;
+      t_perf_warm_sv57x4();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_throughput
+    wait (test_go);
+    if (test_name == "nested_throughput") begin
+      test_found = 1'b1;
+      t_nested_throughput();
+      test_done = 1'b1;
+    end
+  end
