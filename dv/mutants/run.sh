@@ -87,9 +87,9 @@ build_check() {
 run_test() {
   local dir=$1 test=$2 seconds=$3
   if [ "${test#top:}" != "$test" ]; then
-    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s top TEST="${test#top:}" SEED=1)
+    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s top TEST="${test#top:}" SEED=1 </dev/null)
   else
-    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s unit UNIT="$test" SEED=1)
+    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s unit UNIT="$test" SEED=1 </dev/null)
   fi
 }
 
@@ -161,7 +161,7 @@ use sby
 depth 20
 engine smtbmc bitwuzla
 EOF
-  (cd "$work" && timeout --kill-after=10 "${limit:-7200}" eqy -j "$(nproc)" -f equal.eqy) >"$log" 2>&1
+  (cd "$work" && timeout --kill-after=10 "${limit:-7200}" eqy -j "$(nproc)" -f equal.eqy </dev/null) >"$log" 2>&1
 }
 
 # Read the rows
