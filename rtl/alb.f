@@ -14,6 +14,7 @@ rtl/alb_wc_pins.v
 rtl/alb_walk_cache.v
 rtl/alb_radix_step.v
 rtl/alb_walk_record.v
+rtl/alb_walk_links.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v

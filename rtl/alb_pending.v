@@ -518,7 +518,7 @@ module alb_pending (
   assign c_disabled = !rg_pb_en;
   assign c_bare = (c_s1mode == ALB_S1_BARE) && (c_s2mode == ALB_S2_BARE);
   assign c_bare_fault = c_vpn[ALB_VPN_W-1-:PB_BARE_HI_W] != {PB_BARE_HI_W{1'b0}};
-  assign c_unsupported = (c_s2mode != ALB_S2_BARE) || (c_s1mode > ALB_S1_SV57);
+  assign c_unsupported = (c_s1mode > ALB_S1_SV57);
   assign c_radix = !c_disabled && !c_bare && !c_unsupported;
   assign c_finish = c_valid && !c_radix;
 

@@ -8,6 +8,8 @@ module alb_radix_step (
     rs_acc,
     rs_umode,
     rs_adue,
+    rs_stage2,
+    rs_table,
     rs_next,
     rs_leaf,
     rs_fault,
@@ -18,6 +20,7 @@ module alb_radix_step (
     rs_next_level,
     rs_next_addr,
     rs_fill_part,
+    rs_pass,
     cn_va,
     cn_mode,
     cn_ok
@@ -45,6 +48,8 @@ module alb_radix_step (
   input wire [ACC_N-1:0] rs_acc;
   input wire rs_umode;
   input wire rs_adue;
+  input wire rs_stage2;
+  input wire rs_table;
   output wire rs_next;
   output wire rs_leaf;
   output reg [ALB_FAULT_W-1:0] rs_fault;
@@ -55,6 +60,7 @@ module alb_radix_step (
   output wire [ALB_LEVEL_W-1:0] rs_next_level;
   output wire [ALB_PA_W-1:0] rs_next_addr;
   output reg [ALB_WC_PART_W-1:0] rs_fill_part;
+  output wire rs_pass;
   input wire [ALB_VA_W-1:0] cn_va;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_S1MODE_W-1:0] cn_mode;
@@ -73,6 +79,8 @@ module alb_radix_step (
   wire pointer;
   wire pointer_bad;
   wire leaf_bad;
+  wire leaf_form;
+  wire table_bad;
   reg misaligned;
   wire napot;
   wire napot_bad;
@@ -115,27 +123,34 @@ module alb_radix_step (
   assign leaf_bad = (pte_w && !pte_r) || (rs_level == LEVEL_TOP) || misaligned || napot_bad;
 
   assign rs_next = !rs_err && pointer && !rsvd_bad && !pointer_bad;
-  assign rs_leaf = !rs_err && pte_v && !pointer && !rsvd_bad && !leaf_bad;
+  assign leaf_form = !rs_err && pte_v && !pointer && !rsvd_bad && !leaf_bad;
 
-  // Classify the fault
+  // A second-stage leaf of a guest table must allow the read and carry A, or get it by update
+  assign table_bad = rs_table && !(pass_r && (pte_a || rs_adue));
+  assign rs_leaf = leaf_form && !table_bad;
+
+  // Classify the fault, a guest-page fault in the second stage
   always @(*) begin
     if (rs_err) begin
       rs_fault = ALB_FAULT_ACCESS;
     end else if (rs_next || rs_leaf) begin
       rs_fault = ALB_FAULT_NONE;
+    end else if (rs_stage2) begin
+      rs_fault = ALB_FAULT_GUEST_PAGE;
     end else begin
       rs_fault = ALB_FAULT_PAGE;
     end
   end
 
-  // Decide the A/D update from the attached accesses that pass
-  assign user_ok = (pte_u == rs_umode);
+  // Decide the A/D update from the attached accesses that pass; the second stage needs U
+  assign user_ok = rs_stage2 ? pte_u : (pte_u == rs_umode);
   assign pass_r = rs_acc[ACC_R] && pte_r && user_ok;
   assign pass_w = rs_acc[ACC_W] && pte_w && user_ok;
   assign pass_x = rs_acc[ACC_X] && pte_x && user_ok;
   assign pass_any = pass_r || pass_w || pass_x;
   assign perm_set = ({{(ALB_PERM_W - 1) {1'b0}}, pass_any} << ALB_PTE_A) |
                     ({{(ALB_PERM_W - 1) {1'b0}}, pass_w} << ALB_PTE_D);
+  assign rs_pass = pass_any;
   assign rs_update = rs_leaf && rs_adue && ((pass_any && !pte_a) || (pass_w && !pte_d));
   assign rs_new_perm = rs_leaf ? (rs_pte[ALB_PERM_W-1:0] | (rs_adue ? perm_set : 0)) : 0;
 
@@ -184,10 +199,14 @@ module alb_radix_step (
 
   // Pick the walk-cache partition of the pointer
   always @(*) begin
-    case (rs_level)
-      3'd4: rs_fill_part = ALB_WCP_S1_L3;
-      3'd3: rs_fill_part = ALB_WCP_S1_L2;
-      3'd2: rs_fill_part = ALB_WCP_S1_L1;
+    case ({rs_stage2, rs_level})
+      4'b0100: rs_fill_part = ALB_WCP_S1_L3;
+      4'b0011: rs_fill_part = ALB_WCP_S1_L2;
+      4'b0010: rs_fill_part = ALB_WCP_S1_L1;
+      4'b1100: rs_fill_part = ALB_WCP_S2_L32;
+      4'b1011: rs_fill_part = ALB_WCP_S2_L32;
+      4'b1010: rs_fill_part = ALB_WCP_S2_L1;
+      4'b1001: rs_fill_part = ALB_WCP_S2_L0;
       default: rs_fill_part = ALB_WCP_S1_L0;
     endcase
   end
@@ -195,6 +214,7 @@ module alb_radix_step (
   // Check the VA is canonical for the mode
   always @(*) begin
     case (cn_mode)
+      ALB_S1_BARE: cn_ok = 1'b1;
       ALB_S1_SV39:
       cn_ok = (cn_va[ALB_VA_W-1:38] == {26{1'b0}}) || (cn_va[ALB_VA_W-1:38] == {26{1'b1}});
       ALB_S1_SV48:

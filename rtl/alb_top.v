@@ -312,6 +312,8 @@ module alb_top (
   wire [ALB_GPA_W-1:0] we_pb_res_gpa;
   wire we_pb_res_kind;
   wire [ALB_LEVEL_W-1:0] we_pb_res_level;
+  wire we_pb_res_s2;
+  wire [ALB_PA_W-1:0] we_pb_res_addr;
   wire [ALB_PERM_W-1:0] we_pb_res_perm;
   wire [ALB_PERM_W-1:0] we_pb_res_perm2;
   wire [ALB_PPN_W-1:0] we_pb_res_ppn;
@@ -623,6 +625,8 @@ module alb_top (
       .we_pb_res_perm2(we_pb_res_perm2),
       .we_pb_res_gpa(we_pb_res_gpa),
       .we_pb_res_level(we_pb_res_level),
+      .we_pb_res_s2(we_pb_res_s2),
+      .we_pb_res_addr(we_pb_res_addr),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),

@@ -16,7 +16,9 @@ module alb_walk_ctx (
     start_s2mode,
     start_s2root,
     start_adue,
+    start_s2adue,
     start_umode,
+    start_lk,
     start_canon,
     start_inv,
     join_valid,
@@ -27,6 +29,8 @@ module alb_walk_ctx (
     lk_level,
     lk_ppn,
     lk_index,
+    lk_gt,
+    lk_perm,
     step_grant,
     step_addr,
     rsp_valid,
@@ -49,6 +53,10 @@ module alb_walk_ctx (
     chk_next_level,
     chk_next_addr,
     chk_table,
+    chk_sub,
+    chk_resume,
+    chk_gpa,
+    chk_issue_addr,
     amo_grant,
     amo_done,
     amo_ok,
@@ -56,8 +64,11 @@ module alb_walk_ctx (
     out_grant,
     fill_pending,
     fill_sent,
-    fill_level,
+    fill_sent_gt,
     fill_done,
+    fill_done_stage,
+    fill_done_gt,
+    fill_done_level,
     fill_ok,
     fill_index,
     inv_hit,
@@ -88,7 +99,18 @@ module alb_walk_ctx (
     wk_s2mode,
     wk_s2root,
     wk_adue,
+    wk_s2adue,
     wk_umode,
+    wk_s2,
+    wk_final,
+    wk_gpa,
+    wk_s1_level,
+    wk_s1_perm,
+    wk_s1_size,
+    wk_s1_bare,
+    wk_s2lk_pend,
+    wk_upd_perm,
+    wk_tbl_perm2,
     wk_level,
     wk_table,
     wk_addr,
@@ -102,12 +124,21 @@ module alb_walk_ctx (
     wk_res_size,
     wk_res_perm,
     wk_res_level,
+    wk_res_span,
+    wk_res_perm2,
+    wk_res_s2,
+    wk_res_gpa,
+    wk_res_addr,
     wk_rs_valid,
     wk_par_valid,
     wk_par_root,
     wk_par_index,
+    wk_par2_valid,
+    wk_par2_root,
+    wk_par2_index,
+    wk_gt_v,
+    wk_gt_index,
     wk_fill_count,
-    wk_fill_level,
     wk_older
 );
 
@@ -139,6 +170,10 @@ module alb_walk_ctx (
   localparam LEVEL_N = 5;
   localparam POINT_NONE = 4'd8;
   localparam HALF_SEL = 3;
+  localparam VPN_PART_W = 9;
+
+  // Bare first-stage leaf bits, U taken from the context
+  localparam [ALB_PERM_W-1:0] BARE_PERM = 8'b1100_1111;
 
   input wire clk;
   input wire rst_n;
@@ -157,7 +192,9 @@ module alb_walk_ctx (
   input wire [ALB_S2MODE_W-1:0] start_s2mode;
   input wire [ALB_PPN_W-1:0] start_s2root;
   input wire start_adue;
+  input wire start_s2adue;
   input wire start_umode;
+  input wire start_lk;
   input wire start_canon;
   input wire start_inv;
   input wire join_valid;
@@ -170,6 +207,8 @@ module alb_walk_ctx (
   input wire [ALB_LEVEL_W-1:0] lk_level;
   input wire [ALB_PPN_W-1:0] lk_ppn;
   input wire [ALB_WC_W-1:0] lk_index;
+  input wire lk_gt;
+  input wire [ALB_PERM_W-1:0] lk_perm;
 
   // Line buffer
   input wire step_grant;
@@ -194,8 +233,15 @@ module alb_walk_ctx (
   input wire [ALB_SIZE_W-1:0] chk_size;
   input wire [ALB_PERM_W-1:0] chk_perm;
   input wire [ALB_LEVEL_W-1:0] chk_next_level;
+  // The next address is taken whole, its line and word fields by the engine
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_PA_W-1:0] chk_next_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_PPN_W-1:0] chk_table;
+  input wire chk_sub;
+  input wire chk_resume;
+  input wire [ALB_VA_W-1:0] chk_gpa;
+  input wire [ALB_PA_W-1:0] chk_issue_addr;
 
   // AtomicCompare, result and fill stages
   input wire amo_grant;
@@ -205,8 +251,11 @@ module alb_walk_ctx (
   input wire out_grant;
   input wire fill_pending;
   input wire fill_sent;
-  input wire [ALB_LEVEL_W-1:0] fill_level;
+  input wire fill_sent_gt;
   input wire fill_done;
+  input wire fill_done_stage;
+  input wire fill_done_gt;
+  input wire [ALB_LEVEL_W-1:0] fill_done_level;
   input wire fill_ok;
   input wire [ALB_WC_W-1:0] fill_index;
 
@@ -223,7 +272,6 @@ module alb_walk_ctx (
   output reg wk_free;
   output reg wk_open;
   output wire wk_closing;
-  wire wk_ending;
   output wire wk_rsp;
   output wire wk_free_slots;
   output wire [ALB_RP_W-1:0] wk_free_point;
@@ -244,7 +292,20 @@ module alb_walk_ctx (
   output reg [ALB_S2MODE_W-1:0] wk_s2mode;
   output reg [ALB_PPN_W-1:0] wk_s2root;
   output reg wk_adue;
+  output reg wk_s2adue;
   output reg wk_umode;
+
+  // Sub-walk of the second stage
+  output reg wk_s2;
+  output reg wk_final;
+  output reg [ALB_VA_W-1:0] wk_gpa;
+  output reg [ALB_LEVEL_W-1:0] wk_s1_level;
+  output reg [ALB_PERM_W-1:0] wk_s1_perm;
+  output reg [ALB_SIZE_W-1:0] wk_s1_size;
+  output wire wk_s1_bare;
+  output reg wk_s2lk_pend;
+  output reg [ALB_PERM_W-1:0] wk_upd_perm;
+  output reg [ALB_PERM_W-1:0] wk_tbl_perm2;
 
   // Walk progress
   output reg [ALB_LEVEL_W-1:0] wk_level;
@@ -262,24 +323,38 @@ module alb_walk_ctx (
   output reg [ALB_SIZE_W-1:0] wk_res_size;
   output reg [ALB_PERM_W-1:0] wk_res_perm;
   output reg [ALB_LEVEL_W-1:0] wk_res_level;
+  output reg [ALB_SIZE_W-1:0] wk_res_span;
+  output reg [ALB_PERM_W-1:0] wk_res_perm2;
+  output reg wk_res_s2;
+  output reg [ALB_GPA_W-1:0] wk_res_gpa;
+  output reg [ALB_PA_W-1:0] wk_res_addr;
   output reg wk_rs_valid;
 
   // Walk-cache links and age
-  output reg [LEVEL_N-1:0] wk_par_valid;
-  output reg [LEVEL_N-1:0] wk_par_root;
-  output reg [LEVEL_N*ALB_WC_W-1:0] wk_par_index;
-  output reg [1:0] wk_fill_count;
-  output reg [ALB_LEVEL_W-1:0] wk_fill_level;
+  output wire [LEVEL_N-1:0] wk_par_valid;
+  output wire [LEVEL_N-1:0] wk_par_root;
+  output wire [LEVEL_N*ALB_WC_W-1:0] wk_par_index;
+  output wire [LEVEL_N-1:0] wk_par2_valid;
+  output wire [LEVEL_N-1:0] wk_par2_root;
+  output wire [LEVEL_N*ALB_WC_W-1:0] wk_par2_index;
+  output wire wk_gt_v;
+  output wire [ALB_WC_W-1:0] wk_gt_index;
+  output wire [1:0] wk_fill_count;
   output reg [ALB_WALK_N-1:0] wk_older;
 
   reg wk_err;
   reg wk_noncanon;
+  reg wk_redir;
   reg [ALB_RP_W-1:0] wk_rs_point;
   reg [ALB_PPN_W-1:0] wk_rs_table;
+  wire wk_ending;
   wire st_free;
   wire st_check;
   wire st_result;
+  wire nested;
   wire ev_lookup;
+  wire ev_lookup2;
+  wire redirect;
   wire ev_hit;
   wire ev_beat;
   wire ev_amo_done;
@@ -290,21 +365,84 @@ module alb_walk_ctx (
   wire rq_new;
   reg [ALB_RP_W:0] rq_best;
   reg [ALB_PPN_W-1:0] rq_table;
+  wire [ALB_RP_W-1:0] snoop_eff;
+  wire [ALB_RP_W-1:0] amo_point;
   wire [ALB_PTE_W-1:0] beat_half;
   wire [ALB_LEVEL_W-1:0] top;
-  wire [ALB_LEVEL_W-1:0] fill_parent_level;
+  wire [ALB_LEVEL_W-1:0] s2top;
+  wire [ALB_LEVEL_W-1:0] start_top;
+  wire [ALB_LEVEL_W-1:0] lk_start_level;
+  wire [ALB_PPN_W-1:0] lk_start_table;
+  wire [ALB_VA_W-1:0] lk_start_gpa;
+  wire [ALB_VA_W-1:0] amo_gpa;
+  wire sub_start;
 
-  // Top table level of the mode
-  assign top = (wk_mode == ALB_S1_SV39) ? 3'd2 : ((wk_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+  // Functions take whole fields and use the bits they need
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Top table level of a first-stage or second-stage mode
+  function [ALB_LEVEL_W-1:0] s1_top_of;
+    input [ALB_S1MODE_W-1:0] mode;
+    begin
+      s1_top_of = (mode == ALB_S1_SV39) ? 3'd2 : ((mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+    end
+  endfunction
+
+  function [ALB_LEVEL_W-1:0] s2_top_of;
+    input [ALB_S2MODE_W-1:0] mode;
+    begin
+      s2_top_of = (mode == ALB_S2_SV39X4) ? 3'd2 : ((mode == ALB_S2_SV48X4) ? 3'd3 : 3'd4);
+    end
+  endfunction
+
+  // VPN slice of a level
+  function [VPN_PART_W-1:0] vpn_at;
+    input [ALB_VA_W-1:0] va;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      case (level)
+        3'd0: vpn_at = va[ALB_PAGE_SHIFT+:VPN_PART_W];
+        3'd1: vpn_at = va[ALB_PAGE_SHIFT+VPN_PART_W+:VPN_PART_W];
+        3'd2: vpn_at = va[ALB_PAGE_SHIFT+2*VPN_PART_W+:VPN_PART_W];
+        3'd3: vpn_at = va[ALB_PAGE_SHIFT+3*VPN_PART_W+:VPN_PART_W];
+        default: vpn_at = va[ALB_PAGE_SHIFT+4*VPN_PART_W+:VPN_PART_W];
+      endcase
+    end
+  endfunction
+
+  // GPA within the second-stage width
+  function gpa_fits;
+    input [ALB_VA_W-1:0] gpa;
+    input [ALB_S2MODE_W-1:0] mode;
+    begin
+      case (mode)
+        ALB_S2_SV39X4: gpa_fits = (gpa[ALB_VA_W-1:41] == 0);
+        ALB_S2_SV48X4: gpa_fits = (gpa[ALB_VA_W-1:50] == 0);
+        default: gpa_fits = (gpa[ALB_VA_W-1:59] == 0);
+      endcase
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Top table levels
+  assign top = s1_top_of(wk_mode);
+  assign s2top = s2_top_of(wk_s2mode);
+  assign start_top = s1_top_of(start_mode);
+  assign nested = (wk_s2mode != ALB_S2_BARE);
+  assign wk_s1_bare = (wk_mode == ALB_S1_BARE);
 
   // Qualify answers by state
   assign st_free = (wk_state == ST_FREE);
   assign st_check = (wk_state == ST_CHECK);
   assign st_result = (wk_state == ST_RESULT);
   assign ev_lookup = lk_answer && (wk_state == ST_LK_WAIT);
+  assign ev_lookup2 = lk_answer && wk_s2lk_pend;
+  assign redirect = ev_lookup2 && lk_hit;
   assign wk_rsp = rsp_valid && (wk_state == ST_LB_WAIT);
-  assign ev_hit = wk_rsp && (rsp_status == ALB_LB_HIT);
-  assign ev_beat = beat_valid && ((wk_state == ST_BEAT) || (wk_rsp && (rsp_status == ALB_LB_WAIT)));
+  assign ev_hit = wk_rsp && (rsp_status == ALB_LB_HIT) && !wk_redir && !redirect;
+  assign ev_beat = beat_valid && !wk_redir && !redirect &&
+                   ((wk_state == ST_BEAT) || (wk_rsp && (rsp_status == ALB_LB_WAIT)));
   assign ev_amo_done = amo_done && (wk_state == ST_AMO_WAIT);
   assign amo_fail = ev_amo_done && !amo_ok && !amo_err;
 
@@ -320,9 +458,9 @@ module alb_walk_ctx (
                                          (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
                                           wk_arrive_pte[ALB_PTE_X])));
 
-  // Request the shared stages
-  assign wk_chk_req = !wk_rs_valid && (st_check || ev_hit || ev_beat);
-  assign wk_step_req = !wk_rs_valid && (wk_state == ST_STEP);
+  // Request the shared stages; a redirected walk steps from the beat wait, replacing it
+  assign wk_chk_req = !wk_rs_valid && !redirect && (st_check || ev_hit || ev_beat);
+  assign wk_step_req = !wk_rs_valid && !redirect && ((wk_state == ST_STEP) || ((wk_state == ST_BEAT) && wk_redir));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
@@ -330,13 +468,18 @@ module alb_walk_ctx (
   // Restart only with no answer or fill outstanding
   assign quiet = ((wk_state == ST_LOOKUP) || (wk_state == ST_STEP) || (wk_state == ST_RETRY) ||
                   st_check || (wk_state == ST_AMO) || st_result) &&
-                 (wk_fill_count == 2'd0) && !fill_pending;
+                 (wk_fill_count == 2'd0) && !fill_pending && !wk_s2lk_pend && !wk_redir;
   assign apply = wk_rs_valid && quiet;
   assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
 
   // A REDO waiting to leave takes no further restart
   assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO));
   assign rq_new = rq_accept && (inv_hit || snoop_hit || replay || victim || amo_fail);
+
+  // Restart a nested walk from its start, since recorded lines name no first-stage table there
+  assign snoop_eff = (nested && (snoop_point != ALB_RP_CTX) && (snoop_point != ALB_RP_S2)) ?
+                     ALB_RP_START : snoop_point;
+  assign amo_point = !wk_s2 ? (ALB_RP_L0 - wk_level) : (wk_final ? ALB_RP_S2 : ALB_RP_START);
 
   // Merge restart requests, earliest point first
   always @(*) begin
@@ -345,12 +488,12 @@ module alb_walk_ctx (
     if (wk_rs_valid && !apply) begin
       rq_best = {1'b0, wk_rs_point};
     end
-    if (amo_fail && ({1'b0, ALB_RP_L0 - wk_level} < rq_best)) begin
-      rq_best  = {1'b0, ALB_RP_L0 - wk_level};
+    if (amo_fail && ({1'b0, amo_point} < rq_best)) begin
+      rq_best  = {1'b0, amo_point};
       rq_table = wk_table;
     end
-    if (snoop_hit && ({1'b0, snoop_point} < rq_best)) begin
-      rq_best  = {1'b0, snoop_point};
+    if (snoop_hit && ({1'b0, snoop_eff} < rq_best)) begin
+      rq_best  = {1'b0, snoop_eff};
       rq_table = snoop_table;
     end
     if ((replay || victim) && ({1'b0, ALB_RP_START} < rq_best)) begin
@@ -393,6 +536,7 @@ module alb_walk_ctx (
       wk_s2mode <= ALB_S2_BARE;
       wk_s2root <= {ALB_PPN_W{1'b0}};
       wk_adue <= 1'b0;
+      wk_s2adue <= 1'b0;
       wk_umode <= 1'b0;
       wk_noncanon <= 1'b0;
       wk_older <= {ALB_WALK_N{1'b0}};
@@ -407,6 +551,7 @@ module alb_walk_ctx (
       wk_s2mode <= start_s2mode;
       wk_s2root <= start_s2root;
       wk_adue <= start_adue;
+      wk_s2adue <= start_s2adue;
       wk_umode <= start_umode;
       wk_noncanon <= !start_canon;
       wk_older <= {ALB_WALK_N{1'b0}};
@@ -447,48 +592,85 @@ module alb_walk_ctx (
     end
   end
 
-  // Walk-cache links and fills outstanding
-  assign fill_parent_level = wk_fill_level - 1'b1;
+  // Track the second-stage lookup that can still move a sub-walk deeper
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_par_valid  <= {LEVEL_N{1'b0}};
-      wk_par_root   <= {LEVEL_N{1'b0}};
-      wk_par_index  <= {(LEVEL_N * ALB_WC_W) {1'b0}};
-      wk_fill_count <= 2'd0;
-      wk_fill_level <= {ALB_LEVEL_W{1'b0}};
-    end else if (start_valid) begin
-      wk_par_valid <= {LEVEL_N{1'b0}};
-      wk_par_root  <= {LEVEL_N{1'b0}};
+      wk_s2lk_pend <= 1'b0;
+      wk_redir <= 1'b0;
+    end else if (start_valid || apply) begin
+      wk_s2lk_pend <= 1'b0;
+      wk_redir <= 1'b0;
     end else begin
-      if (ev_lookup) begin
-        if (lk_hit) begin
-          wk_par_valid[lk_level] <= 1'b1;
-          wk_par_root[lk_level] <= 1'b0;
-          wk_par_index[lk_level*ALB_WC_W+:ALB_WC_W] <= lk_index;
-        end else begin
-          wk_par_valid[top] <= 1'b0;
-          wk_par_root[top]  <= 1'b1;
-        end
+      if (ev_lookup2) begin
+        wk_s2lk_pend <= 1'b0;
+      end else if ((chk_grant && chk_sub && chk_fast) || (lk_grant && wk_s2)) begin
+        wk_s2lk_pend <= 1'b1;
       end
-      if (chk_grant && chk_next) begin
-        wk_par_valid[chk_next_level] <= 1'b0;
-        wk_par_root[chk_next_level]  <= 1'b0;
-      end
-      if (fill_done) begin
-        wk_par_valid[fill_parent_level] <= fill_ok;
-        wk_par_root[fill_parent_level] <= 1'b0;
-        wk_par_index[fill_parent_level*ALB_WC_W+:ALB_WC_W] <= fill_index;
-      end
-      if (fill_sent) begin
-        wk_fill_level <= fill_level;
-      end
-      if (fill_sent && !fill_done) begin
-        wk_fill_count <= wk_fill_count + 2'd1;
-      end else if (!fill_sent && fill_done) begin
-        wk_fill_count <= wk_fill_count - 2'd1;
+      if (redirect && ((wk_state == ST_BEAT) ||
+                       ((wk_state == ST_LB_WAIT) && !(wk_rsp && (rsp_status != ALB_LB_WAIT))))) begin
+        wk_redir <= 1'b1;
+      end else if (wk_redir && (step_grant || (wk_rsp && (rsp_status != ALB_LB_WAIT)))) begin
+        wk_redir <= 1'b0;
       end
     end
   end
+
+  // Keep the second-stage leaf bits of the current first-stage table page
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};
+    end else if (redirect && lk_gt) begin
+      wk_tbl_perm2 <= lk_perm;
+    end else if (chk_grant && chk_resume) begin
+      wk_tbl_perm2 <= chk_perm;
+    end else if (ev_amo_done && wk_s2 && !wk_final) begin
+      wk_tbl_perm2 <= wk_upd_perm;
+    end
+  end
+
+  // Start table and GPA of a sub-walk after the first-stage lookup
+  assign lk_start_level = lk_hit ? lk_level : top;
+  assign lk_start_table = lk_hit ? lk_ppn : wk_root;
+  assign lk_start_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lk_start_table,
+                         vpn_at(wk_va, lk_start_level), 3'b000};
+  assign amo_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, wk_res_ppn, {ALB_PAGE_SHIFT{1'b0}}};
+  assign sub_start = (chk_grant && chk_sub) || (lk_grant && wk_s2);
+
+  // Walk-cache links
+  alb_walk_links u_links (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .s1_answer      (ev_lookup),
+      .s1_top         (top),
+      .s2_answer      (ev_lookup2),
+      .s2_top         (s2top),
+      .lk_hit         (lk_hit),
+      .lk_gt          (lk_gt),
+      .lk_level       (lk_level),
+      .lk_index       (lk_index),
+      .sub_start      (sub_start),
+      .next_valid     (chk_grant && chk_next),
+      .next_stage     (wk_s2),
+      .next_level     (chk_next_level),
+      .fill_sent      (fill_sent),
+      .fill_sent_gt   (fill_sent_gt),
+      .fill_done      (fill_done),
+      .fill_done_stage(fill_done_stage),
+      .fill_done_gt   (fill_done_gt),
+      .fill_done_level(fill_done_level),
+      .fill_ok        (fill_ok),
+      .fill_index     (fill_index),
+      .wk_par_valid   (wk_par_valid),
+      .wk_par_root    (wk_par_root),
+      .wk_par_index   (wk_par_index),
+      .wk_par2_valid  (wk_par2_valid),
+      .wk_par2_root   (wk_par2_root),
+      .wk_par2_index  (wk_par2_index),
+      .wk_gt_v        (wk_gt_v),
+      .wk_gt_index    (wk_gt_index),
+      .wk_fill_count  (wk_fill_count)
+  );
 
   // Walk state
   always @(posedge clk or negedge rst_n) begin
@@ -497,6 +679,13 @@ module alb_walk_ctx (
       wk_level <= {ALB_LEVEL_W{1'b0}};
       wk_table <= {ALB_PPN_W{1'b0}};
       wk_addr <= {ALB_PA_W{1'b0}};
+      wk_s2 <= 1'b0;
+      wk_final <= 1'b0;
+      wk_gpa <= {ALB_VA_W{1'b0}};
+      wk_s1_level <= {ALB_LEVEL_W{1'b0}};
+      wk_s1_perm <= {ALB_PERM_W{1'b0}};
+      wk_s1_size <= ALB_SIZE_4K;
+      wk_upd_perm <= {ALB_PERM_W{1'b0}};
       wk_send <= 1'b0;
       wk_kind <= KIND_DONE;
       wk_res_fault <= ALB_FAULT_NONE;
@@ -504,20 +693,46 @@ module alb_walk_ctx (
       wk_res_size <= ALB_SIZE_4K;
       wk_res_perm <= {ALB_PERM_W{1'b0}};
       wk_res_level <= {ALB_LEVEL_W{1'b0}};
+      wk_res_span <= ALB_SIZE_4K;
+      wk_res_perm2 <= {ALB_PERM_W{1'b1}};
+      wk_res_s2 <= 1'b0;
+      wk_res_gpa <= {ALB_GPA_W{1'b0}};
+      wk_res_addr <= {ALB_PA_W{1'b0}};
     end else if (start_valid) begin
-      wk_state <= start_canon ? ST_LK_WAIT : ST_RESULT;
-      wk_level <= (start_mode == ALB_S1_SV39) ? 3'd2 : ((start_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+      // A bare first stage starts with the final sub-walk, the VA being the GPA
+      wk_level <= start_top;
       wk_table <= start_root;
+      wk_s2 <= (start_mode == ALB_S1_BARE);
+      wk_final <= (start_mode == ALB_S1_BARE);
+      wk_gpa <= {start_va[ALB_VA_W-1:ALB_PAGE_SHIFT], {ALB_PAGE_SHIFT{1'b0}}};
+      wk_s1_perm <= BARE_PERM | ({{(ALB_PERM_W - 1) {1'b0}}, start_umode} << ALB_PTE_U);
+      wk_s1_size <= ALB_SIZE_512G;
       wk_send <= 1'b1;
       wk_kind <= KIND_DONE;
-      wk_res_fault <= start_canon ? ALB_FAULT_NONE : ALB_FAULT_PAGE;
       wk_res_ppn <= {ALB_PPN_W{1'b0}};
       wk_res_size <= ALB_SIZE_4K;
+      wk_res_span <= ALB_SIZE_4K;
       wk_res_perm <= {ALB_PERM_W{1'b0}};
-      wk_res_level <= (start_mode == ALB_S1_SV39) ? 3'd2 :
-                      ((start_mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
+      wk_res_perm2 <= {ALB_PERM_W{1'b1}};
+      wk_res_addr <= {ALB_PA_W{1'b0}};
+      wk_res_s2 <= 1'b0;
+      wk_res_gpa <= {ALB_GPA_W{1'b0}};
+      wk_res_level <= start_top;
+      if (!start_canon) begin
+        wk_state <= ST_RESULT;
+        wk_res_fault <= ALB_FAULT_PAGE;
+      end else if ((start_mode == ALB_S1_BARE) && !gpa_fits(start_va, start_s2mode)) begin
+        wk_state <= ST_RESULT;
+        wk_res_fault <= ALB_FAULT_GUEST_PAGE;
+        wk_res_s2 <= 1'b1;
+        wk_res_gpa <= {start_va[ALB_GPA_W-1:ALB_PAGE_SHIFT], {ALB_PAGE_SHIFT{1'b0}}};
+        wk_res_level <= {ALB_LEVEL_W{1'b0}};
+      end else begin
+        wk_state <= start_lk ? ST_LK_WAIT : ST_LOOKUP;
+        wk_res_fault <= ALB_FAULT_NONE;
+      end
     end else if (apply) begin
-      // Restart from the context lookup, the walk start or a level
+      // Restart from the context lookup, the walk start, a level or the final sub-walk
       if (wk_rs_point == ALB_RP_CTX) begin
         wk_state <= ST_RESULT;
         wk_send <= 1'b1;
@@ -526,29 +741,84 @@ module alb_walk_ctx (
       end else if ((wk_rs_point == ALB_RP_START) || (wk_rs_point == ALB_RP_S2)) begin
         wk_state <= ST_RESULT;
         wk_send  <= 1'b0;
+        wk_s2 <= (wk_rs_point == ALB_RP_S2) || wk_s1_bare;
+        wk_final <= (wk_rs_point == ALB_RP_S2) || wk_s1_bare;
       end else begin
         wk_state <= ST_STEP;
         wk_level <= ALB_RP_L0 - wk_rs_point;
         wk_table <= wk_rs_table;
+        wk_s2 <= 1'b0;
       end
     end else if (chk_grant) begin
       // Take the outcome of the check stage
       wk_res_fault <= chk_fault;
-      wk_res_ppn   <= chk_ppn;
-      wk_res_size  <= chk_size;
-      wk_res_perm  <= chk_perm;
       wk_res_level <= wk_level;
-      if (chk_next) begin
+      wk_res_addr  <= wk_addr;
+      if (chk_direct) begin
+        wk_state <= ST_FREE;
+      end else if (chk_leaf && chk_update) begin
+        wk_state <= ST_AMO;
+        wk_upd_perm <= chk_perm;
+        wk_res_ppn <= chk_ppn;
+        wk_res_s2 <= wk_s2;
+        wk_res_gpa <= wk_gpa[ALB_GPA_W-1:0];
+        if (!wk_s2) begin
+          wk_s1_perm  <= chk_perm;
+          wk_s1_size  <= chk_size;
+          wk_res_size <= chk_size;
+          wk_res_span <= chk_size;
+          wk_res_perm <= chk_perm;
+        end else begin
+          wk_res_size <= (wk_s1_bare || (chk_size < wk_s1_size)) ? chk_size : wk_s1_size;
+          wk_res_span <= wk_s1_bare ? chk_size : wk_s1_size;
+          wk_res_perm <= wk_s1_perm;
+          wk_res_perm2 <= chk_perm;
+        end
+      end else if (chk_sub) begin
+        // Translate the next table or the final page through the second stage
+        wk_state <= chk_fast ? ST_LB_WAIT : ST_LOOKUP;
+        wk_s2 <= 1'b1;
+        wk_final <= !chk_next;
+        wk_gpa <= chk_gpa;
+        wk_level <= s2top;
+        wk_table <= wk_s2root;
+        if (chk_fast) begin
+          wk_addr <= chk_issue_addr;
+        end
+        if (chk_next) begin
+          wk_s1_level <= chk_next_level;
+        end else begin
+          wk_s1_perm <= chk_perm;
+          wk_s1_size <= chk_size;
+        end
+      end else if (chk_resume) begin
+        // Read the first-stage PTE through the translated table page
+        wk_state <= chk_fast ? ST_LB_WAIT : ST_STEP;
+        wk_s2 <= 1'b0;
+        wk_level <= wk_s1_level;
+        wk_table <= chk_ppn;
+        if (chk_fast) begin
+          wk_addr <= chk_issue_addr;
+        end
+      end else if (chk_next) begin
         wk_state <= chk_fast ? ST_LB_WAIT : ST_STEP;
         wk_level <= chk_next_level;
         wk_table <= chk_table;
         if (chk_fast) begin
           wk_addr <= chk_next_addr;
         end
-      end else if (chk_leaf && chk_update) begin
-        wk_state <= ST_AMO;
-      end else begin
-        wk_state <= ST_FREE;
+      end
+    end else if (redirect) begin
+      // Continue the sub-walk below the deepest hit, or read the first-stage PTE at once
+      wk_level <= lk_gt ? wk_s1_level : lk_level;
+      wk_table <= lk_ppn;
+      wk_s2 <= !lk_gt;
+      if ((wk_state == ST_LB_WAIT) && wk_rsp && (rsp_status == ALB_LB_WAIT)) begin
+        wk_state <= ST_BEAT;
+      end else if ((wk_state != ST_LB_WAIT) && (wk_state != ST_BEAT)) begin
+        wk_state <= ST_STEP;
+      end else if (wk_rsp) begin
+        wk_state <= ST_STEP;
       end
     end else begin
       case (wk_state)
@@ -556,15 +826,35 @@ module alb_walk_ctx (
           if (wk_noncanon) begin
             wk_state <= ST_RESULT;
             wk_send  <= 1'b1;
+          end else if (lk_grant && wk_s2) begin
+            wk_state <= ST_STEP;
+            wk_level <= s2top;
+            wk_table <= wk_s2root;
           end else if (lk_grant) begin
             wk_state <= ST_LK_WAIT;
           end
         end
         ST_LK_WAIT: begin
-          if (ev_lookup) begin
+          if (ev_lookup && nested) begin
+            wk_s2 <= 1'b1;
+            wk_final <= 1'b0;
+            wk_s1_level <= lk_start_level;
+            wk_gpa <= lk_start_gpa;
+            if (gpa_fits(lk_start_gpa, wk_s2mode)) begin
+              wk_state <= ST_LOOKUP;
+            end else begin
+              wk_state <= ST_RESULT;
+              wk_send <= 1'b1;
+              wk_res_fault <= ALB_FAULT_GUEST_PAGE;
+              wk_res_s2 <= 1'b1;
+              wk_res_gpa <= lk_start_gpa[ALB_GPA_W-1:0];
+              wk_res_level <= {ALB_LEVEL_W{1'b0}};
+              wk_res_addr <= {ALB_PA_W{1'b0}};
+            end
+          end else if (ev_lookup) begin
             wk_state <= ST_STEP;
-            wk_level <= lk_hit ? lk_level : top;
-            wk_table <= lk_hit ? lk_ppn : wk_root;
+            wk_level <= lk_start_level;
+            wk_table <= lk_start_table;
           end
         end
         ST_STEP: begin
@@ -578,6 +868,8 @@ module alb_walk_ctx (
             wk_state <= ST_CHECK;
           end else if (wk_rsp && (rsp_status == ALB_LB_WAIT)) begin
             wk_state <= ST_BEAT;
+          end else if (wk_rsp && wk_redir) begin
+            wk_state <= ST_STEP;
           end else if (wk_rsp) begin
             wk_state <= retry_wake ? ST_STEP : ST_RETRY;
           end
@@ -585,6 +877,9 @@ module alb_walk_ctx (
         ST_BEAT: begin
           if (ev_beat) begin
             wk_state <= ST_CHECK;
+          end else if (wk_redir && step_grant) begin
+            wk_state <= ST_LB_WAIT;
+            wk_addr  <= step_addr;
           end
         end
         ST_RETRY: begin
@@ -598,7 +893,31 @@ module alb_walk_ctx (
           end
         end
         ST_AMO_WAIT: begin
-          if (ev_amo_done) begin
+          if (ev_amo_done && amo_ok && wk_s2 && !wk_final) begin
+            // Read the first-stage PTE through the updated table page
+            wk_state <= ST_STEP;
+            wk_s2 <= 1'b0;
+            wk_level <= wk_s1_level;
+            wk_table <= wk_res_ppn;
+          end else if (ev_amo_done && amo_ok && !wk_s2 && nested) begin
+            // Translate the final page after the first-stage update
+            wk_s2 <= 1'b1;
+            wk_final <= 1'b1;
+            wk_gpa <= amo_gpa;
+            if (gpa_fits(amo_gpa, wk_s2mode)) begin
+              wk_state <= ST_LOOKUP;
+            end else begin
+              wk_state <= ST_RESULT;
+              wk_send <= 1'b1;
+              wk_res_fault <= ALB_FAULT_GUEST_PAGE;
+              wk_res_s2 <= 1'b1;
+              wk_res_gpa <= amo_gpa[ALB_GPA_W-1:0];
+              wk_res_level <= {ALB_LEVEL_W{1'b0}};
+              wk_res_addr <= {ALB_PA_W{1'b0}};
+              wk_res_ppn <= {ALB_PPN_W{1'b0}};
+              wk_res_perm <= {ALB_PERM_W{1'b0}};
+            end
+          end else if (ev_amo_done) begin
             wk_state <= ST_RESULT;
             wk_send  <= 1'b1;
             if (amo_err) begin

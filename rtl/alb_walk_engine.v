@@ -27,6 +27,8 @@ module alb_walk_engine (
     we_pb_res_perm2,
     we_pb_res_gpa,
     we_pb_res_level,
+    we_pb_res_s2,
+    we_pb_res_addr,
     we_lb_req_valid,
     we_lb_req_walk,
     we_lb_req_addr,
@@ -160,6 +162,8 @@ module alb_walk_engine (
   output wire [ALB_PERM_W-1:0] we_pb_res_perm2;
   output wire [ALB_GPA_W-1:0] we_pb_res_gpa;
   output wire [ALB_LEVEL_W-1:0] we_pb_res_level;
+  output wire we_pb_res_s2;
+  output wire [ALB_PA_W-1:0] we_pb_res_addr;
 
   // Line buffer
   output wire we_lb_req_valid;
@@ -253,6 +257,7 @@ module alb_walk_engine (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] wk_fill_count[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] ev_rsp;
+  wire [ALB_WALK_N-1:0] wk_s2lk_pend;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk contexts
@@ -267,7 +272,27 @@ module alb_walk_engine (
   wire [ALB_S2MODE_W-1:0] wk_s2mode[0:ALB_WALK_N-1];
   wire [ALB_PPN_W-1:0] wk_s2root[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] wk_adue;
+  wire [ALB_WALK_N-1:0] wk_s2adue;
   wire [ALB_WALK_N-1:0] wk_umode;
+  wire [ALB_WALK_N-1:0] wk_s2;
+  wire [ALB_WALK_N-1:0] wk_final;
+  wire [ALB_VA_W-1:0] wk_gpa[0:ALB_WALK_N-1];
+  wire [ALB_LEVEL_W-1:0] wk_s1_level[0:ALB_WALK_N-1];
+  wire [ALB_PERM_W-1:0] wk_s1_perm[0:ALB_WALK_N-1];
+  wire [ALB_SIZE_W-1:0] wk_s1_size[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_s1_bare;
+  wire [ALB_PERM_W-1:0] wk_upd_perm[0:ALB_WALK_N-1];
+  wire [ALB_PERM_W-1:0] wk_tbl_perm2[0:ALB_WALK_N-1];
+  wire [ALB_SIZE_W-1:0] wk_res_span[0:ALB_WALK_N-1];
+  wire [ALB_PERM_W-1:0] wk_res_perm2[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_res_s2;
+  wire [ALB_GPA_W-1:0] wk_res_gpa[0:ALB_WALK_N-1];
+  wire [ALB_PA_W-1:0] wk_res_addr[0:ALB_WALK_N-1];
+  wire [LEVEL_N-1:0] wk_par2_valid[0:ALB_WALK_N-1];
+  wire [LEVEL_N-1:0] wk_par2_root[0:ALB_WALK_N-1];
+  wire [LEVEL_N*ALB_WC_W-1:0] wk_par2_index[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_gt_v;
+  wire [ALB_WC_W-1:0] wk_gt_index[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
   wire [ALB_PPN_W-1:0] wk_table[0:ALB_WALK_N-1];
   wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
@@ -275,7 +300,6 @@ module alb_walk_engine (
   wire [LEVEL_N-1:0] wk_par_valid[0:ALB_WALK_N-1];
   wire [LEVEL_N-1:0] wk_par_root[0:ALB_WALK_N-1];
   wire [LEVEL_N*ALB_WC_W-1:0] wk_par_index[0:ALB_WALK_N-1];
-  wire [ALB_LEVEL_W-1:0] wk_fill_level[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] wk_older[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] wk_send;
   wire [ALB_WALK_N-1:0] wk_kind;
@@ -332,12 +356,39 @@ module alb_walk_engine (
   wire [ALB_WC_PART_W-1:0] chk_part;
   wire chk_direct;
   wire chk_fast;
+  wire chk_pass;
+  wire chk_s2;
+  wire chk_final;
+  wire chk_nested;
+  wire chk_sub;
+  wire chk_resume;
+  wire chk_issue;
+  wire chk_cont;
+  wire chk_lk;
+  wire chk_table_read;
+  wire chk_upd_bad;
+  wire [ALB_VA_W-1:0] chk_gpa;
+  wire chk_gpa_bad;
+  wire [ALB_PA_W-1:0] chk_s2_root_addr;
+  wire [ALB_PA_W-1:0] chk_issue_addr;
+  wire [ALB_RP_W-1:0] chk_point;
+  wire [ALB_VA_W-1:0] chk_va;
+  wire [ACC_N-1:0] chk_acc;
+  wire [ALB_FAULT_W-1:0] dir_fault;
+  wire dir_final;
+  wire dir_wide;
+  wire [ALB_SIZE_W-1:0] dir_size;
+  wire [ALB_SIZE_W-1:0] dir_span;
+  wire [ALB_PERM_W-1:0] dir_perm;
+  wire [ALB_PERM_W-1:0] dir_perm2;
   wire start_canon;
 
   // Issue stage
   wire start_lookup;
   wire [ALB_PA_W-1:0] step_addr;
-  wire [ALB_LEVEL_W-1:0] issue_level;
+  wire [ALB_RP_W-1:0] step_point;
+  wire [ALB_RP_W-1:0] issue_point;
+  wire start_bare;
   wire rec_alloc_ready;
   wire [ALB_WALK_N-1:0] rec_hit_walks;
   wire [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
@@ -367,6 +418,22 @@ module alb_walk_engine (
   reg [ALB_PPN_W-1:0] fill_ppn_q;
   reg [ALB_PERM_W-1:0] fill_perm_q;
   reg [ALB_LINE_W-1:0] fill_line_q;
+  reg fill_stage_q;
+  reg fill_gt_q;
+  reg fill_nested_q;
+  reg [ALB_SIZE_W-1:0] fill_size_q;
+  reg fill_link_gt_v_q;
+  reg [ALB_WC_W-1:0] fill_link_gt_q;
+  reg [ALB_WALK_N-1:0] done_now_gt;
+  wire fill_gt_ok;
+  wire [ALB_WC_W-1:0] fill_gt_index;
+  reg meta1_valid_q;
+  reg meta1_stage_q;
+  reg meta1_gt_q;
+  reg [ALB_LEVEL_W-1:0] meta1_level_q;
+  reg meta2_stage_q;
+  reg meta2_gt_q;
+  reg [ALB_LEVEL_W-1:0] meta2_level_q;
   wire fill_bypass;
   wire fill_root;
   wire fill_parent_ok;
@@ -383,6 +450,11 @@ module alb_walk_engine (
   reg [ALB_SIZE_W-1:0] out_size_q;
   reg [ALB_PERM_W-1:0] out_perm_q;
   reg [ALB_LEVEL_W-1:0] out_level_q;
+  reg [ALB_SIZE_W-1:0] out_span_q;
+  reg [ALB_PERM_W-1:0] out_perm2_q;
+  reg out_s2_q;
+  reg [ALB_GPA_W-1:0] out_gpa_q;
+  reg [ALB_PA_W-1:0] out_addr_q;
 
   // AtomicCompare stage
   reg amo_valid_q;
@@ -392,6 +464,7 @@ module alb_walk_engine (
   reg [ALB_PTE_W-1:0] amo_swap_q;
   wire amo_load;
 
+  integer i;
   genvar g;
 
   // Functions take whole fields and use the bits they need
@@ -429,6 +502,45 @@ module alb_walk_engine (
         3'd2: vpn_at = va[ALB_PAGE_SHIFT+2*VPN_PART_W+:VPN_PART_W];
         3'd3: vpn_at = va[ALB_PAGE_SHIFT+3*VPN_PART_W+:VPN_PART_W];
         default: vpn_at = va[ALB_PAGE_SHIFT+4*VPN_PART_W+:VPN_PART_W];
+      endcase
+    end
+  endfunction
+
+  // Second-stage PTE address; the 16 KiB root takes two more index bits
+  function [ALB_PA_W-1:0] s2_pte_addr;
+    input [ALB_PPN_W-1:0] table_ppn;
+    input [ALB_VA_W-1:0] gpa;
+    input [ALB_LEVEL_W-1:0] level;
+    input is_root;
+    reg [1:0] index_hi;
+    begin
+      case (level)
+        3'd2: index_hi = gpa[39+:2];
+        3'd3: index_hi = gpa[48+:2];
+        default: index_hi = gpa[57+:2];
+      endcase
+      s2_pte_addr = {table_ppn[ALB_PPN_W-1:2], is_root ? index_hi : table_ppn[1:0],
+                     vpn_at(gpa, level), 3'b000};
+    end
+  endfunction
+
+  // Top table level of a second-stage mode
+  function [ALB_LEVEL_W-1:0] s2_top_of;
+    input [ALB_S2MODE_W-1:0] mode;
+    begin
+      s2_top_of = (mode == ALB_S2_SV39X4) ? 3'd2 : ((mode == ALB_S2_SV48X4) ? 3'd3 : 3'd4);
+    end
+  endfunction
+
+  // GPA within the second-stage width
+  function gpa_fits;
+    input [ALB_VA_W-1:0] gpa;
+    input [ALB_S2MODE_W-1:0] mode;
+    begin
+      case (mode)
+        ALB_S2_SV39X4: gpa_fits = (gpa[ALB_VA_W-1:41] == 0);
+        ALB_S2_SV48X4: gpa_fits = (gpa[ALB_VA_W-1:50] == 0);
+        default: gpa_fits = (gpa[ALB_VA_W-1:59] == 0);
       endcase
     end
   endfunction
@@ -483,7 +595,8 @@ module alb_walk_engine (
       cq_inv_vmid,
       cq_inv_va
   );
-  assign start_lookup = pb_we_start_valid && start_canon;
+  assign start_bare = (start_mode == ALB_S1_BARE);
+  assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_lk;
 
   // Walk contexts
   generate
@@ -520,7 +633,9 @@ module alb_walk_engine (
           .start_s2mode  (start_s2mode),
           .start_s2root  (start_s2root),
           .start_adue    (pb_we_start_ctx[ALB_CTX_S1ADUE]),
+          .start_s2adue  (pb_we_start_ctx[ALB_CTX_S2ADUE]),
           .start_umode   (pb_we_start_ctx[ALB_CTX_UMODE]),
+          .start_lk      (start_lookup),
           .start_canon   (start_canon),
           .start_inv     (start_inv),
           .join_valid    (we_pb_join_ok && (pb_we_join_walk == g)),
@@ -531,6 +646,8 @@ module alb_walk_engine (
           .lk_level      (wc_we_lk_level),
           .lk_ppn        (wc_we_lk_ppn),
           .lk_index      (wc_we_lk_index),
+          .lk_gt         (wc_we_lk_gt),
+          .lk_perm       (wc_we_lk_perm),
           .step_grant    (step_fire && step_grant[g]),
           .step_addr     (step_addr),
           .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
@@ -553,6 +670,10 @@ module alb_walk_engine (
           .chk_next_level(chk_next_level),
           .chk_next_addr (chk_next_addr),
           .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
+          .chk_sub       (chk_sub),
+          .chk_resume    (chk_resume),
+          .chk_gpa       (chk_gpa),
+          .chk_issue_addr(chk_issue_addr),
           .amo_grant     (amo_load && amo_grant[g]),
           .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g)),
           .amo_ok        (ax_we_amo_done_ok),
@@ -560,8 +681,11 @@ module alb_walk_engine (
           .out_grant     (out_fire && out_grant[g] && !chk_direct),
           .fill_pending  (fill_valid_q && (fill_walk_q == g)),
           .fill_sent     (fill_fire && (fill_walk_q == g)),
-          .fill_level    (fill_level_q),
+          .fill_sent_gt  (fill_gt_q),
           .fill_done     (ev_fill_done[g]),
+          .fill_done_stage(meta2_stage_q),
+          .fill_done_gt  (meta2_gt_q),
+          .fill_done_level(meta2_level_q),
           .fill_ok       (wc_we_fill_ok),
           .fill_index    (wc_we_fill_index),
           .inv_hit       (inv_now[g]),
@@ -592,7 +716,18 @@ module alb_walk_engine (
           .wk_s2mode     (wk_s2mode[g]),
           .wk_s2root     (wk_s2root[g]),
           .wk_adue       (wk_adue[g]),
+          .wk_s2adue     (wk_s2adue[g]),
           .wk_umode      (wk_umode[g]),
+          .wk_s2         (wk_s2[g]),
+          .wk_final      (wk_final[g]),
+          .wk_gpa        (wk_gpa[g]),
+          .wk_s1_level   (wk_s1_level[g]),
+          .wk_s1_perm    (wk_s1_perm[g]),
+          .wk_s1_size    (wk_s1_size[g]),
+          .wk_s1_bare    (wk_s1_bare[g]),
+          .wk_s2lk_pend  (wk_s2lk_pend[g]),
+          .wk_upd_perm   (wk_upd_perm[g]),
+          .wk_tbl_perm2  (wk_tbl_perm2[g]),
           .wk_level      (wk_level[g]),
           .wk_table      (wk_table[g]),
           .wk_addr       (wk_addr[g]),
@@ -606,12 +741,21 @@ module alb_walk_engine (
           .wk_res_size   (wk_res_size[g]),
           .wk_res_perm   (wk_res_perm[g]),
           .wk_res_level  (wk_res_level[g]),
+          .wk_res_span   (wk_res_span[g]),
+          .wk_res_perm2  (wk_res_perm2[g]),
+          .wk_res_s2     (wk_res_s2[g]),
+          .wk_res_gpa    (wk_res_gpa[g]),
+          .wk_res_addr   (wk_res_addr[g]),
           .wk_rs_valid   (wk_rs_valid[g]),
           .wk_par_valid  (wk_par_valid[g]),
           .wk_par_root   (wk_par_root[g]),
           .wk_par_index  (wk_par_index[g]),
+          .wk_par2_valid (wk_par2_valid[g]),
+          .wk_par2_root  (wk_par2_root[g]),
+          .wk_par2_index (wk_par2_index[g]),
+          .wk_gt_v       (wk_gt_v[g]),
+          .wk_gt_index   (wk_gt_index[g]),
           .wk_fill_count (wk_fill_count[g]),
-          .wk_fill_level (wk_fill_level[g]),
           .wk_older      (wk_older[g])
       );
     end
@@ -643,15 +787,24 @@ module alb_walk_engine (
   assign chk_pte  = arrive_pte[chk_idx];
   assign chk_err  = arrive_err[chk_idx];
 
-  // Check the PTE
+  // Check the PTE against its stage; a guest table page is checked for a read
+  assign chk_s2 = wk_s2[chk_idx];
+  assign chk_final = wk_final[chk_idx];
+  assign chk_nested = (wk_s2mode[chk_idx] != ALB_S2_BARE);
+  assign chk_table_read = chk_s2 && !chk_final;
+  assign chk_va = chk_s2 ? wk_gpa[chk_idx] : wk_va[chk_idx];
+  assign chk_acc = chk_table_read ? 3'b001 : wk_acc[chk_idx];
+
   alb_radix_step u_step (
       .rs_pte       (chk_pte),
       .rs_err       (chk_err),
       .rs_level     (wk_level[chk_idx]),
-      .rs_va        (wk_va[chk_idx]),
-      .rs_acc       (wk_acc[chk_idx]),
+      .rs_va        (chk_va),
+      .rs_acc       (chk_acc),
       .rs_umode     (wk_umode[chk_idx]),
-      .rs_adue      (wk_adue[chk_idx]),
+      .rs_adue      (chk_s2 ? wk_s2adue[chk_idx] : wk_adue[chk_idx]),
+      .rs_stage2    (chk_s2),
+      .rs_table     (chk_table_read),
       .rs_next      (chk_next),
       .rs_leaf      (chk_leaf),
       .rs_fault     (chk_fault),
@@ -662,12 +815,41 @@ module alb_walk_engine (
       .rs_next_level(chk_next_level),
       .rs_next_addr (chk_next_addr),
       .rs_fill_part (chk_part),
+      .rs_pass      (chk_pass),
       .cn_va        (pb_we_start_va),
       .cn_mode      (start_mode),
       .cn_ok        (start_canon)
   );
-  assign chk_direct = chk_fire && !chk_next && !(chk_leaf && chk_update);
-  assign chk_fast   = chk_fire && chk_next && rec_alloc_ready;
+
+  // Start a sub-walk for the next first-stage table or the final page
+  assign chk_sub = chk_fire && !chk_s2 && chk_nested &&
+                   (chk_next || (chk_leaf && !chk_update && chk_pass));
+  assign chk_gpa = chk_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
+                              {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_ppn, {ALB_PAGE_SHIFT{1'b0}}};
+  assign chk_gpa_bad = chk_sub && !gpa_fits(chk_gpa, wk_s2mode[chk_idx]);
+  assign chk_s2_root_addr = s2_pte_addr(wk_s2root[chk_idx], chk_gpa, s2_top_of(wk_s2mode[chk_idx]),
+                                        1'b1);
+
+  // A first-stage update writes the guest table page, so its second-stage leaf needs W and D
+  assign chk_upd_bad = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
+                       (!wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] ||
+                        (!wk_tbl_perm2[chk_idx][ALB_PTE_D] && !wk_s2adue[chk_idx]));
+
+  // Resume the first stage at the translated table page
+  assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
+
+  // Issue the next read from the check stage, which holds the R-to-AR budget across stages
+  assign chk_issue = chk_next || chk_sub || chk_resume;
+  assign chk_cont = (chk_leaf && chk_update && !chk_upd_bad) || (chk_issue && !chk_gpa_bad);
+  assign chk_direct = chk_fire && !chk_cont;
+  assign chk_fast = chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready;
+  assign chk_lk = chk_fast && chk_sub;
+  assign chk_issue_addr = chk_sub ? chk_s2_root_addr :
+                          chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
+                          chk_next_addr;
+  assign chk_point = (chk_s2 && chk_final) ? ALB_RP_S2 :
+                     chk_s2 ? level_point(wk_s1_level[chk_idx]) :
+                     (chk_sub && !chk_next) ? ALB_RP_S2 : level_point(chk_next_level);
 
   // Arbitrate line-buffer requests, the step just checked first
   alb_rr_arb #(
@@ -682,15 +864,20 @@ module alb_walk_engine (
       .grant_idx(step_idx)
   );
   assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
-  assign step_addr = {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
-  assign issue_level = chk_fast ? chk_next_level : wk_level[step_idx];
+  assign step_addr = wk_s2[step_idx] ?
+      s2_pte_addr(wk_table[step_idx], wk_gpa[step_idx], wk_level[step_idx],
+                  wk_level[step_idx] == s2_top_of(wk_s2mode[step_idx])) :
+      {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
+  assign step_point = !wk_s2[step_idx] ? level_point(wk_level[step_idx]) :
+                      wk_final[step_idx] ? ALB_RP_S2 : level_point(wk_s1_level[step_idx]);
+  assign issue_point = chk_fast ? chk_point : step_point;
 
   assign we_lb_req_valid = chk_fast || step_fire;
   assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
-  assign we_lb_req_addr = chk_fast ? chk_next_addr : step_addr;
+  assign we_lb_req_addr = chk_fast ? chk_issue_addr : step_addr;
   assign we_lb_req_bucket = 1'b0;
 
-  // Arbitrate walk-cache lookups, a start first
+  // Arbitrate walk-cache lookups, a sub-walk from the check stage first, then a start
   alb_rr_arb #(
       .N  (ALB_WALK_N),
       .N_W(ALB_WALK_W)
@@ -702,21 +889,24 @@ module alb_walk_engine (
       .grant    (lk_grant),
       .grant_idx(lk_idx)
   );
-  assign lk_fire = !start_lookup && (lk_req != 0);
+  assign lk_fire = !chk_lk && !start_lookup && (lk_req != 0);
 
-  assign we_wc_lk_valid = start_lookup || lk_fire;
-  assign we_wc_lk_walk = start_lookup ? pb_we_start_walk : lk_idx;
-  assign we_wc_lk_stage = 1'b0;
-  assign we_wc_lk_mode = start_lookup ? start_mode : wk_mode[lk_idx];
+  assign we_wc_lk_valid = chk_lk || start_lookup || lk_fire;
+  assign we_wc_lk_walk = chk_lk ? chk_idx : start_lookup ? pb_we_start_walk : lk_idx;
+  assign we_wc_lk_stage = chk_lk || (!start_lookup && wk_s2[lk_idx]);
+  assign we_wc_lk_mode = chk_lk ? {1'b0, wk_s2mode[chk_idx]} :
+                         start_lookup ? start_mode :
+                         wk_s2[lk_idx] ? {1'b0, wk_s2mode[lk_idx]} : wk_mode[lk_idx];
   assign we_wc_lk_asid = start_lookup ? pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO] :
                                         wk_asid[lk_idx];
-  assign we_wc_lk_vmid = start_lookup ? start_vmid : wk_vmid[lk_idx];
+  assign we_wc_lk_vmid = chk_lk ? wk_vmid[chk_idx] : start_lookup ? start_vmid : wk_vmid[lk_idx];
   assign we_wc_lk_root = start_lookup ? pb_we_start_ctx[ALB_CTX_S1ROOT_HI:ALB_CTX_S1ROOT_LO] :
                                         wk_root[lk_idx];
-  assign we_wc_lk_s2mode = start_lookup ? start_s2mode : wk_s2mode[lk_idx];
-  assign we_wc_lk_s2root = start_lookup ? start_s2root : wk_s2root[lk_idx];
-  assign we_wc_lk_addr = start_lookup ? pb_we_start_va : wk_va[lk_idx];
-  assign we_wc_lk_gt_ok = 1'b0;
+  assign we_wc_lk_s2mode = chk_lk ? wk_s2mode[chk_idx] : start_lookup ? start_s2mode : wk_s2mode[lk_idx];
+  assign we_wc_lk_s2root = chk_lk ? wk_s2root[chk_idx] : start_lookup ? start_s2root : wk_s2root[lk_idx];
+  assign we_wc_lk_addr = chk_lk ? chk_gpa : start_lookup ? pb_we_start_va :
+                         wk_s2[lk_idx] ? wk_gpa[lk_idx] : wk_va[lk_idx];
+  assign we_wc_lk_gt_ok = chk_lk ? chk_next : (!start_lookup && wk_s2[lk_idx] && !wk_final[lk_idx]);
 
   // Arbitrate AtomicCompares
   alb_rr_arb #(
@@ -745,7 +935,7 @@ module alb_walk_engine (
       amo_walk_q  <= amo_idx;
       amo_addr_q  <= wk_addr[amo_idx];
       amo_cmp_q   <= wk_pte[amo_idx];
-      amo_swap_q  <= {wk_pte[amo_idx][ALB_PTE_W-1:ALB_PERM_W], wk_res_perm[amo_idx]};
+      amo_swap_q  <= {wk_pte[amo_idx][ALB_PTE_W-1:ALB_PERM_W], wk_upd_perm[amo_idx]};
     end else if (ax_we_amo_ready) begin
       amo_valid_q <= 1'b0;
     end
@@ -755,6 +945,17 @@ module alb_walk_engine (
   assign we_ax_amo_addr  = amo_addr_q;
   assign we_ax_amo_cmp   = amo_cmp_q;
   assign we_ax_amo_swap  = amo_swap_q;
+
+  // Form a direct result; the final second-stage leaf merges with the saved first-stage leaf
+  assign dir_wide = chk_gpa_bad || chk_upd_bad;
+  assign dir_fault = dir_wide ? ALB_FAULT_GUEST_PAGE : chk_fault;
+  assign dir_final = chk_s2 && chk_final;
+  assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
+                    chk_size : wk_s1_size[chk_idx];
+  assign dir_span = (dir_final && !wk_s1_bare[chk_idx]) ? wk_s1_size[chk_idx] : chk_size;
+  assign dir_perm = (dir_fault != ALB_FAULT_NONE) ? {ALB_PERM_W{1'b0}} :
+                    dir_final ? wk_s1_perm[chk_idx] : chk_perm;
+  assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
   // Arbitrate the result stage, a direct result from the check stage first
   alb_rr_arb #(
@@ -781,16 +982,27 @@ module alb_walk_engine (
       out_size_q  <= ALB_SIZE_4K;
       out_perm_q  <= {ALB_PERM_W{1'b0}};
       out_level_q <= {ALB_LEVEL_W{1'b0}};
+      out_span_q  <= ALB_SIZE_4K;
+      out_perm2_q <= {ALB_PERM_W{1'b1}};
+      out_s2_q    <= 1'b0;
+      out_gpa_q   <= {ALB_GPA_W{1'b0}};
+      out_addr_q  <= {ALB_PA_W{1'b0}};
     end else if (chk_direct) begin
       out_res_q   <= 1'b1;
       out_rel_q   <= 1'b1;
       out_walk_q  <= chk_idx;
       out_kind_q  <= KIND_DONE;
-      out_fault_q <= chk_fault;
-      out_ppn_q   <= chk_ppn;
-      out_size_q  <= chk_size;
-      out_perm_q  <= chk_perm;
-      out_level_q <= wk_level[chk_idx];
+      out_fault_q <= dir_fault;
+      out_ppn_q   <= dir_wide ? {ALB_PPN_W{1'b0}} : chk_ppn;
+      out_size_q  <= dir_size;
+      out_perm_q  <= dir_perm;
+      out_level_q <= dir_wide ? {ALB_LEVEL_W{1'b0}} : wk_level[chk_idx];
+      out_span_q  <= dir_span;
+      out_perm2_q <= dir_perm2;
+      out_s2_q    <= chk_s2 || dir_wide;
+      out_gpa_q   <= chk_gpa_bad ? chk_gpa[ALB_GPA_W-1:0] :
+                     (chk_s2 || chk_upd_bad) ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
+      out_addr_q  <= (chk_fault != ALB_FAULT_NONE) ? wk_addr[chk_idx] : {ALB_PA_W{1'b0}};
     end else if (out_fire) begin
       out_res_q   <= wk_send[out_idx];
       out_rel_q   <= 1'b1;
@@ -801,6 +1013,12 @@ module alb_walk_engine (
       out_size_q  <= wk_res_size[out_idx];
       out_perm_q  <= wk_res_perm[out_idx];
       out_level_q <= wk_res_level[out_idx];
+      out_span_q  <= wk_res_span[out_idx];
+      out_perm2_q <= wk_res_perm2[out_idx];
+      out_s2_q    <= wk_res_s2[out_idx];
+      out_gpa_q   <= wk_res_gpa[out_idx];
+      out_addr_q  <= (wk_res_fault[out_idx] != ALB_FAULT_NONE) ? wk_res_addr[out_idx] :
+                                                                 {ALB_PA_W{1'b0}};
     end else begin
       out_res_q <= 1'b0;
       out_rel_q <= 1'b0;
@@ -822,15 +1040,23 @@ module alb_walk_engine (
   assign we_pb_res_fault = out_fault_q;
   assign we_pb_res_ppn = out_ppn_q;
   assign we_pb_res_size = out_size_q;
-  assign we_pb_res_span = out_size_q;
+  assign we_pb_res_span = out_span_q;
   assign we_pb_res_perm = out_perm_q;
-  assign we_pb_res_perm2 = {ALB_PERM_W{1'b1}};
-  assign we_pb_res_gpa = {ALB_GPA_W{1'b0}};
+  assign we_pb_res_perm2 = out_perm2_q;
+  assign we_pb_res_gpa = out_s2_q ? out_gpa_q : {ALB_GPA_W{1'b0}};
   assign we_pb_res_level = out_level_q;
+  assign we_pb_res_s2 = out_s2_q && (out_fault_q != ALB_FAULT_NONE);
+  assign we_pb_res_addr = out_addr_q;
   assign we_wc_rel_valid = out_rel_q;
   assign we_wc_rel_walk = out_walk_q;
 
-  // Register a walk-cache fill for each pointer consumed
+  // Register a walk-cache fill for each pointer consumed and each guest table page translated
+  always @(*) begin
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      done_now_gt[i] = ev_fill_done[i] && meta2_gt_q && wc_we_fill_ok;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_valid_q <= 1'b0;
@@ -840,54 +1066,94 @@ module alb_walk_engine (
       fill_ppn_q   <= {ALB_PPN_W{1'b0}};
       fill_perm_q  <= {ALB_PERM_W{1'b0}};
       fill_line_q  <= {ALB_LINE_W{1'b0}};
+      fill_stage_q <= 1'b0;
+      fill_gt_q    <= 1'b0;
+      fill_nested_q <= 1'b0;
+      fill_size_q  <= ALB_SIZE_4K;
+      fill_link_gt_v_q <= 1'b0;
+      fill_link_gt_q <= {ALB_WC_W{1'b0}};
     end else begin
-      fill_valid_q <= chk_fire && chk_next;
-      if (chk_fire && chk_next) begin
+      fill_valid_q <= chk_fire && (chk_next || chk_resume);
+      if (chk_fire && (chk_next || chk_resume)) begin
         fill_walk_q  <= chk_idx;
         fill_level_q <= wk_level[chk_idx];
-        fill_part_q  <= chk_part;
-        fill_ppn_q   <= chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO];
-        fill_perm_q  <= chk_pte[ALB_PERM_W-1:0];
+        fill_part_q  <= chk_resume ? ALB_WCP_S2_GT : chk_part;
+        fill_ppn_q   <= chk_resume ? chk_ppn : chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO];
+        fill_perm_q  <= chk_resume ? chk_perm : chk_pte[ALB_PERM_W-1:0];
+        fill_size_q  <= chk_resume ? chk_size : ALB_SIZE_4K;
         fill_line_q  <= wk_addr[chk_idx][ALB_PA_W-1:ALB_LINE_SHIFT];
+        fill_stage_q <= chk_s2;
+        fill_gt_q    <= chk_resume;
+        fill_nested_q <= chk_nested && !chk_s2;
+        fill_link_gt_v_q <= wk_gt_v[chk_idx] || done_now_gt[chk_idx];
+        fill_link_gt_q <= done_now_gt[chk_idx] ? wc_we_fill_index : wk_gt_index[chk_idx];
       end
     end
   end
 
-  // Take the parent from the answer arriving now, else from the walk's links
-  assign fill_bypass = ev_fill_done[fill_walk_q] &&
-                       (wk_fill_level[fill_walk_q] == fill_level_q + 1'b1);
+  // Carry each fill's kind to its answer two cycles later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta1_valid_q <= 1'b0;
+      meta1_stage_q <= 1'b0;
+      meta1_gt_q <= 1'b0;
+      meta1_level_q <= {ALB_LEVEL_W{1'b0}};
+      meta2_stage_q <= 1'b0;
+      meta2_gt_q <= 1'b0;
+      meta2_level_q <= {ALB_LEVEL_W{1'b0}};
+    end else begin
+      meta1_valid_q <= fill_fire;
+      meta1_stage_q <= fill_stage_q;
+      meta1_gt_q <= fill_gt_q;
+      meta1_level_q <= fill_level_q;
+      meta2_stage_q <= meta1_stage_q;
+      meta2_gt_q <= meta1_gt_q && meta1_valid_q;
+      meta2_level_q <= meta1_level_q;
+    end
+  end
+
+  // Take the parent from the answer arriving now, else from the walk's links of the stage
+  assign fill_bypass = ev_fill_done[fill_walk_q] && !meta2_gt_q && (meta2_stage_q == fill_stage_q) &&
+                       (meta2_level_q == fill_level_q + 1'b1);
   // Pad the links to every code of the level field, so no read passes the end
-  assign fill_link_root = {{(LINK_N - LEVEL_N) {1'b0}}, wk_par_root[fill_walk_q]};
-  assign fill_link_valid = {{(LINK_N - LEVEL_N) {1'b0}}, wk_par_valid[fill_walk_q]};
-  assign fill_link_index = {{((LINK_N - LEVEL_N) * ALB_WC_W) {1'b0}}, wk_par_index[fill_walk_q]};
+  assign fill_link_root = {{(LINK_N - LEVEL_N) {1'b0}},
+                           fill_stage_q ? wk_par2_root[fill_walk_q] : wk_par_root[fill_walk_q]};
+  assign fill_link_valid = {{(LINK_N - LEVEL_N) {1'b0}},
+                            fill_stage_q ? wk_par2_valid[fill_walk_q] : wk_par_valid[fill_walk_q]};
+  assign fill_link_index = {{((LINK_N - LEVEL_N) * ALB_WC_W) {1'b0}},
+                            fill_stage_q ? wk_par2_index[fill_walk_q] : wk_par_index[fill_walk_q]};
   assign fill_root = !fill_bypass && fill_link_root[fill_level_q];
   assign fill_parent_ok = fill_bypass ? wc_we_fill_ok :
                           (fill_root || fill_link_valid[fill_level_q]);
   assign fill_parent = fill_bypass ? wc_we_fill_index :
                        fill_link_index[fill_level_q*ALB_WC_W+:ALB_WC_W];
-  assign fill_fire = fill_valid_q && fill_parent_ok && !wk_rs_valid[fill_walk_q] &&
+
+  // A first-stage entry under a second stage needs the guest-table link of its table
+  assign fill_gt_ok = !fill_nested_q || fill_link_gt_v_q || done_now_gt[fill_walk_q];
+  assign fill_gt_index = done_now_gt[fill_walk_q] ? wc_we_fill_index : fill_link_gt_q;
+  assign fill_fire = fill_valid_q && fill_parent_ok && fill_gt_ok && !wk_rs_valid[fill_walk_q] &&
                      !inv_now[fill_walk_q];
 
   assign we_wc_fill_valid = fill_fire;
   assign we_wc_fill_walk = fill_walk_q;
   assign we_wc_fill_part = fill_part_q;
   assign we_wc_fill_level = fill_level_q - 1'b1;
-  assign we_wc_fill_stage = 1'b0;
-  assign we_wc_fill_mode = wk_mode[fill_walk_q];
+  assign we_wc_fill_stage = fill_stage_q;
+  assign we_wc_fill_mode = fill_stage_q ? {1'b0, wk_s2mode[fill_walk_q]} : wk_mode[fill_walk_q];
   assign we_wc_fill_asid = wk_asid[fill_walk_q];
   assign we_wc_fill_vmid = wk_vmid[fill_walk_q];
   assign we_wc_fill_root = wk_root[fill_walk_q];
   assign we_wc_fill_s2mode = wk_s2mode[fill_walk_q];
   assign we_wc_fill_s2root = wk_s2root[fill_walk_q];
-  assign we_wc_fill_addr = wk_va[fill_walk_q];
+  assign we_wc_fill_addr = fill_stage_q ? wk_gpa[fill_walk_q] : wk_va[fill_walk_q];
   assign we_wc_fill_ppn = fill_ppn_q;
   assign we_wc_fill_perm = fill_perm_q;
-  assign we_wc_fill_size = ALB_SIZE_4K;
+  assign we_wc_fill_size = fill_size_q;
   assign we_wc_fill_line = fill_line_q;
   assign we_wc_fill_parent_v = fill_parent_ok && !fill_root;
   assign we_wc_fill_parent = fill_parent;
-  assign we_wc_fill_gt_v = 1'b0;
-  assign we_wc_fill_gt = {ALB_WC_W{1'b0}};
+  assign we_wc_fill_gt_v = fill_nested_q;
+  assign we_wc_fill_gt = fill_gt_index;
 
   // Record consumed lines
   alb_walk_record #(
@@ -902,7 +1168,7 @@ module alb_walk_engine (
       .rec_alloc_valid(we_lb_req_valid),
       .rec_alloc_walk (we_lb_req_walk),
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
-      .rec_alloc_point(level_point(issue_level)),
+      .rec_alloc_point(issue_point),
       .rec_alloc_ready(rec_alloc_ready),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),
@@ -921,7 +1187,7 @@ module alb_walk_engine (
 
   // Inputs kept for nested and guest-table walks
   wire unused_ok;
-  assign unused_ok = &{1'b0, wc_we_lk_gt, wc_we_lk_perm, wc_we_lk_size, cq_inv_va[29:0],
+  assign unused_ok = &{1'b0, wc_we_lk_size, cq_inv_va[29:0],
                         rec_hit_line[ALB_LINE_W-ALB_PPN_W-1:0]};
 
 endmodule

@@ -12,5 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'rg_fq_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'snp_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'cl_sd_*"
 
+// The fault-record fields of a walk result are for the fault queue, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'we_pb_res_s2'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'we_pb_res_addr'"
+
 // The cascade-busy flag is for the snoop unit's response timing, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/alb_top.v" -match "*'wc_busy'"

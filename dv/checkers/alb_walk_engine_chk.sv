@@ -40,6 +40,12 @@ module alb_walk_engine_chk #(
     input logic chk_leaf,
     input logic chk_next,
     input logic chk_direct,
+    input logic chk_issue,
+    input logic chk_gpa_bad,
+    input logic chk_lk,
+    input logic [WALK_N-1:0] wk_s2lk_pend,
+    input logic we_wc_lk_valid,
+    input logic [WALK_W-1:0] we_wc_lk_walk,
     input logic [WALK_W-1:0] chk_idx,
     input logic rec_alloc_ready,
     input logic [WALK_W-1:0] we_lb_req_walk,
@@ -130,7 +136,12 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
   a_wc_lk_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT);
+    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT || wk_s2lk_pend[wc_we_lk_walk]);
+
+  // A sub-walk started by the check stage sends its second-stage lookup in the same cycle
+  a_sub_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_lk |-> we_wc_lk_valid && we_wc_lk_walk == chk_idx);
   a_wc_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0);
@@ -148,7 +159,8 @@ module alb_walk_engine_chk #(
   // A checked pointer issues its next read in the same cycle when a slot is free
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_next && rec_alloc_ready |-> we_lb_req_valid && we_lb_req_walk == chk_idx);
+    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready |->
+        we_lb_req_valid && we_lb_req_walk == chk_idx);
 
   // A leaf with no A/D update, or a fault, answers in the next cycle
   a_result_budget :

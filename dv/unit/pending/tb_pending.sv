@@ -334,7 +334,7 @@ module tb_pending;
       x.perm = {1'b1, 1'b1, 1'b0, ctx_umode[id], 1'b1, 1'b1, 1'b1, 1'b1};
       return x;
     end
-    if (ctx_s2[id] != 2'd0 || ctx_s1[id] >= 3'd4) begin
+    if (ctx_s1[id] >= 3'd4) begin
       x.fault = F_CONTEXT;
       return x;
     end

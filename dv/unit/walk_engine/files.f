@@ -1,6 +1,7 @@
 rtl/common/alb_rr_arb.v
 rtl/alb_radix_step.v
 rtl/alb_walk_record.v
+rtl/alb_walk_links.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 dv/checkers/alb_walk_engine_chk.sv
