@@ -460,7 +460,9 @@ module alb_walk_ctx (
 
   // Request the shared stages; a redirected walk steps from the beat wait, replacing it
   assign wk_chk_req = !wk_rs_valid && !redirect && (st_check || ev_hit || ev_beat);
-  assign wk_step_req = !wk_rs_valid && !redirect && ((wk_state == ST_STEP) || ((wk_state == ST_BEAT) && wk_redir));
+  assign wk_step_req = !wk_rs_valid && !redirect &&
+                       ((wk_state == ST_STEP) || ((wk_state == ST_BEAT) && wk_redir) ||
+                        ((wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
@@ -700,8 +702,8 @@ module alb_walk_ctx (
       wk_res_addr <= {ALB_PA_W{1'b0}};
     end else if (start_valid) begin
       // A bare first stage starts with the final sub-walk, the VA being the GPA
-      wk_level <= start_top;
-      wk_table <= start_root;
+      wk_level <= (start_mode == ALB_S1_BARE) ? s2_top_of(start_s2mode) : start_top;
+      wk_table <= (start_mode == ALB_S1_BARE) ? start_s2root : start_root;
       wk_s2 <= (start_mode == ALB_S1_BARE);
       wk_final <= (start_mode == ALB_S1_BARE);
       wk_gpa <= {start_va[ALB_VA_W-1:ALB_PAGE_SHIFT], {ALB_PAGE_SHIFT{1'b0}}};
@@ -826,10 +828,11 @@ module alb_walk_ctx (
           if (wk_noncanon) begin
             wk_state <= ST_RESULT;
             wk_send  <= 1'b1;
+          end else if (lk_grant && wk_s2 && step_grant) begin
+            wk_state <= ST_LB_WAIT;
+            wk_addr  <= step_addr;
           end else if (lk_grant && wk_s2) begin
             wk_state <= ST_STEP;
-            wk_level <= s2top;
-            wk_table <= wk_s2root;
           end else if (lk_grant) begin
             wk_state <= ST_LK_WAIT;
           end
@@ -840,6 +843,8 @@ module alb_walk_ctx (
             wk_final <= 1'b0;
             wk_s1_level <= lk_start_level;
             wk_gpa <= lk_start_gpa;
+            wk_level <= s2top;
+            wk_table <= wk_s2root;
             if (gpa_fits(lk_start_gpa, wk_s2mode)) begin
               wk_state <= ST_LOOKUP;
             end else begin
@@ -904,6 +909,8 @@ module alb_walk_ctx (
             wk_s2 <= 1'b1;
             wk_final <= 1'b1;
             wk_gpa <= amo_gpa;
+            wk_level <= s2top;
+            wk_table <= wk_s2root;
             if (gpa_fits(amo_gpa, wk_s2mode)) begin
               wk_state <= ST_LOOKUP;
             end else begin
@@ -931,6 +938,10 @@ module alb_walk_ctx (
         ST_RESULT: begin
           if (out_grant) begin
             wk_state <= wk_send ? ST_FREE : ST_LOOKUP;
+            if (wk_s2) begin
+              wk_level <= s2top;
+              wk_table <= wk_s2root;
+            end
           end
         end
         default: begin
