@@ -673,7 +673,9 @@ module alb_pending (
       assign acc_ok2 = (pb_acc_q[e] == ALB_ACC_WRITE) ? res_ok_w2
           : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_ok_x2 : res_ok_r2;
       assign umode_ok = pb_umode_q[e] == we_pb_res_perm[ALB_PTE_U];
-      assign res_fault_e = (we_pb_res_fault != ALB_FAULT_NONE) ? we_pb_res_fault
+      // A walk fault that carries the first-stage leaf goes only to requests passing its check
+      assign res_fault_e = ((we_pb_res_fault != ALB_FAULT_NONE) &&
+                            !(we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok))) ? we_pb_res_fault
           : !(acc_ok1 && umode_ok) ? ALB_FAULT_PAGE
           : !acc_ok2 ? ALB_FAULT_GUEST_PAGE : ALB_FAULT_NONE;
 

@@ -458,11 +458,12 @@ module alb_walk_ctx (
                                          (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
                                           wk_arrive_pte[ALB_PTE_X])));
 
-  // Request the shared stages; a redirected walk steps from the beat wait, replacing it
+  // Request the shared stages; a redirected walk steps from the beat wait, replacing it, even
+  // with a restart pending, because only a new read frees it from that wait
   assign wk_chk_req = !wk_rs_valid && !redirect && (st_check || ev_hit || ev_beat);
-  assign wk_step_req = !wk_rs_valid && !redirect &&
-                       ((wk_state == ST_STEP) || ((wk_state == ST_BEAT) && wk_redir) ||
-                        ((wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
+  assign wk_step_req = !redirect &&
+                       ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
+                        (!wk_rs_valid && (wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
@@ -770,11 +771,13 @@ module alb_walk_ctx (
           wk_res_size <= chk_size;
           wk_res_span <= chk_size;
           wk_res_perm <= chk_perm;
-        end else begin
+        end else if (wk_final) begin
           wk_res_size <= (wk_s1_bare || (chk_size < wk_s1_size)) ? chk_size : wk_s1_size;
           wk_res_span <= wk_s1_bare ? chk_size : wk_s1_size;
           wk_res_perm <= wk_s1_perm;
           wk_res_perm2 <= chk_perm;
+        end else begin
+          wk_res_perm <= {ALB_PERM_W{1'b0}};
         end
       end else if (chk_sub) begin
         // Translate the next table or the final page through the second stage
@@ -922,7 +925,6 @@ module alb_walk_ctx (
               wk_res_level <= {ALB_LEVEL_W{1'b0}};
               wk_res_addr <= {ALB_PA_W{1'b0}};
               wk_res_ppn <= {ALB_PPN_W{1'b0}};
-              wk_res_perm <= {ALB_PERM_W{1'b0}};
             end
           end else if (ev_amo_done) begin
             wk_state <= ST_RESULT;
@@ -931,7 +933,6 @@ module alb_walk_ctx (
               wk_res_fault <= ALB_FAULT_ACCESS;
               wk_res_ppn   <= {ALB_PPN_W{1'b0}};
               wk_res_size  <= ALB_SIZE_4K;
-              wk_res_perm  <= {ALB_PERM_W{1'b0}};
             end
           end
         end

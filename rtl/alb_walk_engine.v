@@ -953,8 +953,9 @@ module alb_walk_engine (
   assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
                     chk_size : wk_s1_size[chk_idx];
   assign dir_span = (dir_final && !wk_s1_bare[chk_idx]) ? wk_s1_size[chk_idx] : chk_size;
-  assign dir_perm = (dir_fault != ALB_FAULT_NONE) ? {ALB_PERM_W{1'b0}} :
-                    dir_final ? wk_s1_perm[chk_idx] : chk_perm;
+  // A fault found after the first-stage leaf check carries that leaf, so a request that fails
+  // the check still gets its page fault
+  assign dir_perm = dir_final ? wk_s1_perm[chk_idx] : chk_perm;
   assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
   // Arbitrate the result stage, a direct result from the check stage first

@@ -173,9 +173,10 @@ module alb_walk_engine_chk #(
   a_pool_size :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N);
 
-  // A fault carries no translation
+  // A fault carries no page; its perm holds at most the first-stage leaf, which has V set
   a_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    we_pb_res_valid && we_pb_res_fault != 4'd0 |-> we_pb_res_ppn == '0 && we_pb_res_perm == '0);
+    we_pb_res_valid && we_pb_res_fault != 4'd0 |->
+        we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]));
 
 endmodule

@@ -339,10 +339,6 @@ module tb_pending;
       return x;
     end
     r = page_result(q.ctxid, q.va[63:12]);
-    if (r.fault != F_NONE) begin
-      x.fault = r.fault;
-      return x;
-    end
     case (q.acc)
       ACC_R:   ok1 = r.perm[P_R];
       ACC_W_:  ok1 = r.perm[P_W] && r.perm[P_D];
@@ -350,6 +346,11 @@ module tb_pending;
       default: ok1 = 1'b0;
     endcase
     ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[id]);
+    // A walk fault that carries a first-stage leaf goes only to requests passing its check
+    if (r.fault != F_NONE && !(r.perm[P_V] && !ok1)) begin
+      x.fault = r.fault;
+      return x;
+    end
     case (q.acc)
       ACC_R:   ok2 = r.perm2[P_R];
       ACC_W_:  ok2 = r.perm2[P_W] && r.perm2[P_D];

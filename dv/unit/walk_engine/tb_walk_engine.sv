@@ -414,7 +414,9 @@ module walk_env #(
       r.need = ((pr || pw || px) ? F_A : 8'h00) | (pw ? F_D : 8'h00);
       if (c.adue && (((pr || pw || px) && !pte[6]) || (pw && !pte[7]))) begin
         if (amo_err_addr.exists(longint'(addr))) begin
+          // The fault carries the leaf, so a request failing its check still gets a page fault
           r.fault = FAULT_ACCESS;
+          r.perm  = pte[7:0] | r.need;
           return r;
         end
         r.ad_missing = 1;
