@@ -512,7 +512,9 @@ module alb_pending (
   assign c_vmid = (c_s2mode == ALB_S2_BARE) ? {ALB_VMID_W{1'b0}} : c_ctx[ALB_CTX_VMID_HI:ALB_CTX_VMID_LO];
 
   // Match queued faults at the largest leaf of the mode
-  assign c_inv_size = (c_s1mode == ALB_S1_SV39) ? ALB_SIZE_1G : ALB_SIZE_512G;
+  assign c_inv_size = ((c_s1mode == ALB_S1_SV39) ||
+                       ((c_s1mode == ALB_S1_BARE) && (c_s2mode == ALB_S2_SV39X4))) ? ALB_SIZE_1G :
+                                                                                   ALB_SIZE_512G;
 
   // Classify the context
   assign c_disabled = !rg_pb_en;

@@ -54,6 +54,7 @@ module alb_walk_ctx (
     chk_next_addr,
     chk_table,
     chk_sub,
+    chk_dr19,
     chk_resume,
     chk_gpa,
     chk_issue_addr,
@@ -111,6 +112,7 @@ module alb_walk_ctx (
     wk_s2lk_pend,
     wk_upd_perm,
     wk_tbl_perm2,
+    wk_dr19,
     wk_level,
     wk_table,
     wk_addr,
@@ -239,6 +241,7 @@ module alb_walk_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_PPN_W-1:0] chk_table;
   input wire chk_sub;
+  input wire chk_dr19;
   input wire chk_resume;
   input wire [ALB_VA_W-1:0] chk_gpa;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -306,6 +309,7 @@ module alb_walk_ctx (
   output reg wk_s2lk_pend;
   output reg [ALB_PERM_W-1:0] wk_upd_perm;
   output reg [ALB_PERM_W-1:0] wk_tbl_perm2;
+  output reg wk_dr19;
 
   // Walk progress
   output reg [ALB_LEVEL_W-1:0] wk_level;
@@ -343,6 +347,11 @@ module alb_walk_ctx (
   output reg [ALB_WALK_N-1:0] wk_older;
 
   reg wk_err;
+  reg [ALB_PTE_W-1:0] wk_s1_pte;
+  reg [ALB_PA_W-1:0] wk_s1_addr;
+  reg [ALB_PERM_W-1:0] wk_s1_upd;
+  reg [ALB_PPN_W-1:0] wk_s1_gppn;
+  wire dr19_done;
   reg wk_noncanon;
   reg wk_redir;
   reg [ALB_RP_W-1:0] wk_rs_point;
@@ -592,6 +601,29 @@ module alb_walk_ctx (
     end else if (ev_beat || ev_hit) begin
       wk_pte <= wk_arrive_pte;
       wk_err <= wk_arrive_err;
+    end else if (dr19_done) begin
+      wk_pte <= wk_s1_pte;
+    end
+  end
+
+  // Keep the first-stage leaf while its table page is walked again as a write
+  assign dr19_done = wk_dr19 && wk_s2 &&
+                     ((chk_grant && chk_resume && !chk_direct) || (ev_amo_done && amo_ok));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_dr19 <= 1'b0;
+      wk_s1_pte <= {ALB_PTE_W{1'b0}};
+      wk_s1_addr <= {ALB_PA_W{1'b0}};
+      wk_s1_upd <= {ALB_PERM_W{1'b0}};
+      wk_s1_gppn <= {ALB_PPN_W{1'b0}};
+    end else if (start_valid || apply || dr19_done) begin
+      wk_dr19 <= 1'b0;
+    end else if (chk_grant && chk_dr19) begin
+      wk_dr19 <= 1'b1;
+      wk_s1_pte <= wk_arrive_pte;
+      wk_s1_addr <= wk_addr;
+      wk_s1_upd <= chk_perm;
+      wk_s1_gppn <= chk_ppn;
     end
   end
 
@@ -606,7 +638,7 @@ module alb_walk_ctx (
     end else begin
       if (ev_lookup2) begin
         wk_s2lk_pend <= 1'b0;
-      end else if ((chk_grant && chk_sub && chk_fast) || (lk_grant && wk_s2)) begin
+      end else if ((chk_grant && (chk_sub || chk_dr19) && chk_fast) || (lk_grant && wk_s2)) begin
         wk_s2lk_pend <= 1'b1;
       end
       if (redirect && ((wk_state == ST_BEAT) ||
@@ -637,7 +669,7 @@ module alb_walk_ctx (
   assign lk_start_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lk_start_table,
                          vpn_at(wk_va, lk_start_level), 3'b000};
   assign amo_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, wk_res_ppn, {ALB_PAGE_SHIFT{1'b0}}};
-  assign sub_start = (chk_grant && chk_sub) || (lk_grant && wk_s2);
+  assign sub_start = (chk_grant && (chk_sub || chk_dr19)) || (lk_grant && wk_s2);
 
   // Walk-cache links
   alb_walk_links u_links (
@@ -759,6 +791,30 @@ module alb_walk_ctx (
       wk_res_addr  <= wk_addr;
       if (chk_direct) begin
         wk_state <= ST_FREE;
+      end else if (chk_dr19) begin
+        // Walk the table page again as a write to set its second-stage D
+        wk_state <= chk_fast ? ST_LB_WAIT : ST_LOOKUP;
+        wk_s2 <= 1'b1;
+        wk_final <= 1'b0;
+        wk_s1_level <= wk_level;
+        wk_s1_perm <= chk_perm;
+        wk_s1_size <= chk_size;
+        wk_level <= s2top;
+        wk_table <= wk_s2root;
+        if (chk_fast) begin
+          wk_addr <= chk_issue_addr;
+        end
+      end else if (chk_resume && wk_dr19) begin
+        // Make the first-stage update through the refreshed table page
+        wk_state <= ST_AMO;
+        wk_s2 <= 1'b0;
+        wk_level <= wk_s1_level;
+        wk_table <= chk_ppn;
+        wk_addr <= wk_s1_addr;
+        wk_upd_perm <= wk_s1_upd;
+        wk_res_ppn <= wk_s1_gppn;
+        wk_res_s2 <= 1'b0;
+        wk_res_perm <= wk_s1_perm;
       end else if (chk_leaf && chk_update) begin
         wk_state <= ST_AMO;
         wk_upd_perm <= chk_perm;
@@ -901,7 +957,18 @@ module alb_walk_ctx (
           end
         end
         ST_AMO_WAIT: begin
-          if (ev_amo_done && amo_ok && wk_s2 && !wk_final) begin
+          if (ev_amo_done && amo_ok && wk_s2 && wk_dr19) begin
+            // Second-stage D is set; make the first-stage update
+            wk_state <= ST_AMO;
+            wk_s2 <= 1'b0;
+            wk_level <= wk_s1_level;
+            wk_table <= wk_res_ppn;
+            wk_addr <= wk_s1_addr;
+            wk_upd_perm <= wk_s1_upd;
+            wk_res_ppn <= wk_s1_gppn;
+            wk_res_s2 <= 1'b0;
+            wk_res_perm <= wk_s1_perm;
+          end else if (ev_amo_done && amo_ok && wk_s2 && !wk_final) begin
             // Read the first-stage PTE through the updated table page
             wk_state <= ST_STEP;
             wk_s2 <= 1'b0;

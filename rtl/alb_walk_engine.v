@@ -367,6 +367,10 @@ module alb_walk_engine (
   wire chk_lk;
   wire chk_table_read;
   wire chk_upd_bad;
+  wire chk_dr19;
+  wire chk_dr19_bad;
+  wire chk_resume_read;
+  wire [ALB_WALK_N-1:0] wk_dr19;
   wire [ALB_VA_W-1:0] chk_gpa;
   wire chk_gpa_bad;
   wire [ALB_PA_W-1:0] chk_s2_root_addr;
@@ -545,12 +549,13 @@ module alb_walk_engine (
     end
   endfunction
 
-  // INVAL scope against one walk, with VAs matched at the largest leaf of the mode
+  // INVAL scope against one walk, with VAs matched at the largest leaf of the mode, which is
+  // 1 GiB for Sv39 and for a bare first stage over Sv39x4
   function inv_match;
     input [ALB_CTXID_W-1:0] ctxid;
     input [ALB_ASID_W-1:0] asid;
     input [ALB_VMID_W-1:0] vmid;
-    input [ALB_S1MODE_W-1:0] mode;
+    input leaf_1g;
     input [ALB_VA_W-1:0] va;
     input [ALB_SCOPE_W-1:0] inv_scope_in;
     input [ALB_CTXID_W-1:0] inv_ctxid_in;
@@ -560,7 +565,7 @@ module alb_walk_engine (
     reg va_hit;
     begin
       va_hit = (va[ALB_VA_W-1:39] == inv_va_in[ALB_VA_W-1:39]) &&
-               ((mode != ALB_S1_SV39) || (va[38:30] == inv_va_in[38:30]));
+               (!leaf_1g || (va[38:30] == inv_va_in[38:30]));
       case (inv_scope_in)
         ALB_SCOPE_VA: inv_match = (asid == inv_asid_in) && (vmid == inv_vmid_in) && va_hit;
         ALB_SCOPE_ASID: inv_match = (asid == inv_asid_in) && (vmid == inv_vmid_in);
@@ -587,7 +592,7 @@ module alb_walk_engine (
       pb_we_start_ctxid,
       pb_we_start_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO],
       start_vmid,
-      start_mode,
+      (start_mode == ALB_S1_SV39) || (start_bare && (start_s2mode == ALB_S2_SV39X4)),
       pb_we_start_va,
       cq_inv_scope,
       cq_inv_ctxid,
@@ -607,7 +612,7 @@ module alb_walk_engine (
           wk_ctxid[g],
           wk_asid[g],
           wk_vmid[g],
-          wk_mode[g],
+          (wk_mode[g] == ALB_S1_SV39) || (wk_s1_bare[g] && (wk_s2mode[g] == ALB_S2_SV39X4)),
           wk_va[g],
           cq_inv_scope,
           cq_inv_ctxid,
@@ -671,6 +676,7 @@ module alb_walk_engine (
           .chk_next_addr (chk_next_addr),
           .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
           .chk_sub       (chk_sub),
+          .chk_dr19      (chk_dr19),
           .chk_resume    (chk_resume),
           .chk_gpa       (chk_gpa),
           .chk_issue_addr(chk_issue_addr),
@@ -728,6 +734,7 @@ module alb_walk_engine (
           .wk_s2lk_pend  (wk_s2lk_pend[g]),
           .wk_upd_perm   (wk_upd_perm[g]),
           .wk_tbl_perm2  (wk_tbl_perm2[g]),
+          .wk_dr19       (wk_dr19[g]),
           .wk_level      (wk_level[g]),
           .wk_table      (wk_table[g]),
           .wk_addr       (wk_addr[g]),
@@ -793,7 +800,7 @@ module alb_walk_engine (
   assign chk_nested = (wk_s2mode[chk_idx] != ALB_S2_BARE);
   assign chk_table_read = chk_s2 && !chk_final;
   assign chk_va = chk_s2 ? wk_gpa[chk_idx] : wk_va[chk_idx];
-  assign chk_acc = chk_table_read ? 3'b001 : wk_acc[chk_idx];
+  assign chk_acc = !chk_table_read ? wk_acc[chk_idx] : wk_dr19[chk_idx] ? 3'b011 : 3'b001;
 
   alb_radix_step u_step (
       .rs_pte       (chk_pte),
@@ -824,7 +831,8 @@ module alb_walk_engine (
   // Start a sub-walk for the next first-stage table or the final page
   assign chk_sub = chk_fire && !chk_s2 && chk_nested &&
                    (chk_next || (chk_leaf && !chk_update && chk_pass));
-  assign chk_gpa = chk_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
+  assign chk_gpa = chk_dr19 ? wk_gpa[chk_idx] :
+                   chk_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
                               {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_ppn, {ALB_PAGE_SHIFT{1'b0}}};
   assign chk_gpa_bad = chk_sub && !gpa_fits(chk_gpa, wk_s2mode[chk_idx]);
   assign chk_s2_root_addr = s2_pte_addr(wk_s2root[chk_idx], chk_gpa, s2_top_of(wk_s2mode[chk_idx]),
@@ -835,20 +843,30 @@ module alb_walk_engine (
                        (!wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] ||
                         (!wk_tbl_perm2[chk_idx][ALB_PTE_D] && !wk_s2adue[chk_idx]));
 
-  // Resume the first stage at the translated table page
+  // Walk the table page again as a write when its second-stage D is clear and may be set
+  assign chk_dr19 = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
+                    wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] && !wk_tbl_perm2[chk_idx][ALB_PTE_D] &&
+                    wk_s2adue[chk_idx];
+
+  // Resume the first stage at the translated table page, or make the first-stage update
   assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
+  assign chk_resume_read = chk_resume && !wk_dr19[chk_idx];
+  assign chk_dr19_bad = chk_resume && wk_dr19[chk_idx] &&
+                        !(chk_perm[ALB_PTE_WRITE] && chk_perm[ALB_PTE_D]);
 
   // Issue the next read from the check stage, which holds the R-to-AR budget across stages
-  assign chk_issue = chk_next || chk_sub || chk_resume;
-  assign chk_cont = (chk_leaf && chk_update && !chk_upd_bad) || (chk_issue && !chk_gpa_bad);
+  assign chk_issue = chk_next || chk_sub || chk_dr19 || chk_resume_read;
+  assign chk_cont = (chk_leaf && chk_update && !chk_upd_bad) || (chk_issue && !chk_gpa_bad) ||
+                    (chk_resume && !chk_dr19_bad);
   assign chk_direct = chk_fire && !chk_cont;
   assign chk_fast = chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready;
-  assign chk_lk = chk_fast && chk_sub;
-  assign chk_issue_addr = chk_sub ? chk_s2_root_addr :
+  assign chk_lk = chk_fast && (chk_sub || chk_dr19);
+  assign chk_issue_addr = (chk_sub || chk_dr19) ? chk_s2_root_addr :
                           chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
                           chk_next_addr;
   assign chk_point = (chk_s2 && chk_final) ? ALB_RP_S2 :
                      chk_s2 ? level_point(wk_s1_level[chk_idx]) :
+                     chk_dr19 ? level_point(wk_level[chk_idx]) :
                      (chk_sub && !chk_next) ? ALB_RP_S2 : level_point(chk_next_level);
 
   // Arbitrate line-buffer requests, the step just checked first
@@ -948,14 +966,14 @@ module alb_walk_engine (
 
   // Form a direct result; the final second-stage leaf merges with the saved first-stage leaf
   assign dir_wide = chk_gpa_bad || chk_upd_bad;
-  assign dir_fault = dir_wide ? ALB_FAULT_GUEST_PAGE : chk_fault;
+  assign dir_fault = (dir_wide || chk_dr19_bad) ? ALB_FAULT_GUEST_PAGE : chk_fault;
   assign dir_final = chk_s2 && chk_final;
   assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
                     chk_size : wk_s1_size[chk_idx];
   assign dir_span = (dir_final && !wk_s1_bare[chk_idx]) ? wk_s1_size[chk_idx] : chk_size;
   // A fault found after the first-stage leaf check carries that leaf, so a request that fails
   // the check still gets its page fault
-  assign dir_perm = dir_final ? wk_s1_perm[chk_idx] : chk_perm;
+  assign dir_perm = (dir_final || wk_dr19[chk_idx]) ? wk_s1_perm[chk_idx] : chk_perm;
   assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
   // Arbitrate the result stage, a direct result from the check stage first
@@ -994,7 +1012,7 @@ module alb_walk_engine (
       out_walk_q  <= chk_idx;
       out_kind_q  <= KIND_DONE;
       out_fault_q <= dir_fault;
-      out_ppn_q   <= dir_wide ? {ALB_PPN_W{1'b0}} : chk_ppn;
+      out_ppn_q   <= (dir_fault != ALB_FAULT_NONE) ? {ALB_PPN_W{1'b0}} : chk_ppn;
       out_size_q  <= dir_size;
       out_perm_q  <= dir_perm;
       out_level_q <= dir_wide ? {ALB_LEVEL_W{1'b0}} : wk_level[chk_idx];
@@ -1003,7 +1021,8 @@ module alb_walk_engine (
       out_s2_q    <= chk_s2 || dir_wide;
       out_gpa_q   <= chk_gpa_bad ? chk_gpa[ALB_GPA_W-1:0] :
                      (chk_s2 || chk_upd_bad) ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
-      out_addr_q  <= (chk_fault != ALB_FAULT_NONE) ? wk_addr[chk_idx] : {ALB_PA_W{1'b0}};
+      out_addr_q  <= ((chk_fault != ALB_FAULT_NONE) || chk_dr19_bad) ? wk_addr[chk_idx] :
+                                                                        {ALB_PA_W{1'b0}};
     end else if (out_fire) begin
       out_res_q   <= wk_send[out_idx];
       out_rel_q   <= 1'b1;
