@@ -27,6 +27,7 @@ module walk_env #(
   localparam logic [7:0] F_RWX = F_V | F_R | F_W | F_X | F_A | F_D;
   localparam logic [3:0] FAULT_NONE = 4'd0;
   localparam logic [3:0] FAULT_PAGE = 4'd1;
+  localparam logic [3:0] FAULT_GUEST = 4'd2;
   localparam logic [3:0] FAULT_ACCESS = 4'd3;
   localparam logic [55:0] CTX_BASE = 56'h80_0000_0000;
 
@@ -38,6 +39,9 @@ module walk_env #(
     logic [43:0] root;
     logic        adue;
     logic        umode;
+    logic [1:0]  s2mode;
+    logic [43:0] s2root;
+    logic        s2adue;
   } ctx_t;
 
   typedef struct {
@@ -48,6 +52,10 @@ module walk_env #(
     logic [2:0]  level;
     bit          ad_missing;
     logic [7:0]  need;
+    logic [2:0]  span;
+    logic [7:0]  perm2;
+    bit          s2;
+    logic [58:0] gpa;
   } ref_t;
 
   typedef struct {
@@ -89,6 +97,8 @@ module walk_env #(
   logic [7:0] we_pb_res_perm;
   logic [7:0] we_pb_res_perm2;
   logic [58:0] we_pb_res_gpa;
+  logic we_pb_res_s2;
+  logic [55:0] we_pb_res_addr;
   logic [2:0] we_pb_res_level;
   logic we_lb_req_valid;
   logic [3:0] we_lb_req_walk;
@@ -196,6 +206,8 @@ module walk_env #(
       .we_pb_res_perm2(we_pb_res_perm2),
       .we_pb_res_gpa(we_pb_res_gpa),
       .we_pb_res_level(we_pb_res_level),
+      .we_pb_res_s2(we_pb_res_s2),
+      .we_pb_res_addr(we_pb_res_addr),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
@@ -362,6 +374,9 @@ module walk_env #(
     b[23:8] = c.asid;
     b[37:24] = c.vmid;
     b[81:38] = c.root;
+    b[5:4] = c.s2mode;
+    b[7] = c.s2adue;
+    b[125:82] = c.s2root;
     b[126] = c.umode;
     return b;
   endfunction
@@ -383,7 +398,11 @@ module walk_env #(
         perm: 0,
         level: 3'(top),
         ad_missing: 0,
-        need: 0
+        need: 0,
+        span: 0,
+        perm2: 8'hff,
+        s2: 0,
+        gpa: 0
     };
     for (int b = sign_bit + 1; b < 64; b++) begin
       if (va[b] != va[sign_bit]) return r;
@@ -433,6 +452,190 @@ module walk_env #(
         r.ppn = (ppn & ~((44'd1 << (9 * level)) - 1)) | 44'(va[12+:36] & ((36'd1 << (9 * level)) - 1));
         r.size = 3'(level + 1);
       end
+      return r;
+    end
+    return r;
+  endfunction
+
+
+  // Second stage: guest table pages sit at a fixed offset in physical memory
+  localparam logic [43:0] GUEST_OFS = 44'h100_0000;
+
+  function automatic int s2_top(input logic [1:0] s2mode);
+    return (s2mode == 2'd1) ? 2 : (s2mode == 2'd2) ? 3 : 4;
+  endfunction
+
+  function automatic logic [55:0] s2_pte_addr(input logic [43:0] table_ppn, input logic [63:0] gpa,
+                                              input int level, input bit root);
+    logic [10:0] index;
+    index = root ? 11'(gpa[12+9*level+:11]) : {2'b00, gpa[12+9*level+:9]};
+    return 56'({table_ppn, 12'h000}) + 56'(index) * 8;
+  endfunction
+
+  // Map one guest-physical page at a level of the second stage
+  function automatic logic [55:0] s2_map(input ctx_t c, input logic [63:0] gpa, input int leaf_level,
+                                         input logic [63:0] leaf);
+    logic [43:0] table_ppn = c.s2root;
+    logic [63:0] pte;
+    int top = s2_top(c.s2mode);
+    for (int level = top; level > leaf_level; level--) begin
+      pte = mem_rd(s2_pte_addr(table_ppn, gpa, level, level == top));
+      if (!(pte[0] && pte[3:1] == 3'b000)) begin
+        pte = make_pte(new_page(), F_V);
+        mem_wr(s2_pte_addr(table_ppn, gpa, level, level == top), pte);
+      end
+      table_ppn = pte[53:10];
+    end
+    mem_wr(s2_pte_addr(table_ppn, gpa, leaf_level, leaf_level == top), leaf);
+    return s2_pte_addr(table_ppn, gpa, leaf_level, leaf_level == top);
+  endfunction
+
+  // Guest table page, mapped for reads by the second stage
+  function automatic logic [43:0] new_guest_page(input ctx_t c);
+    logic [43:0] gp = new_page();
+    void'(s2_map(c, {8'h00, gp, 12'h000}, 0, make_pte(gp + GUEST_OFS, F_RWX | F_U)));
+    return gp;
+  endfunction
+
+  function automatic ctx_t new_nested_ctx(input logic [15:0] ctxid, input logic [2:0] mode,
+                                          input logic [1:0] s2mode, input bit adue);
+    ctx_t c = new_ctx(ctxid, mode, adue, 1'b1);
+    c.s2mode = s2mode;
+    c.s2adue = adue;
+    next_page = (next_page + 4) & ~longint'(3);
+    c.s2root = 44'(next_page);
+    next_page += 4;
+    if (mode != 0) c.root = new_guest_page(c);
+    return c;
+  endfunction
+
+  // First-stage path in guest memory; returns the physical address of the leaf PTE
+  function automatic logic [55:0] nmap(input ctx_t c, input logic [63:0] va, input int leaf_level,
+                                       input logic [63:0] leaf);
+    logic [43:0] table_ppn = c.root;
+    logic [63:0] pte;
+    for (int level = top_level(c.mode); level > leaf_level; level--) begin
+      pte = mem_rd(pte_addr(table_ppn + GUEST_OFS, va, level));
+      if (!(pte[0] && pte[3:1] == 3'b000)) begin
+        pte = make_pte(new_guest_page(c), F_V);
+        mem_wr(pte_addr(table_ppn + GUEST_OFS, va, level), pte);
+      end
+      table_ppn = pte[53:10];
+    end
+    mem_wr(pte_addr(table_ppn + GUEST_OFS, va, leaf_level), leaf);
+    return pte_addr(table_ppn + GUEST_OFS, va, leaf_level);
+  endfunction
+
+  // Second-stage walk of a GPA from the behaviour rules; table reads need R, U and A
+  function automatic bit s2_walk(input ctx_t c, input logic [63:0] gpa, input bit table_read,
+                                 output logic [43:0] pa_ppn, output logic [2:0] size,
+                                 output logic [7:0] perm, output int fault_level);
+    logic [43:0] table_ppn = c.s2root;
+    int top = s2_top(c.s2mode);
+    int width = (c.s2mode == 2'd1) ? 41 : (c.s2mode == 2'd2) ? 50 : 59;
+    logic [63:0] pte;
+    logic [43:0] ppn;
+    fault_level = 0;
+    if ((gpa >> width) != 0) return 0;
+    for (int level = top; level >= 0; level--) begin
+      fault_level = level;
+      pte = mem_rd(s2_pte_addr(table_ppn, gpa, level, level == top));
+      ppn = pte[53:10];
+      if (!pte[0] || pte[60:54] != 0 || pte[62:61] != 0) return 0;
+      if (pte[3:1] == 3'b000) begin
+        if (pte[7] || pte[6] || pte[4] || pte[63] || level == 0) return 0;
+        table_ppn = ppn;
+        continue;
+      end
+      if (pte[2] && !pte[1]) return 0;
+      if (level == 4 || pte[63]) return 0;
+      if (level > 0 && (ppn & ((44'd1 << (9 * level)) - 1)) != 0) return 0;
+      if (table_read && !(pte[1] && pte[4] && (pte[6] || c.s2adue))) return 0;
+      perm = pte[7:0] | ((c.s2adue && table_read) ? F_A : 8'h00);
+      pa_ppn = (ppn & ~((44'd1 << (9 * level)) - 1)) | 44'(gpa[12+:36] & ((36'd1 << (9 * level)) - 1));
+      size = (level == 0) ? 3'd0 : 3'(level + 1);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Nested reference walk, tables with A and D set and every access passing the first stage
+  function automatic ref_t nref_walk(input ctx_t c, input logic [63:0] va, input logic [2:0] acc);
+    ref_t r;
+    logic [43:0] table_ppn = c.root;
+    logic [43:0] pa_ppn;
+    logic [2:0] s2size;
+    logic [7:0] s2perm;
+    logic [63:0] gpa;
+    logic [63:0] pte;
+    logic [43:0] ppn;
+    int flevel;
+    r = '{
+        fault: FAULT_GUEST,
+        ppn: 0,
+        size: 0,
+        perm: 0,
+        level: 0,
+        ad_missing: 0,
+        need: 0,
+        span: 0,
+        perm2: 8'hff,
+        s2: 1,
+        gpa: 0
+    };
+    if (c.mode == 0) begin
+      r.perm = {1'b1, 1'b1, 1'b0, c.umode, 4'b1111};
+      r.gpa  = {va[58:12], 12'h000};
+      if (!s2_walk(c, {va[63:12], 12'h000}, 0, pa_ppn, s2size, s2perm, flevel)) begin
+        r.level = 3'(flevel);
+        r.perm = ((va >> ((c.s2mode == 2'd1) ? 41 : (c.s2mode == 2'd2) ? 50 : 59)) != 0) ? 8'h00 : r.perm;
+        return r;
+      end
+      r.fault = FAULT_NONE;
+      r.s2 = 0;
+      r.ppn = pa_ppn;
+      r.size = s2size;
+      r.span = s2size;
+      r.perm2 = s2perm;
+      return r;
+    end
+    for (int level = top_level(c.mode); level >= 0; level--) begin
+      gpa = {8'h00, table_ppn, vpn(va, level), 3'b000};
+      r.fault = FAULT_GUEST;
+      r.s2 = 1;
+      r.gpa = gpa[58:0];
+      if (!s2_walk(c, gpa, 1, pa_ppn, s2size, s2perm, flevel)) begin
+        r.level = 3'(flevel);
+        return r;
+      end
+      pte = mem_rd({pa_ppn, gpa[11:0]});
+      ppn = pte[53:10];
+      r.s2 = 0;
+      r.gpa = 0;
+      r.level = 3'(level);
+      r.fault = FAULT_PAGE;
+      if (!pte[0]) return r;
+      if (pte[3:1] == 3'b000) begin
+        table_ppn = ppn;
+        continue;
+      end
+      r.perm = pte[7:0];
+      r.span = (level == 0) ? 3'd0 : 3'(level + 1);
+      ppn = (ppn & ~((44'd1 << (9 * level)) - 1)) | 44'(va[12+:36] & ((36'd1 << (9 * level)) - 1));
+      gpa = {8'h00, ppn, 12'h000};
+      r.fault = FAULT_GUEST;
+      r.s2 = 1;
+      r.gpa = gpa[58:0];
+      if (!s2_walk(c, gpa, 0, pa_ppn, s2size, s2perm, flevel)) begin
+        r.level = 3'(flevel);
+        return r;
+      end
+      r.fault = FAULT_NONE;
+      r.s2 = 0;
+      r.gpa = 0;
+      r.ppn = pa_ppn;
+      r.size = (s2size < r.span) ? s2size : r.span;
+      r.perm2 = s2perm;
       return r;
     end
     return r;
@@ -575,7 +778,11 @@ module walk_env #(
 
   // Walk-cache model: hits at the level chosen for the walk, fills checked against the links
   logic lk1_valid;
+  logic lk1_stage;
   logic [3:0] lk1_walk;
+  int s2_lookups;
+  int gt_fills;
+  int nested_by_fault[16];
   logic fl1_valid;
   logic [3:0] fl1_walk;
   logic [2:0] fl1_level;
@@ -598,7 +805,17 @@ module walk_env #(
     end else begin
       lk1_valid <= we_wc_lk_valid;
       lk1_walk  <= we_wc_lk_walk;
-      if (we_wc_lk_valid) begin
+      lk1_stage <= we_wc_lk_stage;
+      if (we_wc_lk_valid && w_ctx[int'(we_wc_lk_walk)].s2mode != 0) begin
+        automatic int w = int'(we_wc_lk_walk);
+        check(
+            we_wc_lk_vmid == w_ctx[w].vmid && we_wc_lk_s2root == w_ctx[w].s2root &&
+              (we_wc_lk_stage ? (we_wc_lk_mode == {1'b0, w_ctx[w].s2mode}) :
+                                (we_wc_lk_mode == w_ctx[w].mode && we_wc_lk_addr == w_va[w] &&
+                                 we_wc_lk_asid == w_ctx[w].asid && !we_wc_lk_gt_ok)),
+            "nested walk-cache lookup tags");
+        if (we_wc_lk_stage) s2_lookups++;
+      end else if (we_wc_lk_valid) begin
         automatic int w = int'(we_wc_lk_walk);
         check(
             we_wc_lk_stage == 0 && we_wc_lk_mode == w_ctx[w].mode &&
@@ -612,7 +829,14 @@ module walk_env #(
       // Answer the lookup of two cycles ago
       wc_we_lk_valid <= lk1_valid;
       wc_we_lk_walk  <= lk1_walk;
-      if (lk1_valid) begin
+      if (lk1_valid && (lk1_stage || w_ctx[int'(lk1_walk)].s2mode != 0)) begin
+        // Nested walks miss in this model
+        wc_we_lk_hit <= 1'b0;
+        if (!lk1_stage) begin
+          for (int l = 0; l < 5; l++) w_par_kind[int'(lk1_walk)][l] = 0;
+          w_dropped[int'(lk1_walk)] = 1;
+        end
+      end else if (lk1_valid) begin
         automatic int w = int'(lk1_walk);
         automatic int hl = w_hit_level[w];
         automatic logic [55:0] addr;
@@ -647,7 +871,14 @@ module walk_env #(
       fl1_valid <= we_wc_fill_valid;
       fl1_walk  <= we_wc_fill_walk;
       fl1_level <= we_wc_fill_level;
-      if (we_wc_fill_valid) begin
+      if (we_wc_fill_valid && w_ctx[int'(we_wc_fill_walk)].s2mode != 0) begin
+        automatic int w = int'(we_wc_fill_walk);
+        check(we_wc_fill_stage == we_wc_fill_part[2] && we_wc_fill_vmid == w_ctx[w].vmid &&
+              we_wc_fill_s2root == w_ctx[w].s2root && (we_wc_fill_stage || we_wc_fill_gt_v),
+              "nested fill tags and guest-table link");
+        w_fills_out[w]++;
+        if (we_wc_fill_part == 3'd7) gt_fills++;
+      end else if (we_wc_fill_valid) begin
         automatic int w = int'(we_wc_fill_walk);
         automatic int l = int'(we_wc_fill_level) + 1;
         automatic logic [55:0] addr = path_addr(w_ctx[w], w_va[w], l);
@@ -801,6 +1032,20 @@ module walk_env #(
         w_last_kind[w] = we_pb_res_kind;
         if (w_expect_redo[w]) begin
           check(we_pb_res_kind == 1'b1, $sformatf("walk %0d answers REDO", w));
+        end else if (w_ctx[w].s2mode != 0) begin
+          automatic ref_t r = nref_walk(w_ctx[w], w_va[w], w_acc[w]);
+          nested_by_fault[r.fault]++;
+          check(we_pb_res_kind == 1'b0 && we_pb_res_fault == r.fault && we_pb_res_ppn == r.ppn &&
+                  (r.fault != FAULT_NONE || (we_pb_res_size == r.size && we_pb_res_span == r.span &&
+                                             we_pb_res_perm2 == r.perm2)) &&
+                  we_pb_res_perm == r.perm &&
+                  (r.fault == FAULT_NONE || (we_pb_res_level == r.level && we_pb_res_s2 == r.s2 &&
+                                             we_pb_res_gpa == (r.s2 ? r.gpa : 59'd0))),
+                $sformatf(
+                "nested walk %0d va %h: fault %0d ppn %h size %0d span %0d perm %h perm2 %h level %0d s2 %0d gpa %h, expected %0d %h %0d %0d %h %h %0d %0d %h",
+                w, w_va[w], we_pb_res_fault, we_pb_res_ppn, we_pb_res_size, we_pb_res_span,
+                we_pb_res_perm, we_pb_res_perm2, we_pb_res_level, we_pb_res_s2, we_pb_res_gpa,
+                r.fault, r.ppn, r.size, r.span, r.perm, r.perm2, r.level, r.s2, r.gpa));
         end else begin
           automatic ref_t r = ref_walk(w_ctx[w], w_va[w], w_acc[w]);
           // Another walk may set A or D after this walk read the leaf
@@ -946,6 +1191,9 @@ module walk_env #(
     c.root  = new_page();
     c.adue  = adue;
     c.umode = umode;
+    c.s2mode = 2'd0;
+    c.s2root = '0;
+    c.s2adue = 1'b0;
     return c;
   endfunction
 
@@ -1384,6 +1632,54 @@ module walk_env #(
     check(real'(t1 - t0) / real'(total_results - first) <= 8.0, "one walk per 8 cycles or better");
   endtask
 
+  // Nested walks under every second-stage mode, with second-stage faults and the GPA width
+  task automatic test_nested();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] slot;
+    logic [63:0] pte;
+    int w;
+    $display("[%0t] test: nested walks", $time);
+    lb_hit_pct  = 50;
+    lb_wait_pct = 50;
+    lb_wait_max = 30;
+    s2_lookups = 0;
+    gt_fills = 0;
+    for (int s2 = 1; s2 <= 3; s2++) begin
+      for (int mode = 0; mode <= 3; mode++) begin
+        for (int k = 0; k < 4; k++) begin
+          c = new_nested_ctx(16'(500 + s2 * 16 + mode * 4 + k), 3'(mode), 2'(s2), 1'b1);
+          if (mode == 0) begin
+            va = {$urandom(), $urandom()} & ((64'd1 << ((s2 == 1) ? 41 : (s2 == 2) ? 50 : 56)) - 1);
+            if (k == 3) va[62] = 1'b1;
+            va[11:0] = 0;
+            if (k < 3) void'(s2_map(c, va, k, make_pte(44'h20_0000 << (9 * k), F_RWX | F_U)));
+          end else begin
+            va = canon(3'(mode), {$urandom(), $urandom()});
+            slot = nmap(c, va, k % 2, leaf_pte(k % 2, F_RWX | F_U));
+            pte = mem_rd(slot);
+            // Final page: mapped by a 4 KiB leaf, left unmapped, or beyond the GPA width
+            if (k == 2 && s2 == 1) mem_wr(slot, pte | (64'h1 << 40));
+            else if (k != 3) void'(s2_map(c, {8'h00, pte[53:10], 12'h000}, 0,
+                                        make_pte(44'h30_0000 + 44'(k), F_RWX | F_U)));
+            if (k == 3 && mode == 3) begin
+              // Invalid second-stage leaf for the level-1 guest table page
+              logic [63:0] gpa = {8'h00, mem_rd(pte_addr(c.root + GUEST_OFS, va, 4)) >> 10 << 12};
+              void'(s2_map(c, gpa, 0, 64'd0));
+            end
+          end
+          start_walk(c, va, 2'($urandom_range(2)), -1, w);
+        end
+      end
+    end
+    wait_idle(20000, "nested walks");
+    $display("[%0t] nested walks: %0d translations, %0d page faults, %0d guest-page faults", $time,
+             nested_by_fault[0], nested_by_fault[1], nested_by_fault[2]);
+    check(nested_by_fault[0] > 0 && nested_by_fault[2] > 0, "nested walks translate and fault");
+    check(s2_lookups > 0 && gt_fills > 0, $sformatf("second-stage lookups (%0d) and guest-table fills (%0d)",
+                                                    s2_lookups, gt_fills));
+  endtask
+
   // Pool exhaustion replays the youngest walk
   task automatic test_pool();
     ctx_t c;
@@ -1474,6 +1770,7 @@ module walk_env #(
       test_inval_timing();
       test_replay_snoop();
       test_random(600);
+      test_nested();
       test_throughput(400, 100);
     end
     repeat (10) @(negedge clk);
