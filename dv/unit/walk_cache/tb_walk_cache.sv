@@ -915,6 +915,60 @@ module tb_walk_cache;
     idle(2);
   endtask
 
+  // A second-stage snoop cascades through the guest-table translation to first-stage entries
+  task automatic test_gt_cascade();
+    key_t k;
+    key_t g;
+    int p3, p2, p1, p0, t, s3, s2;
+    lk_rsp_t r;
+    $display("test: cascade from a second-stage pointer through a guest-table link");
+    reset_all();
+    g = s2_key(ALB_S2_SV48X4, 14'h9, 44'h990, va_of(5, 6, 7, 8));
+    fill(mk_fill(3, 4, 3, g, 44'h700, 50'h5000, 0, 0, 0, 0));
+    idle(2);
+    p3 = find_line(50'h5000);
+    fill(mk_fill(3, 4, 2, g, 44'h701, 50'h5001, 1, p3, 0, 0));
+    idle(2);
+    p2 = find_line(50'h5001);
+    fill(mk_fill(3, 5, 1, g, 44'h702, 50'h5002, 1, p2, 0, 0));
+    idle(2);
+    p1 = find_line(50'h5002);
+    fill(mk_fill(3, 6, 0, g, 44'h703, 50'h5003, 1, p1, 0, 0));
+    idle(2);
+    p0 = find_line(50'h5003);
+    fill(mk_fill(3, 7, 0, g, 44'h704, 50'h5004, 1, p0, 0, 0));
+    idle(2);
+    t = find_line(50'h5004);
+    k = ctx_key(ALB_S1_SV48, 16'h33, 14'h9, 44'h5_0000, ALB_S2_SV48X4, 44'h990, va_of(1, 2, 3, 4));
+    fill(mk_fill(3, 0, 3, k, 44'h710, 50'h6000, 0, 0, 1, t));
+    idle(2);
+    s3 = find_line(50'h6000);
+    fill(mk_fill(3, 1, 2, k, 44'h711, 50'h6001, 1, s3, 1, t));
+    idle(2);
+    s2 = find_line(50'h6001);
+    check(m_valid[t] && m_valid[s3] && m_valid[s2], "model: guest-table and linked first-stage entries");
+    r = peek_lookup(g, 1);
+    check(r.hit && r.gt && r.ppn == 44'h704, "model: guest-table hit");
+    lookup(g, 1, 4);
+    lookup(g, 0, 4);
+    lookup(k, 0, 4);
+    idle(4);
+    release_walk(3);
+    release_walk(4);
+    idle(2);
+    do_snoop(50'h5002);
+    idle(8);
+    check(m_valid[p3] && m_valid[p2] && !m_valid[p1] && !m_valid[p0] && !m_valid[t] && !m_valid[s3] &&
+          !m_valid[s2], "model: cascade reaches the first stage through the guest-table link");
+    r = peek_lookup(k, 0);
+    check(!r.hit, "model: first-stage lookup misses after the cascade");
+    lookup(k, 0, 5);
+    lookup(g, 1, 5);
+    idle(4);
+    release_walk(5);
+    idle(2);
+  endtask
+
   task automatic test_scopes();
     key_t k1;
     key_t k2;
@@ -1318,6 +1372,7 @@ module tb_walk_cache;
     test_pin_burst();
     test_reset();
     test_dup_and_fence();
+    test_gt_cascade();
     test_replay();
     test_random(ops);
     $display("walk_cache: %0d checks passed, %0d failed", checks_passed, checks_failed);
