@@ -41,10 +41,11 @@ Units
      - 256 entries in 8 partitions of 4 sets by 8 ways, parallel lookup of
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
-     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_radix_step``,
-       ``alb_walk_record``
-     - 16 walk contexts, one shared step pipeline, PTE checks, walk-cache
-       fills, A/D update, record of consumed lines and replay
+     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_links``,
+       ``alb_radix_step``, ``alb_walk_record``
+     - 16 walk contexts with second-stage sub-walks, one shared step
+       pipeline, PTE checks of both stages, walk-cache fills and links,
+       A/D update, record of consumed lines and replay
    * - Table-line buffer
      - ``alb_line_buf``
      - 32 lines of 64 bytes, one fill per line, critical-beat delivery,
@@ -136,6 +137,34 @@ size, span, first-stage and second-stage leaf bits). A REDO result sends every
 attached request back to the dispatch queue. Each attached request then gets
 its own check of access type, privilege, A and D against the leaf bits.
 
+A fault that the walk finds after its first-stage leaf was checked (in the
+final second-stage walk, on an AtomicCompare, or on the width of the final
+GPA) is sent with the first-stage leaf bits in ``perm``, whose ``V`` is set.
+Every other fault has ``perm`` zero. The pending buffer gives the walk fault
+only to requests that pass the first-stage check, and a page fault to the
+others, because the first-stage check comes first.
+
+The fields for the fault record are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Value on a fault
+   * - ``we_pb_res_level``
+     - Level of the PTE that failed, in the stage that failed, or 0 for a
+       GPA outside the second-stage width
+   * - ``we_pb_res_s2``
+     - The fault was found in a second-stage walk
+   * - ``we_pb_res_gpa``
+     - With ``we_pb_res_s2`` set, the GPA being translated: the first-stage
+       PTE address during a table fetch, the final page with bits 11:0 zero
+       otherwise
+   * - ``we_pb_res_addr``
+     - Physical address of the PTE that failed its check or whose read or
+       AtomicCompare failed, or 0
+
 Walk engine to walk cache
 -------------------------
 
@@ -193,8 +222,7 @@ context lookup leaves in the next cycle. Two registers carry the entry while
 its lookup is in flight, and a HIT answer goes into a 4-slot context buffer.
 At the head of that buffer dispatch decides in one cycle: the disabled fault
 while ``CTRL.EN`` is clear, an answer at once for a context with both stages
-bare, a context fault for a second stage or the hashed mode (not built in
-this release), a join when the context ID and page match one of the 16 walk
+bare, a context fault for the hashed mode (not built in this release), a join when the context ID and page match one of the 16 walk
 copies, or a new walk in the lowest free walk context.
 
 A result updates every entry attached to its walk in the cycle it arrives.
@@ -255,6 +283,73 @@ earliest matching point. The record holds 256 slots: 16 fixed slots for the
 context lines, one per walk, and a shared pool of 240. A snoop line is
 registered, compared with every slot in the next cycle and reduced per walk
 to its earliest restart point in the cycle after.
+
+Nested walks
+------------
+
+Under a second stage, each walk context runs second-stage sub-walks between
+its first-stage steps. A sub-walk translates one guest-physical address: the
+address of the next first-stage PTE (a table fetch) or the final page. The
+context holds the GPA, the first-stage level to resume, and for the final
+sub-walk the first-stage leaf bits and size. A bare first stage starts with
+the final sub-walk, the VA being the GPA, and a VA beyond the second-stage
+width gets a guest-page fault at once.
+
+A sub-walk usually starts in the check stage, when a first-stage pointer or a
+first-stage leaf that some attached request passes is checked. In that cycle
+the check stage sends the second-stage lookup, which takes the lookup port
+ahead of a start, and also the read of the second-stage root PTE, so a change
+of stage keeps the 3-cycle budget from R beat to AR. The lookup answers two
+cycles later:
+
+* A guest-table hit (allowed for table fetches only) ends the sub-walk, and
+  the first-stage PTE is read at the hit's page.
+* A pointer hit moves the sub-walk below the deepest hit.
+* A miss lets the root read go on.
+
+After a hit, the root read is dropped. Its line-buffer answer is still taken
+if it is due, and a walk told WAIT issues the deeper read at once, which
+replaces its wait in the line buffer. A sub-walk that starts after the
+first-stage lookup, after an AtomicCompare or after a restart sends its
+lookup and root read in the same cycle through the arbiters.
+
+Second-stage PTEs get the first-stage checks, with a guest-page fault in place
+of a page fault and ``U`` required. The leaf of a guest table page must also
+have ``R``, and ``A`` set or set by update. A GPA outside the second-stage
+width faults before it is read. The leaf of a table fetch resumes the first
+stage at the translated page in the same cycle, and the leaf of the final
+page ends the walk with both leaves: ``size`` is the smaller of the two leaf
+sizes, ``span`` the first-stage size (the second-stage size for a bare first
+stage) and ``perm2`` the second-stage leaf bits.
+
+A/D updates are made in the order the specification gives. The first-stage
+leaf is updated before the final sub-walk, and a second-stage leaf of either
+kind is updated where it is checked. A first-stage update needs ``W`` and
+``D`` in the second-stage leaf of its table page, whose bits the walk keeps.
+With ``D`` clear and ``S2ADUE`` set, the walk saves the first-stage PTE,
+walks the table page again as a write without the guest-table partition, sets
+its ``D`` by AtomicCompare when the PTE still needs it, and then makes the
+first-stage update. The guest-table entry is refreshed by that walk when no
+update is needed. After an update it keeps ``D`` clear until the next such
+walk, which costs time but not correctness.
+
+The walk cache is filled from both stages. A second-stage pointer from level
+4 or 3 fills the shared partition with its depth in the tag, and the leaf of
+a guest table page fills the guest-table partition with the 4 KiB physical
+page, the leaf bits and size, linked to the pointer above it. A first-stage
+entry under a second stage also carries the guest-table link of the table it
+was read from. The link comes from the walk's copy, or from a guest-table fill
+answered in the cycle of the check or of the fill, and without it the fill is
+dropped. ``alb_walk_links`` keeps the links of both stages and clears the
+second-stage links at each sub-walk.
+
+Reads of a table fetch are recorded at the restart point of the first-stage
+level they serve, and reads of the final sub-walk at the second-stage point.
+Because a record names lines and not guest tables, a snoop that matches a
+first-stage point of a nested walk restarts the walk from its start, and one
+that matches the second-stage point repeats the final sub-walk. A compare
+failure of a second-stage AtomicCompare restarts a table fetch from the walk
+start and a final sub-walk from its own start.
 
 Context cache
 -------------
@@ -329,7 +424,8 @@ The table gives the cycle budgets of the main paths.
      - 2
    * - Line-buffer hit to PTE at the step
      - 2
-   * - First R beat at the port to the next dependent AR ``valid``
+   * - First R beat at the port to the next dependent AR ``valid``, in
+       either stage and across a change of stage
      - 3
    * - Final step to response ``valid``
      - 3
