@@ -598,11 +598,13 @@ module alb_walk_ctx (
     if (!rst_n) begin
       wk_pte <= {ALB_PTE_W{1'b0}};
       wk_err <= 1'b0;
+    end else if (dr19_done) begin
+      // The second-stage leaf may be checked in the cycle it arrives, so the restore goes first
+      wk_pte <= wk_s1_pte;
+      wk_err <= 1'b0;
     end else if (ev_beat || ev_hit) begin
       wk_pte <= wk_arrive_pte;
       wk_err <= wk_arrive_err;
-    end else if (dr19_done) begin
-      wk_pte <= wk_s1_pte;
     end
   end
 
