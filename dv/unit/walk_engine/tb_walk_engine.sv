@@ -946,7 +946,10 @@ module walk_env #(
         automatic bit uok = (cmp[4] == w_ctx[w].umode);
         automatic bit pw = w_acc[w][1] && cmp[2] && uok;
         automatic bit pany = (w_acc[w][0] && cmp[1] && uok) || pw || (w_acc[w][2] && cmp[3] && uok);
-        check(we_ax_amo_swap == (cmp | (pany ? 64'(F_A) : 64'd0) | (pw ? 64'(F_D) : 64'd0)),
+        // A nested walk also updates second-stage leaves, whose rules differ; it only sets A or D
+        check(w_ctx[w].s2mode != 0 ?
+                  (((we_ax_amo_swap ^ cmp) & ~64'(F_A | F_D)) == 0 && (we_ax_amo_swap & ~cmp) != 0) :
+                  (we_ax_amo_swap == (cmp | (pany ? 64'(F_A) : 64'd0) | (pw ? 64'(F_D) : 64'd0))),
               "AtomicCompare swap value");
         check(w_ctx[w].adue, "AtomicCompare only with ADUE set");
         amos.push_back('{walk: w, addr: we_ax_amo_addr, swap: we_ax_amo_swap, cmp: cmp,
@@ -1676,6 +1679,23 @@ module walk_env #(
     $display("[%0t] nested walks: %0d translations, %0d page faults, %0d guest-page faults", $time,
              nested_by_fault[0], nested_by_fault[1], nested_by_fault[2]);
     check(nested_by_fault[0] > 0 && nested_by_fault[2] > 0, "nested walks translate and fault");
+
+    // First-stage A update through a table page whose second-stage D is clear
+    for (int k = 0; k < 3; k++) begin
+      logic [55:0] s2slot;
+      logic [43:0] gp;
+      c = new_nested_ctx(16'(600 + k), SV48, 2'(k + 1), 1'b1);
+      va = canon(SV48, {$urandom(), $urandom()});
+      slot = nmap(c, va, 0, leaf_pte(0, (F_RWX | F_U) & ~(F_A | F_D)) & ~64'h0000_03C0_0000_0000);
+      pte = mem_rd(slot);
+      void'(s2_map(c, {8'h00, pte[53:10], 12'h000}, 0, make_pte(44'h31_0000 + 44'(k), F_RWX | F_U)));
+      gp = 44'(slot >> 12) - GUEST_OFS;
+      s2slot = s2_map(c, {8'h00, gp, 12'h000}, 0, make_pte(gp + GUEST_OFS, (F_RWX | F_U) & ~F_D));
+      start_walk(c, va, 2'd0, -1, w);
+      wait_idle(5000, "update through a table page with second-stage D clear");
+      check(mem_rd(s2slot)[7] && mem_rd(slot)[6], $sformatf(
+            "second-stage D (%h) set before the first-stage A (%h)", mem_rd(s2slot), mem_rd(slot)));
+    end
     check(s2_lookups > 0 && gt_fills > 0, $sformatf("second-stage lookups (%0d) and guest-table fills (%0d)",
                                                     s2_lookups, gt_fills));
   endtask
