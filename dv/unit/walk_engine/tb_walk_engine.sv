@@ -985,12 +985,13 @@ module walk_env #(
   // INVAL scope as the pending buffer sees a walk in flight
   function automatic bit inv_scope(input int w);
     logic [63:0] va = w_va[w];
-    bit va_hit = (w_ctx[w].mode == SV39) ? (va[63:30] == cq_inv_va[63:30]) :
-        (va[63:39] == cq_inv_va[63:39]);
+    logic [13:0] vmid = (w_ctx[w].s2mode != 0) ? w_ctx[w].vmid : 14'd0;
+    bit leaf_1g = (w_ctx[w].mode == SV39) || (w_ctx[w].mode == 0 && w_ctx[w].s2mode == 2'd1);
+    bit va_hit = leaf_1g ? (va[63:30] == cq_inv_va[63:30]) : (va[63:39] == cq_inv_va[63:39]);
     case (cq_inv_scope)
-      3'd0: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == 0) && va_hit;
-      3'd1: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == 0);
-      3'd2: return (cq_inv_vmid == 0);
+      3'd0: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == vmid) && va_hit;
+      3'd1: return (w_ctx[w].asid == cq_inv_asid) && (cq_inv_vmid == vmid);
+      3'd2: return (cq_inv_vmid == vmid);
       3'd3: return (w_ctx[w].ctxid == cq_inv_ctxid);
       default: return 1'b1;
     endcase
@@ -1700,6 +1701,43 @@ module walk_env #(
                                                     s2_lookups, gt_fills));
   endtask
 
+  // INVAL by VMID and by VA against nested walks in flight
+  task automatic test_nested_inval();
+    ctx_t c[6];
+    logic [63:0] va[6];
+    int w;
+    $display("[%0t] test: INVAL against nested walks", $time);
+    lb_hit_pct  = 0;
+    lb_wait_pct = 100;
+    lb_wait_min = 40;
+    lb_wait_max = 60;
+    for (int i = 0; i < 6; i++) begin
+      c[i] = new_nested_ctx(16'(650 + i), (i < 4) ? SV48 : 3'd0, (i == 5) ? 2'd1 : 2'd2, 1'b1);
+      c[i].vmid = (i % 2) ? 14'h6 : 14'h5;
+      va[i] = (i < 4) ? canon(SV48, {$urandom(), $urandom()}) : {24'd0, 28'($urandom()), 12'h000};
+      if (i < 4) void'(nmap(c[i], va[i], 0, leaf_pte(0, F_RWX | F_U)));
+      start_walk(c[i], va[i], 2'd0, -1, w);
+    end
+    repeat (20) @(negedge clk);
+    cq_inv_valid = 1'b1;
+    cq_inv_scope = 3'd2;
+    cq_inv_vmid  = 14'h5;
+    @(negedge clk);
+    cq_inv_valid = 1'b0;
+    // VA scope at 1 GiB for the bare first stage over Sv39x4 (VMID 6): a VA in another 1 GiB misses
+    repeat (5) @(negedge clk);
+    cq_inv_valid = 1'b1;
+    cq_inv_scope = 3'd0;
+    cq_inv_asid  = c[5].asid;
+    cq_inv_vmid  = 14'h6;
+    cq_inv_va    = va[5] ^ (64'h1 << 30);
+    @(negedge clk);
+    cq_inv_valid = 1'b0;
+    cq_inv_vmid  = 14'h0;
+    wait_idle(20000, "INVAL against nested walks");
+    lb_wait_min = 0;
+  endtask
+
   // Pool exhaustion replays the youngest walk
   task automatic test_pool();
     ctx_t c;
@@ -1791,6 +1829,7 @@ module walk_env #(
       test_replay_snoop();
       test_random(600);
       test_nested();
+      test_nested_inval();
       test_throughput(400, 100);
     end
     repeat (10) @(negedge clk);
