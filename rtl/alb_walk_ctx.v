@@ -461,9 +461,9 @@ module alb_walk_ctx (
   assign wk_arrive_pte = ev_beat ? beat_half : (ev_hit ? rsp_data : wk_pte);
   assign wk_arrive_err = ev_beat ? beat_err : (ev_hit ? 1'b0 : wk_err);
 
-  // Close to joins when a leaf-like PTE or an error arrives
+  // Close to joins when an error or a leaf-like PTE arrives, except the leaf of a guest table page
   assign wk_closing = (ev_beat || ev_hit || st_check) &&
-                      (wk_arrive_err || (wk_arrive_pte[ALB_PTE_V] &&
+                      (wk_arrive_err || ((!wk_s2 || wk_final) && wk_arrive_pte[ALB_PTE_V] &&
                                          (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
                                           wk_arrive_pte[ALB_PTE_X])));
 

@@ -43,6 +43,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .chk_issue(chk_issue),
     .chk_gpa_bad(chk_gpa_bad),
     .chk_lk(chk_lk),
+    .chk_table_read(chk_table_read),
     .wk_s2lk_pend(wk_s2lk_pend),
     .we_wc_lk_valid(we_wc_lk_valid),
     .we_wc_lk_walk(we_wc_lk_walk),

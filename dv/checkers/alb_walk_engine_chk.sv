@@ -43,6 +43,7 @@ module alb_walk_engine_chk #(
     input logic chk_issue,
     input logic chk_gpa_bad,
     input logic chk_lk,
+    input logic chk_table_read,
     input logic [WALK_N-1:0] wk_s2lk_pend,
     input logic we_wc_lk_valid,
     input logic [WALK_W-1:0] we_wc_lk_walk,
@@ -82,7 +83,7 @@ module alb_walk_engine_chk #(
           closed[w]   <= 1'b0;
         end else begin
           if (we_pb_res_valid && we_pb_res_walk == w) answered[w] <= 1'b1;
-          if (chk_fire && chk_grant[w] && chk_leaf) closed[w] <= 1'b1;
+          if (chk_fire && chk_grant[w] && chk_leaf && !chk_table_read) closed[w] <= 1'b1;
           if (we_pb_free[w] && !free_q[w]) started[w] <= 1'b0;
         end
       end
@@ -122,11 +123,11 @@ module alb_walk_engine_chk #(
     end
   endgenerate
 
-  // No join after the leaf check
+  // No join after the leaf check; the leaf of a guest table page leaves the walk open
   a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_join_ok |-> pb_we_join_valid && !closed[pb_we_join_walk] &&
-        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf));
+        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf && !chk_table_read));
 
   // Answers only for walks waiting on them
   a_lb_rsp_wait :
