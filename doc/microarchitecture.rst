@@ -320,9 +320,9 @@ width faults before it is read. The leaf of a table fetch resumes the first
 stage at the translated page in the same cycle, and the leaf of the final
 page ends the walk with both leaves: ``size`` is the smaller of the two leaf
 sizes, ``span`` the first-stage size (the second-stage size for a bare first
-stage) and ``perm2`` the second-stage leaf bits. A nested walk stays open to joins until
-its first-stage leaf, or the leaf of the final page for a bare first stage,
-arrives.
+stage) and ``perm2`` the second-stage leaf bits. A nested walk stays open to
+joins until its first-stage leaf, or the leaf of the final page for a bare
+first stage, arrives.
 
 A/D updates are made in the order the specification gives. The first-stage
 leaf is updated before the final sub-walk, and a second-stage leaf of either
