@@ -50,12 +50,16 @@ Unit tests
      - Deepest hit across partitions, host and guest entries that must not
        alias, replacement of a parent removing its children, snoop in the
        middle of a chain, every INVAL scope, pins, duplicate-free fill,
-       replay pulses, random operations against a model
+       cascade through a guest-table link, replay pulses, random operations
+       against a model
    * - ``walk_engine``
      - Every page size and PTE fault, misaligned superpages reached by a
        skip, A/D update with compare failure, ADUE clear, access fault,
        INVAL REDO, walk-cache replay, snoop of a consumed line, pool
-       exhaustion, 16 walks in flight
+       exhaustion, 16 walks in flight, nested walks under every pair of
+       stage modes with second-stage faults and the GPA width, a first-stage
+       update through a table page with second-stage D clear, INVAL by VMID
+       and VA against nested walks
    * - ``line_buf``
      - Hit, miss with critical-beat delivery, several walks on one line,
        RETRY with every line filling and its wake, error beats,
@@ -114,8 +118,10 @@ It is run and reported, and it does not fail the suite.
    * - ``latency``, ``throughput``
      - Cold single-stage latency, request handshake to first context fetch,
        and the throughput target
-   * - ``nested``, ``nested_faults``, ``hashed``, ``hashed_chain``
-     - Nested and hashed walks (``expect-fail`` in this release)
+   * - ``nested``, ``nested_faults``
+     - Nested walks, a bare first stage over Sv39x4 and second-stage faults
+   * - ``hashed``, ``hashed_chain``
+     - Hashed walks (``expect-fail`` in this release)
 
 Planned tests
 =============
