@@ -18,6 +18,7 @@ rtl/alb_hash_fold.v
 rtl/alb_hash_step.v
 rtl/alb_hash_ctx.v
 rtl/alb_walk_record.v
+rtl/alb_walk_links.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v

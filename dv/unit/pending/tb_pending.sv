@@ -430,15 +430,11 @@ module tb_pending;
       x.perm = {1'b1, 1'b1, 1'b0, ctx_umode[id], 1'b1, 1'b1, 1'b1, 1'b1};
       return x;
     end
-    if (ctx_s2[id] != 2'd0 || ctx_s1[id] > 3'd4) begin
+    if (ctx_s1[id] > 3'd4 || (ctx_s1[id] == 3'd4 && ctx_s2[id] != 2'd0)) begin
       x.fault = F_CONTEXT;
       return x;
     end
     r = page_result(q.ctxid, q.va[63:12]);
-    if (r.fault != F_NONE) begin
-      x.fault = r.fault;
-      return x;
-    end
     case (q.acc)
       ACC_R:   ok1 = r.perm[P_R];
       ACC_W_:  ok1 = r.perm[P_W] && r.perm[P_D];
@@ -446,6 +442,11 @@ module tb_pending;
       default: ok1 = 1'b0;
     endcase
     ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[id]);
+    // A walk fault that carries a first-stage leaf goes only to requests passing its check
+    if (r.fault != F_NONE && !(r.perm[P_V] && !ok1)) begin
+      x.fault = r.fault;
+      return x;
+    end
     case (q.acc)
       ACC_R:   ok2 = r.perm2[P_R];
       ACC_W_:  ok2 = r.perm2[P_W] && r.perm2[P_D];
