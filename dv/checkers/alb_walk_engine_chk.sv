@@ -67,6 +67,7 @@ module alb_walk_engine_chk #(
   logic [WALK_N-1:0] answered;
   logic [WALK_N-1:0] closed;
   logic [WALK_N-1:0] free_q;
+  logic [WALK_N-1:0] idle_q;
   logic [WALK_N-1:0] beat_ok;
   logic [WALK_N-1:0] slot_owner;
 
@@ -77,8 +78,12 @@ module alb_walk_engine_chk #(
       answered <= '0;
       closed   <= '0;
       free_q   <= '1;
+      idle_q   <= '1;
     end else begin
       free_q <= we_pb_free;
+      for (int w = 0; w < WALK_N; w++) begin
+        idle_q[w] <= (wk_state[w] == ST_FREE);
+      end
       for (int w = 0; w < WALK_N; w++) begin
         if (pb_we_start_valid && pb_we_start_walk == w) begin
           started[w]  <= 1'b1;
@@ -119,7 +124,7 @@ module alb_walk_engine_chk #(
       // The record releases slots one cycle after the walk ends
       a_free_no_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (wk_state[w] == ST_FREE) && ($past(wk_state[w]) == ST_FREE) |-> !slot_owner[w]);
+        (wk_state[w] == ST_FREE) && idle_q[w] |-> !slot_owner[w]);
 
       // Beats only for walks waiting on one
       assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
