@@ -569,13 +569,17 @@ module alb_pending (
   assign c_vmid = (c_s2mode == ALB_S2_BARE) ? {ALB_VMID_W{1'b0}} : c_ctx[ALB_CTX_VMID_HI:ALB_CTX_VMID_LO];
 
   // Match queued faults at the largest leaf of the mode
-  assign c_inv_size = (c_s1mode == ALB_S1_SV39) ? ALB_SIZE_1G : ALB_SIZE_512G;
+  assign c_inv_size = ((c_s1mode == ALB_S1_SV39) ||
+                       ((c_s1mode == ALB_S1_BARE) && (c_s2mode == ALB_S2_SV39X4))) ? ALB_SIZE_1G :
+                                                                                   ALB_SIZE_512G;
 
   // Classify the context
   assign c_disabled = !rg_pb_en;
   assign c_bare = (c_s1mode == ALB_S1_BARE) && (c_s2mode == ALB_S2_BARE);
   assign c_bare_fault = c_vpn[ALB_VPN_W-1-:PB_BARE_HI_W] != {PB_BARE_HI_W{1'b0}};
-  assign c_unsupported = (c_s2mode != ALB_S2_BARE) || (c_s1mode > ALB_S1_HASHED);
+  // Hashed walks under a second stage are not built
+  assign c_unsupported = (c_s1mode > ALB_S1_HASHED) ||
+                         ((c_s1mode == ALB_S1_HASHED) && (c_s2mode != ALB_S2_BARE));
   assign c_radix = !c_disabled && !c_bare && !c_unsupported;
   assign c_finish = c_valid && !c_radix;
 
@@ -730,7 +734,9 @@ module alb_pending (
       assign acc_ok2 = (pb_acc_q[e] == ALB_ACC_WRITE) ? res_ok_w2
           : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_ok_x2 : res_ok_r2;
       assign umode_ok = pb_umode_q[e] == we_pb_res_perm[ALB_PTE_U];
-      assign res_fault_e = (we_pb_res_fault != ALB_FAULT_NONE) ? we_pb_res_fault
+      // A walk fault that carries the first-stage leaf goes only to requests passing its check
+      assign res_fault_e = ((we_pb_res_fault != ALB_FAULT_NONE) &&
+                            !(we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok))) ? we_pb_res_fault
           : !(acc_ok1 && umode_ok) ? ALB_FAULT_PAGE
           : !acc_ok2 ? ALB_FAULT_GUEST_PAGE : ALB_FAULT_NONE;
 

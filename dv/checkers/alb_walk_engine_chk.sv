@@ -40,6 +40,13 @@ module alb_walk_engine_chk #(
     input logic chk_leaf,
     input logic chk_next,
     input logic chk_direct,
+    input logic chk_issue,
+    input logic chk_gpa_bad,
+    input logic chk_lk,
+    input logic chk_table_read,
+    input logic [WALK_N-1:0] wk_s2lk_pend,
+    input logic we_wc_lk_valid,
+    input logic [WALK_W-1:0] we_wc_lk_walk,
     input logic [WALK_W-1:0] chk_idx,
     input logic rec_alloc_ready,
     input logic [WALK_W-1:0] we_lb_req_walk,
@@ -60,6 +67,7 @@ module alb_walk_engine_chk #(
   logic [WALK_N-1:0] answered;
   logic [WALK_N-1:0] closed;
   logic [WALK_N-1:0] free_q;
+  logic [WALK_N-1:0] idle_q;
   logic [WALK_N-1:0] beat_ok;
   logic [WALK_N-1:0] slot_owner;
 
@@ -70,8 +78,12 @@ module alb_walk_engine_chk #(
       answered <= '0;
       closed   <= '0;
       free_q   <= '1;
+      idle_q   <= '1;
     end else begin
       free_q <= we_pb_free;
+      for (int w = 0; w < WALK_N; w++) begin
+        idle_q[w] <= (wk_state[w] == ST_FREE);
+      end
       for (int w = 0; w < WALK_N; w++) begin
         if (pb_we_start_valid && pb_we_start_walk == w) begin
           started[w]  <= 1'b1;
@@ -79,7 +91,7 @@ module alb_walk_engine_chk #(
           closed[w]   <= 1'b0;
         end else begin
           if (we_pb_res_valid && we_pb_res_walk == w) answered[w] <= 1'b1;
-          if (chk_fire && chk_grant[w] && chk_leaf) closed[w] <= 1'b1;
+          if (chk_fire && chk_grant[w] && chk_leaf && !chk_table_read) closed[w] <= 1'b1;
           if (we_pb_free[w] && !free_q[w]) started[w] <= 1'b0;
         end
       end
@@ -110,14 +122,9 @@ module alb_walk_engine_chk #(
         end
       end
       // The record releases slots one cycle after the walk ends
-      logic was_free_q;
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) was_free_q <= 1'b1;
-        else was_free_q <= (wk_state[w] == ST_FREE);
-      end
       a_free_no_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (wk_state[w] == ST_FREE) && was_free_q |-> !slot_owner[w]);
+        (wk_state[w] == ST_FREE) && idle_q[w] |-> !slot_owner[w]);
 
       // Beats only for walks waiting on one
       assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
@@ -125,11 +132,11 @@ module alb_walk_engine_chk #(
     end
   endgenerate
 
-  // No join after the leaf check
+  // No join after the leaf check; the leaf of a guest table page leaves the walk open
   a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_join_ok |-> pb_we_join_valid && !closed[pb_we_join_walk] &&
-        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf));
+        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf && !chk_table_read));
 
   // Answers only for walks waiting on them
   a_lb_rsp_wait :
@@ -139,7 +146,12 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
   a_wc_lk_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT);
+    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT || wk_s2lk_pend[wc_we_lk_walk]);
+
+  // A sub-walk started by the check stage sends its second-stage lookup in the same cycle
+  a_sub_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_lk |-> we_wc_lk_valid && we_wc_lk_walk == chk_idx);
   a_wc_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0);
@@ -157,7 +169,8 @@ module alb_walk_engine_chk #(
   // A checked pointer issues its next read in the same cycle when a slot is free
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_next && rec_alloc_ready && !chk_hashed |-> we_lb_req_valid && we_lb_req_walk == chk_idx);
+    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed |->
+        we_lb_req_valid && we_lb_req_walk == chk_idx);
 
   // A bucket line is delivered only to a walk waiting for it, and never with a line-buffer answer
   a_line_wait :
@@ -175,9 +188,10 @@ module alb_walk_engine_chk #(
   a_pool_size :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N);
 
-  // A fault carries no translation
+  // A fault carries no page; its perm holds at most the first-stage leaf, which has V set
   a_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    we_pb_res_valid && we_pb_res_fault != 4'd0 |-> we_pb_res_ppn == '0 && we_pb_res_perm == '0);
+    we_pb_res_valid && we_pb_res_fault != 4'd0 |->
+        we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]));
 
 endmodule
