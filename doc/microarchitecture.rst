@@ -306,6 +306,13 @@ result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
 
+The line buffer drops its copy of a line only at the AtomicCompare response,
+but memory can hold the update well before that. The walk engine therefore
+turns a line-buffer hit on the line of any AtomicCompare still in flight into
+a RETRY, and the walk steps again at the next AtomicCompare response. Without
+this, a request accepted after the update could take the old ``A`` or ``D``
+from a walk that joined or started late.
+
 Each walk keeps one pending restart, and the earliest point wins. An INVAL
 restarts from the context lookup (a REDO result), a walk-cache replay and a
 pool victim restart from the walk start, and a snoop restarts from its

@@ -124,6 +124,7 @@ module alb_walk_engine (
   // Walk states
   localparam ST_W = 4;
   localparam ST_FREE = 4'd0;
+  localparam ST_AMO_WAIT = 4'd9;
 
   // Result kinds
   localparam KIND_DONE = 1'b0;
@@ -324,6 +325,9 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] inv_now;
   reg [ALB_WALK_N-1:0] inv_prev;
   wire [ALB_WALK_N-1:0] victim;
+  wire [ALB_WALK_N-1:0] amo_line_match;
+  wire rsp_amo_busy;
+  wire [ALB_LB_ST_W-1:0] rsp_status;
 
   // Arbiters
   wire [ALB_WALK_N-1:0] chk_req;
@@ -663,6 +667,18 @@ module alb_walk_engine (
   assign start_bare = (start_mode == ALB_S1_BARE);
   assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_lk;
 
+  // Turn a hit on a line with an AtomicCompare in flight into a RETRY, woken by the next
+  // AtomicCompare response. The copy is invalidated only at that response, but memory may
+  // already hold the update, which a request accepted since then must see.
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_amo_line
+      assign amo_line_match[g] = (wk_state[g] == ST_AMO_WAIT) &&
+          (wk_addr[g][ALB_PA_W-1:ALB_LINE_SHIFT] == wk_addr[lb_we_rsp_walk][ALB_PA_W-1:ALB_LINE_SHIFT]);
+    end
+  endgenerate
+  assign rsp_amo_busy = (amo_line_match != {ALB_WALK_N{1'b0}});
+  assign rsp_status = ((lb_we_rsp_status == ALB_LB_HIT) && rsp_amo_busy) ? ALB_LB_RETRY : lb_we_rsp_status;
+
   // Walk contexts
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_walk
@@ -716,12 +732,12 @@ module alb_walk_engine (
           .step_grant    (step_fire && step_grant[g]),
           .step_addr     (step_addr),
           .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
-          .rsp_status    (lb_we_rsp_status),
+          .rsp_status    (rsp_status),
           .rsp_data      (lb_we_rsp_data),
           .beat_valid    (lb_we_beat_valid && lb_we_beat_walks[g]),
           .beat_data     (lb_we_beat_data),
           .beat_err      (lb_we_beat_err),
-          .retry_wake    (lb_we_retry_wake),
+          .retry_wake    (lb_we_retry_wake || ax_we_amo_done),
           .chk_grant     (chk_fire && chk_grant[g]),
           .chk_next      (chk_next),
           .chk_leaf      (chk_leaf),
