@@ -778,7 +778,7 @@ module alb_walk_ctx (
       wk_res_addr <= {ALB_PA_W{1'b0}};
       wk_res_s2 <= 1'b0;
       wk_res_gpa <= {ALB_GPA_W{1'b0}};
-      wk_res_level <= start_top;
+      wk_res_level <= start_canon ? start_top : {ALB_LEVEL_W{1'b0}};
       if (!start_canon) begin
         wk_state <= ST_RESULT;
         wk_res_fault <= ALB_FAULT_PAGE;

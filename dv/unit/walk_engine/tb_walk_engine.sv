@@ -410,8 +410,12 @@ module walk_env #(
         s2: 0,
         gpa: 0
     };
+    // Report a non-canonical VA at level 0, since no PTE failed
     for (int b = sign_bit + 1; b < 64; b++) begin
-      if (va[b] != va[sign_bit]) return r;
+      if (va[b] != va[sign_bit]) begin
+        r.level = 3'd0;
+        return r;
+      end
     end
     for (int level = top; level >= 0; level--) begin
       r.level = 3'(level);
