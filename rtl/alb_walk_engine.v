@@ -1221,7 +1221,7 @@ module alb_walk_engine (
       out_s2_q    <= chk_s2 || dir_wide;
       out_gpa_q   <= chk_gpa_bad ? chk_gpa[ALB_GPA_W-1:0] :
                      (chk_s2 || chk_upd_bad) ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
-      out_addr_q  <= wk_addr[chk_idx];
+      out_addr_q  <= dir_wide ? {ALB_PA_W{1'b0}} : wk_addr[chk_idx];
     end else if (out_fire) begin
       out_res_q   <= wk_send[out_idx];
       out_rel_q   <= 1'b1;

@@ -95,6 +95,9 @@
 
   // Fault ring state
   bit fq_active;
+  // Fault ring that a test of another group programs and checks itself
+  longint unsigned fq_own_base;
+  int unsigned fq_own_log2;
   longint unsigned fq_base;
   int unsigned fq_log2;
   int unsigned fq_tail_exp;
@@ -401,6 +404,7 @@
     int k;
     logic [15:0] strb;
     longint unsigned addr;
+    if (fq_own_base != 0 && w.addr >= fq_own_base && w.addr < fq_own_base + (64'd32 << fq_own_log2)) return;
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       if (w.len != 1 || w.burst != ALB_AXI_BURST_INCR || w.strb0 != 16'hFFFF || w.strb1 != 16'hFFFF)
         tb_fail($sformatf("fault record write at %h: AWLEN %0d AWBURST %0d WSTRB %h %h", w.addr, w.len, w.burst,
@@ -429,6 +433,7 @@
   // B of a plain write
   function automatic void on_write_resp(mon_write_t w, logic [1:0] resp);
     int k;
+    if (fq_own_base != 0 && w.addr >= fq_own_base && w.addr < fq_own_base + (64'd32 << fq_own_log2)) return;
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       fq_take_record(w, resp);
       return;

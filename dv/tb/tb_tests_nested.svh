@@ -506,6 +506,8 @@
     apb_write(ALB_REG_FQ_BASE_HI, 32'(NESTED_FQ_BASE >> 32));
     apb_write(ALB_REG_FQ_LOG2, 4);
     apb_write(ALB_REG_FQ_CTRL, 1);
+    fq_own_base = NESTED_FQ_BASE;
+    fq_own_log2 = 4;
     c = nested_ctx(0, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
     r = nested_ctx(1, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
 
