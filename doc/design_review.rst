@@ -6,9 +6,9 @@ The architecture was reviewed before design work by reviewers who had not
 written it. They worked concrete cases through it and reported only faults
 that they could show. Rows DR-15 to DR-19 come from the same kind of review of
 later changes. Each row gives the failing case, its severity, the fix now in
-the design (or the reason for none) and the test or run that covers it. Tests
-marked "planned" are not yet written. The protocol models are the message
-model and the pipeline model run by ``make model``.
+the design (or the reason for none) and the test or run that covers it. The
+top-level tests are listed in the test plan. The protocol models are the
+message model and the pipeline model run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +26,8 @@ model and the pipeline model run by ``make model``.
      - high
      - The snoop unit holds the line of each invalidating snoop from AC to
        CR (up to 4), and the memory master issues no read to a held line.
-     - planned: top-level test ``snoop_window_read``, with memory serving
-       old data to any read issued before CR; message model
+     - top-level test ``snoop_window_read``, with memory serving old data
+       to any read issued before CR; message model
    * - DR-2
      - An AtomicCompare sets A on a PTE while another walk refills its line.
        The fill is read before the atomic but returns after it, so the line
@@ -36,8 +36,8 @@ model and the pipeline model run by ``make model``.
      - Every AtomicCompare response invalidates a valid copy and poisons a
        filling copy of its line, and no read of the line is issued while the
        atomic is outstanding.
-     - planned: top-level test ``amo_fill_race``, with memory reordering the
-       fill around the atomic; both protocol models
+     - top-level tests ``amo_fill_race`` (memory reorders the fill around
+       the atomic) and ``amo_hit_window``; both protocol models
    * - DR-3
      - An unsent 2 MiB result survives an INVAL by VA of another 4 KiB page
        in the same 2 MiB page, and a result between the final step and the
@@ -45,8 +45,8 @@ model and the pipeline model run by ``make model``.
      - high
      - Done entries match at their span page, walks at the largest leaf of
        their mode, and the result path is dropped and retried on any INVAL.
-     - planned: top-level test ``inval_va_superpage`` (64 KiB, 2 MiB and
-       1 GiB results with no credits held), ``inval_final_step``
+     - top-level tests ``inval_va_superpage`` (64 KiB, 2 MiB and 1 GiB
+       results with no credits held) and ``inval_final_step``
    * - DR-4
      - A hashed signature of consumed lines gives false matches, so under a
        steady stream of unrelated snoops a cold nested walk replays about
@@ -54,8 +54,8 @@ model and the pipeline model run by ``make model``.
      - high
      - Exact matching everywhere: a record of consumed lines per walk,
        walk-cache entries with parent links, and pinning of entries in use.
-     - planned: top-level test ``snoop_unrelated_stream`` (no replay, every
-       walk completes), ``replay_count``
+     - top-level tests ``snoop_unrelated_stream`` (every walk completes) and
+       ``replay_count`` (cold walks read as often as without the stream)
    * - DR-5
      - A response waits on a valid/ready port when an INVAL in its scope is
        applied. Dropping valid breaks the handshake, and keeping it lets the
@@ -64,7 +64,7 @@ model and the pipeline model run by ``make model``.
      - Response ports are credit based. A response is a one-cycle valid sent
        only against a credit, and unsent responses in scope go back to
        dispatch.
-     - planned: top-level test ``sync_no_credits``
+     - top-level test ``sync_no_credits``
    * - DR-6
      - The cold nested latency leaves out the second context beat and A/D
        updates, which give 2,696 cycles against 2,600.
@@ -72,8 +72,8 @@ model and the pipeline model run by ``make model``.
      - Every radix-start field is in context beat 0, fetched first. Targets
        use tables with A and D set, and the A/D figures are reported without
        a target. The R-to-AR path may not gain a register.
-     - planned: measurement ``perf_cold_nested``, with A/D set and with A/D
-       clear
+     - measurement ``perf_cold_nested``, with A/D set (against the target)
+       and with A/D clear
    * - DR-7
      - A nested walk that hits both stages still makes two dependent reads,
        so 16 walks give one walk per 13.6 cycles, short of one per 8.
@@ -82,7 +82,7 @@ model and the pipeline model run by ``make model``.
        walk cache to the last level. The nested figure is reported without a
        target.
      - top-level test ``throughput`` (Sv39, Sv48, Sv57 and a mix, with the
-       A/D-clear figure beside it). Planned: the nested run beside it
+       A/D-clear figure beside it), and ``nested_throughput`` beside it
    * - DR-8
      - The INVAL is the last command of a ring line and the SYNC the first of
        the next. The next line is fetched only after the INVAL executes, so
@@ -91,8 +91,8 @@ model and the pipeline model run by ``make model``.
      - The command processor keeps up to two lines fetched ahead while tail
        differs from head. Completion is the W last handshake, or the
        interrupt.
-     - planned: measurement ``perf_sync`` with the INVAL in a line's last
-       slot and across the ring's wrap
+     - measurement ``perf_sync`` with the INVAL in a line's last slot and
+       across the ring's wrap
    * - DR-9
      - Sixteen snoops poison sixteen fills and the walks fetch again at once:
        32 fills, 32 IDs and no evictable line, and context and command
@@ -100,8 +100,9 @@ model and the pipeline model run by ``make model``.
      - medium
      - A poisoned fill keeps its line and read ID and reissues after its last
        beat. Four IDs are kept for context and command fetches.
-     - planned: top-level test ``poison_all_fills``, with ID and line count
-       assertions and a SYNC and a context fetch completing
+     - top-level test ``poison_all_fills`` (a context fetch raised while
+       every fill is poisoned, at most 32 reads outstanding). A SYNC in the
+       same window is not tested
    * - DR-10
      - A parent walk-cache entry is replaced while its children stay valid.
        A later rewrite of the parent's PTE is snooped but matches nothing
@@ -111,16 +112,17 @@ model and the pipeline model run by ``make model``.
        invalidation cascade to the linked children, and a walk pins the
        entries it uses with their ancestors.
      - walk-cache unit test (``make unit UNIT=walk_cache``: a chain A, B, C
-       with B replaced, then C gone). Planned: top-level test
-       ``evicted_parent_rewrite``
+       with B replaced, then C gone), and top-level test
+       ``evicted_parent_rewrite``, which cannot show that the parent was
+       evicted
    * - DR-11
      - A context with a bare first stage over Sv48x4 was answered at once
        with the PA equal to the GPA, outside the guest's memory.
      - high
      - Only a context with both stages bare is answered at once. A bare
        first stage over a second stage runs one second-stage walk.
-     - planned: top-level test ``mode_matrix`` (every first-stage mode over
-       every second-stage mode)
+     - top-level test ``mode_matrix`` (every first-stage mode over every
+       second-stage mode)
    * - DR-12
      - A write starts a walk on a PTE with R set, W clear and A clear, and a
        read joins. The write is refused, no AtomicCompare is sent, and the
@@ -138,15 +140,15 @@ model and the pipeline model run by ``make model``.
      - A pool of 256 record slots shared by the walks, enough for the worst
        walk (246). When it is empty, the youngest walk holding slots replays
        from its start, so the oldest always completes.
-     - planned: top-level test ``hash_chain_compact``, ``record_pool_full``
+     - top-level tests ``hash_chain_compact`` and ``record_pool_full``
+       (radix walks only)
    * - DR-14
      - Sv57x4 had no partition for pointers to level-3 tables, so every lower
        fill had no parent and was dropped, and every walk stayed cold.
      - medium
      - Second-stage pointers to level-3 and level-2 tables share one
        partition, with the depth in the tag.
-     - planned: measurement ``perf_warm_sv57x4`` (one dependent read per
-       stage)
+     - measurement ``perf_warm_sv57x4`` (dependent reads per stage)
    * - DR-15
      - First-stage walk-cache tags did not name the second stage, so a
        host context and a guest context with the same ASID, VMID 0 and root
@@ -154,7 +156,7 @@ model and the pipeline model run by ``make model``.
      - high
      - Every first-stage tag carries the second-stage mode and root.
      - walk-cache unit test (host and guest entries with equal tags miss
-       each other, and a change of second-stage root misses). Planned:
+       each other, and a change of second-stage root misses), and
        top-level test ``host_guest_alias``
    * - DR-16
      - INVAL by VA missed a queued result whose large first-stage page was
@@ -164,8 +166,8 @@ model and the pipeline model run by ``make model``.
      - Results carry the first-stage leaf size (span), done entries match at
        the span page, and faults match at the largest leaf of their mode.
      - pending-buffer unit test (a VA inside a 2 MiB span but outside the
-       4 KiB page, and queued faults at the largest leaf). Planned:
-       top-level tests ``inval_va_split_page``, ``inval_va_fault``
+       4 KiB page, and queued faults at the largest leaf), and top-level
+       tests ``inval_va_split_page`` and ``inval_va_fault``
    * - DR-17
      - More than 16 lines can be filling, because a walk that replays or
        restarts leaves its earlier fill in flight, so a line-buffer miss can
@@ -174,7 +176,7 @@ model and the pipeline model run by ``make model``.
      - The line buffer answers RETRY. The walk waits for a line to become
        evictable and other walks go on.
      - line-buffer unit test (RETRY with all 32 lines filling, then the
-       wake). Planned: top-level test ``poison_all_fills``
+       wake), and top-level test ``poison_all_fills``
    * - DR-18
      - A SYNC completed while an AtomicCompare from a translation revoked by
        an earlier INVAL was still outstanding, so the A/D write reached
@@ -182,7 +184,7 @@ model and the pipeline model run by ``make model``.
      - medium
      - A SYNC also waits for every AtomicCompare issued before its INVALs
        were applied.
-     - planned: top-level test ``sync_amo_in_flight``
+     - top-level test ``sync_amo_in_flight``
    * - DR-19
      - A first-stage A/D update through a guest-table page whose
        second-stage D was clear gave a guest-page fault, although
@@ -192,4 +194,4 @@ model and the pipeline model run by ``make model``.
        hit, sets second-stage D by AtomicCompare and refreshes the cached
        entry. It faults only if W is clear or second-stage update is
        disabled.
-     - planned: top-level test ``nested_ad_guest_table``
+     - top-level test ``nested_ad_guest_table``

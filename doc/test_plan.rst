@@ -299,16 +299,13 @@ context's root table, which only that INVAL makes visible.
      - OVF with every request still answered, wrap, ``irq_fault``, record
        write error, FQ_CTRL.EN clear, and reset with records being written
 
-Planned tests
-=============
+Gaps
+====
 
-These tests belong to units that are not built yet, or come from the design
-review and the protocol models. Each will be written with its unit.
+These checks are not made yet:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 46 28
-
-   * - Test
-     - What it will check
-     - Waits on
+* hashed walks under a second stage, which the block does not build (the run
+  ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
+* a SYNC completing while every fill in flight is poisoned,
+* the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
+  the formal proofs.
