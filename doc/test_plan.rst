@@ -116,7 +116,8 @@ write takes effect at the CR handshake. The memory samples a read at its AR,
 so a read issued before the CR returns the old line. The reference model
 checks each response against the image with these writes, and checks that an
 outstanding request needs every A/D update.
-A run marked ``expect-fail`` tests a feature that this release does not build.
+A run marked ``expect-fail`` tests a feature that this release does not build,
+or shows a fault that is listed among the README's known issues.
 It is run and reported, and it does not fail the suite.
 
 .. list-table::
@@ -178,8 +179,7 @@ It is run and reported, and it does not fail the suite.
      - Many cold Sv57 walks at once with their lines snooped
    * - ``amo_hit_window``
      - A read accepted after memory made an AtomicCompare that sets D, and
-       before its response reaches the block, must see D (``expect-fail``:
-       the line-buffer copy is invalidated only at the response)
+       before its response reaches the block, must see D
    * - ``snoop_pte_before_amo``, ``join_after_last_read``
      - V cleared between a leaf's read and its AtomicCompare, and a request
        that joins after a walk's last read while the line is rewritten
@@ -220,8 +220,9 @@ It is run and reported, and it does not fail the suite.
      - Hashed probes of every size, chains up to and past ``HBOUND``, loops,
        and a page present at two sizes in every probe order
    * - ``hash_chain_compact``
-     - A hashed chain compacted while walks run (``expect-fail`` until the
-       snoop unit is built)
+     - A hashed chain compacted while walks run. The rewrites are not
+       snooped, so the run only shows that no walk happened to use a stale
+       line
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
      - Cold Sv48 over Sv48x4 latency against its target and with A and D
        clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
@@ -243,8 +244,8 @@ memory as it stood after the INVAL's tail write (Invariant 3), and every
 fault record against the walk.
 
 A table line that the block has read is rewritten only after other walks
-have flooded the line buffer, or before an INVAL ALL, because the snoop unit
-is not part of these tests. Scope context is exercised by switching the
+have flooded the line buffer, or before an INVAL ALL, because these tests do
+not drive the snoop port. Scope context is exercised by switching the
 context's root table, which only that INVAL makes visible.
 
 .. list-table::
