@@ -388,6 +388,7 @@ module alb_walk_engine (
   wire [ALB_RP_W-1:0] chk_point;
   wire [ALB_VA_W-1:0] chk_va;
   wire [ACC_N-1:0] chk_acc;
+  wire [ACC_N-1:0] chk_s1_acc;
   wire [ALB_FAULT_W-1:0] dir_fault;
   wire dir_final;
   wire dir_wide;
@@ -880,7 +881,13 @@ module alb_walk_engine (
   assign chk_nested = (wk_s2mode[chk_idx] != ALB_S2_BARE);
   assign chk_table_read = chk_s2 && !chk_final;
   assign chk_va = chk_s2 ? wk_gpa[chk_idx] : wk_va[chk_idx];
-  assign chk_acc = !chk_table_read ? wk_acc[chk_idx] : wk_dr19[chk_idx] ? 3'b011 : 3'b001;
+  assign chk_acc = chk_table_read ? (wk_dr19[chk_idx] ? 3'b011 : 3'b001) :
+                   (chk_s2 && chk_final) ? (wk_acc[chk_idx] & chk_s1_acc) : wk_acc[chk_idx];
+
+  // Carry only the accesses that passed the first-stage leaf into the final sub-walk, so a
+  // joined access that the leaf denies sets no second-stage A or D
+  assign chk_s1_acc = {wk_s1_perm[chk_idx][ALB_PTE_X], wk_s1_perm[chk_idx][ALB_PTE_WRITE],
+                       wk_s1_perm[chk_idx][ALB_PTE_R]};
 
   alb_radix_step u_step (
       .rs_pte       (chk_pte),
