@@ -255,6 +255,7 @@ typedef struct {
     uint32_t span;
     uint32_t perm;
     uint32_t updates;
+    uint32_t updates_kept;
     uint64_t update_addr;
     uint64_t update_word[UPDATES_MAX];
     uint64_t update_bits[UPDATES_MAX];
@@ -827,6 +828,7 @@ static void evaluate(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t t, int 
     ev->span = 0;
     ev->perm = 0;
     ev->updates = 0;
+    ev->updates_kept = 0;
     ev->update_addr = 0;
     ev->why[0] = 0;
     ev->error_table = 0;
@@ -877,6 +879,13 @@ faulted:
     ev->size = 0;
     ev->span = 0;
     ev->perm = 0;
+
+    /*
+     * Keep the updates made ahead of the fault apart. The answer needs none of
+     * them, but memory may hold them: a guest-page fault on the final page
+     * leaves the first-stage A and D set.
+     */
+    ev->updates_kept = ev->updates;
     ev->updates = 0;
 }
 
@@ -1026,7 +1035,8 @@ void alb_model_request_done(uint32_t client, uint32_t tag)
 
 /*
  * Bits of an update at key that one request's walk needs at some instant
- * from its acceptance to the update, with the word read as cmp.
+ * from its acceptance to the update, with the word read as cmp. A walk that
+ * faults needs the updates it made before the fault.
  */
 static uint64_t request_needs(const request_t *request, uint64_t key, uint64_t cmp, uint64_t cycle)
 {
@@ -1040,7 +1050,7 @@ static uint64_t request_needs(const request_t *request, uint64_t key, uint64_t c
         amo_scratch.error_from = 0;
         amo_scratch.error_to = 0;
         evaluate(request->ctxid, request->va, request->acc, t, 1, &amo_scratch);
-        for (i = 0; i < amo_scratch.updates && i < UPDATES_MAX; i++) {
+        for (i = 0; i < amo_scratch.updates + amo_scratch.updates_kept && i < UPDATES_MAX; i++) {
             if (amo_scratch.update_word[i] == key && amo_scratch.update_value[i] == cmp)
                 bits |= amo_scratch.update_bits[i];
         }

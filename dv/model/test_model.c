@@ -1068,6 +1068,9 @@ static void test_error_reach_and_amo_need(void)
     uint64_t pte_a = pte(0x931, V | R | W);
     uint64_t pte_b = pte(0x932, V | R | W | A);
     uint64_t pte_c = pte(0x933, V | R | W | U);
+    uint64_t va_s1 = 0x00A00000ull;
+    uint64_t pte_s1 = pte(0x100005, V | R | W | U | A);
+    uint64_t leaf_s1;
 
     printf("model: AXI errors on the walk's path, and A/D updates that a request needs\n");
 
@@ -1127,6 +1130,17 @@ static void test_error_reach_and_amo_need(void)
     alb_model_reg_write(0x018, 0x200, 11401);
     alb_model_reg_write(0x004, 1, 11401);
     amo_rule("A after a reset dropped the requests", 0, leaf_a, pte_a, pte_a | A, 11410);
+
+    /* First-stage D for a write that the final second stage then denies */
+    setup_cycle = 11500;
+    leaf_s1 = map(&guest, 0x80000, 3, 0, va_s1, 0, pte_s1);
+    expect_fault("write denied by the final second stage after the first-stage update", 17, va_s1, 1, 11510,
+                 F_GUEST);
+    alb_model_request(5, 2, 17, va_s1, 1, 11520);
+    amo_rule("first-stage D before a guest-page fault on the final page", 1, leaf_s1, pte_s1, pte_s1 | D, 11530);
+    alb_model_request_done(5, 2);
+    alb_model_request(6, 2, 17, va_s1, 0, 11540);
+    amo_rule("first-stage D for a read that the final page allows", 0, leaf_s1, pte_s1, pte_s1 | D, 11550);
 }
 
 int main(void)
