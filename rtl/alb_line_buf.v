@@ -72,10 +72,10 @@ module alb_line_buf (
   output wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
 
   // Line reads to the memory master
-  output reg lb_ax_rd_valid;
+  output wire lb_ax_rd_valid;
   input wire ax_lb_rd_ready;
-  output reg [ALB_PA_W-1:0] lb_ax_rd_addr;
-  output reg [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
+  output wire [ALB_PA_W-1:0] lb_ax_rd_addr;
+  output wire [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
   input wire ax_lb_r_valid;
   input wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
   input wire [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
@@ -91,8 +91,8 @@ module alb_line_buf (
   input wire cq_inv_all;
 
   // Line state
-  reg [ALB_LB_N-1:0] lb_valid;
-  reg [ALB_LB_N-1:0] lb_fill;
+  reg [ALB_LB_N-1:0] lb_valid_q;
+  reg [ALB_LB_N-1:0] lb_fill_q;
   reg [ALB_LB_N-1:0] lb_poison;
   reg [ALB_LINE_W-1:0] lb_tag_mem[0:ALB_LB_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_crit[0:ALB_LB_N-1];
@@ -107,6 +107,9 @@ module alb_line_buf (
 
   // Read queue
   reg [ALB_LB_N-1:0] lb_rd_pend;
+  reg lb_rdq_valid;
+  reg [ALB_RD_TAG_W-1:0] lb_rdq_tag;
+  reg [ALB_PA_W-1:0] lb_rdq_addr;
 
   // Line deliveries to bucket waiters
   reg [ALB_LB_N-1:0] lb_dlv_pin;
@@ -119,7 +122,9 @@ module alb_line_buf (
   reg lb_valid_s1;
   reg [ALB_WALK_W-1:0] lb_walk_s1;
   reg [ALB_LB_ST_W-1:0] lb_status_s1;
-  reg [ALB_LB_W-1:0] lb_idx_s1;
+  reg lb_want_s1;
+  reg [ALB_LB_W-1:0] lb_match_idx_s1;
+  wire [ALB_LB_W-1:0] lb_idx_s1;
   reg [ALB_BEAT_IDX_W-1:0] lb_beat_s1;
   reg lb_half_s1;
   reg [ALB_LINE_W-1:0] lb_line_s1;
@@ -134,10 +139,12 @@ module alb_line_buf (
 
   reg [LB_WAKE_DELAY-1:0] lb_wake_pipe;
 
-  // Tag write of the previous allocation
-  reg lb_tagw_valid;
-  reg [ALB_LB_W-1:0] lb_tagw_idx;
-  reg [ALB_LINE_W-1:0] lb_tagw_line;
+  // Allocation of the previous cycle
+  reg lb_new_valid;
+  reg [ALB_LB_W-1:0] lb_new_idx;
+  reg [ALB_LB_N-1:0] lb_new_oh;
+  reg [ALB_LINE_W-1:0] lb_new_line;
+  reg [ALB_BEAT_IDX_W-1:0] lb_new_beat;
 
   // Invalidation matches of the previous cycle
   reg [ALB_LB_N-1:0] lb_inv_hit_q;
@@ -156,16 +163,21 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
-  // Read each tag with the write still held for it
-  wire [ALB_LB_N-1:0] lb_tagw_at;
+  // See each line with the allocation still held for it
+  wire [ALB_LB_N-1:0] lb_new_at;
   wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+  wire [ALB_LB_N-1:0] lb_valid;
+  wire [ALB_LB_N-1:0] lb_fill;
 
   generate
     for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_tag
-      assign lb_tagw_at[g] = lb_tagw_valid && (lb_tagw_idx == g);
-      assign lb_tag[g] = lb_tagw_at[g] ? lb_tagw_line : lb_tag_mem[g];
+      assign lb_new_at[g] = lb_new_valid && lb_new_oh[g];
+      assign lb_tag[g] = lb_new_at[g] ? lb_new_line : lb_tag_mem[g];
     end
   endgenerate
+
+  assign lb_valid = lb_valid_q & ~lb_new_at;
+  assign lb_fill  = lb_fill_q | lb_new_at;
 
   // Match invalidations against every line and the request. The line state takes a match one
   // cycle later to keep the tag compare off the beat and allocation paths, and a line allocated
@@ -180,16 +192,19 @@ module alb_line_buf (
       assign lb_inv_hit[g] = (lb_valid[g] || lb_fill[g]) &&
           (cq_inv_all || (ax_lb_inv_valid && (lb_tag[g] == ax_lb_inv_line)) ||
            (sn_lb_inv_valid && (lb_tag[g] == sn_lb_inv_line)));
-      assign lb_inv_apply[g] = lb_inv_hit_q[g] && !lb_tagw_at[g];
+      assign lb_inv_apply[g] = lb_inv_hit_q[g] && !lb_new_at[g];
     end
   endgenerate
 
   // Spare from poisoning a filling line whose read is not yet issued, because the read is held
   // until the invalidation is over and returns the new data
   wire [ALB_LB_N-1:0] lb_rd_unissued;
+  wire lb_rdq_taken;
 
-  assign lb_rd_unissued = lb_rd_pend | ((lb_ax_rd_valid && !ax_lb_rd_ready) ?
-      ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_ax_rd_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
+  assign lb_rdq_taken = lb_rdq_valid && !lb_new_valid && ax_lb_rd_ready;
+  assign lb_rd_unissued = lb_rd_pend | (ax_lb_rd_ready ? {ALB_LB_N{1'b0}} : lb_new_at) |
+      ((lb_rdq_valid && !lb_rdq_taken) ?
+      ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_rdq_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,42 +273,72 @@ module alb_line_buf (
   // Only a filling line can be a partial hit, so the arriving beat stays out of the allocation
   assign lb_want_s0 = we_lb_req_valid && !lb_match_fill_s0 && (lb_inv_req_s0 || !lb_match_valid_s0);
 
-  // Choose a victim, free lines first
+  // Choose a victim round-robin, free lines first. The pointer moves past a victim one cycle
+  // after its allocation, when the victim is already excluded as a filling line, so the
+  // allocation drives no pointer enable.
   wire [ALB_LB_N-1:0] lb_free;
   wire [ALB_LB_N-1:0] lb_victim_req;
-  wire [ALB_LB_N-1:0] lb_victim_oh;
-  wire [ALB_LB_W-1:0] lb_victim_idx;
-  wire [ALB_LB_N-1:0] lb_alloc_oh;
+  wire [ALB_LB_N-1:0] lb_victim_above;
+  reg [ALB_LB_N-1:0] lb_victim_mask;
+  reg [ALB_LB_N-1:0] lb_victim_oh;
+  reg [ALB_LB_W-1:0] lb_victim_idx;
 
   assign lb_free = ~lb_fill & ~lb_valid & ~lb_dlv_pin;
   assign lb_victim_req = (|lb_free) ? lb_free : (~lb_fill & ~lb_dlv_pin);
+  assign lb_victim_above = lb_victim_req & lb_victim_mask;
   assign lb_alloc_s0 = lb_want_s0 && (|lb_victim_req);
   assign lb_retry_s0 = lb_want_s0 && !(|lb_victim_req);
-  assign lb_alloc_oh = lb_alloc_s0 ? lb_victim_oh : {ALB_LB_N{1'b0}};
 
-  alb_rr_arb #(
-      .N  (ALB_LB_N),
-      .N_W(ALB_LB_W)
-  ) u_victim_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (lb_victim_req),
-      .advance  (lb_alloc_s0),
-      .grant    (lb_victim_oh),
-      .grant_idx(lb_victim_idx)
-  );
+  always @(*) begin
+    lb_victim_oh  = {ALB_LB_N{1'b0}};
+    lb_victim_idx = {ALB_LB_W{1'b0}};
+    for (i = ALB_LB_N - 1; i >= 0; i = i - 1) begin
+      if (lb_victim_req[i]) begin
+        lb_victim_oh  = {ALB_LB_N{1'b0}};
+        lb_victim_oh[i] = 1'b1;
+        lb_victim_idx = i[ALB_LB_W-1:0];
+      end
+    end
+    for (i = ALB_LB_N - 1; i >= 0; i = i - 1) begin
+      if (lb_victim_above[i]) begin
+        lb_victim_oh  = {ALB_LB_N{1'b0}};
+        lb_victim_oh[i] = 1'b1;
+        lb_victim_idx = i[ALB_LB_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_victim_mask <= {ALB_LB_N{1'b1}};
+    end else if (lb_new_valid) begin
+      lb_victim_mask <= ~((lb_new_oh << 1) - 1'b1) & ~lb_new_oh;
+    end
+  end
+
+  // See the line of a walk that waits from the previous cycle through its answer, because its
+  // line register is written one cycle late to keep the allocation off the line selects
+  wire [ALB_WALK_N-1:0] lb_walk_oh_s1;
+  reg [ALB_LB_W-1:0] lb_wait_at[0:ALB_WALK_N-1];
+
+  assign lb_walk_oh_s1 = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_walk_s1;
+
+  always @(*) begin
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      lb_wait_at[i] = (lb_valid_s1 && lb_walk_oh_s1[i]) ? lb_idx_s1 : lb_wait_line[i];
+    end
+  end
 
   // Find the waiters of the arriving beat
   wire lb_conv_s1;
   wire lb_mask_s1;
-  wire [ALB_WALK_N-1:0] lb_walk_oh_s1;
   reg [ALB_WALK_N-1:0] lb_wait_on_line;
   reg [ALB_WALK_N-1:0] lb_wait_on_beat;
   wire [ALB_WALK_N-1:0] lb_beat_walks;
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == ax_lb_r_tag);
+      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_at[i] == ax_lb_r_tag);
       lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
           (lb_wait_beat[i] == ax_lb_r_beat);
     end
@@ -301,7 +346,6 @@ module alb_line_buf (
 
   // A walk attached in the previous cycle has not had its WAIT answer yet, so a beat for it is
   // handed over as a HIT instead, and an error leaves it waiting for the reissued read.
-  assign lb_walk_oh_s1 = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_walk_s1;
   assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == ax_lb_r_tag);
   assign lb_conv_s1 = lb_mask_s1 && !lb_bucket_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
 
@@ -327,23 +371,30 @@ module alb_line_buf (
   always @(*) begin
     lb_left_on_line = 1'b0;
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_line[i] == ax_lb_r_tag));
+      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_at[i] == ax_lb_r_tag));
     end
   end
+
+  // Find a request attaching to the line of the arriving beat by selecting that line's match,
+  // which keeps the match index off the read queue. A beat's line is filling, so no other line
+  // can match and the request is a hit only through this line's beats.
+  wire lb_attach_r_s0;
+
+  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
+      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
 
   assign lb_r_done_next = lb_done[ax_lb_r_tag] |
       (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
   assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
   assign lb_r_full = lb_r_end && !ax_lb_r_err && !lb_r_poison && (&lb_r_done_next);
   assign lb_reissue = lb_r_end && !lb_r_full &&
-      (lb_left_on_line || (lb_attach_s0 && (lb_match_idx_s0 == ax_lb_r_tag)));
+      (lb_left_on_line || lb_attach_r_s0);
   assign lb_release = lb_r_end && !lb_reissue;
 
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
   assign lb_dlv_new = lb_r_full ? (lb_wait_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
       {ALB_WALK_N{1'b0}};
-  assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_s0 && lb_r_full &&
-      (lb_match_idx_s0 == ax_lb_r_tag);
+  assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
   // Deliver one line per cycle, lowest walk first, and keep its line from being replaced
   assign lb_dlv_go = |lb_dlv_pend;
@@ -361,40 +412,42 @@ module alb_line_buf (
     lb_dlv_pin = {ALB_LB_N{1'b0}};
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
       if (lb_dlv_pend[i]) begin
-        lb_dlv_pin[lb_wait_line[i]] = 1'b1;
+        lb_dlv_pin[lb_wait_at[i]] = 1'b1;
       end
     end
   end
 
-  // Update line state
+  // Update line state one cycle after allocation, to keep the allocation off the wide line
+  // enables. Until then the line is seen as filling through lb_new_at, and its poison and done
+  // bits are already clear because a line that is not filling never has them set.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_valid  <= {ALB_LB_N{1'b0}};
-      lb_fill   <= {ALB_LB_N{1'b0}};
-      lb_poison <= {ALB_LB_N{1'b0}};
+      lb_valid_q <= {ALB_LB_N{1'b0}};
+      lb_fill_q  <= {ALB_LB_N{1'b0}};
+      lb_poison  <= {ALB_LB_N{1'b0}};
       for (i = 0; i < ALB_LB_N; i = i + 1) begin
         lb_crit[i] <= {ALB_BEAT_IDX_W{1'b0}};
         lb_done[i] <= {ALB_BEATS{1'b0}};
       end
     end else begin
       for (i = 0; i < ALB_LB_N; i = i + 1) begin
-        if (lb_alloc_oh[i]) begin
-          lb_valid[i]  <= 1'b0;
-          lb_fill[i]   <= 1'b1;
-          lb_poison[i] <= 1'b0;
-          lb_crit[i]   <= lb_req_beat_s0;
-          lb_done[i]   <= {ALB_BEATS{1'b0}};
+        if (lb_new_at[i]) begin
+          lb_valid_q[i] <= 1'b0;
+          lb_fill_q[i]  <= 1'b1;
+          lb_poison[i]  <= 1'b0;
+          lb_crit[i]    <= lb_new_beat;
+          lb_done[i]    <= {ALB_BEATS{1'b0}};
         end else if (lb_r_line_oh[i] && lb_r_end) begin
-          lb_valid[i]  <= lb_r_full;
-          lb_fill[i]   <= lb_reissue;
-          lb_poison[i] <= 1'b0;
-          lb_done[i]   <= {ALB_BEATS{1'b0}};
+          lb_valid_q[i] <= lb_r_full;
+          lb_fill_q[i]  <= lb_reissue;
+          lb_poison[i]  <= 1'b0;
+          lb_done[i]    <= {ALB_BEATS{1'b0}};
         end else begin
           if (lb_inv_apply[i]) begin
-            lb_valid[i] <= 1'b0;
+            lb_valid_q[i] <= 1'b0;
           end
-          if (lb_fill[i] && ((lb_inv_apply[i] && !lb_inv_keep_q[i]) ||
-                             (lb_r_line_oh[i] && ax_lb_r_err))) begin
+          if (lb_fill_q[i] && ((lb_inv_apply[i] && !lb_inv_keep_q[i]) ||
+                               (lb_r_line_oh[i] && ax_lb_r_err))) begin
             lb_poison[i] <= 1'b1;
           end
           if (lb_r_line_oh[i] && lb_r_good) begin
@@ -405,20 +458,22 @@ module alb_line_buf (
     end
   end
 
-  // Write tags of new lines one cycle late, to keep the allocation off the wide tag enables
+  // Register the allocation and write the tag of its line one cycle late
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_tagw_valid <= 1'b0;
+      lb_new_valid <= 1'b0;
     end else begin
-      lb_tagw_valid <= lb_alloc_s0;
+      lb_new_valid <= lb_alloc_s0;
     end
   end
 
   always @(posedge clk) begin
-    lb_tagw_idx  <= lb_victim_idx;
-    lb_tagw_line <= lb_req_line_s0;
-    if (lb_tagw_valid) begin
-      lb_tag_mem[lb_tagw_idx] <= lb_tagw_line;
+    lb_new_idx  <= lb_victim_idx;
+    lb_new_oh   <= lb_victim_oh;
+    lb_new_line <= lb_req_line_s0;
+    lb_new_beat <= lb_req_beat_s0;
+    if (lb_new_valid) begin
+      lb_tag_mem[lb_new_idx] <= lb_new_line;
     end
   end
 
@@ -438,7 +493,6 @@ module alb_line_buf (
           lb_wait_v[i] <= (lb_attach_s0 || lb_alloc_s0) && !lb_dlv_now_s0;
           lb_wait_bucket[i] <= we_lb_req_bucket;
           lb_dlv_pend[i] <= lb_dlv_now_s0;
-          lb_wait_line[i] <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
           lb_wait_beat[i] <= lb_req_beat_s0;
         end else if (lb_dlv_new[i]) begin
           lb_wait_v[i] <= 1'b0;
@@ -448,26 +502,37 @@ module alb_line_buf (
         end else if (lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0])) begin
           lb_dlv_pend[i] <= 1'b0;
         end
+        if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
+          lb_wait_line[i] <= lb_idx_s1;
+        end
       end
     end
   end
 
+  // Offer the read of the previous cycle's allocation ahead of the queue, so that the allocation
+  // loads no more than lb_new_valid and the read still leaves in the next cycle
+  assign lb_ax_rd_valid = lb_new_valid || lb_rdq_valid;
+  assign lb_ax_rd_tag = lb_new_valid ? lb_new_idx : lb_rdq_tag;
+  assign lb_ax_rd_addr = lb_new_valid ? {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}} :
+      lb_rdq_addr;
+
   // Queue line reads; a refused read is rotated to the back so that a read held by a hazard
-  // does not block the others
+  // does not block the others, and a refused new read takes the queue's output register
   wire [ALB_LB_N-1:0] lb_pend_oh;
   wire [ALB_LB_W-1:0] lb_pend_idx;
   wire lb_pend_any;
-  wire lb_rd_accept;
+  wire lb_new_back;
   wire lb_rd_load;
   wire lb_rd_rotate;
   wire lb_rd_from_pend;
   reg [ALB_LB_N-1:0] lb_rd_back;
 
   assign lb_pend_any = |lb_rd_pend;
-  assign lb_rd_accept = lb_ax_rd_valid && ax_lb_rd_ready;
-  assign lb_rd_load = !lb_ax_rd_valid || lb_rd_accept || lb_alloc_s0 || lb_pend_any;
-  assign lb_rd_rotate = lb_ax_rd_valid && !lb_rd_accept && lb_rd_load;
-  assign lb_rd_from_pend = lb_rd_load && !lb_alloc_s0 && lb_pend_any;
+  assign lb_new_back = lb_new_valid && !ax_lb_rd_ready;
+  assign lb_rd_load = lb_new_back || !lb_rdq_valid || lb_rdq_taken ||
+      (!lb_new_valid && lb_pend_any);
+  assign lb_rd_rotate = lb_rdq_valid && !lb_rdq_taken && lb_rd_load;
+  assign lb_rd_from_pend = lb_rd_load && !lb_new_back && lb_pend_any;
 
   alb_rr_arb #(
       .N  (ALB_LB_N),
@@ -484,27 +549,27 @@ module alb_line_buf (
   always @(*) begin
     lb_rd_back = {ALB_LB_N{1'b0}};
     if (lb_rd_rotate) begin
-      lb_rd_back[lb_ax_rd_tag] = 1'b1;
+      lb_rd_back[lb_rdq_tag] = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_rd_pend <= {ALB_LB_N{1'b0}};
-      lb_ax_rd_valid <= 1'b0;
-      lb_ax_rd_tag <= {ALB_RD_TAG_W{1'b0}};
-      lb_ax_rd_addr <= {ALB_PA_W{1'b0}};
+      lb_rdq_valid <= 1'b0;
+      lb_rdq_tag <= {ALB_RD_TAG_W{1'b0}};
+      lb_rdq_addr <= {ALB_PA_W{1'b0}};
     end else begin
       lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
           lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}});
       if (lb_rd_load) begin
-        lb_ax_rd_valid <= lb_alloc_s0 || lb_pend_any;
-        if (lb_alloc_s0) begin
-          lb_ax_rd_tag  <= lb_victim_idx;
-          lb_ax_rd_addr <= {lb_req_line_s0, lb_req_beat_s0, {LB_BEAT_SHIFT{1'b0}}};
+        lb_rdq_valid <= lb_new_back || lb_pend_any;
+        if (lb_new_back) begin
+          lb_rdq_tag  <= lb_new_idx;
+          lb_rdq_addr <= {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}};
         end else begin
-          lb_ax_rd_tag  <= lb_pend_idx;
-          lb_ax_rd_addr <= {lb_tag[lb_pend_idx], lb_crit[lb_pend_idx], {LB_BEAT_SHIFT{1'b0}}};
+          lb_rdq_tag  <= lb_pend_idx;
+          lb_rdq_addr <= {lb_tag[lb_pend_idx], lb_crit[lb_pend_idx], {LB_BEAT_SHIFT{1'b0}}};
         end
       end
     end
@@ -516,7 +581,8 @@ module alb_line_buf (
       lb_valid_s1 <= 1'b0;
       lb_walk_s1 <= {ALB_WALK_W{1'b0}};
       lb_status_s1 <= ALB_LB_HIT;
-      lb_idx_s1 <= {ALB_LB_W{1'b0}};
+      lb_want_s1 <= 1'b0;
+      lb_match_idx_s1 <= {ALB_LB_W{1'b0}};
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
       lb_line_s1 <= {ALB_LINE_W{1'b0}};
@@ -529,13 +595,17 @@ module alb_line_buf (
         // A delivery takes every bank in the next cycle, so a hit now is sent back as a RETRY
         lb_status_s1 <= (lb_hit_s0 && !lb_dlv_go) ? ALB_LB_HIT :
             (lb_retry_s0 || lb_hit_s0) ? ALB_LB_RETRY : ALB_LB_WAIT;
-        lb_idx_s1 <= lb_alloc_s0 ? lb_victim_idx : lb_match_idx_s0;
+        lb_want_s1 <= lb_want_s0;
+        lb_match_idx_s1 <= lb_match_idx_s0;
         lb_beat_s1 <= lb_req_beat_s0;
         lb_half_s1 <= we_lb_req_addr[LB_HALF_BIT];
         lb_line_s1 <= lb_req_line_s0;
       end
     end
   end
+
+  // Take the line of the answer from the allocation or the match of the request cycle
+  assign lb_idx_s1 = lb_want_s1 ? lb_new_idx : lb_match_idx_s1;
 
   // Read the hit beat; a hit whose line is invalidated before its answer becomes a RETRY
   wire lb_hit_s1;
@@ -560,7 +630,7 @@ module alb_line_buf (
     end else begin
       lb_dlv_s1 <= lb_dlv_go;
       lb_dlv_walk_s1 <= lb_dlv_pick;
-      lb_dlv_idx_s1 <= lb_wait_line[lb_dlv_pick];
+      lb_dlv_idx_s1 <= lb_wait_at[lb_dlv_pick];
       lb_we_line_valid <= lb_dlv_s1;
       lb_we_line_walk <= lb_dlv_walk_s1;
     end

@@ -18,7 +18,8 @@ module alb_line_buf_chk (
     input logic ax_lb_r_err,
     input logic [31:0] lb_valid,
     input logic [31:0] lb_fill,
-    input logic [31:0] lb_alloc_oh,
+    input logic lb_alloc_s0,
+    input logic [31:0] lb_victim_oh,
     input logic lb_want_s0,
     input logic lb_r_full,
     input logic [15:0] lb_wait_v,
@@ -33,6 +34,11 @@ module alb_line_buf_chk (
 );
 
   localparam int WAIT_LIMIT = 20000;
+
+  // Line chosen by this cycle's allocation
+  logic [31:0] lb_alloc_oh;
+
+  assign lb_alloc_oh = lb_alloc_s0 ? lb_victim_oh : 32'd0;
 
   // Answer exactly two cycles after each request
   property p_answer_delay;
