@@ -108,6 +108,7 @@ module alb_line_buf (
   // Read queue
   reg [ALB_LB_N-1:0] lb_rd_pend;
   reg lb_rdq_valid;
+  reg lb_rd_show_new;
   reg [ALB_RD_TAG_W-1:0] lb_rdq_tag;
   reg [ALB_PA_W-1:0] lb_rdq_addr;
 
@@ -123,6 +124,7 @@ module alb_line_buf (
   reg [ALB_WALK_W-1:0] lb_walk_s1;
   reg [ALB_LB_ST_W-1:0] lb_status_s1;
   reg lb_want_s1;
+  reg lb_wait_s1;
   reg [ALB_LB_W-1:0] lb_match_idx_s1;
   wire [ALB_LB_W-1:0] lb_idx_s1;
   reg [ALB_BEAT_IDX_W-1:0] lb_beat_s1;
@@ -229,8 +231,10 @@ module alb_line_buf (
 
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
+  // Take the invalidation match without the allocation bypass, because no beat arrives for a
+  // line allocated in the previous cycle, and this keeps lb_new_valid off the beat broadcast
   assign lb_r_poison = lb_poison[ax_lb_r_tag] ||
-      (lb_inv_apply[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
+      (lb_inv_hit_q[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
   assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
 
@@ -316,12 +320,16 @@ module alb_line_buf (
     end
   end
 
-  // See the line of a walk that waits from the previous cycle through its answer, because its
-  // line register is written one cycle late to keep the allocation off the line selects
+  // See a walk that asked in the previous cycle through its answer, because its waiter state
+  // is written one cycle late to keep the allocation off the waiter registers
   wire [ALB_WALK_N-1:0] lb_walk_oh_s1;
+  wire [ALB_WALK_N-1:0] lb_wait_now;
   reg [ALB_LB_W-1:0] lb_wait_at[0:ALB_WALK_N-1];
 
   assign lb_walk_oh_s1 = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_walk_s1;
+  assign lb_wait_now = lb_valid_s1 ?
+      ((lb_wait_v & ~lb_walk_oh_s1) | (lb_wait_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}})) :
+      lb_wait_v;
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
@@ -338,7 +346,7 @@ module alb_line_buf (
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_at[i] == ax_lb_r_tag);
+      lb_wait_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == ax_lb_r_tag);
       lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
           (lb_wait_beat[i] == ax_lb_r_beat);
     end
@@ -366,7 +374,7 @@ module alb_line_buf (
   wire lb_release;
   wire [ALB_BEATS-1:0] lb_r_done_next;
 
-  assign lb_wait_left = lb_wait_v & ~lb_beat_walks & ~lb_req_walk_oh_s0;
+  assign lb_wait_left = lb_wait_now & ~lb_beat_walks & ~lb_req_walk_oh_s0;
 
   always @(*) begin
     lb_left_on_line = 1'b0;
@@ -490,7 +498,7 @@ module alb_line_buf (
     end else begin
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         if (lb_req_walk_oh_s0[i]) begin
-          lb_wait_v[i] <= (lb_attach_s0 || lb_alloc_s0) && !lb_dlv_now_s0;
+          lb_wait_v[i] <= 1'b0;
           lb_wait_bucket[i] <= we_lb_req_bucket;
           lb_dlv_pend[i] <= lb_dlv_now_s0;
           lb_wait_beat[i] <= lb_req_beat_s0;
@@ -499,8 +507,11 @@ module alb_line_buf (
           lb_dlv_pend[i] <= 1'b1;
         end else if (lb_beat_walks[i] || (lb_conv_s1 && lb_walk_oh_s1[i])) begin
           lb_wait_v[i] <= 1'b0;
-        end else if (lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0])) begin
-          lb_dlv_pend[i] <= 1'b0;
+        end else begin
+          lb_wait_v[i] <= lb_wait_now[i];
+          if (lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0])) begin
+            lb_dlv_pend[i] <= 1'b0;
+          end
         end
         if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
           lb_wait_line[i] <= lb_idx_s1;
@@ -510,10 +521,12 @@ module alb_line_buf (
   end
 
   // Offer the read of the previous cycle's allocation ahead of the queue, so that the allocation
-  // loads no more than lb_new_valid and the read still leaves in the next cycle
+  // loads no more than lb_new_valid and the read still leaves in the next cycle. The address
+  // select has a flop of its own, set also while the queue is empty, to keep the wide line
+  // state loads of lb_new_valid off the memory master's hold compare.
   assign lb_ax_rd_valid = lb_new_valid || lb_rdq_valid;
-  assign lb_ax_rd_tag = lb_new_valid ? lb_new_idx : lb_rdq_tag;
-  assign lb_ax_rd_addr = lb_new_valid ? {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}} :
+  assign lb_ax_rd_tag = lb_rd_show_new ? lb_new_idx : lb_rdq_tag;
+  assign lb_ax_rd_addr = lb_rd_show_new ? {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}} :
       lb_rdq_addr;
 
   // Queue line reads; a refused read is rotated to the back so that a read held by a hazard
@@ -556,12 +569,15 @@ module alb_line_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_rd_pend <= {ALB_LB_N{1'b0}};
+      lb_rd_show_new <= 1'b1;
       lb_rdq_valid <= 1'b0;
       lb_rdq_tag <= {ALB_RD_TAG_W{1'b0}};
       lb_rdq_addr <= {ALB_PA_W{1'b0}};
     end else begin
       lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
           lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}});
+      lb_rd_show_new <= lb_alloc_s0 ||
+          !(lb_rd_load ? (lb_new_back || lb_pend_any) : lb_rdq_valid);
       if (lb_rd_load) begin
         lb_rdq_valid <= lb_new_back || lb_pend_any;
         if (lb_new_back) begin
@@ -582,6 +598,7 @@ module alb_line_buf (
       lb_walk_s1 <= {ALB_WALK_W{1'b0}};
       lb_status_s1 <= ALB_LB_HIT;
       lb_want_s1 <= 1'b0;
+      lb_wait_s1 <= 1'b0;
       lb_match_idx_s1 <= {ALB_LB_W{1'b0}};
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
@@ -596,6 +613,7 @@ module alb_line_buf (
         lb_status_s1 <= (lb_hit_s0 && !lb_dlv_go) ? ALB_LB_HIT :
             (lb_retry_s0 || lb_hit_s0) ? ALB_LB_RETRY : ALB_LB_WAIT;
         lb_want_s1 <= lb_want_s0;
+        lb_wait_s1 <= (lb_attach_s0 || lb_alloc_s0) && !lb_dlv_now_s0;
         lb_match_idx_s1 <= lb_match_idx_s0;
         lb_beat_s1 <= lb_req_beat_s0;
         lb_half_s1 <= we_lb_req_addr[LB_HALF_BIT];

@@ -19,6 +19,9 @@ module alb_line_buf_chk (
     input logic [31:0] lb_valid,
     input logic [31:0] lb_fill,
     input logic lb_alloc_s0,
+    input logic lb_new_valid,
+    input logic lb_rdq_valid,
+    input logic lb_rd_show_new,
     input logic [31:0] lb_victim_oh,
     input logic lb_want_s0,
     input logic lb_r_full,
@@ -150,6 +153,11 @@ module alb_line_buf_chk (
       end
     end
   end
+
+  // Show the new read ahead of the queue, and the queue's read when there is no new one
+  a_rd_show :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_new_valid ? lb_rd_show_new : (lb_rdq_valid ? !lb_rd_show_new : 1'b1));
 
   // Read requests hold until taken
   a_rd_stable :
