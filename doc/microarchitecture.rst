@@ -376,10 +376,9 @@ with the tags on arrival and applied to the line state one cycle later, so a
 beat that arrives in the invalidation's own cycle still reaches its waiting
 walks. A filling line counts as a hit when the beat holding the PTE is
 already written. On a miss a victim is chosen round-robin among free lines
-and then among valid lines that are not filling, and the allocation is
-registered. In the next cycle the hit beat is read from four RAM banks of
-32 by 128 bits, and in the third cycle the answer leaves with an 8:1 PTE
-select. A beat from the memory master is written to its bank and broadcast to
+and then among valid lines that are not filling. In the next cycle the hit
+beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
+the answer leaves with an 8:1 PTE select. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a
@@ -387,16 +386,18 @@ filling line only when its read has been accepted by the memory master. A
 read still queued is held there by the snoop or AtomicCompare hold and
 returns the new data.
 
-The allocation register keeps the wide line updates out of the request
-cycle, which ends a path that starts at the R beat. The line's state and tag
-are written from it one cycle later and are seen through a bypass until then,
-so the victim is already filling for the next request, and the round-robin
-pointer moves past the victim in that cycle. The allocation's read is offered
-to the memory master in the next cycle ahead of the read queue, as early as a
-read register would offer it. A refused read takes the queue's output
-register, and a read refused there is rotated to the back of the queue. The
-line of a waiting walk is also written one cycle after its request, and the
-answer's line stands in for it until then.
+The request cycle ends a path that starts at the R beat, so it only
+reduces the tag matches and chooses the victim, and the answer and the
+allocation are decided from registers in the next cycle. The line's state and
+tag are written at the end of that decision cycle and are seen through a
+bypass during it, so the victim is already filling for the next request, and
+the round-robin pointer moves past the victim at the same time. The allocation's
+read is offered to the memory master in the decision cycle straight from the
+registers while the queue's output register is empty, so the AR leaves as
+early as from a read register. Otherwise, or when it is refused, it moves
+into the output register, and a read refused there is rotated to the back of
+the queue. A waiting walk's state is also written one cycle after its
+request, and the answer stands in for it until then.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line

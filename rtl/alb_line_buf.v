@@ -108,7 +108,6 @@ module alb_line_buf (
   // Read queue
   reg [ALB_LB_N-1:0] lb_rd_pend;
   reg lb_rdq_valid;
-  reg lb_rd_show_new;
   reg [ALB_RD_TAG_W-1:0] lb_rdq_tag;
   reg [ALB_PA_W-1:0] lb_rdq_addr;
 
@@ -122,9 +121,18 @@ module alb_line_buf (
   // Stage 1 and 2 of the answer pipeline
   reg lb_valid_s1;
   reg [ALB_WALK_W-1:0] lb_walk_s1;
-  reg [ALB_LB_ST_W-1:0] lb_status_s1;
-  reg lb_want_s1;
-  reg lb_wait_s1;
+  reg lb_match_valid_s1;
+  reg lb_match_fill_s1;
+  reg lb_part_hit_s1;
+  reg lb_inv_req_s1;
+  reg lb_victim_any_s1;
+  reg lb_dlv_now_s1;
+  wire lb_hit_any_s1;
+  wire lb_want_s1;
+  wire lb_retry_s1;
+  wire lb_attach_s1;
+  wire lb_wait_s1;
+  wire [ALB_LB_ST_W-1:0] lb_status_s1;
   reg [ALB_LB_W-1:0] lb_match_idx_s1;
   wire [ALB_LB_W-1:0] lb_idx_s1;
   reg [ALB_BEAT_IDX_W-1:0] lb_beat_s1;
@@ -142,7 +150,7 @@ module alb_line_buf (
   reg [LB_WAKE_DELAY-1:0] lb_wake_pipe;
 
   // Allocation of the previous cycle
-  reg lb_new_valid;
+  wire lb_new_valid;
   reg [ALB_LB_W-1:0] lb_new_idx;
   reg [ALB_LB_N-1:0] lb_new_oh;
   reg [ALB_LINE_W-1:0] lb_new_line;
@@ -165,7 +173,7 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
-  // See each line with the allocation still held for it
+  // See each line with the allocation decided in this cycle
   wire [ALB_LB_N-1:0] lb_new_at;
   wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
   wire [ALB_LB_N-1:0] lb_valid;
@@ -203,8 +211,11 @@ module alb_line_buf (
   wire [ALB_LB_N-1:0] lb_rd_unissued;
   wire lb_rdq_taken;
 
-  assign lb_rdq_taken = lb_rdq_valid && !lb_new_valid && ax_lb_rd_ready;
-  assign lb_rd_unissued = lb_rd_pend | (ax_lb_rd_ready ? {ALB_LB_N{1'b0}} : lb_new_at) |
+  wire lb_new_taken;
+
+  assign lb_rdq_taken = lb_rdq_valid && ax_lb_rd_ready;
+  assign lb_new_taken = lb_new_valid && !lb_rdq_valid && ax_lb_rd_ready;
+  assign lb_rd_unissued = lb_rd_pend | (lb_new_taken ? {ALB_LB_N{1'b0}} : lb_new_at) |
       ((lb_rdq_valid && !lb_rdq_taken) ?
       ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_rdq_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
 
@@ -232,7 +243,7 @@ module alb_line_buf (
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
   // Take the invalidation match without the allocation bypass, because no beat arrives for a
-  // line allocated in the previous cycle, and this keeps lb_new_valid off the beat broadcast
+  // line allocated in this cycle, and this keeps lb_new_valid off the beat broadcast
   assign lb_r_poison = lb_poison[ax_lb_r_tag] ||
       (lb_inv_hit_q[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
@@ -245,11 +256,7 @@ module alb_line_buf (
   reg [ALB_LB_W-1:0] lb_match_idx_s0;
   wire lb_match_valid_s0;
   wire lb_match_fill_s0;
-  wire lb_hit_s0;
-  wire lb_attach_s0;
-  wire lb_want_s0;
-  wire lb_alloc_s0;
-  wire lb_retry_s0;
+  wire lb_part_hit_s0;
 
   generate
     for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_match
@@ -268,18 +275,14 @@ module alb_line_buf (
     end
   end
 
+  // Reduce the matches in the request cycle and decide the answer and the allocation from them
+  // in the next, which keeps the decision off the end of the path from the R beat
   assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
   assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
-  assign lb_hit_s0 = we_lb_req_valid && !lb_inv_req_s0 &&
-      (lb_match_valid_s0 || (!we_lb_req_bucket && (|(lb_match_s0 & lb_part_s0))));
-  assign lb_attach_s0 = we_lb_req_valid && lb_match_fill_s0 && !lb_hit_s0;
+  assign lb_part_hit_s0 = |(lb_match_s0 & lb_part_s0);
 
-  // Only a filling line can be a partial hit, so the arriving beat stays out of the allocation
-  assign lb_want_s0 = we_lb_req_valid && !lb_match_fill_s0 && (lb_inv_req_s0 || !lb_match_valid_s0);
-
-  // Choose a victim round-robin, free lines first. The pointer moves past a victim one cycle
-  // after its allocation, when the victim is already excluded as a filling line, so the
-  // allocation drives no pointer enable.
+  // Choose a victim round-robin, free lines first. The victim is registered with every request,
+  // and the pointer moves past it only once the allocation is decided in the next cycle.
   wire [ALB_LB_N-1:0] lb_free;
   wire [ALB_LB_N-1:0] lb_victim_req;
   wire [ALB_LB_N-1:0] lb_victim_above;
@@ -290,8 +293,6 @@ module alb_line_buf (
   assign lb_free = ~lb_fill & ~lb_valid & ~lb_dlv_pin;
   assign lb_victim_req = (|lb_free) ? lb_free : (~lb_fill & ~lb_dlv_pin);
   assign lb_victim_above = lb_victim_req & lb_victim_mask;
-  assign lb_alloc_s0 = lb_want_s0 && (|lb_victim_req);
-  assign lb_retry_s0 = lb_want_s0 && !(|lb_victim_req);
 
   always @(*) begin
     lb_victim_oh  = {ALB_LB_N{1'b0}};
@@ -425,9 +426,9 @@ module alb_line_buf (
     end
   end
 
-  // Update line state one cycle after allocation, to keep the allocation off the wide line
-  // enables. Until then the line is seen as filling through lb_new_at, and its poison and done
-  // bits are already clear because a line that is not filling never has them set.
+  // Update line state at the end of the allocation's decision cycle, to keep the decision off
+  // the wide line enables. Until then the line is seen as filling through lb_new_at, and its
+  // poison and done bits are already clear because a line that is not filling never has them set.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_valid_q <= {ALB_LB_N{1'b0}};
@@ -466,15 +467,8 @@ module alb_line_buf (
     end
   end
 
-  // Register the allocation and write the tag of its line one cycle late
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lb_new_valid <= 1'b0;
-    end else begin
-      lb_new_valid <= lb_alloc_s0;
-    end
-  end
-
+  // Register the victim and the line of every request, and write the tag of an allocation at
+  // the end of its decision cycle
   always @(posedge clk) begin
     lb_new_idx  <= lb_victim_idx;
     lb_new_oh   <= lb_victim_oh;
@@ -520,32 +514,32 @@ module alb_line_buf (
     end
   end
 
-  // Offer the read of the previous cycle's allocation ahead of the queue, so that the allocation
-  // loads no more than lb_new_valid and the read still leaves in the next cycle. The address
-  // select has a flop of its own, set also while the queue is empty, to keep the wide line
-  // state loads of lb_new_valid off the memory master's hold compare.
+  // Offer the read of this cycle's allocation straight from its registers while the
+  // queue's output register is empty, so the read leaves as early as from a read register. The
+  // address select is that register's valid flop, to keep the allocation decision off the
+  // memory master's hold compare.
   assign lb_ax_rd_valid = lb_new_valid || lb_rdq_valid;
-  assign lb_ax_rd_tag = lb_rd_show_new ? lb_new_idx : lb_rdq_tag;
-  assign lb_ax_rd_addr = lb_rd_show_new ? {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}} :
-      lb_rdq_addr;
+  assign lb_ax_rd_tag = lb_rdq_valid ? lb_rdq_tag : lb_new_idx;
+  assign lb_ax_rd_addr = lb_rdq_valid ? lb_rdq_addr :
+      {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}};
 
-  // Queue line reads; a refused read is rotated to the back so that a read held by a hazard
-  // does not block the others, and a refused new read takes the queue's output register
+  // Queue line reads; a new read that is not taken moves to the queue's output register, and a
+  // refused read there is rotated to the back so that a read held by a hazard does not block
+  // the others
   wire [ALB_LB_N-1:0] lb_pend_oh;
   wire [ALB_LB_W-1:0] lb_pend_idx;
   wire lb_pend_any;
-  wire lb_new_back;
+  wire lb_new_keep;
   wire lb_rd_load;
   wire lb_rd_rotate;
   wire lb_rd_from_pend;
   reg [ALB_LB_N-1:0] lb_rd_back;
 
   assign lb_pend_any = |lb_rd_pend;
-  assign lb_new_back = lb_new_valid && !ax_lb_rd_ready;
-  assign lb_rd_load = lb_new_back || !lb_rdq_valid || lb_rdq_taken ||
-      (!lb_new_valid && lb_pend_any);
+  assign lb_new_keep = lb_new_valid && !lb_new_taken;
+  assign lb_rd_load = lb_new_keep || !lb_rdq_valid || lb_rdq_taken || lb_pend_any;
   assign lb_rd_rotate = lb_rdq_valid && !lb_rdq_taken && lb_rd_load;
-  assign lb_rd_from_pend = lb_rd_load && !lb_new_back && lb_pend_any;
+  assign lb_rd_from_pend = lb_rd_load && !lb_new_keep && lb_pend_any;
 
   alb_rr_arb #(
       .N  (ALB_LB_N),
@@ -569,18 +563,15 @@ module alb_line_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_rd_pend <= {ALB_LB_N{1'b0}};
-      lb_rd_show_new <= 1'b1;
       lb_rdq_valid <= 1'b0;
       lb_rdq_tag <= {ALB_RD_TAG_W{1'b0}};
       lb_rdq_addr <= {ALB_PA_W{1'b0}};
     end else begin
       lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
           lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}});
-      lb_rd_show_new <= lb_alloc_s0 ||
-          !(lb_rd_load ? (lb_new_back || lb_pend_any) : lb_rdq_valid);
       if (lb_rd_load) begin
-        lb_rdq_valid <= lb_new_back || lb_pend_any;
-        if (lb_new_back) begin
+        lb_rdq_valid <= lb_new_keep || lb_pend_any;
+        if (lb_new_keep) begin
           lb_rdq_tag  <= lb_new_idx;
           lb_rdq_addr <= {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}};
         end else begin
@@ -596,9 +587,12 @@ module alb_line_buf (
     if (!rst_n) begin
       lb_valid_s1 <= 1'b0;
       lb_walk_s1 <= {ALB_WALK_W{1'b0}};
-      lb_status_s1 <= ALB_LB_HIT;
-      lb_want_s1 <= 1'b0;
-      lb_wait_s1 <= 1'b0;
+      lb_match_valid_s1 <= 1'b0;
+      lb_match_fill_s1 <= 1'b0;
+      lb_part_hit_s1 <= 1'b0;
+      lb_inv_req_s1 <= 1'b0;
+      lb_victim_any_s1 <= 1'b0;
+      lb_dlv_now_s1 <= 1'b0;
       lb_match_idx_s1 <= {ALB_LB_W{1'b0}};
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
@@ -606,21 +600,36 @@ module alb_line_buf (
       lb_bucket_s1 <= 1'b0;
     end else begin
       lb_valid_s1 <= we_lb_req_valid;
+      lb_match_valid_s1 <= lb_match_valid_s0;
+      lb_match_fill_s1 <= lb_match_fill_s0;
+      lb_part_hit_s1 <= lb_part_hit_s0;
+      lb_inv_req_s1 <= lb_inv_req_s0;
+      lb_victim_any_s1 <= |lb_victim_req;
+      lb_dlv_now_s1 <= lb_dlv_now_s0;
+      lb_match_idx_s1 <= lb_match_idx_s0;
       if (we_lb_req_valid) begin
         lb_walk_s1 <= we_lb_req_walk;
         lb_bucket_s1 <= we_lb_req_bucket;
-        // A delivery takes every bank in the next cycle, so a hit now is sent back as a RETRY
-        lb_status_s1 <= (lb_hit_s0 && !lb_dlv_go) ? ALB_LB_HIT :
-            (lb_retry_s0 || lb_hit_s0) ? ALB_LB_RETRY : ALB_LB_WAIT;
-        lb_want_s1 <= lb_want_s0;
-        lb_wait_s1 <= (lb_attach_s0 || lb_alloc_s0) && !lb_dlv_now_s0;
-        lb_match_idx_s1 <= lb_match_idx_s0;
         lb_beat_s1 <= lb_req_beat_s0;
         lb_half_s1 <= we_lb_req_addr[LB_HALF_BIT];
         lb_line_s1 <= lb_req_line_s0;
       end
     end
   end
+
+  // Decide the answer and the allocation. Only a filling line can be a partial hit, so the
+  // arriving beat stays out of the allocation.
+  assign lb_hit_any_s1 = lb_valid_s1 && !lb_inv_req_s1 &&
+      (lb_match_valid_s1 || (!lb_bucket_s1 && lb_part_hit_s1));
+  assign lb_want_s1 = lb_valid_s1 && !lb_match_fill_s1 && (lb_inv_req_s1 || !lb_match_valid_s1);
+  assign lb_new_valid = lb_want_s1 && lb_victim_any_s1;
+  assign lb_retry_s1 = lb_want_s1 && !lb_victim_any_s1;
+  assign lb_attach_s1 = lb_valid_s1 && lb_match_fill_s1 && !lb_hit_any_s1;
+  assign lb_wait_s1 = (lb_attach_s1 || lb_new_valid) && !lb_dlv_now_s1;
+
+  // A delivery takes every bank in this cycle, so a hit is sent back as a RETRY
+  assign lb_status_s1 = (lb_hit_any_s1 && !lb_dlv_s1) ? ALB_LB_HIT :
+      (lb_retry_s1 || lb_hit_any_s1) ? ALB_LB_RETRY : ALB_LB_WAIT;
 
   // Take the line of the answer from the allocation or the match of the request cycle
   assign lb_idx_s1 = lb_want_s1 ? lb_new_idx : lb_match_idx_s1;
@@ -710,8 +719,8 @@ module alb_line_buf (
     if (!rst_n) begin
       lb_wake_pipe <= {LB_WAKE_DELAY{1'b0}};
     end else begin
-      lb_wake_pipe <= {lb_wake_pipe[LB_WAKE_DELAY-2:0],
-                       lb_release || lb_kill_s1 || (lb_dlv_go && lb_hit_s0)};
+      lb_wake_pipe <= {lb_wake_pipe[LB_WAKE_DELAY-2:0], lb_release || lb_kill_s1} |
+          {{(LB_WAKE_DELAY - 2) {1'b0}}, lb_dlv_s1 && lb_hit_any_s1, 1'b0};
     end
   end
 

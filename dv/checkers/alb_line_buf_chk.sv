@@ -18,12 +18,10 @@ module alb_line_buf_chk (
     input logic ax_lb_r_err,
     input logic [31:0] lb_valid,
     input logic [31:0] lb_fill,
-    input logic lb_alloc_s0,
     input logic lb_new_valid,
-    input logic lb_rdq_valid,
-    input logic lb_rd_show_new,
-    input logic [31:0] lb_victim_oh,
-    input logic lb_want_s0,
+    input logic [31:0] lb_new_oh,
+    input logic [31:0] lb_fill_q,
+    input logic lb_retry_s1,
     input logic lb_r_full,
     input logic [15:0] lb_wait_v,
     input logic [31:0] lb_inv_apply,
@@ -38,10 +36,10 @@ module alb_line_buf_chk (
 
   localparam int WAIT_LIMIT = 20000;
 
-  // Line chosen by this cycle's allocation
+  // Line allocated for the previous cycle's request, applied in this cycle
   logic [31:0] lb_alloc_oh;
 
-  assign lb_alloc_oh = lb_alloc_s0 ? lb_victim_oh : 32'd0;
+  assign lb_alloc_oh = lb_new_valid ? lb_new_oh : 32'd0;
 
   // Answer exactly two cycles after each request
   property p_answer_delay;
@@ -68,7 +66,7 @@ module alb_line_buf_chk (
 
   // Never evict a filling line
   a_no_evict_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0);
 
   // Allocate only when asked, and only one line
   a_alloc_onehot :
@@ -81,7 +79,7 @@ module alb_line_buf_chk (
   // RETRY only when every line is filling
   a_retry_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_want_s0 && (lb_alloc_oh == 32'd0)) |-> (lb_fill == 32'hffff_ffff));
+      lb_retry_s1 |-> ($past(lb_fill) == 32'hffff_ffff));
 
   // A line becomes valid only after a clean burst of four beats
   int burst_beats[32];
@@ -153,11 +151,6 @@ module alb_line_buf_chk (
       end
     end
   end
-
-  // Show the new read ahead of the queue, and the queue's read when there is no new one
-  a_rd_show :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lb_new_valid ? lb_rd_show_new : (lb_rdq_valid ? !lb_rd_show_new : 1'b1));
 
   // Read requests hold until taken
   a_rd_stable :
