@@ -397,7 +397,10 @@ registers while the queue's output register is empty, so the AR leaves as
 early as from a read register. Otherwise, or when it is refused, it moves
 into the output register, and a read refused there is rotated to the back of
 the queue. A waiting walk's state is also written one cycle after its
-request, and the answer stands in for it until then.
+request, and the answer stands in for it until then. When the only walk left
+for a poisoned or failed line is a request attaching in the cycle of the last
+beat, the line is read again one cycle later and counts as filling in
+between.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line

@@ -156,6 +156,11 @@ module alb_line_buf (
   reg [ALB_LINE_W-1:0] lb_new_line;
   reg [ALB_BEAT_IDX_W-1:0] lb_new_beat;
 
+  // Line read again one cycle after its burst
+  reg lb_again_s1;
+  reg [ALB_LB_W-1:0] lb_again_idx_s1;
+  wire [ALB_LB_N-1:0] lb_again_oh;
+
   // Invalidation matches of the previous cycle
   reg [ALB_LB_N-1:0] lb_inv_hit_q;
   reg [ALB_LB_N-1:0] lb_inv_keep_q;
@@ -187,7 +192,7 @@ module alb_line_buf (
   endgenerate
 
   assign lb_valid = lb_valid_q & ~lb_new_at;
-  assign lb_fill  = lb_fill_q | lb_new_at;
+  assign lb_fill  = lb_fill_q | lb_new_at | lb_again_oh;
 
   // Match invalidations against every line and the request. The line state takes a match one
   // cycle later to keep the tag compare off the beat and allocation paths, and a line allocated
@@ -215,7 +220,8 @@ module alb_line_buf (
 
   assign lb_rdq_taken = lb_rdq_valid && ax_lb_rd_ready;
   assign lb_new_taken = lb_new_valid && !lb_rdq_valid && ax_lb_rd_ready;
-  assign lb_rd_unissued = lb_rd_pend | (lb_new_taken ? {ALB_LB_N{1'b0}} : lb_new_at) |
+  assign lb_rd_unissued = lb_rd_pend | lb_again_oh |
+      (lb_new_taken ? {ALB_LB_N{1'b0}} : lb_new_at) |
       ((lb_rdq_valid && !lb_rdq_taken) ?
       ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_rdq_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
 
@@ -338,28 +344,31 @@ module alb_line_buf (
     end
   end
 
-  // Find the waiters of the arriving beat
+  // Find the waiters of the arriving beat. A walk attached in the previous cycle has not had its
+  // WAIT answer yet, so a beat for it is handed over as a HIT instead, and an error leaves it
+  // waiting for the reissued read. Its waiter flag is still clear, so the broadcast takes the
+  // waiter registers alone and stays clear of the answer's decision.
   wire lb_conv_s1;
   wire lb_mask_s1;
   reg [ALB_WALK_N-1:0] lb_wait_on_line;
   reg [ALB_WALK_N-1:0] lb_wait_on_beat;
+  reg [ALB_WALK_N-1:0] lb_wait_all_on_line;
   wire [ALB_WALK_N-1:0] lb_beat_walks;
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == ax_lb_r_tag);
+      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == ax_lb_r_tag);
       lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
           (lb_wait_beat[i] == ax_lb_r_beat);
+      lb_wait_all_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == ax_lb_r_tag);
     end
   end
 
-  // A walk attached in the previous cycle has not had its WAIT answer yet, so a beat for it is
-  // handed over as a HIT instead, and an error leaves it waiting for the reissued read.
   assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == ax_lb_r_tag);
   assign lb_conv_s1 = lb_mask_s1 && !lb_bucket_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
 
-  assign lb_beat_walks = (lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
-      {ALB_WALK_N{1'b0}}) & ~(lb_mask_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
+  assign lb_beat_walks = lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
+      {ALB_WALK_N{1'b0}};
 
   assign lb_we_beat_valid = |lb_beat_walks;
   assign lb_we_beat_walks = lb_beat_walks;
@@ -396,12 +405,27 @@ module alb_line_buf (
       (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
   assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
   assign lb_r_full = lb_r_end && !ax_lb_r_err && !lb_r_poison && (&lb_r_done_next);
-  assign lb_reissue = lb_r_end && !lb_r_full &&
-      (lb_left_on_line || lb_attach_r_s0);
+  assign lb_reissue = lb_r_end && !lb_r_full && lb_left_on_line;
   assign lb_release = lb_r_end && !lb_reissue;
 
+  // Read a line again one cycle late when only a request attaching in the cycle of its last
+  // beat waits for it, which keeps the tag compare off the line state. The line counts as
+  // filling in between, so it can be neither chosen as a victim nor allocated twice.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_again_s1 <= 1'b0;
+      lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
+    end else begin
+      lb_again_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line && lb_attach_r_s0;
+      lb_again_idx_s1 <= ax_lb_r_tag;
+    end
+  end
+
+  assign lb_again_oh = lb_again_s1 ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
+      {ALB_LB_N{1'b0}};
+
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
-  assign lb_dlv_new = lb_r_full ? (lb_wait_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
+  assign lb_dlv_new = lb_r_full ? (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
       {ALB_WALK_N{1'b0}};
   assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
@@ -454,6 +478,9 @@ module alb_line_buf (
         end else begin
           if (lb_inv_apply[i]) begin
             lb_valid_q[i] <= 1'b0;
+          end
+          if (lb_again_oh[i]) begin
+            lb_fill_q[i] <= 1'b1;
           end
           if (lb_fill_q[i] && ((lb_inv_apply[i] && !lb_inv_keep_q[i]) ||
                                (lb_r_line_oh[i] && ax_lb_r_err))) begin
@@ -568,7 +595,7 @@ module alb_line_buf (
       lb_rdq_addr <= {ALB_PA_W{1'b0}};
     end else begin
       lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
-          lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}});
+          lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}}) | lb_again_oh;
       if (lb_rd_load) begin
         lb_rdq_valid <= lb_new_keep || lb_pend_any;
         if (lb_new_keep) begin
