@@ -101,7 +101,8 @@ module alb_line_buf (
   // Waiting walks, one line and beat each
   reg [ALB_WALK_N-1:0] lb_wait_v;
   reg [ALB_WALK_N-1:0] lb_wait_bucket;
-  reg [ALB_WALK_N-1:0] lb_dlv_pend;
+  reg [ALB_WALK_N-1:0] lb_dlv_pend_q;
+  wire [ALB_WALK_N-1:0] lb_dlv_pend;
   reg [ALB_LB_W-1:0] lb_wait_line[0:ALB_WALK_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_wait_beat[0:ALB_WALK_N-1];
 
@@ -430,6 +431,9 @@ module alb_line_buf (
   assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
   // Deliver one line per cycle, lowest walk first, and keep its line from being replaced
+  // A bucket request served in the cycle of its line's last beat is queued one cycle late
+  assign lb_dlv_pend = lb_dlv_pend_q |
+      ((lb_valid_s1 && lb_dlv_now_s1) ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
   assign lb_dlv_go = |lb_dlv_pend;
 
   always @(*) begin
@@ -511,7 +515,7 @@ module alb_line_buf (
     if (!rst_n) begin
       lb_wait_v <= {ALB_WALK_N{1'b0}};
       lb_wait_bucket <= {ALB_WALK_N{1'b0}};
-      lb_dlv_pend <= {ALB_WALK_N{1'b0}};
+      lb_dlv_pend_q <= {ALB_WALK_N{1'b0}};
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         lb_wait_line[i] <= {ALB_LB_W{1'b0}};
         lb_wait_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
@@ -521,18 +525,17 @@ module alb_line_buf (
         if (lb_req_walk_oh_s0[i]) begin
           lb_wait_v[i] <= 1'b0;
           lb_wait_bucket[i] <= we_lb_req_bucket;
-          lb_dlv_pend[i] <= lb_dlv_now_s0;
+          lb_dlv_pend_q[i] <= 1'b0;
           lb_wait_beat[i] <= lb_req_beat_s0;
         end else if (lb_dlv_new[i]) begin
           lb_wait_v[i] <= 1'b0;
-          lb_dlv_pend[i] <= 1'b1;
+          lb_dlv_pend_q[i] <= 1'b1;
         end else if (lb_beat_walks[i] || (lb_conv_s1 && lb_walk_oh_s1[i])) begin
           lb_wait_v[i] <= 1'b0;
         end else begin
           lb_wait_v[i] <= lb_wait_now[i];
-          if (lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0])) begin
-            lb_dlv_pend[i] <= 1'b0;
-          end
+          lb_dlv_pend_q[i] <= lb_dlv_pend[i] &&
+              !(lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0]));
         end
         if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
           lb_wait_line[i] <= lb_idx_s1;
