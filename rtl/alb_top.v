@@ -379,9 +379,22 @@ module alb_top (
   wire we_pb_res_s2;
   wire [ALB_PA_W-1:0] we_pb_res_addr;
 
-  // Take the context entry's line for the walk's first restart point
+  // Take the context entry's line for the walk's first restart point. The context ID arrives
+  // late from dispatch, so it is added to the low part of the base alone, and its carry
+  // selects the upper part or that part incremented ahead from the register.
   wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
-  assign pb_we_start_ctx_line = rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT] + {{(ALB_LINE_W - ALB_CTXID_W) {1'b0}}, pb_we_start_ctxid};
+  wire [ALB_CTXID_W:0] pb_we_start_ctx_low;
+  wire [ALB_LINE_W-ALB_CTXID_W-1:0] pb_we_start_ctx_high;
+  wire [ALB_LINE_W-ALB_CTXID_W-1:0] pb_we_start_ctx_high_inc;
+
+  assign pb_we_start_ctx_low = {1'b0, rg_cc_base[ALB_LINE_SHIFT+ALB_CTXID_W-1:ALB_LINE_SHIFT]} +
+      {1'b0, pb_we_start_ctxid};
+  assign pb_we_start_ctx_high = rg_cc_base[ALB_PA_W-1:ALB_LINE_SHIFT+ALB_CTXID_W];
+  assign pb_we_start_ctx_high_inc = pb_we_start_ctx_high + 1'b1;
+  assign pb_we_start_ctx_line = {
+    pb_we_start_ctx_low[ALB_CTXID_W] ? pb_we_start_ctx_high_inc : pb_we_start_ctx_high,
+    pb_we_start_ctx_low[ALB_CTXID_W-1:0]
+  };
 
   // Command queue links
   wire [ALB_PA_W-1:0] cq_ax_rd_addr;
