@@ -116,6 +116,7 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_dlv_pin;
   reg [ALB_WALK_W-1:0] lb_dlv_pick;
   wire lb_dlv_go;
+  wire lb_dlv_now_s0;
   wire [ALB_WALK_N-1:0] lb_dlv_new;
 
   // Stage 1 and 2 of the answer pipeline
@@ -126,7 +127,7 @@ module alb_line_buf (
   reg lb_part_hit_s1;
   reg lb_inv_req_s1;
   reg lb_victim_any_s1;
-  wire lb_dlv_now_s1;
+  reg lb_dlv_now_s1;
   wire lb_hit_any_s1;
   wire lb_want_s1;
   wire lb_retry_s1;
@@ -157,12 +158,8 @@ module alb_line_buf (
   reg [ALB_BEAT_IDX_W-1:0] lb_new_beat;
 
   // Line read again one cycle after its burst
-  wire lb_again_s1;
-  reg lb_r_open_s1;
-  reg lb_r_full_s1;
+  reg lb_again_s1;
   reg [ALB_LB_W-1:0] lb_again_idx_s1;
-  reg [ALB_LB_N-1:0] lb_match_vec_s1;
-  reg [ALB_LB_N-1:0] lb_part_vec_s1;
   wire [ALB_LB_N-1:0] lb_again_oh;
 
   // Invalidation matches of the previous cycle
@@ -397,6 +394,14 @@ module alb_line_buf (
     end
   end
 
+  // Find a request attaching to the line of the arriving beat by selecting that line's match,
+  // which keeps the match index off the read queue. A beat's line is filling, so no other line
+  // can match and the request is a hit only through this line's beats.
+  wire lb_attach_r_s0;
+
+  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
+      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
+
   assign lb_r_done_next = lb_done[ax_lb_r_tag] |
       (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
   assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
@@ -409,28 +414,13 @@ module alb_line_buf (
   // filling in between, so it can be neither chosen as a victim nor allocated twice.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_r_open_s1 <= 1'b0;
-      lb_r_full_s1 <= 1'b0;
+      lb_again_s1 <= 1'b0;
       lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
-      lb_match_vec_s1 <= {ALB_LB_N{1'b0}};
-      lb_part_vec_s1 <= {ALB_LB_N{1'b0}};
     end else begin
-      lb_r_open_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line;
-      lb_r_full_s1 <= lb_r_full;
+      lb_again_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line && lb_attach_r_s0;
       lb_again_idx_s1 <= ax_lb_r_tag;
-      lb_match_vec_s1 <= lb_match_s0;
-      lb_part_vec_s1 <= lb_part_s0;
     end
   end
-
-  // Find a request that attached to the line of the previous cycle's last beat from that line's
-  // match. A beat's line is filling, so no other line can match and the request is a hit only
-  // through this line's beats.
-  wire lb_attach_r_s1;
-
-  assign lb_attach_r_s1 = lb_valid_s1 && lb_match_vec_s1[lb_again_idx_s1] &&
-      (lb_inv_req_s1 || lb_bucket_s1 || !lb_part_vec_s1[lb_again_idx_s1]);
-  assign lb_again_s1 = lb_r_open_s1 && lb_attach_r_s1;
 
   assign lb_again_oh = lb_again_s1 ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
       {ALB_LB_N{1'b0}};
@@ -438,7 +428,7 @@ module alb_line_buf (
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
   assign lb_dlv_new = lb_r_full ? (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
       {ALB_WALK_N{1'b0}};
-  assign lb_dlv_now_s1 = lb_bucket_s1 && lb_attach_r_s1 && lb_r_full_s1;
+  assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
   // Deliver one line per cycle, lowest walk first, and keep its line from being replaced
   // A bucket request served in the cycle of its line's last beat is queued one cycle late
@@ -632,6 +622,7 @@ module alb_line_buf (
       lb_part_hit_s1 <= 1'b0;
       lb_inv_req_s1 <= 1'b0;
       lb_victim_any_s1 <= 1'b0;
+      lb_dlv_now_s1 <= 1'b0;
       lb_match_idx_s1 <= {ALB_LB_W{1'b0}};
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
@@ -644,6 +635,7 @@ module alb_line_buf (
       lb_part_hit_s1 <= lb_part_hit_s0;
       lb_inv_req_s1 <= lb_inv_req_s0;
       lb_victim_any_s1 <= |lb_victim_req;
+      lb_dlv_now_s1 <= lb_dlv_now_s0;
       lb_match_idx_s1 <= lb_match_idx_s0;
       if (we_lb_req_valid) begin
         lb_walk_s1 <= we_lb_req_walk;
