@@ -18,8 +18,10 @@ module alb_line_buf_chk (
     input logic ax_lb_r_err,
     input logic [31:0] lb_valid,
     input logic [31:0] lb_fill,
-    input logic [31:0] lb_alloc_oh,
-    input logic lb_want_s0,
+    input logic lb_new_valid,
+    input logic [31:0] lb_new_oh,
+    input logic [31:0] lb_fill_q,
+    input logic lb_retry_s1,
     input logic lb_r_full,
     input logic [15:0] lb_wait_v,
     input logic [31:0] lb_inv_apply,
@@ -33,6 +35,11 @@ module alb_line_buf_chk (
 );
 
   localparam int WAIT_LIMIT = 20000;
+
+  // Line allocated for the previous cycle's request, applied in this cycle
+  logic [31:0] lb_alloc_oh;
+
+  assign lb_alloc_oh = lb_new_valid ? lb_new_oh : 32'd0;
 
   // Answer exactly two cycles after each request
   property p_answer_delay;
@@ -59,7 +66,7 @@ module alb_line_buf_chk (
 
   // Never evict a filling line
   a_no_evict_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0);
 
   // Allocate only when asked, and only one line
   a_alloc_onehot :
@@ -72,7 +79,7 @@ module alb_line_buf_chk (
   // RETRY only when every line is filling
   a_retry_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_want_s0 && (lb_alloc_oh == 32'd0)) |-> (lb_fill == 32'hffff_ffff));
+      lb_retry_s1 |-> ($past(lb_fill) == 32'hffff_ffff));
 
   // A line becomes valid only after a clean burst of four beats
   int burst_beats[32];
