@@ -1,0 +1,47 @@
+/* Cross-check program memory map */
+
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+MEMORY
+{
+  ram (rwx) : ORIGIN = 0x80000000, LENGTH = 1M
+}
+
+SECTIONS
+{
+  .text : {
+    KEEP(*(.text.start))
+    *(.text .text.*)
+  } > ram
+
+  .rodata : {
+    *(.rodata .rodata.* .srodata .srodata.*)
+  } > ram
+
+  .data : {
+    __global_pointer$ = . + 0x800;
+    *(.data .data.* .sdata .sdata.*)
+  } > ram
+
+  .bss (NOLOAD) : {
+    __bss_start = .;
+    *(.sbss .sbss.* .bss .bss.* COMMON)
+    . = ALIGN(8);
+    __bss_end = .;
+  } > ram
+
+  /* Thread-local data that picolibc may refer to */
+  .tdata : {
+    PROVIDE(__tls_base = .);
+    *(.tdata .tdata.*)
+  } > ram
+  .tbss (NOLOAD) : {
+    *(.tbss .tbss.*)
+  } > ram
+  PROVIDE(__tdata_source = LOADADDR(.tdata));
+  PROVIDE(__tdata_size = SIZEOF(.tdata));
+  PROVIDE(__tbss_size = SIZEOF(.tbss));
+
+  __stack_top = ORIGIN(ram) + LENGTH(ram);
+}
