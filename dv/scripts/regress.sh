@@ -94,6 +94,11 @@ known=0
 failed=()
 known_list=()
 
+# Write the cross-check table image before any top-level run reads it
+echo "== cross-check table image"
+start_one xcheck_image pass make -s xcheck-image
+wait $!
+
 # Check the reference model on its own
 echo "== reference model self-test"
 start_one model_selftest pass bash -c "mkdir -p build/model && gcc -O2 -Wall -Wextra -Idv/model -o build/model/test_model dv/model/test_model.c dv/model/alb_model.c && build/model/test_model"

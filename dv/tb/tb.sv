@@ -446,6 +446,7 @@ module tb;
 `include "tb_tests_nested.svh"
 `include "tb_tests_commands.svh"
 `include "tb_tests.svh"
+`include "tb_tests_xcheck.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
