@@ -223,6 +223,10 @@ It is run and reported, and it does not fail the suite.
      - A hashed chain compacted while walks run. The rewrites are not
        snooped, so the run only shows that no walk happened to use a stale
        line
+   * - ``xcheck``
+     - The cross-check image of Sv39 and Sv48 tables (see `Cross-check on
+       QEMU`_), loaded into memory, with every listed VA sent through a
+       client port and its response checked against the list and the model
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
      - Cold Sv48 over Sv48x4 latency against its target and with A and D
        clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
@@ -300,6 +304,41 @@ context's root table, which only that INVAL makes visible.
      - OVF with every request still answered, wrap, ``irq_fault``, record
        write error, FQ_CTRL.EN clear, and reset with records being written
 
+Cross-check on QEMU
+===================
+
+``make xcheck`` checks the reference model's single-stage Sv39 and Sv48
+walks against QEMU, which stands in for Spike (see the README). The files
+are in ``dv/xcheck``.
+
+#. ``gen_tables.c``, built with the host compiler and linked with the
+   reference model, writes one image with a fixed seed. For each mode it
+   places a root table and random next-level tables in a 4 MiB window at
+   ``0x8040_0000``, and maps 240 pages of 4 KiB, 12 of 64 KiB (Svnapot), 40
+   of 2 MiB and 12 of 1 GiB, with random R, W, X and G bits, A and D set and
+   U clear. It picks 432 VAs inside the pages and 32 that must fault
+   (unmapped neighbours, random VAs and non-canonical VAs). The model walks
+   each VA, and its answer is the list's expected PA. The VA itself is
+   stored at that PA as the marker, and every marker has a 4 KiB frame of
+   its own outside the program and the tables. The generator fails when the
+   model's answer differs from the page that was built.
+#. ``start.S``, ``xcheck.c`` and ``xcheck.ld`` make a bare-metal program
+   for ``rv64imac`` at ``0x8000_0000``. It opens PMP, keeps every trap in
+   M-mode, sets ``satp`` to the root of the mode named by a word that QEMU's
+   loader writes at ``0x8010_0000``, and loads each VA with ``MPRV`` set and
+   ``MPP`` at S. It prints a line per mismatch and a PASS or FAIL count on
+   the UART, and stops QEMU through the test device with the exit status.
+#. ``run.sh`` builds both, runs QEMU once per mode with a time-out, and
+   fails on a time-out, a missing tool, a nonzero exit status or a missing
+   PASS line.
+
+The image is an ELF file with one segment per run of written pages
+(``image.elf``) and a text file for the testbench (``image.txt``), both in
+``build/xcheck``. The top-level run ``xcheck`` loads the text file, programs
+context 0 as Sv39 and context 1 as Sv48 over the image's roots, and checks
+each response against the list and the model. A missing or truncated image
+fails the run.
+
 Gaps
 ====
 
@@ -308,5 +347,5 @@ These checks are not made yet:
 * hashed walks under a second stage, which the block does not build (the run
   ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
 * a SYNC completing while every fill in flight is poisoned,
-* the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
-  the formal proofs.
+* line and branch coverage, and the formal proofs,
+* the cross-check of Sv57, of nested walks and of A/D updates on QEMU.
