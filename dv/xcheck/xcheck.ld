@@ -31,17 +31,5 @@ SECTIONS
     __bss_end = .;
   } > ram
 
-  /* Thread-local data that picolibc may refer to */
-  .tdata : {
-    PROVIDE(__tls_base = .);
-    *(.tdata .tdata.*)
-  } > ram
-  .tbss (NOLOAD) : {
-    *(.tbss .tbss.*)
-  } > ram
-  PROVIDE(__tdata_source = LOADADDR(.tdata));
-  PROVIDE(__tdata_size = SIZEOF(.tdata));
-  PROVIDE(__tbss_size = SIZEOF(.tbss));
-
   __stack_top = ORIGIN(ram) + LENGTH(ram);
 }
