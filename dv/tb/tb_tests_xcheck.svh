@@ -11,10 +11,12 @@
     bit ended;
     longint unsigned addr;
     longint unsigned data;
+    int unsigned write;
     longint unsigned roots[string];
     longint unsigned list_va[$];
     longint unsigned list_pa[$];
     bit list_fault[$];
+    bit list_write[$];
     string list_mode[$];
     int unsigned sent[string];
     int unsigned words;
@@ -46,12 +48,13 @@
           words++;
         end
         "check", "fault": begin
-          got = $fscanf(fd, "%s %h %h", mode, addr, data);
-          if (got != 3) break;
+          got = $fscanf(fd, "%s %h %h %d", mode, addr, data, write);
+          if (got != 4) break;
           list_mode.push_back(mode);
           list_va.push_back(addr);
           list_pa.push_back(data);
           list_fault.push_back(kind == "fault");
+          list_write.push_back(write != 0);
         end
         "end": ended = 1;
         default: begin
@@ -85,7 +88,7 @@
     // Send each VA and check it against the list and the model
     for (int i = 0; i < list_va.size(); i++) begin
       if (only != "both" && only != list_mode[i]) continue;
-      send_expect(rr_client(), list_mode[i] == "sv39" ? 0 : 1, list_va[i], R,
+      send_expect(rr_client(), list_mode[i] == "sv39" ? 0 : 1, list_va[i], list_write[i] ? W : R,
                   list_fault[i] ? ALB_FAULT_PAGE : 0, list_pa[i] >> 12);
       sent[list_mode[i]]++;
     end

@@ -18,6 +18,7 @@
 #define PTE_R 0x02ull
 #define PTE_W 0x04ull
 #define PTE_X 0x08ull
+#define PTE_U 0x10ull
 #define PTE_G 0x20ull
 #define PTE_A 0x40ull
 #define PTE_D 0x80ull
@@ -39,7 +40,7 @@ typedef struct {
 typedef struct {
     uint64_t va;
     uint64_t pa;
-    int fault;
+    uint32_t kind;
 } check_t;
 
 static uint8_t frame_use[FRAMES];
@@ -189,21 +190,40 @@ static int unmapped(const mode_info_t *m, uint64_t va)
     return 1;
 }
 
+/* Mostly readable leaves, a few execute-only or user leaves that S-mode loads must fault on */
 static uint64_t leaf_flags(void)
 {
     uint64_t flags = PTE_V | PTE_R | PTE_A | PTE_D;
+    uint64_t pick = rnd_below(100);
 
     if (rnd_below(2))
         flags |= PTE_W;
     if (rnd_below(2))
         flags |= PTE_X;
+    if (pick < 6)
+        flags = (flags & ~(PTE_R | PTE_W)) | PTE_X;
+    else if (pick < 12)
+        flags |= PTE_U;
     if (rnd_below(4) == 0)
         flags |= PTE_G;
     return flags;
 }
 
+/* Kind of one check of a leaf: a read or a write, and whether S-mode may make it */
+static uint32_t check_kind(uint64_t flags)
+{
+    int write = rnd_below(3) == 0;
+
+    if (flags & PTE_U)
+        return write ? XC_WRITE_FAULT : XC_READ_FAULT;
+    if (write)
+        return flags & PTE_W ? XC_WRITE : XC_WRITE_FAULT;
+    return flags & PTE_R ? XC_READ : XC_READ_FAULT;
+}
+
 /* Pick checked VAs inside a page whose markers land in free frames */
-static void add_checks(int mode_index, uint64_t va_base, uint64_t pa_base, uint64_t size, unsigned wanted)
+static void add_checks(int mode_index, uint64_t va_base, uint64_t pa_base, uint64_t size, uint64_t flags,
+                       unsigned wanted)
 {
     unsigned taken = 0;
     unsigned tries;
@@ -223,8 +243,8 @@ static void add_checks(int mode_index, uint64_t va_base, uint64_t pa_base, uint6
         frame_use[frame] = FRAME_MARKER;
         c = &checks[mode_index][check_count[mode_index]++];
         c->va = va_base + offset;
-        c->pa = pa_base + offset;
-        c->fault = 0;
+        c->kind = check_kind(flags);
+        c->pa = xc_kind_faults(c->kind) ? XC_FAULT : pa_base + offset;
         taken++;
     }
 }
@@ -270,8 +290,9 @@ static void build_mode(int mode_index)
         if (!slot || get64(slot))
             continue;
         pa = data_block(1ull << 30);
-        put64(slot, ((pa >> 12) << 10) | leaf_flags());
-        add_checks(mode_index, va, pa, 1ull << 30, 4);
+        flags = leaf_flags();
+        put64(slot, ((pa >> 12) << 10) | flags);
+        add_checks(mode_index, va, pa, 1ull << 30, flags, 4);
         m->leaves[ALB_SIZE_1G]++;
         placed++;
     }
@@ -285,8 +306,9 @@ static void build_mode(int mode_index)
             if (!slot || get64(slot))
                 break;
             pa = data_block(1ull << 21);
-            put64(slot, ((pa >> 12) << 10) | leaf_flags());
-            add_checks(mode_index, va, pa, 1ull << 21, 3);
+            flags = leaf_flags();
+            put64(slot, ((pa >> 12) << 10) | flags);
+            add_checks(mode_index, va, pa, 1ull << 21, flags, 3);
             m->leaves[ALB_SIZE_2M]++;
             placed++;
         }
@@ -306,7 +328,7 @@ static void build_mode(int mode_index)
         flags = leaf_flags();
         for (k = 0; k < 16; k++)
             put64(slot + 8 * k, PTE_N | ((((pa >> 12) & ~0xFull) | 0x8ull) << 10) | flags);
-        add_checks(mode_index, va, pa, 1ull << 16, 2);
+        add_checks(mode_index, va, pa, 1ull << 16, flags, 2);
         m->leaves[ALB_SIZE_64K]++;
         placed++;
     }
@@ -320,8 +342,9 @@ static void build_mode(int mode_index)
             if (!slot || get64(slot))
                 break;
             pa = data_frame();
-            put64(slot, ((pa >> 12) << 10) | leaf_flags());
-            add_checks(mode_index, va, pa, PAGE, 1);
+            flags = leaf_flags();
+            put64(slot, ((pa >> 12) << 10) | flags);
+            add_checks(mode_index, va, pa, PAGE, flags, 1);
             m->leaves[ALB_SIZE_4K]++;
             placed++;
         }
@@ -350,7 +373,7 @@ static void add_faults(int mode_index)
         c = &checks[mode_index][check_count[mode_index]++];
         c->va = va;
         c->pa = XC_FAULT;
-        c->fault = 1;
+        c->kind = rnd_below(3) == 0 ? XC_WRITE_FAULT : XC_READ_FAULT;
         placed++;
     }
 }
@@ -386,17 +409,21 @@ static unsigned model_checks(void)
     for (mode_index = 0; mode_index < 2; mode_index++) {
         for (i = 0; i < check_count[mode_index]; i++) {
             c = &checks[mode_index][i];
-            alb_model_expect(mode_index, c->va, ALB_ACC_READ, 1, &fault, &ppn, &size, &span, &perm);
+            alb_model_expect(mode_index, c->va, xc_kind_writes(c->kind) ? ALB_ACC_WRITE : ALB_ACC_READ, 1, &fault,
+                             &ppn, &size, &span, &perm);
             pa = fault == ALB_FAULT_NONE ? (ppn << 12) | (c->va & (PAGE - 1)) : XC_FAULT;
-            if (c->fault ? fault != ALB_FAULT_PAGE : pa != c->pa) {
-                printf("gen_tables: model disagrees, %s va %016llx built for %016llx, model fault %u pa %016llx (%s)\n",
-                       modes[mode_index].name, (unsigned long long)c->va, (unsigned long long)c->pa, fault,
+            if (xc_kind_faults(c->kind) ? fault != ALB_FAULT_PAGE : pa != c->pa) {
+                printf("gen_tables: model disagrees, %s va %016llx kind %u built for %016llx, model fault %u pa "
+                       "%016llx (%s)\n",
+                       modes[mode_index].name, (unsigned long long)c->va, c->kind, (unsigned long long)c->pa, fault,
                        (unsigned long long)pa, alb_model_last_error());
                 disagreements++;
             }
             c->pa = pa;
-            if (!c->fault && in_ram(pa))
-                put64(pa, c->va);
+
+            /* A write check finds the inverted VA and leaves the VA */
+            if (pa != XC_FAULT && in_ram(pa))
+                put64(pa, xc_kind_writes(c->kind) ? ~c->va : c->va);
         }
     }
     return disagreements;
@@ -421,6 +448,7 @@ static void write_header(void)
         for (i = 0; i < check_count[mode_index]; i++) {
             put64(list, checks[mode_index][i].va);
             put64(list + 8, checks[mode_index][i].pa);
+            put64(list + 16, checks[mode_index][i].kind);
             list += 8 * XC_ENTRY_WORDS;
         }
     }
@@ -546,12 +574,11 @@ static void write_text(const char *path)
     }
     for (mode_index = 0; mode_index < 2; mode_index++)
         for (i = 0; i < check_count[mode_index]; i++) {
-            if (checks[mode_index][i].fault)
-                fprintf(f, "fault %s %016llx 0\n", modes[mode_index].name,
-                        (unsigned long long)checks[mode_index][i].va);
-            else
-                fprintf(f, "check %s %016llx %016llx\n", modes[mode_index].name,
-                        (unsigned long long)checks[mode_index][i].va, (unsigned long long)checks[mode_index][i].pa);
+            const check_t *c = &checks[mode_index][i];
+
+            fprintf(f, "%s %s %016llx %016llx %u\n", xc_kind_faults(c->kind) ? "fault" : "check",
+                    modes[mode_index].name, (unsigned long long)c->va,
+                    xc_kind_faults(c->kind) ? 0ull : (unsigned long long)c->pa, xc_kind_writes(c->kind) ? 1u : 0u);
         }
     fprintf(f, "end\n");
     if (fclose(f))
@@ -595,10 +622,16 @@ int main(int argc, char **argv)
 
     for (mode_index = 0; mode_index < 2; mode_index++) {
         const mode_info_t *m = &modes[mode_index];
+        unsigned kinds[4] = {0, 0, 0, 0};
+        unsigned i;
 
-        printf("gen_tables: %s root %011llx, %u tables, leaves 4K %u 64K %u 2M %u 1G %u, %u VAs (%u must fault)\n",
-               m->name, (unsigned long long)m->root, m->tables, m->leaves[ALB_SIZE_4K], m->leaves[ALB_SIZE_64K],
-               m->leaves[ALB_SIZE_2M], m->leaves[ALB_SIZE_1G], check_count[mode_index], FAULTS_PER_MODE);
+        for (i = 0; i < check_count[mode_index]; i++)
+            kinds[checks[mode_index][i].kind]++;
+        printf("gen_tables: %s root %011llx, %u tables, leaves 4K %u 64K %u 2M %u 1G %u\n", m->name,
+               (unsigned long long)m->root, m->tables, m->leaves[ALB_SIZE_4K], m->leaves[ALB_SIZE_64K],
+               m->leaves[ALB_SIZE_2M], m->leaves[ALB_SIZE_1G]);
+        printf("gen_tables: %s %u VAs, %u reads, %u writes, %u reads and %u writes that must fault\n", m->name,
+               check_count[mode_index], kinds[XC_READ], kinds[XC_WRITE], kinds[XC_READ_FAULT], kinds[XC_WRITE_FAULT]);
     }
     if (disagreements) {
         printf("gen_tables: the model disagrees with the built tables on %u VAs\n", disagreements);

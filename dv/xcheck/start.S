@@ -62,13 +62,35 @@ probe_insn:
     csrc mstatus, t0
     ret
 
-/* A fault of the probe returns to the next instruction with its cause; any other trap stops the run */
+/* Store one doubleword through S-mode translation: a0 = VA, a1 = data, returns a1 = mcause + 1 or 0 */
+    .globl probe_store
+probe_store:
+    li t0, MSTATUS_MPP
+    csrc mstatus, t0
+    li t0, MSTATUS_MPP_S | MSTATUS_MPRV
+    csrs mstatus, t0
+    mv t1, a1
+    li a1, 0
+    .option push
+    .option norvc
+    .globl probe_store_insn
+probe_store_insn:
+    sd t1, 0(a0)
+    .option pop
+    li t0, MSTATUS_MPRV
+    csrc mstatus, t0
+    ret
+
+/* A fault of a probe returns to the next instruction with its cause; any other trap stops the run */
     .align 4
 trap_entry:
     csrw mscratch, t0
     csrr t0, mepc
     la a1, probe_insn
+    beq t0, a1, 1f
+    la a1, probe_store_insn
     bne t0, a1, fatal_trap
+1:
     addi t0, t0, 4
     csrw mepc, t0
     li t0, MSTATUS_MPP

@@ -13,6 +13,7 @@
 #define TEST_PASS 0x5555u
 #define TEST_FAIL 0x3333u
 #define CAUSE_LOAD_PAGE_FAULT 13u
+#define CAUSE_STORE_PAGE_FAULT 15u
 
 struct probe_result {
     uint64_t data;
@@ -20,6 +21,7 @@ struct probe_result {
 };
 
 struct probe_result probe_load(uint64_t va);
+struct probe_result probe_store(uint64_t va, uint64_t data);
 
 static int uart_putc(char c, FILE *file)
 {
@@ -68,8 +70,7 @@ int main(void)
     uint64_t count;
     uint64_t root;
     uint64_t i;
-    unsigned mapped = 0;
-    unsigned faults = 0;
+    unsigned checked[4] = {0, 0, 0, 0};
     unsigned mismatches = 0;
     const char *name;
 
@@ -100,40 +101,62 @@ int main(void)
     /* Point satp at the root */
     __asm__ volatile("csrw satp, %0\n\tsfence.vma" : : "r"((satp_mode << 60) | root) : "memory");
 
-    /* Read every VA through the tables */
+    /* Read or write every VA through the tables */
     for (i = 0; i < count; i++) {
-        uint64_t va = word_at(list + 16 * i);
-        uint64_t pa = word_at(list + 16 * i + 8);
-        struct probe_result r = probe_load(va);
+        uint64_t va = word_at(list + 8 * XC_ENTRY_WORDS * i);
+        uint64_t pa = word_at(list + 8 * XC_ENTRY_WORDS * i + 8);
+        uint64_t kind = word_at(list + 8 * XC_ENTRY_WORDS * i + 16);
+        uint64_t expected = xc_kind_writes(kind) ? ~va : va;
+        uint64_t fault_cause = xc_kind_writes(kind) ? CAUSE_STORE_PAGE_FAULT : CAUSE_LOAD_PAGE_FAULT;
+        const char *access = xc_kind_writes(kind) ? "write" : "read";
+        struct probe_result r;
 
-        if (pa == XC_FAULT) {
-            faults++;
-            if (r.cause != CAUSE_LOAD_PAGE_FAULT + 1) {
+        checked[kind & 3]++;
+        if (xc_kind_faults(kind)) {
+            r = xc_kind_writes(kind) ? probe_store(va, va) : probe_load(va);
+            if (r.cause != fault_cause + 1) {
                 mismatches++;
                 if (r.cause)
-                    printf("xcheck: MISMATCH %s va %016llx: expected a page fault, got mcause %llu\n", name,
-                           (unsigned long long)va, (unsigned long long)(r.cause - 1));
+                    printf("xcheck: MISMATCH %s %s va %016llx: expected a page fault, got mcause %llu\n", name,
+                           access, (unsigned long long)va, (unsigned long long)(r.cause - 1));
                 else
-                    printf("xcheck: MISMATCH %s va %016llx: expected a page fault, read %016llx\n", name,
-                           (unsigned long long)va, (unsigned long long)r.data);
+                    printf("xcheck: MISMATCH %s %s va %016llx: expected a page fault, the access completed\n", name,
+                           access, (unsigned long long)va);
             }
-        } else {
-            mapped++;
-            if (r.cause) {
-                mismatches++;
-                printf("xcheck: MISMATCH %s va %016llx pa %016llx: mcause %llu mtval %016llx\n", name,
-                       (unsigned long long)va, (unsigned long long)pa, (unsigned long long)(r.cause - 1),
-                       (unsigned long long)r.data);
-            } else if (r.data != va) {
-                mismatches++;
-                printf("xcheck: MISMATCH %s va %016llx pa %016llx: read %016llx\n", name, (unsigned long long)va,
-                       (unsigned long long)pa, (unsigned long long)r.data);
-            }
+            continue;
+        }
+
+        /* Read the marker, then for a write store the VA and find it at the PA */
+        r = probe_load(va);
+        if (r.cause) {
+            mismatches++;
+            printf("xcheck: MISMATCH %s %s va %016llx pa %016llx: read mcause %llu\n", name, access,
+                   (unsigned long long)va, (unsigned long long)pa, (unsigned long long)(r.cause - 1));
+            continue;
+        }
+        if (r.data != expected) {
+            mismatches++;
+            printf("xcheck: MISMATCH %s %s va %016llx pa %016llx: read %016llx\n", name, access,
+                   (unsigned long long)va, (unsigned long long)pa, (unsigned long long)r.data);
+            continue;
+        }
+        if (!xc_kind_writes(kind))
+            continue;
+        r = probe_store(va, va);
+        if (r.cause) {
+            mismatches++;
+            printf("xcheck: MISMATCH %s write va %016llx pa %016llx: write mcause %llu\n", name,
+                   (unsigned long long)va, (unsigned long long)pa, (unsigned long long)(r.cause - 1));
+        } else if (word_at(pa) != va) {
+            mismatches++;
+            printf("xcheck: MISMATCH %s write va %016llx pa %016llx: the PA holds %016llx after the write\n", name,
+                   (unsigned long long)va, (unsigned long long)pa, (unsigned long long)word_at(pa));
         }
     }
 
     __asm__ volatile("csrw satp, zero\n\tsfence.vma" : : : "memory");
-    printf("xcheck: %s %s, %u VAs checked (%u mapped, %u faulting), %u mismatches\n", name,
-           mismatches ? "FAIL" : "PASS", mapped + faults, mapped, faults, mismatches);
+    printf("xcheck: %s %s, %u VAs checked (%u reads, %u writes, %u reads and %u writes faulting), %u mismatches\n",
+           name, mismatches ? "FAIL" : "PASS", checked[0] + checked[1] + checked[2] + checked[3], checked[XC_READ],
+           checked[XC_WRITE], checked[XC_READ_FAULT], checked[XC_WRITE_FAULT], mismatches);
     return mismatches ? 1 : 0;
 }

@@ -28,8 +28,16 @@
 #define XC_MODE_COUNT 2
 #define XC_MODE_LIST 3
 
-/* Check list entry: VA, then the expected PA or XC_FAULT for a page fault */
-#define XC_ENTRY_WORDS 2
+/* Check list entry: VA, the expected PA or XC_FAULT for a page fault, and the kind */
+#define XC_ENTRY_WORDS 3
 #define XC_FAULT 0xFFFFFFFFFFFFFFFFull
+
+/* Kinds of check */
+#define XC_READ 0u
+#define XC_READ_FAULT 1u
+#define XC_WRITE 2u
+#define XC_WRITE_FAULT 3u
+#define xc_kind_writes(kind) (((kind) & 2u) != 0)
+#define xc_kind_faults(kind) (((kind) & 1u) != 0)
 
 #endif
