@@ -315,19 +315,25 @@ are in ``dv/xcheck``.
    reference model, writes one image with a fixed seed. For each mode it
    places a root table and random next-level tables in a 4 MiB window at
    ``0x8040_0000``, and maps 240 pages of 4 KiB, 12 of 64 KiB (Svnapot), 40
-   of 2 MiB and 12 of 1 GiB, with random R, W, X and G bits, A and D set and
-   U clear. It picks 432 VAs inside the pages and 32 that must fault
-   (unmapped neighbours, random VAs and non-canonical VAs). The model walks
-   each VA, and its answer is the list's expected PA. The VA itself is
-   stored at that PA as the marker, and every marker has a 4 KiB frame of
-   its own outside the program and the tables. The generator fails when the
-   model's answer differs from the page that was built.
+   of 2 MiB and 12 of 1 GiB, with A and D set and random R, W, X and G
+   bits. About one leaf in 16 is execute-only and one in 16 has U set, so
+   that a supervisor read of it faults. The generator picks 432 VAs inside
+   the pages and 32 that must fault (unmapped neighbours, random VAs and
+   non-canonical VAs), and makes a third of them writes. The model walks each
+   VA with its access type, and its answer is the list's expected PA or
+   page fault. The VA is stored at that PA as the marker (inverted for a
+   write), and every marker has a 4 KiB frame of its own outside the program
+   and the tables. The generator fails when the model's answer differs from
+   the page that was built.
 #. ``start.S``, ``xcheck.c`` and ``xcheck.ld`` make a bare-metal program
    for ``rv64imac`` at ``0x8000_0000``. It opens PMP, keeps every trap in
-   M-mode, sets ``satp`` to the root of the mode named by a word that QEMU's
-   loader writes at ``0x8010_0000``, and loads each VA with ``MPRV`` set and
-   ``MPP`` at S. It prints a line per mismatch and a PASS or FAIL count on
-   the UART, and stops QEMU through the test device with the exit status.
+   M-mode, and sets ``satp`` to the root of the mode named by a word that
+   QEMU's loader writes at ``0x8010_0000``. With ``MPRV`` set and ``MPP`` at
+   S, it loads each VA and compares the word with the marker. For a write it
+   then stores the VA and reads the PA back without translation. An access
+   that the model faults must take a load or store page fault. The program
+   prints a line per mismatch and a PASS or FAIL count on the UART, and
+   stops QEMU through the test device with the exit status.
 #. ``run.sh`` builds both, runs QEMU once per mode with a time-out, and
    fails on a time-out, a missing tool, a nonzero exit status or a missing
    PASS line.
@@ -335,8 +341,9 @@ are in ``dv/xcheck``.
 The image is an ELF file with one segment per run of written pages
 (``image.elf``) and a text file for the testbench (``image.txt``), both in
 ``build/xcheck``. The top-level run ``xcheck`` loads the text file, programs
-context 0 as Sv39 and context 1 as Sv48 over the image's roots, and checks
-each response against the list and the model. A missing or truncated image
+context 0 as Sv39 and context 1 as Sv48 over the image's roots (``UMODE``
+clear), sends each listed VA with its access type, and checks each response
+against the list and the model. A missing or truncated image
 fails the run.
 
 Gaps
