@@ -370,6 +370,8 @@ static void add_faults(int mode_index)
         va &= ~7ull;
         if (!unmapped(m, va))
             continue;
+        if (check_count[mode_index] >= CHECK_MAX)
+            die("check list full");
         c = &checks[mode_index][check_count[mode_index]++];
         c->va = va;
         c->pa = XC_FAULT;
