@@ -343,8 +343,7 @@ The image is an ELF file with one segment per run of written pages
 ``build/xcheck``. The top-level run ``xcheck`` loads the text file, programs
 context 0 as Sv39 and context 1 as Sv48 over the image's roots (``UMODE``
 clear), sends each listed VA with its access type, and checks each response
-against the list and the model. A missing or truncated image
-fails the run.
+against the list and the model. A missing or truncated image fails the run.
 
 Gaps
 ====
@@ -355,4 +354,5 @@ These checks are not made yet:
   ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
 * a SYNC completing while every fill in flight is poisoned,
 * line and branch coverage, and the formal proofs,
-* the cross-check of Sv57, of nested walks and of A/D updates on QEMU.
+* the cross-check on QEMU of Sv57, of nested walks, of A/D updates and of
+  physical addresses above the 2 GiB of RAM that QEMU is given.
