@@ -54,8 +54,8 @@ Units
        whole-line answers to bucket requests, poisoning
    * - Memory master
      - ``alb_axi_master``
-     - AXI4 master with 32 read IDs, AtomicCompare, plain writes, hazard
-       hold
+     - AXI4 master with 32 read IDs, AtomicCompare, 16 plain writes
+       outstanding, hazard hold
    * - Fault queue
      - ``alb_faultq``
      - Queue of 8 record writes, ring-full and overflow check, record
@@ -525,6 +525,13 @@ round-robin. An R beat is routed through the ID table to its owner in the
 next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
 time. An AtomicCompare finishes when both its R beat and its B response are
 in.
+
+Plain writes from the command queue and the fault queue share ID 32, so the
+memory returns their B responses in issue order. The master keeps up to 16 of
+them outstanding. A 16-entry FIFO of one bit per write, pushed when a port's
+write is taken, records which port each write came from. A B response with ID
+32 pops the FIFO and reaches that port as its done pulse (with the error bit)
+in the next cycle. While the FIFO is full, neither plain write port is ready.
 
 Fault queue
 -----------

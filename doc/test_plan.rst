@@ -94,7 +94,9 @@ Unit tests
    * - ``axi_master``
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
        lanes, burst type and result, the hazard hold, plain writes, random
-       latency, reordering, interleaving and backpressure
+       latency, reordering, interleaving and backpressure, 16 plain writes
+       outstanding with every B held, a burst of 16 against a 100-cycle write
+       latency, and an error response in the middle of a burst
    * - ``snoop``
      - A snoop in the first cycle after reset, random AC and CR traffic with
        backpressure, four held lines and AC refused, a walk cache that stays

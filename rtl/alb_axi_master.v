@@ -128,8 +128,10 @@ module alb_axi_master (
   // Fixed transfer attributes
   localparam AX_BEAT_SHIFT = ALB_LINE_SHIFT - ALB_BEAT_IDX_W;
   localparam AX_HALF_BIT = AX_BEAT_SHIFT - 1;
-  localparam AX_BFIFO_N = 4;
-  localparam AX_BFIFO_W = 2;
+
+  // Plain writes outstanding, answered in issue order
+  localparam AX_BFIFO_N = 16;
+  localparam AX_BFIFO_W = 4;
 
   input wire clk;
   input wire rst_n;

@@ -12,7 +12,8 @@ module alb_axi_master_chk #(
     parameter int RD_IDS = 32,
     parameter int WALK_IDS = 28,
     parameter int WR_ID = 32,
-    parameter int WIN_N = 4
+    parameter int WIN_N = 4,
+    parameter int PLAIN_N = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,7 @@ module alb_axi_master_chk #(
     input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
     input logic lb_ax_rd_valid,
     input logic ax_lb_rd_ready,
     input logic [ADDR_W-1:0] lb_ax_rd_addr,
@@ -63,7 +65,15 @@ module alb_axi_master_chk #(
     input logic ax_lb_inv_valid,
     input logic [LINE_W-1:0] ax_lb_inv_line,
     input logic [WIN_N-1:0] sn_ax_win_valid,
-    input logic [WIN_N*LINE_W-1:0] sn_ax_win_line
+    input logic [WIN_N*LINE_W-1:0] sn_ax_win_line,
+    input logic cq_ax_wr_valid,
+    input logic ax_cq_wr_ready,
+    input logic ax_cq_wr_done,
+    input logic ax_cq_wr_err,
+    input logic fq_ax_wr_valid,
+    input logic ax_fq_wr_ready,
+    input logic ax_fq_wr_done,
+    input logic ax_fq_wr_err
 );
 
   // Hold AXI payloads until the handshake
@@ -223,6 +233,68 @@ module alb_axi_master_chk #(
       else $error("command read issued to a held line");
     end
   end
+
+  // Record the port of each plain write in issue order
+  localparam int PLAIN_RING = 2 * PLAIN_N;
+
+  bit plain_fq[PLAIN_RING];
+  int plain_taken;
+  int plain_answered;
+  int plain_aw;
+  bit b_plain_q;
+  bit b_fq_q;
+  bit b_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_taken <= 0;
+      plain_answered <= 0;
+      plain_aw <= 0;
+      b_plain_q <= 1'b0;
+      b_fq_q <= 1'b0;
+      b_err_q <= 1'b0;
+    end else begin
+      if (cq_ax_wr_valid && ax_cq_wr_ready) begin
+        a_plain_one_port :
+        assert (!(fq_ax_wr_valid && ax_fq_wr_ready))
+        else $error("plain writes taken from both ports in one cycle");
+        plain_fq[plain_taken%PLAIN_RING] <= 1'b0;
+      end
+      if (fq_ax_wr_valid && ax_fq_wr_ready) plain_fq[plain_taken%PLAIN_RING] <= 1'b1;
+      plain_taken <= plain_taken + int'((cq_ax_wr_valid && ax_cq_wr_ready) ||
+                                        (fq_ax_wr_valid && ax_fq_wr_ready));
+      plain_aw <= plain_aw + int'(m_axi_awvalid && m_axi_awready && (m_axi_awid == WR_ID));
+
+      // Pass each plain B to the port of the oldest unanswered plain write
+      b_plain_q <= 1'b0;
+      if (m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID)) begin
+        a_plain_b_owed :
+        assert (plain_answered < plain_aw)
+        else $error("plain B with no plain write outstanding");
+        b_plain_q <= 1'b1;
+        b_fq_q <= plain_fq[plain_answered%PLAIN_RING];
+        b_err_q <= m_axi_bresp[1];
+        plain_answered <= plain_answered + 1;
+      end
+      a_plain_out :
+      assert (plain_taken - plain_answered <= PLAIN_N)
+      else $error("%0d plain writes outstanding", plain_taken - plain_answered);
+    end
+  end
+
+  // Answer each plain write on its own port, in issue order
+  a_plain_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ax_cq_wr_done || ax_fq_wr_done) == b_plain_q);
+  a_plain_b_port :
+  assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
+      (ax_fq_wr_done == b_fq_q) && (ax_cq_wr_done == !b_fq_q));
+  a_plain_b_err :
+  assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
+      ((b_fq_q ? ax_fq_wr_err : ax_cq_wr_err) == b_err_q));
+
+  c_plain_full :
+  cover property (@(posedge clk) disable iff (!rst_n) plain_taken - plain_answered == PLAIN_N);
 
   c_walk_ids_full :
   cover property (@(posedge clk) disable iff (!rst_n) walk_ids == WALK_IDS);

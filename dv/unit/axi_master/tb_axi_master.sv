@@ -17,6 +17,7 @@ module tb_axi_master;
   localparam int PORT_CC = 1;
   localparam int PORT_CQ = 2;
   localparam int DRAIN_LIMIT = 20000;
+  localparam int PLAIN_N = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -370,6 +371,7 @@ module tb_axi_master;
   int amo_pct = 5;
   int wr_pct = 3;
   int win_pct = 0;
+  int b_pct = 50;
   bit gen_en = 0;
   bit port_ar_next = 0;
   longint port_ar_addr;
@@ -379,6 +381,22 @@ module tb_axi_master;
   int reads_done = 0;
   int hazard_holds = 0;
   int lb_max_out = 0;
+
+  // Directed plain writes: bursts per port, held B responses, one forced error
+  int cq_burst = 0;
+  int fq_burst = 0;
+  bit plain_b_hold = 0;
+  int plain_err_at = -1;
+  int plain_seq = 0;
+  int plain_out = 0;
+  int plain_out_max = 0;
+  int plain_aw_n = 0;
+  int plain_aw_cyc = 0;
+  int plain_b_first = -1;
+  int plain_done_n = 0;
+  int plain_done_cyc = 0;
+  int plain_err_n = 0;
+  int plain_err_idx = -1;
 
   function automatic int walk_ids_now();
     int n;
@@ -617,6 +635,18 @@ module tb_axi_master;
         aws.push_back(x);
       end
 
+      // Plain writes between AW and B
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == ALB_WR_ID) begin
+        plain_out++;
+        plain_aw_n++;
+        plain_aw_cyc = cyc;
+        if (plain_out > plain_out_max) plain_out_max = plain_out;
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == ALB_WR_ID) begin
+        plain_out--;
+        if (plain_b_first < 0) plain_b_first = cyc;
+      end
+
       // W beats
       if (m_axi_wvalid && m_axi_wready) begin
         wbeats_data.push_back(m_axi_wdata);
@@ -632,8 +662,12 @@ module tb_axi_master;
         b.id = x.id;
         b.ready_at = cyc + rnd_range(lat_max, lat_min);
         b.err = (rnd_range(99) < err_pct);
+        if (!x.amo) begin
+          if (plain_seq == plain_err_at) b.err = 1;
+          plain_seq++;
+        end
         b.walk = x.walk;
-        b.amo = x.amo;
+        b.amo  = x.amo;
         if (x.amo && x.walk >= 0) begin
           logic [127:0] d;
           logic [63:0] cmp;
@@ -700,6 +734,12 @@ module tb_axi_master;
           check(p == (ax_fq_wr_done ? 1 : 0), "write done on its own port");
           check((ax_fq_wr_done ? ax_fq_wr_err : ax_cq_wr_err) == e, "write error reported");
           pw_count++;
+          if (ax_fq_wr_done ? ax_fq_wr_err : ax_cq_wr_err) begin
+            plain_err_n++;
+            plain_err_idx = plain_done_n;
+          end
+          plain_done_n++;
+          plain_done_cyc = cyc;
         end
       end
 
@@ -818,8 +858,9 @@ module tb_axi_master;
     if (cq_ax_wr_valid && ax_cq_wr_ready) cqw_hold = 0;
     if (!cqw_hold) begin
       cq_ax_wr_valid <= 1'b0;
-      if (gen_en && rnd_range(99) < wr_pct) begin
+      if ((gen_en && rnd_range(99) < wr_pct) || cq_burst > 0) begin
         pw_t e;
+        if (cq_burst > 0) cq_burst--;
         e.port   = 0;
         e.addr   = WRITE_BASE + rnd_range(255) * 16;
         e.beats  = rnd_range(2, 1);
@@ -836,8 +877,9 @@ module tb_axi_master;
     if (fq_ax_wr_valid && ax_fq_wr_ready) fqw_hold = 0;
     if (!fqw_hold) begin
       fq_ax_wr_valid <= 1'b0;
-      if (gen_en && rnd_range(99) < wr_pct) begin
+      if ((gen_en && rnd_range(99) < wr_pct) || fq_burst > 0) begin
         pw_t e;
+        if (fq_burst > 0) fq_burst--;
         e.port   = 1;
         e.addr   = WRITE_BASE + 64'h10000 + rnd_range(255) * 32;
         e.beats  = rnd_range(2, 1);
@@ -911,14 +953,14 @@ module tb_axi_master;
 
     // B channel
     m_axi_bvalid <= 1'b0;
-    if (bq.size() > 0 && rnd_range(99) < 50) begin
+    if (bq.size() > 0 && rnd_range(99) < b_pct) begin
       int k;
       k = -1;
       // Plain writes keep their order; AtomicCompares may pass them
       foreach (bq[j]) begin
         if (k < 0 && bq[j].ready_at <= cyc) begin
           if (bq[j].amo) k = j;
-          else begin
+          else if (!plain_b_hold) begin
             bit first;
             first = 1;
             for (int i = 0; i < j; i++) if (!bq[i].amo) first = 0;
@@ -952,7 +994,7 @@ module tb_axi_master;
       busy = (mrds.size() > 0) || (bq.size() > 0) || (ar_expect.size() > 0) ||
           (pw_done_expect.size() > 0) || (pw_expect.size() > 0) || lb_ax_rd_valid ||
           cc_ax_rd_valid || cq_ax_rd_valid || we_ax_amo_valid || cq_ax_wr_valid ||
-          fq_ax_wr_valid;
+          fq_ax_wr_valid || (cq_burst > 0) || (fq_burst > 0);
       for (int w = 0; w < NW; w++) if (amo_out[w]) busy = 1;
       for (int p = 0; p < 3; p++) for (int t = 0; t < 32; t++) if (out_tag[p][t]) busy = 1;
       if (!busy) break;
@@ -1084,6 +1126,86 @@ module tb_axi_master;
     drain("after reset");
   endtask
 
+  // Quiet every port but the plain writes, with a fixed B latency
+  task automatic plain_only(input int latency);
+    lb_pct = 0;
+    cc_pct = 0;
+    cq_pct = 0;
+    amo_pct = 0;
+    wr_pct = 0;
+    err_pct = 0;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_pct = 100;
+    lat_min = latency;
+    lat_max = latency;
+  endtask
+
+  // Start a count of plain writes from the current cycle
+  task automatic plain_mark();
+    plain_out_max = 0;
+    plain_aw_n = 0;
+    plain_b_first = -1;
+    plain_done_n = 0;
+    plain_err_n = 0;
+    plain_err_idx = -1;
+  endtask
+
+  // Sixteen plain writes outstanding, and no more, while every B is held
+  task automatic t_plain_depth();
+    $display("[%0d] test: plain writes outstanding with B held", cyc);
+    plain_only(2);
+    plain_mark();
+    plain_b_hold = 1;
+    cq_burst = 12;
+    fq_burst = 12;
+    tick(400);
+    $display("[%0d] depth: %0d plain writes outstanding, %0d writes still offered", cyc, plain_out,
+             cq_burst + fq_burst + int'(cq_ax_wr_valid) + int'(fq_ax_wr_valid));
+    check(plain_out == PLAIN_N, $sformatf(
+          "%0d plain writes outstanding with B held, expected %0d", plain_out, PLAIN_N));
+    check(cq_ax_wr_valid && fq_ax_wr_valid && !ax_cq_wr_ready && !ax_fq_wr_ready,
+          "both ports wait while 16 plain writes are outstanding");
+    plain_b_hold = 0;
+    drain("depth");
+    check(plain_done_n == 24 && plain_out_max == PLAIN_N, $sformatf(
+          "depth: %0d of 24 writes answered, at most %0d outstanding", plain_done_n, plain_out_max
+          ));
+  endtask
+
+  // A burst of 16 fault-record writes against a 100-cycle write latency
+  task automatic t_plain_burst();
+    int start;
+    $display("[%0d] test: 16 plain writes against a 100-cycle write latency", cyc);
+    plain_only(100);
+    plain_mark();
+    start = cyc;
+    fq_burst = PLAIN_N;
+    drain("burst");
+    $display("[%0d] burst: 16th AW at +%0d, first B at +%0d, last answer at +%0d", cyc,
+             plain_aw_cyc - start, plain_b_first - start, plain_done_cyc - start);
+    check(plain_aw_n == PLAIN_N && plain_done_n == PLAIN_N, "burst: 16 writes issued and answered");
+    check(plain_aw_cyc < plain_b_first, "burst: every AW issued before the first B");
+    check(plain_done_cyc - start < 200, "burst: the 16 writes take one write latency, not four");
+  endtask
+
+  // An error response in the middle of a burst reaches its own port only
+  task automatic t_plain_error();
+    $display("[%0d] test: write error in the middle of a burst", cyc);
+    plain_only(100);
+    plain_mark();
+    plain_err_at = plain_seq + 7;
+    cq_burst = 6;
+    fq_burst = 10;
+    drain("burst error");
+    plain_err_at = -1;
+    $display("[%0d] burst error: %0d answered, %0d errors, error on answer %0d", cyc, plain_done_n,
+             plain_err_n, plain_err_idx);
+    check(plain_done_n == 16 && plain_err_n == 1 && plain_err_idx == 7,
+          "burst error: one error, on the eighth write");
+    check(plain_out_max == PLAIN_N, "burst error: 16 writes outstanding");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("SEED=%d", seed)) rng_state = seed;
@@ -1149,6 +1271,10 @@ module tb_axi_master;
     tick(5000);
     drain("writes");
     $display("[%0d] writes: plain writes %0d, AtomicCompares %0d", cyc, pw_count, amo_done_count);
+
+    t_plain_depth();
+    t_plain_burst();
+    t_plain_error();
 
     t_reset();
 
