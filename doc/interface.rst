@@ -518,7 +518,7 @@ and command fetches. Plain writes all use ID 32 and complete in order.
      - INCR
      - 4 bytes at the completion address, ``WSTRB`` set for those 4 bytes only
    * - Fault record write
-     - ``FQ_BASE`` + 32 x ``FQ_TAIL``
+     - ``FQ_BASE`` + 32 x the record's slot (see `Fault queue`_)
      - 32
      - 1
      - 4
@@ -1394,21 +1394,38 @@ Fault queue
 
 Every fault response except a disabled fault is reported by one 32-byte
 record written to the fault ring. The ring has ``2^FQ_LOG2`` slots, and slot
-``i`` is at ``FQ_BASE + 32*i``. The block writes a record at ``FQ_TAIL`` after
-the fault response has been sent, and advances ``FQ_TAIL`` when the write's B
-response returns OKAY. Records are written in the order in which the
-responses were sent. You read the records from ``FQ_HEAD`` up to ``FQ_TAIL``
+``i`` is at ``FQ_BASE + 32*i``. The block writes a record after the fault
+response has been sent, into the slot that follows the records still being
+written, without waiting for their B responses. Records are written in the
+order in which the responses were sent. Each OKAY response advances
+``FQ_TAIL`` by one slot, so ``FQ_TAIL`` passes a slot only once the record in
+it has been written. You read the records from ``FQ_HEAD`` up to ``FQ_TAIL``
 and then write ``FQ_HEAD`` past them. ``IRQ_STATUS.FAULT`` is set while the
 two differ.
 
-The ring is full when advancing the tail would make it equal to the head. A
-record that finds the ring full, or that arrives while the block's own queue
-of record writes is full, is dropped and ``FQ_STATUS.OVF`` is set. Faults are
-always answered, so a full fault queue never delays a response. While
-``FQ_CTRL.EN`` is clear no record is written and none is counted as dropped.
+The ring is full for a record when the tail, advanced past that record and
+every record still being written ahead of it, would equal the head. A record
+that finds the ring full, or that arrives while the block's own queue of
+record writes holds 16 records, is dropped and ``FQ_STATUS.OVF`` is set. A
+record stays in that queue from its fault response until the B response of
+its write. Faults are always answered, so a full fault queue never delays a
+response. While ``FQ_CTRL.EN`` is clear no record
+is written and none is counted as dropped.
+
 A record whose write returns an error is lost, ``FQ_TAIL`` does not move,
 ``FQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set, and later records are
-still written. Writing ``FQ_LOG2`` sets ``FQ_HEAD`` and ``FQ_TAIL`` to zero.
+still written. The later records that were already written went one slot too
+far, because the tail did not move. The block writes each of them again, one
+slot lower, so that the ring has no gap, and it ignores the responses to their
+first writes, errors included. A record can therefore be written more than
+once. The slots from ``FQ_TAIL`` up to ``FQ_HEAD`` can hold such copies,
+records whose writes have not been answered, or older data, so you must never
+read them as records. The block never writes a slot from ``FQ_HEAD`` up to
+``FQ_TAIL``.
+
+Writing ``FQ_LOG2`` sets ``FQ_HEAD`` and ``FQ_TAIL`` to zero and drops every
+queued record. Record writes already issued still reach memory at their old
+addresses, and their responses are ignored.
 
 Fault record
 ------------
@@ -1895,7 +1912,7 @@ Fields
      - ``ERR``
      - W1C
      - 0
-     - A record write returned an error
+     - A record was lost to a write error
    * - ``IRQ_STATUS``
      - 0
      - ``CMD``

@@ -58,8 +58,9 @@ Units
        outstanding, hazard hold
    * - Fault queue
      - ``alb_faultq``
-     - Queue of 8 record writes, ring-full and overflow check, record
-       writes on the plain write port, ``FQ_TAIL``
+     - Queue of 16 record writes, ring-full and overflow check, record
+       writes on the plain write port with rewrite after an error,
+       ``FQ_TAIL``
    * - Register file
      - ``alb_regs``
      - APB4 slave with every software-visible register
@@ -538,31 +539,42 @@ Fault queue
 
 A record from the pending buffer is registered on arrival and checked in the
 next cycle. With ``FQ_CTRL.EN`` clear it is ignored. Otherwise it takes a
-slot of the 8-entry record queue, or it is dropped and ``fq_rg_ovf`` pulses
+slot of the 16-entry record queue, or it is dropped and ``fq_rg_ovf`` pulses
 when the queue is full or when the ring has no free slot. The ring check
 counts every record in the queue as if its write had already moved the tail,
 so it drops a record exactly when the tail, advanced past every queued record,
 would reach ``FQ_HEAD``. A record keeps its queue slot until its write's B
-response arrives.
+response arrives. The queue holds 16 records of 205 bits (3,280 bits), which
+is below the RAM threshold, so it is built from flops.
 
 The oldest record not yet written is loaded into the write stage, which holds
 the address ``FQ_BASE`` + 32 x slot index and the record until the memory
 master takes it. The slot index runs ahead of ``FQ_TAIL`` by the writes in
-flight, and the master keeps up to 4 plain writes outstanding, so records are
-written back to back. Because plain writes complete in order, each B response
-belongs to the oldest write. An OKAY response advances ``FQ_TAIL`` and frees
-the slot. An error response pulses ``fq_rg_err`` and drops the record. The
-later writes already issued were addressed one slot too far, so their B
-responses are ignored, and their records are written again from the
-unchanged tail. Memory beyond ``FQ_TAIL`` can therefore hold a stale copy of
-a record, which software never reads.
+flight. The memory master keeps up to 16 plain writes outstanding and takes
+a two-beat record every 3 cycles, so the writes of a burst of 16 faults are
+all issued within 48 cycles. Faults that arrive faster than one per 3 cycles
+for longer fill the queue, and records are then dropped even though the ring
+has room. Because plain writes complete in order, each B response belongs to
+the oldest write. An OKAY response advances ``FQ_TAIL`` and frees the slot.
+
+An error response pulses ``fq_rg_err`` and drops the record. The later writes
+already issued, the one in the write stage included, were addressed one slot
+too far. A count of stale responses is loaded with their number, and their B
+responses are ignored, errors included. The issue pointer and the slot index
+are rewound to the record after the failed one and to the unchanged tail, so
+those records are written again, each one slot lower. The write stage stays
+idle in the cycle of the rewind. Holding every write until the B of the one
+before would avoid the second write, but it would allow only one record per
+write latency. The rewrite costs bandwidth only after an error.
 
 A write of ``FQ_LOG2`` (``rg_fq_ring_clr``) sets the tail to zero and drops
 every queued record, and the B responses of the writes still in flight are
-ignored. Clearing ``FQ_CTRL.EN`` drops the records that have not reached the
-write stage. A record already in the write stage is still written, because
-the write port holds its valid until the handshake. The unit never has more
-than 8 writes in flight, ignored ones included.
+added to the stale count. Clearing ``FQ_CTRL.EN`` drops the records that have
+not reached the write stage. A record already in the write stage is still
+written, because the write port holds its valid until the handshake. The unit
+never has more than 16 writes in flight, stale ones included. With 16 in
+flight it holds every entry of the master's FIFO, and a SYNC completion write
+waits for the next B response.
 
 Snoop unit
 ----------

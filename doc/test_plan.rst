@@ -47,11 +47,15 @@ Unit tests
        offsets, interrupts, an event against a write-one-to-clear of its bit
    * - ``faultq``
      - Record layout, records while disabled, a full ring with the reader
-       stopped, a full queue with B held, the wrap of rings of 2 and 4
-       slots, B responses with random delays and errors, ``FQ_CTRL.EN``
-       toggled and ``FQ_LOG2`` written under traffic, reset in mid-traffic.
-       A software model reads the ring at the head and accounts for every
-       record as committed, lost to an error or dropped with OVF
+       stopped, a full queue of 16 with B held, bursts of 16 and 24 faults
+       against a 100-cycle write latency, an error on the sixth record of a
+       burst of 16 (ring content, ``FQ_TAIL`` and the second writes), also
+       with an error on a first write that is redone, the wrap of rings of 2
+       and 4 slots, B responses with random delays and errors,
+       ``FQ_CTRL.EN`` toggled and ``FQ_LOG2`` written under traffic, reset in
+       mid-traffic. A software model reads the ring at the head and accounts
+       for every record as committed, lost to an error or dropped with OVF,
+       and no write may land between the head and the tail
    * - ``cmdq``
      - Ring fetch against a poisoned memory image (a slot beyond the tail is
        never executed), rings of 4 to 64 slots with the wrap, every INVAL

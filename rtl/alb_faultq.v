@@ -40,8 +40,9 @@ module alb_faultq (
   /* verilator lint_on UNUSEDPARAM */
 
   // Queue of record writes, from acceptance to the write's B
-  localparam FQ_N = 8;
-  localparam FQ_W = 3;
+  // Keep the records in flops, because 16 records of 205 bits are below the RAM threshold.
+  localparam FQ_N = 16;
+  localparam FQ_W = 4;
 
   // Ring index arithmetic, one bit wider to compare occupancy with the ring size
   localparam FQ_IDX_W = ALB_RING_IDX_W;
@@ -329,7 +330,7 @@ module alb_faultq (
       fq_rg_err <= 1'b0;
     end else begin
       fq_rg_ovf <= in_drop;
-      fq_rg_err <= ax_fq_wr_done && ax_fq_wr_err;
+      fq_rg_err <= b_bad;
     end
   end
 

@@ -4,6 +4,7 @@ bind alb_faultq alb_faultq_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .rg_fq_log2    (rg_fq_log2),
+    .rg_fq_head    (rg_fq_head),
     .rg_fq_en      (rg_fq_en),
     .rg_fq_ring_clr(rg_fq_ring_clr),
     .fq_rg_tail    (fq_rg_tail),

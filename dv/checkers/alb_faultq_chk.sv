@@ -6,12 +6,13 @@ module alb_faultq_chk #(
     parameter int LOG2_W = 5,
     parameter int DATA_W = 256,
     parameter int STRB_W = 32,
-    parameter int Q_N = 8,
-    parameter int Q_W = 3
+    parameter int Q_N = 16,
+    parameter int Q_W = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic [LOG2_W-1:0] rg_fq_log2,
+    input logic [IDX_W-1:0] rg_fq_head,
     input logic rg_fq_en,
     input logic rg_fq_ring_clr,
     input logic [IDX_W-1:0] fq_rg_tail,
@@ -94,9 +95,20 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf |->
       $past(in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take));
 
-  // Flag every write error
+  // Drop a record only with 16 records queued or with no slot left past the queued ones
+  logic [IDX_W:0] ring_claimed;
+
+  assign ring_claimed = ((fq_rg_tail - rg_fq_head) & mask) + (IDX_W + 1)'(q_live);
+
+  a_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
+      ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))));
+
+  // Flag an error on a write that counts, and ignore one on a write that is redone or cleared
   a_err :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err && (stale == '0)));
 
   // Start no write and raise no flag in reset
   logic in_reset_q = 1'b0;

@@ -10,7 +10,7 @@ module tb_faultq;
   /* verilator lint_on UNUSEDPARAM */
 
   // Depth of the unit's queue of record writes
-  localparam int Q_N = 8;
+  localparam int Q_N = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -116,6 +116,7 @@ module tb_faultq;
   rec_t recs[int];
   fate_t fate[int];
   bit had_error[int];
+  int writes_of[int];
   int seq_next = 1;
 
   // Spec layout of a record in memory
@@ -148,6 +149,9 @@ module tb_faultq;
   int consume_rate = 20;
   bit consume = 1'b1;
   bit sending = 1'b0;
+  int err_seq = 0;
+  int err_seq_redone = 0;
+  bit slot_check = 1'b1;
 
   // Record driver
   logic en_q;
@@ -211,6 +215,15 @@ module tb_faultq;
     end
   end
 
+  // Ring as software set it up
+  logic [15:0] head;
+  logic [55:0] base;
+  logic [4:0] log2;
+
+  function automatic logic [15:0] mask_of(logic [4:0] l2);
+    return 16'((32'd1 << l2) - 1);
+  endfunction
+
   // Write port and B channel model, answering in order after a random delay
   typedef struct {
     logic [55:0] addr;
@@ -244,9 +257,22 @@ module tb_faultq;
         w.due = cycle + longint'($urandom_range(b_min, b_max));
         if (w.due <= last_due) w.due = last_due + 1;
         w.err = $urandom_range(1, 100) <= err_rate;
+        s = seq_of(w.data);
+        if ((s == err_seq || s == err_seq_redone) && !writes_of.exists(s)) w.err = 1'b1;
+        writes_of[s] = writes_of.exists(s) ? writes_of[s] + 1 : 1;
         wq.push_back(w);
         writes++;
-        s = seq_of(w.data);
+
+        // Write only into the ring, never over a committed record that software has not read
+        if (slot_check) begin
+          automatic longint off = longint'(w.addr) - longint'(base);
+          automatic logic [15:0] slot = 16'(off / 32);
+          check(off >= 0 && off < 32 * (longint'(1) << log2), $sformatf(
+                "record write at %h outside the ring", w.addr));
+          check(((slot - head) & mask_of(log2)) >= ((fq_rg_tail - head) & mask_of(log2)), $sformatf(
+                "record write into slot %0d, between the head %0d and the tail %0d", slot, head,
+                fq_rg_tail));
+        end
         check(recs.exists(s), $sformatf("write of an unknown record %0d", s));
         if (recs.exists(s)) begin
           check(w.data == layout(recs[s]), $sformatf(
@@ -281,16 +307,9 @@ module tb_faultq;
   int committed_q[$];
   int last_commit = 0;
   logic [15:0] tail_seen;
-  logic [15:0] head;
-  logic [55:0] base;
-  logic [4:0] log2;
   logic [55:0] base_q;
   logic [4:0] log2_q;
   logic clr_q;
-
-  function automatic logic [15:0] mask_of(logic [4:0] l2);
-    return 16'((32'd1 << l2) - 1);
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -399,13 +418,71 @@ module tb_faultq;
       check(ovf_seen <= n_never, $sformatf(
             "%s: %0d OVF events for %0d records not written", phase, ovf_seen, n_never));
     end
-    check(err_seen == b_errors, $sformatf("%s: %0d ERR events for %0d error responses", phase, err_seen, b_errors));
+    if (exact_ovf) begin
+      check(err_seen == n_lost, $sformatf("%s: %0d ERR events for %0d records lost", phase, err_seen, n_lost));
+    end else begin
+      check(err_seen <= b_errors, $sformatf(
+            "%s: %0d ERR events for %0d error responses", phase, err_seen, b_errors));
+    end
     fate.delete();
     had_error.delete();
+    writes_of.delete();
     ovf_seen = 0;
     err_seen = 0;
     b_errors = 0;
     writes = 0;
+  endtask
+
+  // Compare the ring from slot 0 with the records expected there
+  task automatic check_slots(string phase, int seqs[$]);
+    foreach (seqs[i]) begin
+      automatic longint a = longint'(base) + 32 * longint'(i);
+      check(mem.exists(a) && mem[a] == layout(recs[seqs[i]]), $sformatf(
+            "%s: slot %0d holds record %0d, found record %0d", phase, i, seqs[i],
+            mem.exists(a) ? seq_of(mem[a]) : -1));
+    end
+  endtask
+
+  // Back-to-back faults against a write latency of 100 cycles, the reader stopped
+  task automatic burst(string phase, int n, int fail_at, int n_ovf, int n_written, int redone_err_at = 0);
+    int first;
+    int seqs[$];
+    ring(56'h00_0A00_0001_0000, 5);
+    consume = 1'b0;
+    ready_rate = 100;
+    b_min = 100;
+    b_max = 100;
+    send_rate = 100;
+    commits = 0;
+    first = seq_next;
+    err_seq = (fail_at > 0) ? first + fail_at - 1 : 0;
+    err_seq_redone = (redone_err_at > 0) ? first + redone_err_at - 1 : 0;
+    run(n);
+    drain();
+
+    // Expect the first 16 records in order from slot 0, without the failed one
+    for (int k = 0; k < n && k < Q_N; k++) if (k + 1 != fail_at) seqs.push_back(first + k);
+    $display("%s: tail %0d, %0d OVF, %0d ERR, %0d writes", phase, fq_rg_tail, ovf_seen, err_seen, writes);
+    check(fq_rg_tail == 16'(seqs.size()), $sformatf("%s: tail %0d, expected %0d", phase, fq_rg_tail,
+                                                    seqs.size()));
+    check(ovf_seen == n_ovf, $sformatf("%s: %0d OVF events, expected %0d", phase, ovf_seen, n_ovf));
+    check(err_seen == int'(fail_at > 0), $sformatf("%s: %0d ERR events", phase, err_seen));
+    check(writes == n_written, $sformatf("%s: %0d writes, expected %0d", phase, writes, n_written));
+    check_slots(phase, seqs);
+    foreach (writes_of[s]) begin
+      automatic int times = (fail_at > 0 && s > err_seq) ? 2 : 1;
+      check(writes_of[s] == times, $sformatf("%s: record %0d written %0d times, expected %0d", phase, s,
+                                             writes_of[s], times));
+    end
+    err_seq = 0;
+    err_seq_redone = 0;
+    consume = 1'b1;
+    repeat (400) @(posedge clk);
+    check(head == fq_rg_tail, $sformatf("%s: reader empties the ring", phase));
+    account(phase, 1);
+    b_min = 1;
+    b_max = 20;
+    ready_rate = 70;
   endtask
 
   task automatic run(int cycles);
@@ -478,6 +555,19 @@ module tb_faultq;
     drain();
     account("queue full", 1);
 
+    // A burst of 16 fits the queue, and a longer one drops what the queue cannot hold.
+    // No B returns within a burst of up to 24 cycles, so the queue holds every record taken.
+    $display("test: bursts against a write latency of 100 cycles");
+    burst("burst of 16", Q_N, 0, 0, Q_N);
+    burst("burst of 24", Q_N + 8, 0, 8, Q_N);
+
+    // An error on the sixth record of 16. Every record is written before that B returns, so the
+    // ten records after it are written again one slot lower. An error on the first of those two
+    // writes of the ninth record is ignored.
+    $display("test: write error in the middle of a burst");
+    burst("burst with an error", Q_N, 6, 0, Q_N + 10);
+    burst("burst with an ignored error", Q_N, 6, 0, Q_N + 10, 9);
+
     // Wrap a small ring many times under bursts
     $display("test: wrap");
     ring(56'h00_0C00_0000_0000, 1);
@@ -539,7 +629,9 @@ module tb_faultq;
     account("enable toggling", 0);
 
     // Ring clears under traffic
+    // Writes already issued at a ring clear still land at their old addresses
     $display("test: ring clear under traffic");
+    slot_check = 1'b0;
     send_rate = 30;
     err_rate = 5;
     fork
@@ -552,6 +644,7 @@ module tb_faultq;
     err_rate = 0;
     drain();
     account("ring clears", 0);
+    slot_check = 1'b1;
 
     // Reset in mid-traffic, then traffic again
     $display("test: reset in mid-traffic");
@@ -572,6 +665,7 @@ module tb_faultq;
     drain();
     fate.delete();
     had_error.delete();
+    writes_of.delete();
     ovf_seen = 0;
     err_seen = 0;
     b_errors = 0;
