@@ -237,6 +237,7 @@ static uint32_t client_next[CLIENTS];
 static uint32_t ring_tail;
 static uint32_t amo_violations;
 static int ad_strict = 1;
+static int error_records_strict;
 static char last_error[768];
 
 /* ------------------------------------------------------------------------ */
@@ -271,6 +272,16 @@ typedef struct {
     uint32_t record_s2;
     uint64_t record_gpa;
     uint64_t record_addr;
+
+    /* Where the walk stands, and the first read whose line returned an error */
+    int read_level;
+    uint32_t read_s2;
+    uint64_t read_gpa;
+    int error_seen;
+    uint32_t error_level;
+    uint32_t error_s2;
+    uint64_t error_gpa;
+    uint64_t error_addr;
 } eval_t;
 
 typedef struct {
@@ -337,15 +348,31 @@ static int line_erred(const eval_t *ev, uint64_t addr)
 
 static uint64_t read_mem(eval_t *ev, uint64_t addr)
 {
-    if (line_erred(ev, addr))
+    if (line_erred(ev, addr)) {
         ev->error_table = 1;
+        if (!ev->error_seen) {
+            ev->error_seen = 1;
+            ev->error_level = (uint32_t)ev->read_level;
+            ev->error_s2 = ev->read_s2;
+            ev->error_gpa = ev->read_gpa;
+            ev->error_addr = addr & PA_MASK & ~7ull;
+        }
+    }
     return read_key(ev, addr & PA_MASK & ~7ull);
 }
 
 static uint64_t read_context(eval_t *ev, uint64_t addr)
 {
-    if (line_erred(ev, addr))
+    if (line_erred(ev, addr)) {
         ev->error_context = 1;
+        if (!ev->error_seen) {
+            ev->error_seen = 1;
+            ev->error_level = 0;
+            ev->error_s2 = 0;
+            ev->error_gpa = 0;
+            ev->error_addr = (addr & PA_MASK) & ~63ull;
+        }
+    }
     return read_key(ev, addr & PA_MASK & ~7ull);
 }
 
@@ -559,8 +586,14 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
         uint64_t index_mask = level == levels - 1 ? 0x7FF : 0x1FF;
         uint64_t index = (gpa >> (12 + 9 * level)) & index_mask;
         uint64_t addr = ((table << 12) + index * 8) & PA_MASK;
-        uint64_t pte = read_mem(ev, addr);
-        int kind = pte_check(pte, level, &why);
+        uint64_t pte;
+        int kind;
+
+        ev->read_level = level;
+        ev->read_s2 = 1;
+        ev->read_gpa = record_gpa;
+        pte = read_mem(ev, addr);
+        kind = pte_check(pte, level, &why);
 
         if (kind < 0)
             return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 level %d PTE 0x%016llx at 0x%llx: %s (GPA 0x%llx)",
@@ -707,6 +740,9 @@ static uint32_t walk_radix(eval_t *ev, const ctx_t *c, uint64_t va, uint32_t acc
 
         if (table_address(ev, c, gaddr, &addr, &table_leaf))
             return ev->fault;
+        ev->read_level = level;
+        ev->read_s2 = 0;
+        ev->read_gpa = 0;
         pte = read_mem(ev, addr);
         kind = pte_check(pte, level, &why);
         if (kind < 0)
@@ -775,6 +811,9 @@ static uint32_t walk_hashed(eval_t *ev, const ctx_t *c, uint32_t ctxid, uint64_t
             if (table_address(ev, c, gaddr, &addr, &table_leaf))
                 return ev->fault;
             last_bucket = addr;
+            ev->read_level = 0;
+            ev->read_s2 = 0;
+            ev->read_gpa = 0;
 
             /* Compare the four entries, lowest first */
             for (entry = 0; entry < 4; entry++) {
@@ -833,6 +872,10 @@ static void evaluate(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t t, int 
     ev->why[0] = 0;
     ev->error_table = 0;
     ev->error_context = 0;
+    ev->read_level = 0;
+    ev->read_s2 = 0;
+    ev->read_gpa = 0;
+    ev->error_seen = 0;
     at(ev, 0, 0, 0, 0);
 
     if (context_fetch(ev, ctxid, &c))
@@ -992,6 +1035,11 @@ void alb_model_dut_reset(uint64_t cycle)
 void alb_model_set_ad_strict(int on)
 {
     ad_strict = on;
+}
+
+void alb_model_set_error_records(int strict)
+{
+    error_records_strict = strict;
 }
 
 void alb_mem_write64(uint64_t addr, uint64_t data, uint64_t cycle)
@@ -1501,6 +1549,7 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
     uint32_t cause = (uint32_t)(word0 & 0xF);
     uint64_t t = t_accept;
     int first = 1;
+    int first_error = 1;
     uint32_t i;
 
     seen[0] = word0;
@@ -1527,11 +1576,30 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
             memcmp(record, seen, sizeof(record)) == 0)
             return 0;
 
-        /* An injected AXI error leaves only the request fields to check */
-        if (((cause == ALB_FAULT_ACCESS && scratch.error_table) ||
-             (cause == ALB_FAULT_CONTEXT && scratch.error_context)) &&
-            ((record[0] ^ word0) & fixed & ~0xFull) == 0 && record[1] == word1)
+        /*
+         * An injected AXI error leaves only the request fields to check, or
+         * in strict mode gives the record of the first read that erred.
+         */
+        if (error_records_strict && scratch.error_seen &&
+            ((cause == ALB_FAULT_ACCESS && scratch.error_table) ||
+             (cause == ALB_FAULT_CONTEXT && scratch.error_context))) {
+            uint64_t error_record[4];
+
+            scratch.fault = cause;
+            at(&scratch, (int)scratch.error_level, scratch.error_s2, scratch.error_gpa, scratch.error_addr);
+            make_record(&scratch, client, tag, ctxid, va, acc, error_record);
+            if (first_error) {
+                memcpy(expected, error_record, sizeof(expected));
+                first_error = 0;
+            }
+            if (memcmp(error_record, seen, sizeof(error_record)) == 0)
+                return 0;
+        } else if (!error_records_strict &&
+                   ((cause == ALB_FAULT_ACCESS && scratch.error_table) ||
+                    (cause == ALB_FAULT_CONTEXT && scratch.error_context)) &&
+                   ((record[0] ^ word0) & fixed & ~0xFull) == 0 && record[1] == word1) {
             return 0;
+        }
 
         for (i = 0; i < scratch.read_count; i++) {
             uint64_t change = image_next_change(scratch.reads[i], t);

@@ -143,6 +143,16 @@ int alb_model_in_scope(uint32_t scope, uint32_t cmd_ctxid, uint32_t asid, uint32
  */
 void alb_model_dut_reset(uint64_t cycle);
 void alb_model_set_ad_strict(int on);
+
+/*
+ * Records of AXI errors. By default a record of an access or context fault
+ * that an injected error explains is checked in its request fields only. In
+ * strict mode every field is checked against the first read of the walk, in
+ * walk order, whose line returned an error: ADDR is the PTE, the bucket's
+ * first word or the context entry, LEVEL the level of that PTE (0 for a
+ * bucket), and S2 and GPA are those of a second-stage read.
+ */
+void alb_model_set_error_records(int strict);
 uint32_t alb_model_amo_violations(void);
 
 /*

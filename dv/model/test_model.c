@@ -847,6 +847,51 @@ static void test_records(void)
            HASH_BASE_PPN * 4096 + 64 * 0x405);
 }
 
+/* Fault records of hashed walks, each field from the record table */
+static void test_hashed_records(void)
+{
+    const uint32_t id = 0x123;
+    uint64_t base = HASH_BASE_PPN * 4096;
+    uint32_t head = bucket_of(0x000000000AAAA000ull, 12, id, 10);
+    uint32_t guest_bucket = bucket_of(0x1000, 12, 20, 2);
+    uint64_t s2_level1 = (alb_mem_read64(s2_root39 * 4096 + 8 * 2) >> 10) & ((1ull << 44) - 1);
+
+    printf("model: fault records of hashed walks\n");
+
+    record("hashed miss on every size, no address", 1, 5, 0x30, id, 0x000000000DDDD000ull, 0, F_PAGE, 0, 0, 0, 0);
+    record("hashed miss with a bucket address", 0, 5, 0x30, id, 0x000000000DDDD000ull, 0, F_PAGE, 0, 0, 0,
+           base + 64 * bucket_of(0x000000000DDDD000ull, 12, id, 10));
+    record("hashed chain over HBOUND at the last bucket read", 1, 5, 0x31, id, 0x000000000BBBB000ull, 0, F_CHAIN,
+           0, 0, 0, base + 64 * 0x403);
+    record("hashed chain over HBOUND at the bucket not read", 0, 5, 0x31, id, 0x000000000BBBB000ull, 0, F_CHAIN,
+           0, 0, 0, base + 64 * 0x404);
+    record("hashed W without R at its entry", 1, 5, 0x32, id, 0x0000000066601000ull, 0, F_PAGE, 0, 0, 0,
+           base + 64 * bucket_of(0x0000000066601000ull, 12, id, 10));
+    record("hashed W without R at level 4", 0, 5, 0x32, id, 0x0000000066601000ull, 0, F_PAGE, 0, 4, 0,
+           base + 64 * bucket_of(0x0000000066601000ull, 12, id, 10));
+    record("hashed A clear with update off at its entry", 1, 5, 0x33, id, 0x0000000066604000ull, 2, F_PAGE, 0, 0,
+           0, base + 64 * bucket_of(0x0000000066604000ull, 12, id, 10));
+
+    /* Bucket line with a read error inside the window, checked in every field */
+    alb_mem_error(base + 64 * head + 32, 15);
+    alb_model_set_error_records(1);
+    record("hashed bucket read error at the bucket", 1, 5, 0x34, id, 0x000000000AAAA000ull, 0, F_ACCESS, 0, 0, 0,
+           base + 64 * head);
+    record("hashed bucket read error at another entry", 0, 5, 0x34, id, 0x000000000AAAA000ull, 0, F_ACCESS, 0, 0,
+           0, base + 64 * head + 16);
+    record("hashed bucket read error with a level", 0, 5, 0x34, id, 0x000000000AAAA000ull, 0, F_ACCESS, 0, 2, 0,
+           base + 64 * head);
+    alb_model_set_error_records(0);
+    record("hashed bucket read error, request fields only", 1, 5, 0x34, id, 0x000000000AAAA000ull, 0, F_ACCESS, 0,
+           2, 0, 0);
+
+    /* Bucket page that the second stage does not map: GPA of the bucket, level-1 second-stage PTE */
+    record("hashed over Sv39x4, guest-page fault on the bucket", 1, 6, 0x35, 20, 0x1000, 0, F_GUEST, 1, 1,
+           0x90000000ull + 64 * guest_bucket, s2_level1 * 4096 + 8 * 0x80);
+    record("hashed over Sv39x4, bucket GPA without its offset", 0, 6, 0x35, 20, 0x1000, 0, F_GUEST, 1, 1,
+           0x90000000ull, s2_level1 * 4096 + 8 * 0x80);
+}
+
 static void test_window(void)
 {
     uint64_t table;
@@ -1163,6 +1208,7 @@ int main(void)
     test_nested_other();
     test_probe_and_width();
     test_records();
+    test_hashed_records();
     test_window();
     test_ad_strict();
     test_inval();

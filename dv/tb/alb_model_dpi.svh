@@ -30,6 +30,7 @@ import "DPI-C" function void alb_model_request(input int unsigned client, input 
                                                input int unsigned acc, input longint unsigned cycle);
 import "DPI-C" function void alb_model_request_done(input int unsigned client, input int unsigned tag);
 import "DPI-C" function string alb_model_amo_error();
+import "DPI-C" function void alb_model_set_error_records(input int strict);
 
 // Commands and fault records
 import "DPI-C" function int alb_model_shootdown(input int unsigned client, input int unsigned scope,
