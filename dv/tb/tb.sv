@@ -445,6 +445,7 @@ module tb;
 `include "tb_tests_coherence.svh"
 `include "tb_tests_nested.svh"
 `include "tb_tests_commands.svh"
+`include "tb_tests_hashed.svh"
 `include "tb_tests.svh"
 
   initial begin
