@@ -310,8 +310,12 @@
     longint unsigned va;
     longint unsigned accept;
     longint unsigned first_ar;
+    longint unsigned sync_at;
     int unsigned in_flight;
+    int unsigned sync_fills;
+    int unsigned syncs_before;
     coh_bring_up(knob("LAT", 300), 1, 1, 0, 50);
+    cmdq_setup(4);
     for (int unsigned id = 0; id < 12; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV48, 0, 1, 0);
     // Every walk in its own 512 GiB region, so that no two share a table line below the root
     for (int p = 0; p < 15 * 4; p++)
@@ -330,8 +334,27 @@
       wait_cycles(brand(knob("CTX_AT", 40)));
       accept = u_snp.invalidates_sent;
       in_flight = u_mem.reads_outstanding();
+      // Snoop the context entry's line while its fetch is in flight, so that the fetch is poisoned too
+      u_snp.ar_op = u_snp.make_op((CTX_TABLE_BASE + 64 * 64'(4 + round)) >> 6, 1);
+      u_snp.ar_line = (CTX_TABLE_BASE + 64 * 64'(4 + round)) >> 6;
+      u_snp.ar_delay = 2;
+      u_snp.ar_armed = 1;
       send_now(15, 4 + round, slot_va(2, 3), ALB_ACC_READ);
-      while (u_cli.answered[15] == u_cli.accepted[15] - 1 || u_cli.accepted[15] != round + 1) @(posedge clk);
+
+      // An INVAL of walks in flight and a SYNC, made visible while the poisoned fills are outstanding
+      cmd_inval(ALB_SCOPE_ASID, 0, coh_ctxs[round % 4].asid, 0, 0);
+      cmd_sync(1, 1);
+      cmd_publish();
+      sync_at = cycle_now;
+      syncs_before = syncs_done;
+      sync_fills = 0;
+      while (u_cli.answered[15] == u_cli.accepted[15] - 1 || u_cli.accepted[15] != round + 1) begin
+        @(posedge clk);
+        if (syncs_done != syncs_before && sync_fills == 0) begin
+          sync_fills = u_mem.reads_outstanding() + 1;
+          sync_at = cycle_now - sync_at;
+        end
+      end
       first_ar = 0;
       foreach (u_snp.fetch_raised[i])
         if (first_ar == 0 && u_snp.fetch_raised[i] >= u_cli.last_accept_cycle[15] &&
@@ -342,6 +365,13 @@
       if (first_ar == 0) tb_fail("poison_all_fills: no fetch of the unfetched context seen");
       else if (first_ar - u_cli.last_accept_cycle[15] > 32)
         tb_fail("poison_all_fills: the context fetch waited more than 32 cycles with walk contexts free");
+      if (u_snp.ar_armed) tb_fail("poison_all_fills: the context fetch was not snooped in flight");
+      cmd_wait("poison_all_fills SYNC", 20000);
+      // The SYNC waits for no fill, so it completes while the poisoned fills are outstanding
+      if (sync_fills == 0) tb_fail("poison_all_fills: the SYNC completed only after the context fetch");
+      else if (sync_fills == 1) tb_fail("poison_all_fills: no fill was outstanding when the SYNC completed");
+      else $display("poison_all_fills: SYNC completed %0d cycles after its tail write with %0d reads outstanding",
+                    sync_at, sync_fills - 1);
       wait_idle("poison_all_fills");
     end
     if (u_mem.max_reads_outstanding > 32)

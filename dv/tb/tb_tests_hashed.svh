@@ -654,9 +654,10 @@
         // Second-stage leaf of the final page: another host page
         slot = s2_slot(c, page_ppn(gppn, size, va) << 12, int'(level_of_size(s2size)));
         if (s2size != ALB_SIZE_64K) hs_target(slot, mem_read(slot), mem_read(slot) ^ (64'h1 << 40));
+        // Requests stay inside the second-stage leaf, which may be smaller than the entry's page
         pages_va.push_back(va);
         pages_ctx.push_back(m);
-        pages_size.push_back(size);
+        pages_size.push_back(min_size(size, s2size));
       end
       // Entry words, taken once the chains are complete: X and A/D toggled, or V cleared
       foreach (entries[k]) begin
