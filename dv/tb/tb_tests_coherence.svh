@@ -383,11 +383,27 @@
   // ---------------------------------------------------------------------------
   // DR-10: rewrite of a walk-cache parent after it was evicted
 
+  // The CR time of a lone invalidating snoop shows whether the walk cache held an entry from the
+  // line with a child: 5 cycles with none, one more per depth of the cascade
+  task automatic snoop_cr_time(longint unsigned addr, longint unsigned data, bit write, output int unsigned cycles);
+    u_snp.snoop_always = 1;
+    if (write) agent_write(addr, data);
+    else u_snp.snoop(addr, 1);
+    agent_idle("lone snoop");
+    cycles = u_snp.latency[u_snp.latency.size() - 1];
+    u_snp.snoop_always = 0;
+  endtask
+
   task automatic t_evicted_parent_rewrite();
     longint unsigned target[8];
     longint unsigned parent[8];
+    longint unsigned control[2];
+    longint unsigned line_seen[$];
     int unsigned churn;
+    int unsigned cycles;
+    int unsigned base_cycles;
     longint unsigned fresh;
+    bit first;
     coh_bring_up(20, 1, 0, 0, 50);
     coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
     churn = knob("CHURN", 600);
@@ -397,26 +413,56 @@
       // Level-2 parents for even chains, level-1 parents for odd ones
       parent[j] = s1_slot(coh_ctxs[0], target[j], j % 2 == 0 ? 2 : 1);
     end
+    // Two control pages whose level-2 pointers share a line with no other walk's
+    for (int k = 0; k < 2; k++) begin
+      control[k] = slot_va(2, 64'(700 + 8 * k)) + 64'h345_6000;
+      map_page(coh_ctxs[0], control[k], ALB_SIZE_4K, 64'hB00 + 64'(k), PTE_V | PTE_RWX | PTE_AD);
+    end
     for (int c = 0; c < int'(churn); c++)
       map_page(coh_ctxs[0], slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_SIZE_4K, 64'hA000 + 64'(c),
                PTE_V | PTE_RWX | PTE_AD);
     for (int round = 0; round < 2; round++) begin
       for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], ALB_ACC_READ);
+      if (round == 0) for (int k = 0; k < 2; k++) send_now(rr_client(), 0, control[k], ALB_ACC_READ);
       wait_idle("evicted_parent_rewrite warm-up");
+
+      // Control: a line whose level-2 pointer and its level-1 child were just cached
+      if (round == 0) begin
+        snoop_cr_time(s1_slot(coh_ctxs[0], control[0], 2), 0, 0, base_cycles);
+        snoop_cr_time(s1_slot(coh_ctxs[0], control[1], 2), 0, 0, cycles);
+        $display("evicted_parent_rewrite: snoops of cached level-2 pointer lines took %0d and %0d cycles to CR",
+                 base_cycles, cycles);
+        if (base_cycles < 6 || cycles < 6)
+          tb_fail("evicted_parent_rewrite: a snoop of a cached pointer's line took under 6 cycles, so the CR time cannot show an eviction");
+        for (int k = 0; k < 2; k++) send_now(rr_client(), 0, control[k], ALB_ACC_READ);
+        wait_idle("evicted_parent_rewrite control");
+      end
 
       // Evict the parents with walks through other pointers
       for (int c = 0; c < int'(churn); c++)
         send(rr_client(), 0, slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_ACC_READ);
       wait_idle("evicted_parent_rewrite churn");
 
-      // Point every parent at fresh tables that map the target elsewhere
+      // Point every parent at fresh tables that map the target elsewhere. The first rewrite of each
+      // level-2 line is alone with the walk cache idle, and 5 cycles to its CR show that no
+      // pointer of the line, and so no parent, was still cached.
+      line_seen.delete();
       for (int j = 0; j < 8; j++) begin
         if (j % 2 == 0) fresh = fresh_pointer_table(target[j], 1, 64'h10000 * 64'(round + 1) + 64'(j) * 256,
                                                     PTE_V | PTE_RWX | PTE_AD);
         else fresh = fresh_leaf_table(target[j], 1, 64'h20000 * 64'(round + 1) + 64'(j), PTE_V | PTE_RWX | PTE_AD);
-        agent_write(parent[j], make_pte(fresh >> 12, PTE_V));
+        first = j % 2 == 0;
+        foreach (line_seen[k]) if (line_seen[k] == parent[j] >> 6) first = 0;
+        snoop_cr_time(parent[j], make_pte(fresh >> 12, PTE_V), 1, cycles);
+        if (first) begin
+          line_seen.push_back(parent[j] >> 6);
+          $display("evicted_parent_rewrite: round %0d, rewrite of level-2 parent %0d took %0d cycles to CR", round, j,
+                   cycles);
+          if (cycles > 5)
+            tb_fail($sformatf("evicted_parent_rewrite: round %0d, the line of parent %0d still held a cached pointer (%0d cycles to CR)",
+                              round, j, cycles));
+        end
       end
-      agent_idle("evicted_parent_rewrite rewrite");
       for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], brand(3));
       wait_idle("evicted_parent_rewrite check");
     end
