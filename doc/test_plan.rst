@@ -171,10 +171,21 @@ It is run and reported, and it does not fail the suite.
      - A steady stream of snoops to lines no walk uses. Every walk
        completes, and cold walks make as many reads as without the stream
    * - ``poison_all_fills``
-     - Every table fill snooped in flight, at most 32 reads outstanding, and
-       a context fetch raised at once meanwhile
+     - Every table fill snooped in flight, at most 32 reads outstanding, a
+       context fetch raised at once meanwhile and snooped in flight itself,
+       and an INVAL and SYNC that must complete while the poisoned fills are
+       still outstanding (DR-9)
    * - ``evicted_parent_rewrite``
-     - The PTE of an evicted walk-cache parent rewritten, then walked
+     - The PTE of an evicted walk-cache parent rewritten, then walked. The
+       eviction is shown by the time from AC to CR of the first rewrite of
+       each parent line, which must be 5 cycles after the churn, against a
+       control line whose cached pointer takes 6 or more. A level-1 parent
+       has no cached child, so its eviction does not show in that time
+   * - ``held_line_miss``
+     - A walk that misses on a leaf line while an invalidating snoop of that
+       line waits for its CR, which the snoop agent holds back. No read of
+       the line is raised before the CR, the walk is not answered during the
+       hold, and the response carries the PTE written at the CR
    * - ``record_pool_full``
      - Many cold Sv57 walks at once with their lines snooped
    * - ``amo_hit_window``
@@ -223,6 +234,38 @@ It is run and reported, and it does not fail the suite.
      - A hashed chain compacted while walks run. The rewrites are not
        snooped, so the run only shows that no walk happened to use a stale
        line
+   * - ``hash_compact_snooped``
+     - A chain of eight buckets probed at five sizes, whose entries the
+       second agent moves between buckets through the snoop port while walks
+       run (DR-13). Each move writes the new slot before it clears the old
+       one, so every image holds every page and no walk may miss. Moves are
+       spaced so that walks can finish, because a walk whose lines are
+       rewritten without pause has no progress guarantee
+   * - ``hashed_s2_chain``, ``hashed_s2_probe_order``
+     - A hashed first stage over Sv39x4, Sv48x4 and Sv57x4, with every bucket
+       page backed by a host page of its own: chains up to and past each
+       ``HBOUND`` from 1 to 8 whose buckets lie in different guest pages,
+       every ordered pair of sizes with the page present at both, and five
+       sizes in rotated orders, over second-stage leaves of random size
+   * - ``hashed_s2_faults``
+     - Guest-page faults of hashed walks: a bucket page that the second
+       stage maps invalid, without U, without R, or with A clear and
+       ``S2ADUE`` clear, the second bucket of a chain unmapped, a table base
+       too wide for the second stage, and a final page unmapped, without W
+       for a write, with A clear, or too wide. Every record field is checked
+       against the specification (``S2``, the bucket's or the final page's
+       GPA, the second-stage PTE)
+   * - ``hashed_s2_ad``
+     - A/D update of hashed entries under a second stage: the bucket page's
+       second-stage D set by update first, a guest-page fault with that D
+       clear and ``S2ADUE`` clear or with its W clear, and a final page with
+       A clear. The updates are checked in memory afterwards
+   * - ``hashed_s2_joins``, ``hashed_s2_snoop``, ``hashed_s2_inval``
+     - Duplicate misses over hashed walks under each second stage, random
+       traffic while the second agent rewrites hashed entries, final-page
+       second-stage leaves and the second-stage leaves of bucket pages, and
+       INVAL of every scope with SYNC while such walks run, with an entry
+       rewritten before each INVAL ALL
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
      - Cold Sv48 over Sv48x4 latency against its target and with A and D
        clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
@@ -231,7 +274,8 @@ It is run and reported, and it does not fail the suite.
 Command and fault-queue tests
 -----------------------------
 
-These runs are listed in ``dv/tests/cases/top_commands.txt``. The testbench
+These runs are listed in ``dv/tests/cases/top_commands.txt``, and those of
+hashed records and bursts in ``dv/tests/cases/top_hashed.txt``. The testbench
 writes commands into the ring in memory and the tail over APB. Each client
 agent holds the translations and faults it receives, drops those in the scope
 of a shootdown (by VA against the response's ``span`` page, or against the
@@ -299,14 +343,31 @@ context's root table, which only that INVAL makes visible.
        ``fq_en_clear``, ``fq_reset_mid``
      - OVF with every request still answered, wrap, ``irq_fault``, record
        write error, FQ_CTRL.EN clear, and reset with records being written
+   * - ``hashed_fq_records``
+     - Every hashed fault cause with its record read back from the ring and
+       checked field by field: a miss on all five sizes and a non-canonical
+       VA (``ADDR`` 0), a chain over ``HBOUND`` and a loop (the last bucket
+       read), W without R, each reserved field, a misaligned PPN, permission,
+       privilege, A and D clear with update off (the hit entry), and an AXI
+       error on each beat of a bucket at the head and down a chain (the
+       bucket). ``LEVEL`` is 0 for every one. The model checks the records
+       of AXI errors in every field in this run
+   * - ``fq_burst``, ``fq_burst_ring_full``
+     - Bursts of 16 faults, one per client, with a write latency of 100
+       cycles and room in the ring, where no record may be dropped and OVF
+       stays clear, and a burst of 24 into a ring of 8 slots, which sets OVF
+       and answers every request
 
 Gaps
 ====
 
 These checks are not made yet:
 
-* hashed walks under a second stage, which the block does not build (the run
-  ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
-* a SYNC completing while every fill in flight is poisoned,
+* hashed walks under a second stage pass no run yet, because the block does
+  not build them (the runs ``hashed_s2_*`` and ``mode_matrix 3`` with
+  ``+HASHED_S2=1`` fail with context faults),
+* the bound snoop checker's assertion on reads of held lines is not shown to
+  catch a design without the hold, although ``held_line_miss`` now makes
+  walks miss on held lines,
 * the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
   the formal proofs.
