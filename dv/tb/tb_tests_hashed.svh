@@ -703,7 +703,7 @@
         end
         hs_traffic_done = 1;
       end
-      hs_rewriter(knob("RWGAP", 40));
+      hs_rewriter(knob("RWGAP", 300));
     join
     wait_idle("hashed_s2_snoop");
     agent_idle("hashed_s2_snoop");
