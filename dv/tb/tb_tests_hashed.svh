@@ -22,11 +22,16 @@
   hs_rec_t hs_recs[$];
   int unsigned hs_s2_modes[$];
 
-  // Second-stage modes of a run: +S2MODE=1 to 3 picks one, 0 runs all three
+  // Second-stage modes of a run: +S2MODE=1 to 3 picks one, 0 runs all three. +S2BARE=1 runs the
+  // same walks without a second stage, which checks the tests themselves on single-stage tables.
   function automatic void hs_pick_modes();
     int unsigned only;
     only = knob("S2MODE", 0);
     hs_s2_modes.delete();
+    if (knob("S2BARE", 0) != 0) begin
+      hs_s2_modes.push_back(ALB_S2_BARE);
+      return;
+    end
     for (int unsigned m = ALB_S2_SV39X4; m <= ALB_S2_SV57X4; m++)
       if (only == 0 || only == m) hs_s2_modes.push_back(m);
   endfunction
@@ -336,7 +341,7 @@
     bring_up(128);
     va = 64'h0000_00A5_5A5A_5000;
     foreach (hs_s2_modes[m]) begin
-      id = 32 * (hs_s2_modes[m] - 1);
+      id = 32 * m;
       $display("[%0d] hashed_s2_probe_order: second stage %0d", cycle_now, hs_s2_modes[m]);
       for (int unsigned a = 0; a < 5; a++)
         for (int unsigned b = 0; b < 5; b++) begin
@@ -352,7 +357,7 @@
                           overflow));
           void'(hs_insert(c, id, va & ~((64'h1 << shift_of(a)) - 1), a, gppn_a, PTE_V | PTE_R | PTE_X | PTE_AD,
                           overflow));
-          nexpect(rr_client(), id, va, ALB_ACC_READ, 0, hppn_a, min_size(a, s2size_a), a);
+          nexpect(rr_client(), id, va, ALB_ACC_READ, 0, hppn_a, hs_rsp_size(c, a, s2size_a), a);
           nexpect(rr_client(), id, va, ALB_ACC_WRITE, ALB_FAULT_PAGE, 0);
           id++;
         end
@@ -364,7 +369,7 @@
           gppn[s] = hs_guest_page(id, va, s, s2sizes[s], PTE_V | PTE_RWX | PTE_U | PTE_AD, hppn[s]);
           void'(hs_insert(c, id, va & ~((64'h1 << shift_of(s)) - 1), s, gppn[s], PTE_V | PTE_RWX | PTE_AD, overflow));
         end
-        nexpect(rr_client(), id, va, ALB_ACC_EXEC, 0, hppn[rot], min_size(rot, s2sizes[rot]), rot);
+        nexpect(rr_client(), id, va, ALB_ACC_EXEC, 0, hppn[rot], hs_rsp_size(c, rot, s2sizes[rot]), rot);
         id++;
       end
     end
@@ -652,8 +657,10 @@
         gppn = hs_guest_page(m, va, size, s2size, PTE_V | PTE_RWX | PTE_U | PTE_AD, hppn);
         entries.push_back(hs_insert(c, m, va, size, gppn, flags, overflow));
         // Second-stage leaf of the final page: another host page
-        slot = s2_slot(c, page_ppn(gppn, size, va) << 12, int'(level_of_size(s2size)));
-        if (s2size != ALB_SIZE_64K) hs_target(slot, mem_read(slot), mem_read(slot) ^ (64'h1 << 40));
+        if (c.s2mode != 0 && s2size != ALB_SIZE_64K) begin
+          slot = s2_slot(c, page_ppn(gppn, size, va) << 12, int'(level_of_size(s2size)));
+          hs_target(slot, mem_read(slot), mem_read(slot) ^ (64'h1 << 40));
+        end
         // Requests stay inside the second-stage leaf, which may be smaller than the entry's page
         pages_va.push_back(va);
         pages_ctx.push_back(m);
@@ -671,7 +678,7 @@
       entries.delete();
 
       // Second-stage leaf of each bucket page, switched to a copy whose entries have X toggled
-      for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned p = 0; p < 2 && c.s2mode != 0; p++) begin
         gpa = (c.hbase + 64'(p)) << 12;
         slot = s2_slot(c, gpa, 0);
         copy = hs_next_host;
