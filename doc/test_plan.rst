@@ -260,12 +260,21 @@ It is run and reported, and it does not fail the suite.
        second-stage D set by update first, a guest-page fault with that D
        clear and ``S2ADUE`` clear or with its W clear, and a final page with
        A clear. The updates are checked in memory afterwards
+   * - ``hashed_s2_snoop_sweep``
+     - A cold hashed walk that reads its head bucket and follows the chain,
+       while the head line, or the line of the second-stage leaf of the
+       head's page, is rewritten at swept delays after its read so that the
+       page moves to another guest page. A walk that consumed the line
+       before the rewrite replays from its first probe, and every response
+       equals the model's walk at some instant
    * - ``hashed_s2_joins``, ``hashed_s2_snoop``, ``hashed_s2_inval``
      - Duplicate misses over hashed walks under each second stage, random
        traffic while the second agent rewrites hashed entries, final-page
        second-stage leaves and the second-stage leaves of bucket pages, and
        INVAL of every scope with SYNC while such walks run, with an entry
-       rewritten before each INVAL ALL
+       rewritten before each INVAL ALL. With ``+S2BARE=1`` these runs use
+       single-stage tables, which checks the tests on the hashed walks that
+       the block builds
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
      - Cold Sv48 over Sv48x4 latency against its target and with A and D
        clear, dependent reads of warm Sv48 over Sv57x4 walks, and the

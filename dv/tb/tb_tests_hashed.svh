@@ -719,6 +719,92 @@
     if (u_snp.invalidates_sent == 0) tb_fail("hashed_s2_snoop: no invalidating snoop was sent");
   endtask
 
+  // A cold walk reads its page's head bucket, finds four other entries and follows the chain. At
+  // swept delays after the head's read, the head line (or the line of its page's second-stage leaf)
+  // is rewritten so that its entry 0 maps the page to another guest page. A walk that consumed the
+  // line before the rewrite replays from its first probe.
+  task automatic t_hashed_s2_snoop_sweep();
+    ctx_t c;
+    int unsigned id;
+    int unsigned kinds;
+    longint unsigned va;
+    longint unsigned gppn;
+    longint unsigned hppn;
+    longint unsigned gppn_new;
+    longint unsigned hppn_new;
+    longint unsigned overflow;
+    longint unsigned head;
+    longint unsigned gpa;
+    longint unsigned slot;
+    longint unsigned copy;
+    longint unsigned word;
+    longint unsigned addr;
+    longint unsigned data;
+    longint unsigned reads_before;
+    int unsigned newer;
+    int unsigned replays;
+    hs_pick_modes();
+    coh_bring_up(knob("LAT", 40), 0, 0, 0, 0);
+    apb_write(ALB_REG_CTX_NUM, 256);
+    id = 0;
+    newer = 0;
+    replays = 0;
+    foreach (hs_s2_modes[m]) begin
+      kinds = hs_s2_modes[m] != 0 ? 2 : 1;
+      for (int unsigned kind = 0; kind < kinds; kind++)
+        for (int d = 0; d <= knob("SWEEP", 60); d += knob("STEP", 4)) begin
+          c = hs_ctx(id, hs_s2_modes[m], 2, 4, 1, 15'd0, 0, 0);
+          va = 64'h0000_0000_0123_4000;
+          overflow = 4;
+          gppn = hs_guest_page(id, va, ALB_SIZE_4K, ALB_SIZE_4K, PTE_V | PTE_RWX | PTE_U | PTE_AD, hppn);
+          gppn_new = hs_guest_page(id, va, ALB_SIZE_4K, ALB_SIZE_4K, PTE_V | PTE_RWX | PTE_U | PTE_AD, hppn_new);
+          // Entry 0 of the head names the page but is invalid, and three decoys fill the rest
+          head = hash_index(va, ALB_SIZE_4K, id, 2);
+          void'(hs_put(c, id, head, 0, va, ALB_SIZE_4K, gppn_new, PTE_RWX | PTE_AD));
+          for (int e = 1; e < 4; e++) void'(hs_put(c, id + 1, head, e, va, ALB_SIZE_4K, 64'h1, PTE_V | PTE_R | PTE_AD));
+          void'(hs_insert(c, id, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | PTE_AD, overflow));
+          if (kind == 0) begin
+            addr = hs_bucket(c, head);
+            data = mem_read(addr) | 64'(PTE_V);
+          end else begin
+            // The head's page moves to a copy whose entry 0 is valid
+            gpa = hs_bucket_gpa(c, head);
+            slot = s2_slot(c, gpa, 0);
+            copy = hs_next_host;
+            hs_next_host += 8192;
+            for (int unsigned i = 0; i < 512; i++) begin
+              word = mem_read((hs_host_of[gpa >> 12] << 12) + 8 * i);
+              if ((hs_host_of[gpa >> 12] << 12) + 8 * i == hs_bucket(c, head)) word |= 64'(PTE_V);
+              mem_write(copy + 8 * i, word);
+            end
+            addr = slot;
+            data = make_pte(copy >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+          end
+          u_snp.beat_op = u_snp.make_op(addr >> 6, 1);
+          u_snp.beat_op.has_write = 1;
+          u_snp.beat_op.addr = addr & ~64'h7;
+          u_snp.beat_op.data = data;
+          u_snp.beat_line = addr >> 6;
+          u_snp.beat_index = 0;
+          u_snp.beat_delay = d;
+          u_snp.beat_armed = 1;
+          reads_before = u_mem.reads_seen;
+          send(rr_client(), id, va | 64'(brand(4096)), brand(3));
+          wait_idle("hashed_s2_snoop_sweep");
+          agent_idle("hashed_s2_snoop_sweep");
+          if (u_snp.beat_armed) tb_fail($sformatf("hashed_s2_snoop_sweep: context %0d never read line %h", id, addr & ~64'h3F));
+          if (u_cli.last_rsp_cycle > u_snp.last_cr_cycle) newer++;
+          // A replay reads the rewritten line again
+          if (u_mem.reads_seen - reads_before > (kind == 0 ? 3 : 4) + (c.s2mode != 0 ? 2 * top_level(c.s2mode) + 2 : 0))
+            replays++;
+          id++;
+        end
+    end
+    $display("hashed_s2_snoop_sweep: %0d walks answered after the rewrite's CR, %0d with extra reads", newer, replays);
+    if (newer == 0) tb_fail("hashed_s2_snoop_sweep: no rewrite landed before a response");
+    agent_report("hashed_s2_snoop_sweep");
+  endtask
+
   // ---------------------------------------------------------------------------
   // INVAL and SYNC in the middle of hashed walks over a second stage
 
@@ -1189,6 +1275,15 @@
     if (test_name == "hashed_s2_snoop") begin
       test_found = 1'b1;
       t_hashed_s2_snoop();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed_s2_snoop_sweep
+    wait (test_go);
+    if (test_name == "hashed_s2_snoop_sweep") begin
+      test_found = 1'b1;
+      t_hashed_s2_snoop_sweep();
       test_done = 1'b1;
     end
   end
