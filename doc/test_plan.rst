@@ -252,9 +252,10 @@ It is run and reported, and it does not fail the suite.
        stage maps invalid, without U, without R, or with A clear and
        ``S2ADUE`` clear, the second bucket of a chain unmapped, a table base
        too wide for the second stage, and a final page unmapped, without W
-       for a write, with A clear, or too wide. Every record field is checked
-       against the specification (``S2``, the bucket's or the final page's
-       GPA, the second-stage PTE)
+       for a write, with A clear, or too wide, and first-stage faults under
+       the second stage (a hit entry refused, a miss). Every record field is
+       checked against the specification (``S2``, the bucket's or the final
+       page's GPA, the second-stage PTE or the entry's host address)
    * - ``hashed_s2_ad``
      - A/D update of hashed entries under a second stage: the bucket page's
        second-stage D set by update first, a guest-page fault with that D

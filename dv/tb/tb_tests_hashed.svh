@@ -430,6 +430,18 @@
       hs_fault(id, va, ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 1, 0, gpa, slot, "second bucket of a chain unmapped");
       id++;
 
+      // First-stage faults under the second stage carry no GPA: a hit entry without W for a write,
+      // found at its host address, and a miss on every size
+      c = hs_ctx(id, hs_s2_modes[m], 2, 4, 2, {9'd0, 3'd2, 3'd0}, 0, 0);
+      va = 64'h0000_0000_00A0_0000;
+      index = hash_index(va, ALB_SIZE_4K, id, 2);
+      gppn = hs_guest_page(id, va, ALB_SIZE_4K, ALB_SIZE_4K, PTE_V | PTE_RWX | PTE_U | PTE_AD, hppn);
+      void'(hs_put(c, id + 1, index, 0, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | PTE_AD));
+      slot = hs_put(c, id, index, 1, va, ALB_SIZE_4K, gppn, PTE_V | PTE_R | PTE_AD);
+      hs_fault(id, va, ALB_ACC_WRITE, ALB_FAULT_PAGE, 0, 0, 0, slot, "hit entry without W under a second stage");
+      hs_fault(id, va + 64'h1000, ALB_ACC_READ, ALB_FAULT_PAGE, 0, 0, 0, 0, "miss under a second stage");
+      id++;
+
       // A table base too wide for the second stage
       if (hs_s2_modes[m] != ALB_S2_SV57X4) begin
         c = hs_ctx(id, hs_s2_modes[m], 2, 4, 1, 15'd0, 0, 0);
