@@ -1,4 +1,4 @@
-// Hashed walks over a second stage, hashed fault records and fault-queue bursts
+// Hashed, fault-record and fault-queue burst tests
 
   // Bucket pages under a second stage, each backed by a host page of its own, scattered
   localparam longint unsigned HS_GPA_BASE = 64'h0000_0000_3000_0000;
