@@ -429,6 +429,9 @@
       mem_write(slot, 0);
       hs_fault(id, va, ALB_ACC_READ, ALB_FAULT_GUEST_PAGE, 1, 0, gpa, slot, "second bucket of a chain unmapped");
       id++;
+      // Keep each group of faults within the block's queue of record writes
+      wait_idle("guest-page faults on bucket fetches");
+      fq_drain("guest-page faults on bucket fetches");
 
       // First-stage faults under the second stage carry no GPA: a hit entry without W for a write,
       // found at its host address, and a miss on every size
@@ -455,6 +458,8 @@
                  "bucket GPA too wide");
         id++;
       end
+      wait_idle("first-stage faults and a wide table base");
+      fq_drain("first-stage faults and a wide table base");
 
       // Final page: unmapped, W clear for a write, A clear with update off, and a GPA too wide
       c = hs_ctx(id, hs_s2_modes[m], 2, 8, 1, 15'd0, 0, 0);
@@ -486,6 +491,8 @@
                  $sformatf("final page case %0d", k));
       end
       id++;
+      wait_idle("guest-page faults on final pages");
+      fq_drain("guest-page faults on final pages");
     end
     wait_idle("hashed_s2_faults");
     fq_drain("hashed_s2_faults");
@@ -899,6 +906,9 @@
                "miss on every size");
     // A VA that is not canonical for 57 bits
     hs_fault(0, 64'h0200_0000_0000_5000, ALB_ACC_READ, ALB_FAULT_PAGE, 0, 0, 0, 0, "non-canonical VA");
+    // Keep each group of faults within the block's queue of record writes, which bursts test apart
+    wait_idle("hashed misses");
+    fq_drain("hashed misses");
 
     // Context 1: HBOUND 3 with a chain of four buckets, and a loop back to the head
     c = hs_ctx(1, 0, 2, 3, 1, 15'd0, 0, 0);
@@ -979,6 +989,10 @@
       if (k == 1) mem_write(addr, mem_read(addr) | (64'h1 << 11));
       if (k == 2) mem_write(addr + 8, mem_read(addr + 8) | (64'h1 << 61));
       hs_fault(3, va, acc, ALB_FAULT_PAGE, 0, 0, 0, k == 9 ? 64'h0 : addr, what);
+      if (k == 4) begin
+        wait_idle("hashed entry checks");
+        fq_drain("hashed entry checks");
+      end
     end
 
     // Context 5: AXI error on a bucket read, on each beat of the line, at the head and down a chain
