@@ -310,8 +310,12 @@
     longint unsigned va;
     longint unsigned accept;
     longint unsigned first_ar;
+    longint unsigned sync_at;
     int unsigned in_flight;
+    int unsigned sync_fills;
+    int unsigned syncs_before;
     coh_bring_up(knob("LAT", 300), 1, 1, 0, 50);
+    cmdq_setup(4);
     for (int unsigned id = 0; id < 12; id++) coh_ctxs[id] = new_radix_ctx(id, ALB_S1_SV48, 0, 1, 0);
     // Every walk in its own 512 GiB region, so that no two share a table line below the root
     for (int p = 0; p < 15 * 4; p++)
@@ -330,8 +334,27 @@
       wait_cycles(brand(knob("CTX_AT", 40)));
       accept = u_snp.invalidates_sent;
       in_flight = u_mem.reads_outstanding();
+      // Snoop the context entry's line while its fetch is in flight, so that the fetch is poisoned too
+      u_snp.ar_op = u_snp.make_op((CTX_TABLE_BASE + 64 * 64'(4 + round)) >> 6, 1);
+      u_snp.ar_line = (CTX_TABLE_BASE + 64 * 64'(4 + round)) >> 6;
+      u_snp.ar_delay = 2;
+      u_snp.ar_armed = 1;
       send_now(15, 4 + round, slot_va(2, 3), ALB_ACC_READ);
-      while (u_cli.answered[15] == u_cli.accepted[15] - 1 || u_cli.accepted[15] != round + 1) @(posedge clk);
+
+      // An INVAL of walks in flight and a SYNC, made visible while the poisoned fills are outstanding
+      cmd_inval(ALB_SCOPE_ASID, 0, coh_ctxs[round % 4].asid, 0, 0);
+      cmd_sync(1, 1);
+      cmd_publish();
+      sync_at = cycle_now;
+      syncs_before = syncs_done;
+      sync_fills = 0;
+      while (u_cli.answered[15] == u_cli.accepted[15] - 1 || u_cli.accepted[15] != round + 1) begin
+        @(posedge clk);
+        if (syncs_done != syncs_before && sync_fills == 0) begin
+          sync_fills = u_mem.reads_outstanding() + 1;
+          sync_at = cycle_now - sync_at;
+        end
+      end
       first_ar = 0;
       foreach (u_snp.fetch_raised[i])
         if (first_ar == 0 && u_snp.fetch_raised[i] >= u_cli.last_accept_cycle[15] &&
@@ -342,6 +365,13 @@
       if (first_ar == 0) tb_fail("poison_all_fills: no fetch of the unfetched context seen");
       else if (first_ar - u_cli.last_accept_cycle[15] > 32)
         tb_fail("poison_all_fills: the context fetch waited more than 32 cycles with walk contexts free");
+      if (u_snp.ar_armed) tb_fail("poison_all_fills: the context fetch was not snooped in flight");
+      cmd_wait("poison_all_fills SYNC", 20000);
+      // The SYNC waits for no fill, so it completes while the poisoned fills are outstanding
+      if (sync_fills == 0) tb_fail("poison_all_fills: the SYNC completed only after the context fetch");
+      else if (sync_fills == 1) tb_fail("poison_all_fills: no fill was outstanding when the SYNC completed");
+      else $display("poison_all_fills: SYNC completed %0d cycles after its tail write with %0d reads outstanding",
+                    sync_at, sync_fills - 1);
       wait_idle("poison_all_fills");
     end
     if (u_mem.max_reads_outstanding > 32)
@@ -353,11 +383,27 @@
   // ---------------------------------------------------------------------------
   // DR-10: rewrite of a walk-cache parent after it was evicted
 
+  // The CR time of a lone invalidating snoop shows whether the walk cache held an entry from the
+  // line with a child: 5 cycles with none, one more per depth of the cascade
+  task automatic snoop_cr_time(longint unsigned addr, longint unsigned data, bit write, output int unsigned cycles);
+    u_snp.snoop_always = 1;
+    if (write) agent_write(addr, data);
+    else u_snp.snoop(addr, 1);
+    agent_idle("lone snoop");
+    cycles = u_snp.latency[u_snp.latency.size() - 1];
+    u_snp.snoop_always = 0;
+  endtask
+
   task automatic t_evicted_parent_rewrite();
     longint unsigned target[8];
     longint unsigned parent[8];
+    longint unsigned control[2];
+    longint unsigned line_seen[$];
     int unsigned churn;
+    int unsigned cycles;
+    int unsigned base_cycles;
     longint unsigned fresh;
+    bit first;
     coh_bring_up(20, 1, 0, 0, 50);
     coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV48, 0, 1, 0);
     churn = knob("CHURN", 600);
@@ -367,26 +413,56 @@
       // Level-2 parents for even chains, level-1 parents for odd ones
       parent[j] = s1_slot(coh_ctxs[0], target[j], j % 2 == 0 ? 2 : 1);
     end
+    // Two control pages whose level-2 pointers share a line with no other walk's
+    for (int k = 0; k < 2; k++) begin
+      control[k] = slot_va(2, 64'(700 + 8 * k)) + 64'h345_6000;
+      map_page(coh_ctxs[0], control[k], ALB_SIZE_4K, 64'hB00 + 64'(k), PTE_V | PTE_RWX | PTE_AD);
+    end
     for (int c = 0; c < int'(churn); c++)
       map_page(coh_ctxs[0], slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_SIZE_4K, 64'hA000 + 64'(c),
                PTE_V | PTE_RWX | PTE_AD);
     for (int round = 0; round < 2; round++) begin
       for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], ALB_ACC_READ);
+      if (round == 0) for (int k = 0; k < 2; k++) send_now(rr_client(), 0, control[k], ALB_ACC_READ);
       wait_idle("evicted_parent_rewrite warm-up");
+
+      // Control: a line whose level-2 pointer and its level-1 child were just cached
+      if (round == 0) begin
+        snoop_cr_time(s1_slot(coh_ctxs[0], control[0], 2), 0, 0, base_cycles);
+        snoop_cr_time(s1_slot(coh_ctxs[0], control[1], 2), 0, 0, cycles);
+        $display("evicted_parent_rewrite: snoops of cached level-2 pointer lines took %0d and %0d cycles to CR",
+                 base_cycles, cycles);
+        if (base_cycles < 6 || cycles < 6)
+          tb_fail("evicted_parent_rewrite: a snoop of a cached pointer's line took under 6 cycles, so the CR time cannot show an eviction");
+        for (int k = 0; k < 2; k++) send_now(rr_client(), 0, control[k], ALB_ACC_READ);
+        wait_idle("evicted_parent_rewrite control");
+      end
 
       // Evict the parents with walks through other pointers
       for (int c = 0; c < int'(churn); c++)
         send(rr_client(), 0, slot_va(2, 64'(20 + c)) + (64'(c % 512) << 21), ALB_ACC_READ);
       wait_idle("evicted_parent_rewrite churn");
 
-      // Point every parent at fresh tables that map the target elsewhere
+      // Point every parent at fresh tables that map the target elsewhere. The first rewrite of each
+      // level-2 line is alone with the walk cache idle, and 5 cycles to its CR show that no
+      // pointer of the line, and so no parent, was still cached.
+      line_seen.delete();
       for (int j = 0; j < 8; j++) begin
         if (j % 2 == 0) fresh = fresh_pointer_table(target[j], 1, 64'h10000 * 64'(round + 1) + 64'(j) * 256,
                                                     PTE_V | PTE_RWX | PTE_AD);
         else fresh = fresh_leaf_table(target[j], 1, 64'h20000 * 64'(round + 1) + 64'(j), PTE_V | PTE_RWX | PTE_AD);
-        agent_write(parent[j], make_pte(fresh >> 12, PTE_V));
+        first = j % 2 == 0;
+        foreach (line_seen[k]) if (line_seen[k] == parent[j] >> 6) first = 0;
+        snoop_cr_time(parent[j], make_pte(fresh >> 12, PTE_V), 1, cycles);
+        if (first) begin
+          line_seen.push_back(parent[j] >> 6);
+          $display("evicted_parent_rewrite: round %0d, rewrite of level-2 parent %0d took %0d cycles to CR", round, j,
+                   cycles);
+          if (cycles > 5)
+            tb_fail($sformatf("evicted_parent_rewrite: round %0d, the line of parent %0d still held a cached pointer (%0d cycles to CR)",
+                              round, j, cycles));
+        end
       end
-      agent_idle("evicted_parent_rewrite rewrite");
       for (int j = 0; j < 8; j++) send_now(rr_client(), 0, target[j], brand(3));
       wait_idle("evicted_parent_rewrite check");
     end
