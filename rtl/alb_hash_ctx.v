@@ -25,6 +25,7 @@ module alb_hash_ctx (
     hx_chk_index,
     hx_chk_addr,
     hx_chk_hit,
+    hx_chk_sel,
     hx_chk_entry,
     hx_chk_rsvd,
     hx_chk_next_v,
@@ -41,9 +42,10 @@ module alb_hash_ctx (
     hx_step_walk,
     hx_step_addr,
     hx_amo_walk,
-    hx_amo_addr,
+    hx_amo_sel,
     hx_amo_entry,
     hx_hit_walks,
+    hx_first_addrs,
     hx_ready,
     hx_turn_used,
     hx_turn_valid,
@@ -61,7 +63,6 @@ module alb_hash_ctx (
   localparam PROBE_W = 3;
   localparam LOG2_W = ALB_CTX_HLOG2_HI - ALB_CTX_HLOG2_LO + 1;
   localparam HORDER_W = ALB_CTX_HORDER_HI - ALB_CTX_HORDER_LO + 1;
-  localparam ENTRY_SHIFT = 4;
   localparam ORDER_PAD_W = (1 << PROBE_W) * ALB_SIZE_W;
 
   input wire clk;
@@ -97,6 +98,7 @@ module alb_hash_ctx (
   input wire [ALB_HASH_IDX_W-1:0] hx_chk_index;
   input wire [ALB_PA_W-1:0] hx_chk_addr;
   output wire hx_chk_hit;
+  output wire [1:0] hx_chk_sel;
   output wire [ALB_PTE_W-1:0] hx_chk_entry;
   output wire hx_chk_rsvd;
   output wire hx_chk_next_v;
@@ -115,9 +117,10 @@ module alb_hash_ctx (
   input wire [ALB_WALK_W-1:0] hx_step_walk;
   output wire [ALB_PA_W-1:0] hx_step_addr;
   input wire [ALB_WALK_W-1:0] hx_amo_walk;
-  output wire [ALB_PA_W-1:0] hx_amo_addr;
+  output wire [1:0] hx_amo_sel;
   output wire [ALB_PTE_W-1:0] hx_amo_entry;
   output wire [ALB_WALK_N-1:0] hx_hit_walks;
+  output wire [ALB_WALK_N*ALB_PA_W-1:0] hx_first_addrs;
 
   // Turn at the check stage
   input wire [ALB_WALK_N-1:0] hx_ready;
@@ -162,6 +165,7 @@ module alb_hash_ctx (
   wire [ORDER_PAD_W-1:0] cmp_order;
 
   integer w;
+  genvar g;
 
   // Give one waiting walk the turn at the check stage, from registered state only, so that the
   // hashed checks read their walk's state through a registered index
@@ -313,6 +317,7 @@ module alb_hash_ctx (
   assign hx_cmp_size = cmp_order[hx_probe[hx_cmp_walk]*ALB_SIZE_W+:ALB_SIZE_W];
 
   assign hx_chk_hit = hx_hit[hx_chk_walk];
+  assign hx_chk_sel = hx_sel[hx_chk_walk];
   assign hx_chk_entry = hx_entry[hx_chk_walk];
   assign hx_chk_rsvd = hx_rsvd[hx_chk_walk];
   assign hx_chk_next_v = hx_next_v[hx_chk_walk];
@@ -328,9 +333,15 @@ module alb_hash_ctx (
   assign hx_chk_horder = hx_horder[hx_chk_walk];
 
   assign hx_step_addr = hx_addr[hx_step_walk];
-  assign hx_amo_addr = {hx_addr[hx_amo_walk][ALB_PA_W-1:ALB_LINE_SHIFT], hx_sel[hx_amo_walk],
-                        {ENTRY_SHIFT{1'b0}}};
+  assign hx_amo_sel = hx_sel[hx_amo_walk];
   assign hx_amo_entry = hx_entry[hx_amo_walk];
   assign hx_hit_walks = hx_hit;
+
+  // First bucket of each walk, guest-physical under a second stage
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_first
+      assign hx_first_addrs[g*ALB_PA_W+:ALB_PA_W] = hx_first_addr[g];
+    end
+  endgenerate
 
 endmodule

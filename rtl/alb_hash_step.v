@@ -39,6 +39,7 @@ module alb_hash_step (
     hs_fault,
     hs_update,
     hs_new_perm,
+    hs_pass,
     hs_ppn,
     hs_size
 );
@@ -110,6 +111,7 @@ module alb_hash_step (
   output reg [ALB_FAULT_W-1:0] hs_fault;
   output wire hs_update;
   output wire [ALB_PERM_W-1:0] hs_new_perm;
+  output wire hs_pass;
   output reg [ALB_PPN_W-1:0] hs_ppn;
   output wire [ALB_SIZE_W-1:0] hs_size;
 
@@ -266,6 +268,7 @@ module alb_hash_step (
   assign perm_set = ({{(ALB_PERM_W - 1) {1'b0}}, pass_any} << ALB_HE_A) |
                     ({{(ALB_PERM_W - 1) {1'b0}}, pass_w} << ALB_HE_D);
   assign hs_update = hs_leaf && hs_adue && ((pass_any && !ent_a) || (pass_w && !ent_d));
+  assign hs_pass = pass_any;
   assign hs_new_perm = hs_leaf ? (hs_entry[ALB_PERM_W-1:0] | (hs_adue ? perm_set : 0)) : 0;
 
   // Add the VA bits below the page size

@@ -65,6 +65,8 @@ module alb_pending (
     pb_rg_busy,
     we_pb_res_s2,
     we_pb_res_addr,
+    we_pb_res_leaf_level,
+    we_pb_res_leaf_addr,
     rg_pb_ctx_base,
     rg_pb_ctx_num,
     pb_fq_rec_valid,
@@ -210,6 +212,8 @@ module alb_pending (
   // Fault records, one per fault response sent
   input wire we_pb_res_s2;
   input wire [ALB_PA_W-1:0] we_pb_res_addr;
+  input wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
+  input wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
   input wire [ALB_PA_W-1:0] rg_pb_ctx_base;
   input wire [ALB_CTX_NUM_W-1:0] rg_pb_ctx_num;
   output wire pb_fq_rec_valid;
@@ -577,9 +581,7 @@ module alb_pending (
   assign c_disabled = !rg_pb_en;
   assign c_bare = (c_s1mode == ALB_S1_BARE) && (c_s2mode == ALB_S2_BARE);
   assign c_bare_fault = c_vpn[ALB_VPN_W-1-:PB_BARE_HI_W] != {PB_BARE_HI_W{1'b0}};
-  // Hashed walks under a second stage are not built
-  assign c_unsupported = (c_s1mode > ALB_S1_HASHED) ||
-                         ((c_s1mode == ALB_S1_HASHED) && (c_s2mode != ALB_S2_BARE));
+  assign c_unsupported = (c_s1mode > ALB_S1_HASHED);
   assign c_radix = !c_disabled && !c_bare && !c_unsupported;
   assign c_finish = c_valid && !c_radix;
 
@@ -704,6 +706,7 @@ module alb_pending (
       wire acc_ok2;
       wire umode_ok;
       wire [ALB_FAULT_W-1:0] res_fault_e;
+      wire res_s1_fail;
       wire [ALB_VPN_W-1:0] va_diff;
       wire [ALB_SIZE_W-1:0] isz;
       wire va_in_page;
@@ -735,6 +738,7 @@ module alb_pending (
           : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_ok_x2 : res_ok_r2;
       assign umode_ok = pb_umode_q[e] == we_pb_res_perm[ALB_PTE_U];
       // A walk fault that carries the first-stage leaf goes only to requests passing its check
+      assign res_s1_fail = we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok);
       assign res_fault_e = ((we_pb_res_fault != ALB_FAULT_NONE) &&
                             !(we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok))) ? we_pb_res_fault
           : !(acc_ok1 && umode_ok) ? ALB_FAULT_PAGE
@@ -875,9 +879,15 @@ module alb_pending (
       end
 
       // Keep the walk's fault details for the record, none for a fault without a walk
-      // A guest-page fault from the request's own check was found in the second stage.
+      // A guest-page fault from the request's own check was found in the second stage, and a
+      // request that fails the first-stage leaf names that leaf.
       always @(posedge clk) begin
-        if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE)) begin
+        if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE) && res_s1_fail) begin
+          pb_flevel_q[e] <= we_pb_res_leaf_level;
+          pb_fs2_q[e] <= 1'b0;
+          pb_fgpa_q[e] <= {ALB_GPA_W{1'b0}};
+          pb_faddr_q[e] <= we_pb_res_leaf_addr;
+        end else if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE)) begin
           pb_flevel_q[e] <= we_pb_res_level;
           pb_fs2_q[e] <= we_pb_res_s2 || (res_fault_e == ALB_FAULT_GUEST_PAGE);
           pb_fgpa_q[e] <= we_pb_res_gpa;

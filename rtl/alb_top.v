@@ -378,6 +378,8 @@ module alb_top (
   wire [ALB_PA_W-1:0] pb_fq_rec_addr;
   wire we_pb_res_s2;
   wire [ALB_PA_W-1:0] we_pb_res_addr;
+  wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
+  wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
 
   // Take the context entry's line for the walk's first restart point. The context ID arrives
   // late from dispatch, so it is added to the low part of the base alone, and its carry
@@ -560,6 +562,8 @@ module alb_top (
       .pb_rg_busy(pb_rg_busy),
       .we_pb_res_s2(we_pb_res_s2),
       .we_pb_res_addr(we_pb_res_addr),
+      .we_pb_res_leaf_level(we_pb_res_leaf_level),
+      .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
       .rg_pb_ctx_base(rg_cc_base),
       .rg_pb_ctx_num(rg_cc_num),
       .pb_fq_rec_valid(pb_fq_rec_valid),
@@ -669,6 +673,8 @@ module alb_top (
       .we_pb_res_level(we_pb_res_level),
       .we_pb_res_s2(we_pb_res_s2),
       .we_pb_res_addr(we_pb_res_addr),
+      .we_pb_res_leaf_level(we_pb_res_leaf_level),
+      .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),

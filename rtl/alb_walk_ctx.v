@@ -58,7 +58,10 @@ module alb_walk_ctx (
     chk_resume,
     chk_gpa,
     chk_issue_addr,
+    chk_rec_level,
+    chk_rec_addr,
     hash_hit,
+    hash_gpa,
     hash_turn,
     line_valid,
     amo_grant,
@@ -134,6 +137,8 @@ module alb_walk_ctx (
     wk_res_s2,
     wk_res_gpa,
     wk_res_addr,
+    wk_leaf_level,
+    wk_leaf_addr,
     wk_rs_valid,
     wk_par_valid,
     wk_par_root,
@@ -249,9 +254,12 @@ module alb_walk_ctx (
   input wire chk_resume;
   input wire [ALB_VA_W-1:0] chk_gpa;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
+  input wire [ALB_LEVEL_W-1:0] chk_rec_level;
+  input wire [ALB_PA_W-1:0] chk_rec_addr;
 
   // Hashed bucket outcome and line
   input wire hash_hit;
+  input wire [ALB_PA_W-1:0] hash_gpa;
   input wire hash_turn;
   input wire line_valid;
 
@@ -341,6 +349,8 @@ module alb_walk_ctx (
   output reg wk_res_s2;
   output reg [ALB_GPA_W-1:0] wk_res_gpa;
   output reg [ALB_PA_W-1:0] wk_res_addr;
+  output reg [ALB_LEVEL_W-1:0] wk_leaf_level;
+  output reg [ALB_PA_W-1:0] wk_leaf_addr;
   output reg wk_rs_valid;
 
   // Walk-cache links and age
@@ -396,6 +406,7 @@ module alb_walk_ctx (
   wire [ALB_VA_W-1:0] amo_gpa;
   wire sub_start;
   wire wk_hashed;
+  wire hash_step;
   wire hash_closing;
   wire ev_line;
 
@@ -475,7 +486,7 @@ module alb_walk_ctx (
   assign wk_arrive_err = ev_beat ? beat_err : (ev_hit ? 1'b0 : wk_err);
 
   // Close to joins when an error or a leaf-like PTE arrives, except the leaf of a guest table page
-  assign wk_closing = hash_closing || (!wk_hashed && (ev_beat || ev_hit || st_check) &&
+  assign wk_closing = hash_closing || (!hash_step && (ev_beat || ev_hit || st_check) &&
                       (wk_arrive_err || ((!wk_s2 || wk_final) && wk_arrive_pte[ALB_PTE_V] &&
                                          (wk_arrive_pte[ALB_PTE_R] || wk_arrive_pte[ALB_PTE_WRITE] ||
                                           wk_arrive_pte[ALB_PTE_X]))));
@@ -483,13 +494,14 @@ module alb_walk_ctx (
   // Check a hashed bucket only from the check state, where its compare outcome is held, and
   // close to joins there when the bucket holds a hit or the read failed
   assign wk_hashed = (wk_mode == ALB_S1_HASHED);
-  assign hash_closing = wk_hashed && st_check && (hash_hit || wk_err);
-  assign wk_hash_ready = wk_hashed && st_check && !wk_rs_valid;
+  assign hash_step = wk_hashed && !wk_s2;
+  assign hash_closing = hash_step && st_check && (hash_hit || wk_err);
+  assign wk_hash_ready = hash_step && st_check && !wk_rs_valid;
   assign ev_line = line_valid && (wk_state == ST_BEAT);
 
   // Request the shared stages; a redirected walk steps from the beat wait, replacing it, even
   // with a restart pending, because only a new read frees it from that wait
-  assign wk_chk_req = !wk_rs_valid && !redirect && (wk_hashed ? (st_check && hash_turn) :
+  assign wk_chk_req = !wk_rs_valid && !redirect && (hash_step ? (st_check && hash_turn) :
                                                                 (st_check || ev_hit || ev_beat));
   assign wk_step_req = !redirect &&
                        ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
@@ -509,9 +521,10 @@ module alb_walk_ctx (
   assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO));
   assign rq_new = rq_accept && (inv_hit || snoop_hit || replay || victim || amo_fail);
 
-  // Restart a nested walk from its start, since recorded lines name no first-stage table there
-  assign snoop_eff = (nested && (snoop_point != ALB_RP_CTX) && (snoop_point != ALB_RP_S2)) ?
-                     ALB_RP_START : snoop_point;
+  // Restart a nested walk from its start, since recorded lines name no first-stage table there,
+  // and a hashed walk from its first probe
+  assign snoop_eff = (snoop_point != ALB_RP_CTX) &&
+                     (wk_hashed || (nested && (snoop_point != ALB_RP_S2))) ? ALB_RP_START : snoop_point;
   assign amo_point = wk_hashed ? ALB_RP_START :
                      !wk_s2 ? (ALB_RP_L0 - wk_level) : (wk_final ? ALB_RP_S2 : ALB_RP_START);
 
@@ -632,6 +645,20 @@ module alb_walk_ctx (
     end
   end
 
+  // Keep the level and address of the first-stage leaf for the records of requests that fail it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_leaf_level <= {ALB_LEVEL_W{1'b0}};
+      wk_leaf_addr  <= {ALB_PA_W{1'b0}};
+    end else if (start_valid) begin
+      wk_leaf_level <= {ALB_LEVEL_W{1'b0}};
+      wk_leaf_addr  <= {ALB_PA_W{1'b0}};
+    end else if (chk_grant && !wk_s2) begin
+      wk_leaf_level <= chk_rec_level;
+      wk_leaf_addr  <= chk_rec_addr;
+    end
+  end
+
   // Keep the first-stage leaf while its table page is walked again as a write
   assign dr19_done = wk_dr19 && wk_s2 &&
                      ((chk_grant && chk_resume && !chk_direct) || (ev_amo_done && amo_ok));
@@ -692,8 +719,10 @@ module alb_walk_ctx (
   // Start table and GPA of a sub-walk after the first-stage lookup
   assign lk_start_level = lk_hit ? lk_level : top;
   assign lk_start_table = lk_hit ? lk_ppn : wk_root;
-  assign lk_start_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lk_start_table,
-                         vpn_at(wk_va, lk_start_level), 3'b000};
+  // A hashed walk translates its first bucket
+  assign lk_start_gpa = wk_hashed ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_gpa} :
+                                    {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lk_start_table,
+                                     vpn_at(wk_va, lk_start_level), 3'b000};
   assign amo_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, wk_res_ppn, {ALB_PAGE_SHIFT{1'b0}}};
   assign sub_start = (chk_grant && (chk_sub || chk_dr19)) || (lk_grant && wk_s2);
 
@@ -813,8 +842,8 @@ module alb_walk_ctx (
     end else if (chk_grant) begin
       // Take the outcome of the check stage
       wk_res_fault <= chk_fault;
-      wk_res_level <= wk_level;
-      wk_res_addr  <= wk_addr;
+      wk_res_level <= chk_rec_level;
+      wk_res_addr  <= chk_rec_addr;
       if (chk_direct) begin
         wk_state <= ST_FREE;
       end else if (chk_dr19) begin

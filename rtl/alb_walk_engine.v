@@ -29,6 +29,8 @@ module alb_walk_engine (
     we_pb_res_level,
     we_pb_res_s2,
     we_pb_res_addr,
+    we_pb_res_leaf_level,
+    we_pb_res_leaf_addr,
     we_lb_req_valid,
     we_lb_req_walk,
     we_lb_req_addr,
@@ -124,6 +126,7 @@ module alb_walk_engine (
   // Walk states
   localparam ST_W = 4;
   localparam ST_FREE = 4'd0;
+  localparam ST_LK_WAIT = 4'd2;
   localparam ST_AMO_WAIT = 4'd9;
 
   // Result kinds
@@ -168,6 +171,8 @@ module alb_walk_engine (
   output wire [ALB_LEVEL_W-1:0] we_pb_res_level;
   output wire we_pb_res_s2;
   output wire [ALB_PA_W-1:0] we_pb_res_addr;
+  output wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
+  output wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
 
   // Line buffer
   output wire we_lb_req_valid;
@@ -367,6 +372,17 @@ module alb_walk_engine (
   wire chk_direct;
   wire chk_fast;
   wire chk_pass;
+  wire radix_pass;
+  wire hash_pass;
+  wire [ALB_VA_W-1:0] chk_sub_gpa;
+  wire [ALB_VA_W-1:0] hash_gpa;
+  wire radix_gpa_bad;
+  wire hash_gpa_bad;
+  wire [ALB_LEVEL_W-1:0] chk_rec_level;
+  wire [ALB_PA_W-1:0] chk_rec_addr;
+  wire [ALB_PA_W-1:0] hash_rec_addr;
+  wire [ALB_LEVEL_W-1:0] wk_leaf_level[0:ALB_WALK_N-1];
+  wire [ALB_PA_W-1:0] wk_leaf_addr[0:ALB_WALK_N-1];
   wire chk_s2;
   wire chk_final;
   wire chk_nested;
@@ -400,6 +416,10 @@ module alb_walk_engine (
 
   // Hashed walks
   wire [ALB_WALK_N-1:0] wk_hashed;
+  wire [ALB_WALK_N-1:0] wk_hstep;
+  wire [1:0] hash_chk_sel;
+  wire [1:0] hash_amo_sel;
+  wire [ALB_WALK_N*ALB_PA_W-1:0] hash_first_addrs;
   wire chk_hashed;
   wire radix_next;
   wire radix_leaf;
@@ -443,7 +463,6 @@ module alb_walk_engine (
   wire [ALB_PPN_W-1:0] hash_ppn;
   wire [ALB_SIZE_W-1:0] hash_size;
   wire [ALB_PA_W-1:0] hash_step_addr;
-  wire [ALB_PA_W-1:0] hash_amo_addr;
   wire [ALB_PTE_W-1:0] hash_amo_entry;
   wire [ALB_PTE_W-1:0] amo_word;
   wire [ALB_WALK_N-1:0] hash_hit_walks;
@@ -524,6 +543,8 @@ module alb_walk_engine (
   reg out_s2_q;
   reg [ALB_GPA_W-1:0] out_gpa_q;
   reg [ALB_PA_W-1:0] out_addr_q;
+  reg [ALB_LEVEL_W-1:0] out_leaf_level_q;
+  reg [ALB_PA_W-1:0] out_leaf_addr_q;
 
   // AtomicCompare stage
   reg amo_valid_q;
@@ -755,9 +776,12 @@ module alb_walk_engine (
           .chk_sub       (chk_sub),
           .chk_dr19      (chk_dr19),
           .chk_resume    (chk_resume),
-          .chk_gpa       (chk_gpa),
+          .chk_gpa       (chk_sub_gpa),
           .chk_issue_addr(chk_issue_addr),
+          .chk_rec_level (chk_rec_level),
+          .chk_rec_addr  (chk_rec_addr),
           .hash_hit      (hash_hit_walks[g]),
+          .hash_gpa      (hash_first_addrs[g*ALB_PA_W+:ALB_PA_W]),
           .hash_turn     (hash_turn_valid && (hash_turn_walk == g)),
           .line_valid    (lb_we_line_valid && (lb_we_line_walk == g)),
           .amo_grant     (amo_load && amo_grant[g]),
@@ -833,6 +857,8 @@ module alb_walk_engine (
           .wk_res_s2     (wk_res_s2[g]),
           .wk_res_gpa    (wk_res_gpa[g]),
           .wk_res_addr   (wk_res_addr[g]),
+          .wk_leaf_level (wk_leaf_level[g]),
+          .wk_leaf_addr  (wk_leaf_addr[g]),
           .wk_rs_valid   (wk_rs_valid[g]),
           .wk_par_valid  (wk_par_valid[g]),
           .wk_par_root   (wk_par_root[g]),
@@ -909,7 +935,7 @@ module alb_walk_engine (
       .rs_next_level(radix_next_level),
       .rs_next_addr (chk_next_addr),
       .rs_fill_part (chk_part),
-      .rs_pass      (chk_pass),
+      .rs_pass      (radix_pass),
       .cn_va        (pb_we_start_va),
       .cn_mode      (start_mode),
       .cn_ok        (start_canon)
@@ -919,14 +945,16 @@ module alb_walk_engine (
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_hashed
       assign wk_hashed[g] = (wk_mode[g] == ALB_S1_HASHED);
+      assign wk_hstep[g]  = wk_hashed[g] && !wk_s2[g];
     end
   endgenerate
-  assign chk_hashed = ((chk_grant & wk_hashed) != 0);
+  // A second-stage sub-walk of a hashed walk takes the radix checks
+  assign chk_hashed = ((chk_grant & wk_hstep) != 0);
 
   // Compare a bucket line as it is answered, on a hit or at the end of its fill
   assign hash_cmp_valid = lb_we_line_valid ||
                           (lb_we_rsp_valid && (lb_we_rsp_status == ALB_LB_HIT) &&
-                           ev_rsp[lb_we_rsp_walk] && wk_hashed[lb_we_rsp_walk]);
+                           ev_rsp[lb_we_rsp_walk] && wk_hstep[lb_we_rsp_walk]);
   assign hash_cmp_walk = lb_we_line_valid ? lb_we_line_walk : lb_we_rsp_walk;
 
   alb_hash_ctx u_hash_ctx (
@@ -937,7 +965,7 @@ module alb_walk_engine (
       .hx_start_va      (pb_we_start_va),
       .hx_start_ctxid   (pb_we_start_ctxid),
       .hx_start_ctx     (pb_we_start_ctx),
-      .hx_rewind_valid  (wc_we_lk_valid),
+      .hx_rewind_valid  (wc_we_lk_valid && (wk_state[wc_we_lk_walk] == ST_LK_WAIT)),
       .hx_rewind_walk   (wc_we_lk_walk),
       .hx_cmp_valid     (hash_cmp_valid),
       .hx_cmp_walk      (hash_cmp_walk),
@@ -954,6 +982,7 @@ module alb_walk_engine (
       .hx_chk_index     (hash_to_index),
       .hx_chk_addr      (hash_to_addr),
       .hx_chk_hit       (hash_chk_hit),
+      .hx_chk_sel       (hash_chk_sel),
       .hx_chk_entry     (hash_chk_entry),
       .hx_chk_rsvd      (hash_chk_rsvd),
       .hx_chk_next_v    (hash_chk_next_v),
@@ -970,9 +999,10 @@ module alb_walk_engine (
       .hx_step_walk     (step_idx),
       .hx_step_addr     (hash_step_addr),
       .hx_amo_walk      (amo_idx),
-      .hx_amo_addr      (hash_amo_addr),
+      .hx_amo_sel       (hash_amo_sel),
       .hx_amo_entry     (hash_amo_entry),
       .hx_hit_walks     (hash_hit_walks),
+      .hx_first_addrs   (hash_first_addrs),
       .hx_ready         (hash_ready),
       .hx_turn_used     (chk_fire && chk_hashed),
       .hx_turn_valid    (hash_turn_valid),
@@ -1018,6 +1048,7 @@ module alb_walk_engine (
       .hs_fault     (hash_fault),
       .hs_update    (hash_update),
       .hs_new_perm  (hash_perm),
+      .hs_pass      (hash_pass),
       .hs_ppn       (hash_ppn),
       .hs_size      (hash_size)
   );
@@ -1031,6 +1062,16 @@ module alb_walk_engine (
   assign chk_ppn    = chk_hashed ? hash_ppn : radix_ppn;
   assign chk_size   = chk_hashed ? hash_size : radix_size;
   assign chk_next_level = chk_hashed ? wk_level[hash_turn_walk] : radix_next_level;
+  assign chk_pass   = chk_hashed ? hash_pass : radix_pass;
+
+  // Name the hit entry in a hashed record, the last bucket for a chain fault or a read error,
+  // and nothing for a miss
+  assign hash_rec_addr = (arrive_err[hash_turn_walk] || (!hash_chk_hit && (hash_fault != ALB_FAULT_PAGE))) ?
+                         wk_addr[hash_turn_walk] :
+                         hash_chk_hit ? {wk_addr[hash_turn_walk][ALB_PA_W-1:ALB_LINE_SHIFT], hash_chk_sel,
+                                         {(ALB_LINE_SHIFT - 2) {1'b0}}} : {ALB_PA_W{1'b0}};
+  assign chk_rec_level = chk_hashed ? {ALB_LEVEL_W{1'b0}} : wk_level[chk_idx];
+  assign chk_rec_addr = chk_hashed ? hash_rec_addr : wk_addr[chk_idx];
 
   // Start a sub-walk for the next first-stage table or the final page
   assign chk_sub = chk_fire && !chk_s2 && chk_nested &&
@@ -1038,7 +1079,13 @@ module alb_walk_engine (
   assign chk_gpa = chk_dr19 ? wk_gpa[chk_idx] :
                    chk_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
                               {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_ppn, {ALB_PAGE_SHIFT{1'b0}}};
-  assign chk_gpa_bad = chk_sub && !gpa_fits(chk_gpa, wk_s2mode[chk_idx]);
+  // A hashed walk translates its next bucket or its hit entry's page
+  assign hash_gpa = hash_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_to_addr} :
+                                {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_ppn, {ALB_PAGE_SHIFT{1'b0}}};
+  assign chk_sub_gpa = chk_hashed ? hash_gpa : chk_gpa;
+  assign radix_gpa_bad = chk_sub && !gpa_fits(chk_gpa, wk_s2mode[chk_idx]);
+  assign hash_gpa_bad = chk_sub && !gpa_fits(hash_gpa, wk_s2mode[chk_idx]);
+  assign chk_gpa_bad = chk_hashed ? hash_gpa_bad : radix_gpa_bad;
   assign chk_s2_root_addr = s2_pte_addr(wk_s2root[chk_idx], chk_gpa, s2_top_of(wk_s2mode[chk_idx]),
                                         1'b1);
 
@@ -1054,7 +1101,8 @@ module alb_walk_engine (
 
   // Resume the first stage at the translated table page, or make the first-stage update
   assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
-  assign chk_resume_read = chk_resume && !wk_dr19[chk_idx];
+  // A hashed walk reads its bucket from the step arbiter, as a bucket request
+  assign chk_resume_read = chk_resume && !wk_dr19[chk_idx] && !wk_hashed[chk_idx];
   assign chk_dr19_bad = chk_resume && wk_dr19[chk_idx] &&
                         !(chk_perm[ALB_PTE_WRITE] && chk_perm[ALB_PTE_D]);
 
@@ -1063,7 +1111,7 @@ module alb_walk_engine (
   assign chk_cont = (chk_leaf && chk_update && !chk_upd_bad) || (chk_issue && !chk_gpa_bad) ||
                     (chk_resume && !chk_dr19_bad);
   assign chk_direct = chk_fire && !chk_cont;
-  assign chk_fast = chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed;
+  assign chk_fast = chk_fire && chk_issue && !radix_gpa_bad && rec_alloc_ready && !chk_hashed;
   assign chk_lk = chk_fast && (chk_sub || chk_dr19);
   assign chk_issue_addr = (chk_sub || chk_dr19) ? chk_s2_root_addr :
                           chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
@@ -1086,7 +1134,9 @@ module alb_walk_engine (
       .grant_idx(step_idx)
   );
   assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
-  assign step_addr = wk_hashed[step_idx] ? hash_step_addr :
+  assign step_addr = wk_hstep[step_idx] ?
+      ((wk_s2mode[step_idx] == ALB_S2_BARE) ? hash_step_addr :
+                                              {wk_table[step_idx], hash_step_addr[ALB_PAGE_SHIFT-1:0]}) :
                      wk_s2[step_idx] ?
       s2_pte_addr(wk_table[step_idx], wk_gpa[step_idx], wk_level[step_idx],
                   wk_level[step_idx] == s2_top_of(wk_s2mode[step_idx])) :
@@ -1099,7 +1149,7 @@ module alb_walk_engine (
   assign we_lb_req_valid = chk_fast || step_fire;
   assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
   assign we_lb_req_addr = chk_fast ? chk_issue_addr : step_addr;
-  assign we_lb_req_bucket = !chk_fast && wk_hashed[step_idx];
+  assign we_lb_req_bucket = !chk_fast && wk_hstep[step_idx];
 
   // Arbitrate walk-cache lookups, a sub-walk from the check stage first, then a start
   alb_rr_arb #(
@@ -1130,7 +1180,8 @@ module alb_walk_engine (
   assign we_wc_lk_s2root = chk_lk ? wk_s2root[chk_idx] : start_lookup ? start_s2root : wk_s2root[lk_idx];
   assign we_wc_lk_addr = chk_lk ? chk_gpa : start_lookup ? pb_we_start_va :
                          wk_s2[lk_idx] ? wk_gpa[lk_idx] : wk_va[lk_idx];
-  assign we_wc_lk_gt_ok = chk_lk ? chk_next : (!start_lookup && wk_s2[lk_idx] && !wk_final[lk_idx]);
+  assign we_wc_lk_gt_ok = chk_lk ? chk_next :
+                          (!start_lookup && wk_s2[lk_idx] && !wk_final[lk_idx] && !wk_dr19[lk_idx]);
 
   // Arbitrate AtomicCompares
   alb_rr_arb #(
@@ -1145,7 +1196,7 @@ module alb_walk_engine (
       .grant_idx(amo_idx)
   );
   assign amo_fire = (amo_req != 0);
-  assign amo_word = wk_hashed[amo_idx] ? hash_amo_entry : wk_pte[amo_idx];
+  assign amo_word = wk_hstep[amo_idx] ? hash_amo_entry : wk_pte[amo_idx];
   assign amo_load = amo_fire && (!amo_valid_q || ax_we_amo_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -1158,7 +1209,9 @@ module alb_walk_engine (
     end else if (amo_load) begin
       amo_valid_q <= 1'b1;
       amo_walk_q  <= amo_idx;
-      amo_addr_q  <= wk_hashed[amo_idx] ? hash_amo_addr : wk_addr[amo_idx];
+      amo_addr_q  <= wk_hstep[amo_idx] ?
+                     {wk_addr[amo_idx][ALB_PA_W-1:ALB_LINE_SHIFT], hash_amo_sel, {(ALB_LINE_SHIFT - 2) {1'b0}}} :
+                     wk_addr[amo_idx];
       amo_cmp_q   <= amo_word;
       amo_swap_q  <= {amo_word[ALB_PTE_W-1:ALB_PERM_W], wk_upd_perm[amo_idx]};
     end else if (ax_we_amo_ready) begin
@@ -1213,6 +1266,8 @@ module alb_walk_engine (
       out_s2_q    <= 1'b0;
       out_gpa_q   <= {ALB_GPA_W{1'b0}};
       out_addr_q  <= {ALB_PA_W{1'b0}};
+      out_leaf_level_q <= {ALB_LEVEL_W{1'b0}};
+      out_leaf_addr_q <= {ALB_PA_W{1'b0}};
     end else if (chk_direct) begin
       out_res_q   <= 1'b1;
       out_rel_q   <= 1'b1;
@@ -1222,13 +1277,15 @@ module alb_walk_engine (
       out_ppn_q   <= (dir_fault != ALB_FAULT_NONE) ? {ALB_PPN_W{1'b0}} : chk_ppn;
       out_size_q  <= dir_size;
       out_perm_q  <= dir_perm;
-      out_level_q <= dir_wide ? {ALB_LEVEL_W{1'b0}} : wk_level[chk_idx];
+      out_level_q <= dir_wide ? {ALB_LEVEL_W{1'b0}} : chk_rec_level;
       out_span_q  <= dir_span;
       out_perm2_q <= dir_perm2;
       out_s2_q    <= chk_s2 || dir_wide;
-      out_gpa_q   <= chk_gpa_bad ? chk_gpa[ALB_GPA_W-1:0] :
+      out_gpa_q   <= chk_gpa_bad ? chk_sub_gpa[ALB_GPA_W-1:0] :
                      (chk_s2 || chk_upd_bad) ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
-      out_addr_q  <= dir_wide ? {ALB_PA_W{1'b0}} : wk_addr[chk_idx];
+      out_addr_q  <= dir_wide ? {ALB_PA_W{1'b0}} : chk_rec_addr;
+      out_leaf_level_q <= chk_s2 ? wk_leaf_level[chk_idx] : chk_rec_level;
+      out_leaf_addr_q <= chk_s2 ? wk_leaf_addr[chk_idx] : chk_rec_addr;
     end else if (out_fire) begin
       out_res_q   <= wk_send[out_idx];
       out_rel_q   <= 1'b1;
@@ -1244,6 +1301,8 @@ module alb_walk_engine (
       out_s2_q    <= wk_res_s2[out_idx];
       out_gpa_q   <= wk_res_gpa[out_idx];
       out_addr_q  <= wk_res_addr[out_idx];
+      out_leaf_level_q <= wk_leaf_level[out_idx];
+      out_leaf_addr_q <= wk_leaf_addr[out_idx];
     end else begin
       out_res_q <= 1'b0;
       out_rel_q <= 1'b0;
@@ -1272,6 +1331,8 @@ module alb_walk_engine (
   assign we_pb_res_level = out_level_q;
   assign we_pb_res_s2 = out_s2_q && (out_fault_q != ALB_FAULT_NONE);
   assign we_pb_res_addr = out_addr_q;
+  assign we_pb_res_leaf_level = out_leaf_level_q;
+  assign we_pb_res_leaf_addr = out_leaf_addr_q;
   assign we_wc_rel_valid = out_rel_q;
   assign we_wc_rel_walk = out_walk_q;
 

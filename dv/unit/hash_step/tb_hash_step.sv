@@ -51,6 +51,7 @@ module tb_hash_step;
   logic [ALB_FAULT_W-1:0] hs_fault;
   logic hs_update;
   logic [ALB_PERM_W-1:0] hs_new_perm;
+  logic hs_pass;
   logic [ALB_PPN_W-1:0] hs_ppn;
   logic [ALB_SIZE_W-1:0] hs_size;
 
@@ -93,6 +94,7 @@ module tb_hash_step;
       .hs_fault     (hs_fault),
       .hs_update    (hs_update),
       .hs_new_perm  (hs_new_perm),
+      .hs_pass      (hs_pass),
       .hs_ppn       (hs_ppn),
       .hs_size      (hs_size)
   );
@@ -457,6 +459,7 @@ module tb_hash_step;
       check(hs_new_perm == perm, $sformatf("%s: perm %h, expected %h", what, hs_new_perm, perm));
       check(hs_update == (adue && ((pass_any && !ent[6]) || (pass_w && !ent[7]))),
             $sformatf("%s: update %0d", what, hs_update));
+      check(hs_pass == pass_any, $sformatf("%s: pass %0d, expected %0d", what, hs_pass, pass_any));
     end else begin
       check(hs_ppn == '0 && hs_new_perm == '0 && hs_size == '0, $sformatf("%s: fault fields", what));
     end

@@ -206,6 +206,8 @@ module tb_pending;
       .pb_rg_busy         (pb_rg_busy),
       .we_pb_res_s2       (we_pb_res_s2),
       .we_pb_res_addr     (we_pb_res_addr),
+      .we_pb_res_leaf_level(we_pb_res_level),
+      .we_pb_res_leaf_addr(we_pb_res_addr),
       .rg_pb_ctx_base     (rg_pb_ctx_base),
       .rg_pb_ctx_num      (rg_pb_ctx_num),
       .pb_fq_rec_valid    (pb_fq_rec_valid),
@@ -362,7 +364,23 @@ module tb_pending;
     return d;
   endfunction
 
-  // Expected fault record of a response
+  // Whether a request fails the first-stage leaf that its walk result carries
+  function automatic bit leaf_fails(req_t q);
+    walk_res_t r;
+    bit ok1;
+    r = page_result(q.ctxid, q.va[63:12]);
+    case (q.acc)
+      ACC_R:   ok1 = r.perm[P_R];
+      ACC_W_:  ok1 = r.perm[P_W] && r.perm[P_D];
+      ACC_X:   ok1 = r.perm[P_X];
+      default: ok1 = 1'b0;
+    endcase
+    ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[int'(q.ctxid)]);
+    return r.perm[P_V] && !ok1;
+  endfunction
+
+  // Expected fault record of a response; a request failing the first-stage leaf names that leaf,
+  // which this bench gives the walk's level and address
   task automatic check_record(int c, req_t q, rsp_t exp);
     bit want;
     detail_t d;
@@ -388,6 +406,10 @@ module tb_pending;
       s2 = d.s2 || (exp.fault == F_GUEST);
       gpa = d.gpa;
       addr = d.addr;
+      if (leaf_fails(q)) begin
+        s2  = 1'b0;
+        gpa = '0;
+      end
     end
     check(pb_fq_rec_client == c && pb_fq_rec_tag == q.tag && pb_fq_rec_ctxid == q.ctxid &&
           pb_fq_rec_va == {q.va[63:12], 12'h000} && pb_fq_rec_acc == q.acc &&
@@ -430,7 +452,7 @@ module tb_pending;
       x.perm = {1'b1, 1'b1, 1'b0, ctx_umode[id], 1'b1, 1'b1, 1'b1, 1'b1};
       return x;
     end
-    if (ctx_s1[id] > 3'd4 || (ctx_s1[id] == 3'd4 && ctx_s2[id] != 2'd0)) begin
+    if (ctx_s1[id] > 3'd4) begin
       x.fault = F_CONTEXT;
       return x;
     end

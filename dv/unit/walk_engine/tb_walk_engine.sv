@@ -100,6 +100,8 @@ module walk_env #(
   logic we_pb_res_s2;
   logic [55:0] we_pb_res_addr;
   logic [2:0] we_pb_res_level;
+  logic [2:0] we_pb_res_leaf_level;
+  logic [55:0] we_pb_res_leaf_addr;
   logic we_lb_req_valid;
   logic [3:0] we_lb_req_walk;
   logic [55:0] we_lb_req_addr;
@@ -211,6 +213,8 @@ module walk_env #(
       .we_pb_res_level(we_pb_res_level),
       .we_pb_res_s2(we_pb_res_s2),
       .we_pb_res_addr(we_pb_res_addr),
+      .we_pb_res_leaf_level(we_pb_res_leaf_level),
+      .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
