@@ -1690,26 +1690,63 @@
     check_reg(ALB_REG_FQ_STATUS, 32'h3, 0, "FQ_STATUS after the records");
   endtask
 
-  // Guest-page and hashed-chain causes
+  // Guest-page and hashed-chain causes, over radix and hashed first stages
   task automatic t_fq_records_nested();
     ctx_t c;
     longint unsigned overflow;
+    longint unsigned hva[8];
+    longint unsigned gva;
     fq_bring_up(6);
+
+    // Sv39 over Sv39x4: mapped, read-only and guest-unmapped leaves
     cctx[0] = new_radix_ctx(0, ALB_S1_SV39, ALB_S2_SV39X4, 0, 0);
     map_page(cctx[0], slot_va(1, 1), ALB_SIZE_4K, 64'h1234, PTE_V | PTE_RWX | PTE_AD);
+    map_page(cctx[0], slot_va(1, 1) + 64'h1000, ALB_SIZE_4K, 64'h1235, PTE_V | PTE_R | PTE_AD);
+    gva = slot_va(1, 1) + 64'h2000;
+    mem_write(s1_slot(cctx[0], gva, 0), make_pte(64'h7_7000, PTE_V | PTE_RWX | PTE_AD));
+
+    // Single-stage hashed, with a loop and an over-long chain among the empty buckets
     c = new_hashed_ctx(1, 4, 2, 1, 15'(ALB_SIZE_4K), 0, 0);
     cctx[1] = c;
     overflow = 64'h10;
     for (int k = 0; k < 12; k++)
       hash_insert(c, 1, 64'h0000_0000_4000_0000 + 64'(k) * 64'h10_0000 * 16, ALB_SIZE_4K, 64'h900 + 64'(k),
                   PTE_V | PTE_RWX | PTE_AD, overflow);
-    for (int k = 0; k < 40; k++) begin
-      send(brand(ALB_NCLI), 0, slot_va(1, 1) + 64'(brand(4)) * 64'h1000 * 513, brand(3));
-      send(brand(ALB_NCLI), 0, 64'h0000_0100_0000_0000 | (brand64() & 64'hFFF_F000), brand(3));
-      send(brand(ALB_NCLI), 1, brand64() & 64'h00FF_FFFF_FFFF_F000, brand(3));
+    bucket_set_next(c, 8, 64'h8000_0009);
+    bucket_set_next(c, 9, 64'h8000_000A);
+    bucket_set_next(c, 10, 64'h8000_000A);
+    bucket_set_next(c, 11, 64'h8000_000B);
+
+    // Hashed over Sv39x4: final pages mapped or not, read-only entries, a loop, an over-long chain
+    // and a chain into a bucket page that the second stage does not map
+    c = nested_hashed_ctx(2, ALB_S2_SV39X4, 4, 2, 1, 15'(ALB_SIZE_4K), 0, 0);
+    cctx[2] = c;
+    for (int k = 0; k < 8; k++) begin
+      hva[k] = 64'h0000_0000_8000_0000 + 64'(k) * 64'h1000;
+      void'(hinsert(c, 2, hva[k], ALB_SIZE_4K, 64'h3000 + 64'(k),
+                    (k % 4 == 3) ? (PTE_V | PTE_R | PTE_AD) : (PTE_V | PTE_RWX | PTE_AD), 64'h10));
+      if (k % 2 == 0 || k == 3)
+        s2_leaf(c, (64'h3000 + 64'(k)) << 12, ALB_SIZE_4K, 64'h5000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
     end
-    wait_idle("nested and hashed faults");
-    fq_drain("records");
+    hset_next(c, 1, 64'h8000_0046);
+    hset_next(c, 2, 64'h8000_0002);
+    hset_next(c, 3, 64'h8000_0004);
+    hset_next(c, 4, 64'h8000_0005);
+    s2_leaf(c, (c.hbase + 1) << 12, ALB_SIZE_4K, 64'h0, 8'h00);
+
+    for (int round = 0; round < 6; round++) begin
+      for (int k = 0; k < 8; k++) begin
+        send(brand(ALB_NCLI), 0, slot_va(1, 1) + 64'(brand(4)) * 64'h1000 * 513, brand(3));
+        send(brand(ALB_NCLI), 0, slot_va(1, 1) + 64'(brand(3)) * 64'h1000, brand(3));
+        send(brand(ALB_NCLI), 1, brand64() & 64'h00FF_FFFF_FFFF_F000, brand(3));
+        send(brand(ALB_NCLI), 2, brand64() & 64'h00FF_FFFF_FFFF_F000, brand(3));
+        send(brand(ALB_NCLI), 2, hva[brand(8)], brand(3));
+        if (k % 4 == 0) send(brand(ALB_NCLI), 0, 64'h0000_0100_0000_0000 | (brand64() & 64'hFFF_F000), brand(3));
+      end
+      wait_idle("nested and hashed faults");
+      fq_drain("records");
+    end
+    if (u_cli.fault_count[ALB_FAULT_PAGE] == 0) tb_fail("no page fault was raised");
     if (u_cli.fault_count[ALB_FAULT_GUEST_PAGE] == 0) tb_fail("no guest-page fault was raised");
     if (u_cli.fault_count[ALB_FAULT_HASH_CHAIN] == 0) tb_fail("no hashed-chain fault was raised");
   endtask
