@@ -1459,6 +1459,11 @@
     end
     build_random_world(60, 1);
     for (int k = 0; k < 4; k++) cctx[k] = ctxs_of(k);
+    // With +HASHED, context 6 is hashed over the second stage of +S2MODE and takes INVALs too
+    if (knob("HASHED", 0) != 0) begin
+      hashed_pool(6, knob("S2MODE", 1), 30);
+      cctx[6] = ctxs_of(6);
+    end
     rounds = knob("ROUNDS", 10);
     for (int round = 0; round < int'(rounds); round++) begin
       // Traffic with INVALs of every scope and SYNCs of every kind
@@ -1472,7 +1477,8 @@
           while (!done) begin
             for (int k = 0; k < 1 + int'(brand(6)); k++) begin
               scope = brand(100) < 10 ? ALB_SCOPE_ALL : brand(4);
-              c = brand(4);
+              c = brand(cctx.exists(6) ? 5 : 4);
+              if (c == 4) c = 6;
               cmd_inval_ctx(scope, c, canon(brand64(), cctx[c].s1mode));
               if (brand(3) == 0) cmd_sync(brand(2), brand(2));
             end

@@ -971,7 +971,9 @@
     int unsigned k;
     bit [14:0] order;
     bit [7:0] flags;
+    int unsigned s2mode;
     req_t r;
+    s2mode = knob("S2MODE", 0);
     mem_setup(100, 1, 1, 20);
     u_mem.r_gap_pct = knob("RGAP", 10);
     bring_up();
@@ -996,8 +998,15 @@
       end
       order = 0;
       for (int s = 0; s < 5; s++) order |= 15'(codes[s]) << (3 * s);
-      c = nested_hashed_ctx(id, 0, 2 + brand(4), 2 + brand(7), 3 + brand(3), order, brand(2), brand(2));
+      c = nested_hashed_ctx(id, s2mode, 2 + brand(4), 2 + brand(7), 3 + brand(3), order, brand(2), brand(2));
       overflow = 64'h1 << c.hlog2;
+
+      // Under a second stage, leave D clear in some bucket pages, so first-stage updates set it
+      if (s2mode != 0)
+        for (longint unsigned p = 0; p < ((64'h1 << c.hlog2) + 64) * 64 / 4096 + 1; p++)
+          if (brand(2))
+            s2_leaf(c, (c.hbase + p) << 12, ALB_SIZE_4K, c.hbase + p + (GUEST_OFFSET >> 12),
+                    PTE_V | PTE_R | PTE_W | PTE_U | PTE_A);
       for (int p = 0; p < 60; p++) begin
         size = brand(5);
         va = canon((brand64() & 64'h01FF_FFFF_FFFF_F000) & ~((64'h1 << shift_of(size)) - 1), ALB_S1_SV57);
@@ -1012,6 +1021,13 @@
         if (brand(100) < 20) flags &= ~PTE_D;
         if (brand(100) < 15) flags &= ~PTE_A;
         if (brand(100) < 3) flags = (flags & ~PTE_R) | PTE_W;
+        // Give each guest page a slot of its own, mapped in most cases, with D clear in some
+        if (s2mode != 0) begin
+          ppn = alloc_gpa(id, size, 0) >> 12;
+          if ((ppn >> (gpa_width(s2mode) - 12)) == 0 && brand(100) < 90)
+            s2_leaf(c, ppn << 12, min_size(size, s2_top_size(s2mode)), rand_ppn(min_size(size, s2_top_size(s2mode))),
+                    PTE_V | PTE_RWX | PTE_U | (brand(100) < 20 ? PTE_A : PTE_AD));
+        end
         if (brand(100) < 3 && size != ALB_SIZE_4K) ppn |= 64'h1;
         overflow = hinsert(c, id, va, size, ppn, flags, overflow);
         // A reserved bit in a few entries
@@ -1055,6 +1071,122 @@
     wait_idle("hashed_soak");
     for (int f = 0; f < 8; f++) $display("hashed_soak: %0d responses with fault %0d", u_cli.fault_count[f], f);
     for (int s = 0; s < 5; s++) $display("hashed_soak: %0d translations of size %0d", u_cli.size_count[s], s);
+  endtask
+
+  // Address of the entry that holds a VA and size, searched down its chain
+  function automatic longint unsigned hentry_addr(ctx_t c, int unsigned ctxid, longint unsigned va, int unsigned size);
+    longint unsigned index;
+    longint unsigned next;
+    longint unsigned tag;
+    index = hash_index(va, size, ctxid, c.hlog2);
+    tag = (va & ((64'h1 << 57) - 1)) >> shift_of(size);
+    for (int hop = 0; hop < 64; hop++) begin
+      for (int e = 0; e < 4; e++)
+        if (((mem_read(hbucket(c, index) + 16 * e + 8) >> 16) & ((64'h1 << 45) - 1)) == tag &&
+            (mem_read(hbucket(c, index) + 16 * e + 8) & 64'hFFFF) == 64'(ctxid))
+          return hbucket(c, index) + 16 * e;
+      next = hnext(c, index);
+      if (!next[31]) break;
+      index = next & 64'hFF_FFFF;
+    end
+    return 0;
+  endfunction
+
+  // Hashed context with random 4 KiB and 2 MiB pages in the request pool, mapped in the second stage
+  task automatic hashed_pool(int unsigned id, int unsigned s2mode, int unsigned pages);
+    ctx_t c;
+    int unsigned size;
+    longint unsigned overflow;
+    longint unsigned va;
+    longint unsigned gpa;
+    longint unsigned ppn;
+    c = nested_hashed_ctx(id, s2mode, 3, 4, 2, {9'd0, 3'(ALB_SIZE_2M), 3'(ALB_SIZE_4K)}, 1, 0);
+    tb.ctxs[id] = c;
+    overflow = 64'h1 << c.hlog2;
+    for (int p = 0; p < int'(pages); p++) begin
+      size = brand(2) ? ALB_SIZE_4K : ALB_SIZE_2M;
+      va = (brand64() & 64'h00FF_FFFF_FFFF_F000) & ~((64'h1 << shift_of(size)) - 1);
+      if (s2mode != 0) begin
+        gpa = alloc_gpa(id, size, 0);
+        ppn = gpa >> 12;
+        s2_leaf(c, gpa, size, rand_ppn(size), PTE_V | PTE_RWX | PTE_U | (brand(2) ? PTE_AD : PTE_A));
+      end else begin
+        ppn = rand_ppn(size);
+      end
+      overflow = hinsert(c, id, va, size, ppn, PTE_V | PTE_RWX | (brand(2) ? PTE_AD : 8'h0), overflow);
+      tb.pool_ctx.push_back(id);
+      tb.pool_va.push_back(va);
+      tb.pool_size.push_back(size);
+    end
+  endtask
+
+  // Rewrites of hashed entries, of the second-stage leaves of bucket pages and of final pages, with
+  // snoops, while hashed walks over a second stage and without one run
+  task automatic t_hashed_snoop();
+    ctx_t c;
+    int unsigned s2mode;
+    int unsigned size;
+    longint unsigned overflow;
+    longint unsigned va;
+    longint unsigned gpa;
+    longint unsigned ppn;
+    longint unsigned addr;
+    s2mode = knob("S2MODE", 1);
+    coh_bring_up(knob("LAT", 100), 1, 1, 10, 50);
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      u_cli.gap_max[i] = knob("GAP", 3);
+      u_cli.drain_pct[i] = 50 + brand(50);
+    end
+    u_snp.observe_pct = knob("OBSERVE", 3);
+    coh_slot.delete();
+    coh_word.delete();
+    for (int unsigned id = 0; id < 3; id++) begin
+      c = nested_hashed_ctx(id, id == 2 ? 0 : s2mode, 2 + brand(2), 3, 2, {9'd0, 3'(ALB_SIZE_2M), 3'(ALB_SIZE_4K)},
+                            1, 0);
+      tb.ctxs[id] = c;
+      overflow = 64'h1 << c.hlog2;
+      for (int p = 0; p < knob("PAGES", 10); p++) begin
+        size = brand(2) ? ALB_SIZE_4K : ALB_SIZE_2M;
+        va = (brand64() & 64'h00FF_FFFF_FFFF_F000) & ~((64'h1 << shift_of(size)) - 1);
+        if (c.s2mode != 0) begin
+          gpa = alloc_gpa(id, size, 0);
+          ppn = gpa >> 12;
+          s2_leaf(c, gpa, size, rand_ppn(size), PTE_V | PTE_RWX | PTE_U | (brand(2) ? PTE_AD : PTE_A));
+          coh_slot.push_back(s2_slot(c, gpa, int'(level_of_size(size))));
+          coh_word.push_back(mem_read(coh_slot[coh_slot.size() - 1]));
+        end else begin
+          ppn = rand_ppn(size);
+        end
+        overflow = hinsert(c, id, va, size, ppn, PTE_V | PTE_RWX | (brand(2) ? PTE_AD : 8'h0), overflow);
+        addr = hentry_addr(c, id, va, size);
+        if (addr != 0) begin
+          coh_slot.push_back(addr);
+          coh_word.push_back(mem_read(addr));
+        end
+        tb.pool_ctx.push_back(id);
+        tb.pool_va.push_back(va);
+        tb.pool_size.push_back(size);
+      end
+      if (c.s2mode != 0)
+        for (longint unsigned p = 0; p < ((64'h1 << c.hlog2) + 64) * 64 / 4096 + 1; p++) begin
+          coh_slot.push_back(s2_slot(c, (c.hbase + p) << 12, 0));
+          coh_word.push_back(mem_read(coh_slot[coh_slot.size() - 1]));
+        end
+    end
+    coh_done = 0;
+    fork
+      begin
+        coh_traffic(knob("N", 3000), "hashed_snoop");
+        coh_done = 1;
+      end
+      coh_rewriter(knob("RWGAP", 60));
+    join
+    wait_idle("hashed_snoop");
+    u_snp.stream_pct = 0;
+    u_snp.observe_pct = 0;
+    agent_idle("hashed_snoop");
+    for (int k = 0; k < 8; k++) $display("hashed_snoop: %0d responses with fault %0d", u_cli.fault_count[k], k);
+    agent_report("hashed_snoop");
   endtask
 
   // Entries moved from overflow buckets into freed head slots while walks run
@@ -1370,6 +1502,15 @@
     if (test_name == "hashed_joins") begin
       test_found = 1'b1;
       t_hashed_joins();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_hashed_snoop
+    wait (test_go);
+    if (test_name == "hashed_snoop") begin
+      test_found = 1'b1;
+      t_hashed_snoop();
       test_done = 1'b1;
     end
   end
