@@ -160,17 +160,27 @@ The fields for the fault record are:
    * - Output
      - Value on a fault
    * - ``we_pb_res_level``
-     - Level of the PTE that failed, in the stage that failed, or 0 for a
-       GPA outside the second-stage width
+     - Level of the PTE that failed, in the stage that failed. It is 0 for a
+       GPA outside the second-stage width and for every first-stage fault of
+       a hashed walk.
    * - ``we_pb_res_s2``
      - The fault was found in a second-stage walk
    * - ``we_pb_res_gpa``
      - With ``we_pb_res_s2`` set, the GPA being translated: the first-stage
-       PTE address during a table fetch, the final page with bits 11:0 zero
-       otherwise
+       PTE or bucket address during a table fetch, the final page with bits
+       11:0 zero otherwise
    * - ``we_pb_res_addr``
-     - Physical address of the PTE that failed its check or whose read or
-       AtomicCompare failed, or 0
+     - Physical address of the PTE or hashed entry that failed its check or
+       whose read or AtomicCompare failed, the last bucket read for a
+       hashed-chain fault, or 0 (a hashed miss, a GPA outside the
+       second-stage width)
+   * - ``we_pb_res_leaf_level``, ``we_pb_res_leaf_addr``
+     - Level (0 for a hashed entry) and physical address of the first-stage
+       leaf, valid while ``perm`` has ``V`` set
+
+The pending buffer records the leaf fields, with ``S2`` and ``GPA`` zero, for
+a request that fails its first-stage check, and the fault fields for every
+other request.
 
 Walk engine to walk cache
 -------------------------
@@ -211,7 +221,8 @@ which it sends a fault response other than the disabled fault. The record
 carries the request's client, tag, context ID, VA and access type, the cause
 as sent, and the level, S2 flag, GPA and PTE address that the walk engine
 gave with the walk's result (``we_pb_res_level``, ``_s2``, ``_gpa`` and
-``_addr``). The entry keeps these from the result until the response leaves.
+``_addr``, or the leaf fields for a request that fails the first-stage leaf).
+The entry keeps these from the result until the response leaves.
 A fault found without a walk carries level 0 and address 0, except a context
 fault, whose address is ``CTX_BASE`` + 64 x context ID when the ID is below
 ``CTX_NUM``. Both registers are read when the response is sent, which is safe
@@ -251,9 +262,9 @@ context lookup leaves in the next cycle. Two registers carry the entry while
 its lookup is in flight, and a HIT answer goes into a 4-slot context buffer.
 At the head of that buffer dispatch decides in one cycle: the disabled fault
 while ``CTRL.EN`` is clear, an answer at once for a context with both stages
-bare, a context fault for a hashed first stage over a second stage (not built
-in this release), a join when the context ID and page match one of the 16 walk
-copies, or a new walk in the lowest free walk context.
+bare, a join when the context ID and page match one of the 16 walk copies, or a
+new walk in the lowest free walk context. Every other mode, a hashed first
+stage over a second stage included, goes to the walk engine.
 
 A result updates every entry attached to its walk in the cycle it arrives.
 The per-request check runs there, and the outcome is stored in the entry. In
@@ -384,16 +395,50 @@ the walk issues it from the step arbiter in a later cycle. A hashed walk
 therefore holds the check stage for one cycle per bucket and never uses the
 same-cycle issue of the radix path. A hashed walk refuses joins from the
 check of a bucket that holds a hit or failed to read. An AtomicCompare of a
-hashed entry uses the entry address and its low 8 bytes. A compare failure,
-like a snoop of any bucket line the walk read, restarts the walk from its
-first probe.
+hashed entry uses the line of the bucket read, the entry index and the
+entry's low 8 bytes. A compare failure, like a snoop of any line the walk
+read, restarts the walk from its first probe.
+
+The fault fields of a hashed walk carry level 0. A miss on every size carries
+no address, a chain fault carries the address of the last bucket read, and a
+fault of the hit entry (its own checks, or every attached request failing
+it) carries the entry's address.
+
+Under a second stage ``HBASE`` is guest-physical, and the bucket addresses
+that ``alb_hash_ctx`` keeps are GPAs. Each bucket is then read like a guest
+table page of a radix walk (see `Nested walks`_):
+
+#. The first-stage lookup answer, which rewinds the probe, starts a sub-walk
+   for the first bucket's GPA, taken from the walk's registered first
+   bucket. A GPA outside the second-stage width gets a guest-page fault with
+   that GPA.
+#. The sub-walk may hit the guest-table partition, and its leaf fills it, as
+   for a table fetch. Only the first-stage lookup answer rewinds the probe.
+#. The leaf of the bucket page does not issue from the check stage. The walk
+   keeps the host page in its table field and goes back to the step arbiter,
+   which sends the bucket request at that page with the GPA's low 12 bits.
+#. At the check stage, a step to another bucket or to the next size starts a
+   sub-walk for the new bucket's GPA, and a hit entry that some attached
+   request passes starts the final sub-walk for the entry's page with the VA
+   bits below its size added. The final sub-walk and its result are those of
+   a radix nested walk.
+#. An A/D update of the hit entry needs ``W`` and ``D`` in the second-stage
+   leaf of the bucket page, with the same walk of that page as a write when
+   ``D`` is clear and ``S2ADUE`` is set. The entry is then updated at its
+   host-physical address, and the final sub-walk follows.
+
+Every read of such a walk, sub-walk reads included, is recorded, and a snoop
+of any of them restarts the walk from its first probe. A second-stage
+sub-walk of a hashed walk takes the radix checks and the radix same-cycle
+issue, and only a first-stage bucket step takes the hashed turn.
 
 Nested walks
 ------------
 
 Under a second stage, each walk context runs second-stage sub-walks between
 its first-stage steps. A sub-walk translates one guest-physical address: the
-address of the next first-stage PTE (a table fetch) or the final page. The
+address of the next first-stage PTE or hashed bucket (a table fetch) or the
+final page. The
 context holds the GPA, the first-stage level to resume, and for the final
 sub-walk the first-stage leaf bits and size. A bare first stage starts with
 the final sub-walk, the VA being the GPA, and a VA beyond the second-stage

@@ -214,7 +214,14 @@ It is run and reported, and it does not fail the suite.
      - A misaligned superpage at a level reached by skipping, in each stage
    * - ``nested_joins``, ``hashed_joins``, ``nested_soak``, ``hashed_soak``
      - Duplicate misses over nested and hashed walks, and random nested and
-       hashed traffic with faults, backpressure and reordering
+       hashed traffic with faults, backpressure and reordering. With
+       ``+S2MODE`` the hashed tables sit over that second stage, with
+       unmapped final pages and bucket pages whose second-stage ``D`` is
+       clear
+   * - ``hashed_snoop``
+     - Snooped rewrites of hashed entries, of the second-stage leaves of
+       bucket pages and of final pages while hashed walks run, over the
+       second stage of ``+S2MODE`` and without one
    * - ``hashed``, ``hashed_chain``, ``hash_loop``, ``hash_bound``,
        ``hash_probe_order``
      - Hashed probes of every size, chains up to and past ``HBOUND``, loops,
@@ -287,14 +294,17 @@ context's root table, which only that INVAL makes visible.
        in the first cycle after reset
    * - ``cmd_soak``
      - Random traffic, INVALs and SYNCs, held credits, and table and context
-       rewrites made visible by INVAL ALL
+       rewrites made visible by INVAL ALL. With ``+HASHED`` a hashed context
+       over the second stage of ``+S2MODE`` takes traffic and INVALs too
    * - ``perf_sync``
      - SYNC latency after the last ack, with the INVAL in a line's last slot
        and across the wrap, to the last W beat and to ``irq_cmd``. It fails
        above 64 cycles.
    * - ``fq_records``, ``fq_records_nested``
      - Every fault cause written with its fields, checked against the
-       model's record
+       model's record, the nested run over radix and hashed first stages
+       with guest-page faults on bucket pages and final pages, hashed-chain
+       faults and requests that fail their first-stage leaf
    * - ``fq_overflow``, ``fq_wrap``, ``fq_irq``, ``fq_write_err``,
        ``fq_en_clear``, ``fq_reset_mid``
      - OVF with every request still answered, wrap, ``irq_fault``, record
@@ -305,8 +315,6 @@ Gaps
 
 These checks are not made yet:
 
-* hashed walks under a second stage, which the block does not build (the run
-  ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
 * a SYNC completing while every fill in flight is poisoned,
 * the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
   the formal proofs.
