@@ -392,7 +392,6 @@ module alb_walk_engine (
   wire chk_cont;
   wire chk_lk;
   wire chk_table_read;
-  wire chk_upd_bad;
   wire chk_dr19;
   wire chk_dr19_bad;
   wire chk_resume_read;
@@ -1089,15 +1088,12 @@ module alb_walk_engine (
   assign chk_s2_root_addr = s2_pte_addr(wk_s2root[chk_idx], chk_gpa, s2_top_of(wk_s2mode[chk_idx]),
                                         1'b1);
 
-  // A first-stage update writes the guest table page, so its second-stage leaf needs W and D
-  assign chk_upd_bad = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
-                       (!wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] ||
-                        (!wk_tbl_perm2[chk_idx][ALB_PTE_D] && !wk_s2adue[chk_idx]));
-
-  // Walk the table page again as a write when its second-stage D is clear and may be set
+  // A first-stage update writes the guest table page, so its second-stage leaf needs W and D.
+  // Walk the page again as a write when either is clear. The walk sets D where it may, and
+  // otherwise faults on that leaf, whose level and address the record needs and which a
+  // guest-table hit does not give.
   assign chk_dr19 = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
-                    wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] && !wk_tbl_perm2[chk_idx][ALB_PTE_D] &&
-                    wk_s2adue[chk_idx];
+                    !(wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] && wk_tbl_perm2[chk_idx][ALB_PTE_D]);
 
   // Resume the first stage at the translated table page, or make the first-stage update
   assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
@@ -1108,7 +1104,7 @@ module alb_walk_engine (
 
   // Issue the next read from the check stage, which holds the R-to-AR budget across stages
   assign chk_issue = chk_next || chk_sub || chk_dr19 || chk_resume_read;
-  assign chk_cont = (chk_leaf && chk_update && !chk_upd_bad) || (chk_issue && !chk_gpa_bad) ||
+  assign chk_cont = (chk_leaf && chk_update) || (chk_issue && !chk_gpa_bad) ||
                     (chk_resume && !chk_dr19_bad);
   assign chk_direct = chk_fire && !chk_cont;
   assign chk_fast = chk_fire && chk_issue && !radix_gpa_bad && rec_alloc_ready && !chk_hashed;
@@ -1225,7 +1221,7 @@ module alb_walk_engine (
   assign we_ax_amo_swap  = amo_swap_q;
 
   // Form a direct result; the final second-stage leaf merges with the saved first-stage leaf
-  assign dir_wide = chk_gpa_bad || chk_upd_bad;
+  assign dir_wide = chk_gpa_bad;
   assign dir_fault = (dir_wide || chk_dr19_bad) ? ALB_FAULT_GUEST_PAGE : chk_fault;
   assign dir_final = chk_s2 && chk_final;
   assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
@@ -1282,7 +1278,7 @@ module alb_walk_engine (
       out_perm2_q <= dir_perm2;
       out_s2_q    <= chk_s2 || dir_wide;
       out_gpa_q   <= chk_gpa_bad ? chk_sub_gpa[ALB_GPA_W-1:0] :
-                     (chk_s2 || chk_upd_bad) ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
+                     chk_s2 ? wk_gpa[chk_idx][ALB_GPA_W-1:0] : {ALB_GPA_W{1'b0}};
       out_addr_q  <= dir_wide ? {ALB_PA_W{1'b0}} : chk_rec_addr;
       out_leaf_level_q <= chk_s2 ? wk_leaf_level[chk_idx] : chk_rec_level;
       out_leaf_addr_q <= chk_s2 ? wk_leaf_addr[chk_idx] : chk_rec_addr;
