@@ -428,8 +428,17 @@
     bit [7:0] leaf_flags[6];
     int unsigned acc[6];
     int unsigned fault[6];
+    longint unsigned t_sent;
+    bit [31:0] tail;
+    longint unsigned word[4];
     mem_setup(100, 1, 0, 0);
     bring_up();
+    apb_write(ALB_REG_FQ_BASE_LO, 32'(NESTED_FQ_BASE));
+    apb_write(ALB_REG_FQ_BASE_HI, 32'(NESTED_FQ_BASE >> 32));
+    apb_write(ALB_REG_FQ_LOG2, 4);
+    apb_write(ALB_REG_FQ_CTRL, 1);
+    fq_own_base = NESTED_FQ_BASE;
+    fq_own_log2 = 4;
     c = nested_ctx(0, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0);
     off = c;
     off.s2adue = 0;
@@ -463,9 +472,32 @@
     // Warm the guest-table translation of case 2 with a page that needs no update
     nexpect(0, 0, warm_va, ALB_ACC_READ, 0, 64'h9_0010, ALB_SIZE_4K, ALB_SIZE_4K);
     wait_idle("nested_ad_guest_table warm-up");
+    t_sent = cycle_now;
     for (int k = 0; k < 6; k++)
       nexpect(k + 1, k == 3 ? 1 : 0, va[k], acc[k], fault[k], 64'h9_0000 + 64'(k), ALB_SIZE_4K, ALB_SIZE_4K);
     wait_idle("nested_ad_guest_table");
+
+    // Records of the refused updates name the second-stage leaf of the table page
+    tail = 0;
+    for (int wait_round = 0; wait_round < 40 && tail < 2; wait_round++) begin
+      wait_cycles(50);
+      apb_read(ALB_REG_FQ_TAIL, tail);
+    end
+    if (tail != 2) tb_fail($sformatf("%0d fault records for 2 refused updates", tail));
+    for (int unsigned i = 0; i < tail; i++) begin
+      int unsigned k;
+      for (int w = 0; w < 4; w++) word[w] = mem_read(NESTED_FQ_BASE + 32 * i + 8 * w);
+      k = int'((word[0] >> 8) & 64'hF) - 1;
+      if (k != 3 && k != 4) begin
+        tb_fail($sformatf("fault record %0d names client %0d", i, k + 1));
+        continue;
+      end
+      if (alb_model_check_record(k + 1, int'((word[0] >> 16) & 64'hFF), k == 3 ? 1 : 0, va[k], acc[k], t_sent,
+                                 cycle_now, word[0], word[1], word[2], word[3]) != 0)
+        tb_fail($sformatf("fault record %0d: %s", i, alb_model_last_error()));
+      if (word[3] != s2[k])
+        tb_fail($sformatf("fault record %0d of client %0d: ADDR %h, test expects %h", i, k + 1, word[3], s2[k]));
+    end
 
     // Updates made where they pass, memory untouched where they fault
     for (int k = 0; k < 6; k++) begin
