@@ -477,12 +477,15 @@ A/D updates are made in the order the specification gives. The first-stage
 leaf is updated before the final sub-walk, and a second-stage leaf of either
 kind is updated where it is checked. A first-stage update needs ``W`` and
 ``D`` in the second-stage leaf of its table page, whose bits the walk keeps.
-With ``D`` clear and ``S2ADUE`` set, the walk saves the first-stage PTE,
-walks the table page again as a write without the guest-table partition, sets
-its ``D`` by AtomicCompare when the PTE still needs it, and then makes the
-first-stage update. The guest-table entry is refreshed by that walk when no
-update is needed. After an update it keeps ``D`` clear until the next such
-walk, which costs time but not correctness.
+With ``W`` or ``D`` clear, the walk saves the first-stage PTE and walks the
+table page again as a write without the guest-table partition. With ``W`` set
+and ``S2ADUE`` set it sets the leaf's ``D`` by AtomicCompare when the PTE
+still needs it, and then makes the first-stage update. Otherwise it ends with
+a guest-page fault on that leaf, so the fault record carries the leaf's level
+and address even when the table page came from a guest-table hit, which holds
+no PTE address. The guest-table entry is refreshed by that walk when no update
+is needed. After an update it keeps ``D`` clear until the next such walk,
+which costs time but not correctness.
 
 The walk cache is filled from both stages. A second-stage pointer from level
 4 or 3 fills the shared partition with its depth in the tag, and the leaf of

@@ -206,7 +206,8 @@ It is run and reported, and it does not fail the suite.
    * - ``nested_ad_guest_table``
      - A first-stage A/D update through a guest-table page whose
        second-stage D is clear, with second-stage update on and off, and
-       with second-stage W clear
+       with second-stage W clear, and the fault records of the refused
+       updates
    * - ``nested_s2_fault_gpa``
      - Second-stage faults on each guest table fetch, on the final page and
        on a table GPA too wide, with their fault records
