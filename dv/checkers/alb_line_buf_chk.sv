@@ -27,6 +27,7 @@ module alb_line_buf_chk (
     input logic [31:0] lb_inv_apply,
     input logic [49:0] lb_tag[32],
     input logic [15:0] lb_dlv_pend,
+    input logic [31:0] lb_dlv_pin,
     input logic lb_dlv_s1,
     input logic lb_valid_s1,
     input logic [1:0] lb_status_s1,
@@ -76,10 +77,10 @@ module alb_line_buf_chk (
   a_valid_fill :
   assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0);
 
-  // RETRY only when every line is filling
+  // RETRY only when every line is filling or holds a queued bucket delivery
   a_retry_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_retry_s1 |-> ($past(lb_fill) == 32'hffff_ffff));
+      lb_retry_s1 |-> ($past(lb_fill | lb_dlv_pin) == 32'hffff_ffff));
 
   // A line becomes valid only after a clean burst of four beats
   int burst_beats[32];

@@ -116,6 +116,18 @@
     return next;
   endfunction
 
+  // Snoop every bucket line of a chain after a backdoor rewrite, because the block may hold them
+  task automatic hs_snoop_chain(ctx_t c, longint unsigned index);
+    longint unsigned next;
+    for (int hop = 0; hop < 64; hop++) begin
+      u_snp.snoop(hs_bucket(c, index), 1);
+      next = hs_next(c, index);
+      if (!next[31]) break;
+      index = next & 64'hFF_FFFF;
+    end
+    while (u_snp.busy() != 0) @(posedge clk);
+  endtask
+
   function automatic void hs_set_next(ctx_t c, longint unsigned index, longint unsigned next);
     longint unsigned addr;
     for (int e = 0; e < 4; e++) begin
@@ -988,6 +1000,7 @@
       addr = hs_insert(c, 3, va, size, ppn, flags, overflow);
       if (k == 1) mem_write(addr, mem_read(addr) | (64'h1 << 11));
       if (k == 2) mem_write(addr + 8, mem_read(addr + 8) | (64'h1 << 61));
+      hs_snoop_chain(c, index);
       hs_fault(3, va, acc, ALB_FAULT_PAGE, 0, 0, 0, k == 9 ? 64'h0 : addr, what);
       if (k == 4) begin
         wait_idle("hashed entry checks");
