@@ -307,8 +307,9 @@ Fields that the scope does not use are don't-care. You answer every
 shootdown, in the order received, with one cycle of ``cl_sd_ack``, at the
 earliest in the cycle after its handshake. Before you ack a shootdown you must
 have dropped every translation in its scope that you received before the
-shootdown's handshake. You may drop more than the scope. An ack with no
-shootdown outstanding is ignored.
+shootdown's handshake. You may drop more than the scope. You owe the ack of
+a shootdown from its handshake on, also when your bit of ``CLIENT_EN`` is
+cleared later (see `SYNC`_). An ack with no shootdown outstanding is ignored.
 
 The block keeps up to 4 shootdowns per client that are queued or awaiting
 their ack. The command ring stalls while any enabled client has 4, so a slow
@@ -1351,9 +1352,22 @@ A SYNC completes when:
 * every AtomicCompare issued before those INVALs were applied has had its R
   and B responses.
 
-A client that is disabled in ``CLIENT_EN`` receives no shootdowns and is not
-waited for. If you clear its bit while it has shootdowns outstanding, the
-block stops waiting for them and drops its queued ones.
+A client that is disabled in ``CLIENT_EN`` receives no new shootdowns and is
+not waited for. When you clear its bit, the block drops the shootdowns queued
+for it that are not yet on its port. A shootdown already on the port keeps
+``cl_sd_valid`` high until its handshake, by the handshake rule, so the
+client can take one more shootdown after its bit is cleared.
+
+A client owes one ack for every shootdown whose handshake completed, whatever
+``CLIENT_EN`` does later, and the block takes its acks in handshake order.
+Acks sent while the client is disabled pay for the oldest shootdowns owed.
+When you set the bit again, the client's first acks pay for the shootdowns
+from before, and a new shootdown counts as acked only with the ack after
+them. A SYNC waits for every ack that an enabled client owes, those from
+before the disable included. A client that has lost count of the shootdowns
+it took, for example across a reset of its own, can pulse ``cl_sd_ack`` 4
+times while its bit is clear and after it has taken any shootdown on its
+port. Acks beyond those owed are ignored, so nothing is owed afterwards.
 
 On completion, a SYNC with ``WR`` set writes ``DATA`` to ``ADDR``, and one
 with ``IRQ`` set then sets ``IRQ_STATUS.CMD``. With both set, the interrupt is
@@ -1925,7 +1939,8 @@ Fields
      - ``EN``
      - RW
      - 0xFFFF
-     - Bit i set: client i receives shootdowns and SYNC waits for its acks
+     - Bit i set: client i receives shootdowns and SYNC waits for the acks
+       that it owes
    * - ``CLIENT_CFGi``
      - 3:0
      - ``LIMIT``
@@ -1940,10 +1955,13 @@ Fields
      - 1
      - Consecutive grants in turn for client i. 0 acts as 1.
 
-``CLIENT_EN`` controls shootdowns only. A disabled client's requests are
-still accepted and answered, so set its ``LIMIT`` to 0 to stop them. Lowering
-``LIMIT`` below a client's outstanding count keeps its ready low until the
-count falls below the new limit.
+``CLIENT_EN`` controls shootdowns only. Clearing a bit drops the client's
+queued shootdowns, except one already on its port, and keeps the acks that it
+owes, which pay for the oldest shootdowns first when the bit is set again (see
+`SYNC`_). A disabled client's requests are still accepted and answered, so set
+its ``LIMIT`` to 0 to stop them. Lowering ``LIMIT`` below a client's
+outstanding count keeps its ready low until the count falls below the new
+limit.
 
 Errors
 ======
@@ -2053,6 +2071,15 @@ correct.
    * - SYNC against shootdowns
      - The SYNC completes only after every enabled client has acked every
        earlier shootdown.
+   * - APB write of ``CLIENT_EN`` against an INVAL that ``CMDQ_HEAD`` has
+       not passed
+     - A client enabled by the write may or may not receive the INVAL's
+       shootdown, and a later SYNC waits only for a shootdown that was sent.
+       A client disabled by the write receives none, unless that shootdown
+       is already on its port.
+   * - Ack owed from before a disable, sent after ``CLIENT_EN`` is set again
+     - It pays for the oldest shootdown owed, never for a new one. A SYNC
+       completes only after the ack of each new shootdown ahead of it.
    * - SYNC against AtomicCompares in flight
      - The SYNC completes only after every AtomicCompare issued before the
        INVALs ahead of it were applied has had its responses.

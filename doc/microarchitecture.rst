@@ -617,33 +617,40 @@ the line that follows an executing command is normally already in the block.
 The executor starts the command at ``CMDQ_HEAD`` once its whole line has
 arrived, because a fetch error on any beat cancels the line.
 
-An INVAL waits until every enabled client has room for one more shootdown.
-It is then broadcast for one cycle on ``cq_inv_*`` to the pending buffer, the
-walk engine, the context cache, the walk cache and the line buffer
-(``cq_inv_all`` for INVAL ALL). Every holder except the walk cache applies it
-in that cycle. The walk cache raises ``wc_busy`` from the next cycle until its
-cascade has ended, so the INVAL counts as applied in the first cycle in which
-the broadcast is over and ``wc_busy`` is low. In that cycle the INVAL is
-queued for every enabled client and the head moves past it.
+An INVAL waits until every enabled client has room for one more shootdown, and
+the clients enabled at that check are armed for it. It is then broadcast for
+one cycle on ``cq_inv_*`` to the pending buffer, the walk engine, the context
+cache, the walk cache and the line buffer (``cq_inv_all`` for INVAL ALL).
+Every holder except the walk cache applies it in that cycle. The walk cache
+raises ``wc_busy`` from the next cycle until its cascade has ended, so the
+INVAL counts as applied in the first cycle in which the broadcast is over and
+``wc_busy`` is low. In that cycle the INVAL is queued for every client that
+has stayed enabled since it was armed, and the head moves past it. A client
+enabled after the room check misses the INVAL, because its room was not
+counted.
 
-The shootdown queues keep the last four INVALs in one shared ring. Every
-enabled client takes every INVAL in order, so the INVALs that a client has
-not yet loaded are always the newest ones and a per-client count is enough to
-find them. Each client has its own output register, a count of queued
-shootdowns and a count awaiting ack. An ack is taken only while the second
-count is not zero. Clearing a client's ``CLIENT_EN`` bit zeroes both counts,
-and a shootdown already on its port stays there until its handshake, because
-a valid is never withdrawn.
+The shootdown queues keep the last four INVALs in one shared ring. A client
+takes every INVAL in order from the first one armed after its enable, so the
+INVALs that it has not yet loaded are always the newest ones and a per-client
+count is enough to find them. Each client has its own output register, a
+count of queued shootdowns and a count of owed acks. The owed count rises at
+each handshake and falls at each ack while it is not zero. Clearing a
+client's ``CLIENT_EN`` bit zeroes the queued count only. A shootdown already
+on its port stays there until its handshake, because a valid is never
+withdrawn, and that handshake adds to the owed count. Because the owed count
+survives a disable, the acks that a client sends after it is enabled again
+pay for its old shootdowns first. A client enabled again with 4 owed acks
+stalls the ring like any other full client.
 
 The queue keeps one bit per walk for an AtomicCompare in flight, set by the
 issue and cleared by the done pulse of the memory master. From the broadcast
 to the end of its application an INVAL adds every set bit to the owed set, and
 each done pulse clears its bit. The owed set is also cleared whenever
 ``ax_cq_amo_count`` is zero. A SYNC completes once every enabled client has no
-shootdown queued or awaiting ack and the owed set is empty. With ``WR`` set it
-then presents the completion write, one beat with the four strobes of the
-completion word, and waits for its B. ``IRQ_STATUS.CMD`` is set by a pulse at
-completion, after the B when both flags are set.
+shootdown queued, on its port or owing an ack, and the owed set is empty. With
+``WR`` set it then presents the completion write, one beat with the four
+strobes of the completion word, and waits for its B. ``IRQ_STATUS.CMD`` is set
+by a pulse at completion, after the B when both flags are set.
 
 A fetch error, an illegal command or a completion write error pulses
 ``cq_rg_err`` with its code. The executor stops with the head at the command,

@@ -56,7 +56,10 @@ Unit tests
      - Ring fetch against a poisoned memory image (a slot beyond the tail is
        never executed), rings of 4 to 64 slots with the wrap, every INVAL
        scope and SYNC flag against a scoreboard, shootdowns and acks with
-       random delays, spurious acks and ``CLIENT_EN`` changes, SYNC waiting
+       random delays, spurious acks and ``CLIENT_EN`` changes, a client
+       disabled with acks owed that acks them late after it is enabled
+       again, a client that clears what it owes with 4 acks while disabled,
+       SYNC waiting
        for AtomicCompares, backpressure on every port, each command error
        with recovery, ``CMDQ_CTRL.EN`` cleared in mid-traffic, reset in
        mid-traffic, a tail write in the first access after reset, and SYNC
@@ -282,6 +285,11 @@ context's root table, which only that INVAL makes visible.
        (fetch, opcode, scope, completion write) resumed by W1C
    * - ``client_en_clear``
      - CLIENT_EN cleared with shootdowns queued and unacked, then set again
+   * - ``client_en_late_acks``
+     - A client disabled with 2 acks owed, one shootdown on its port and one
+       queued, enabled again, and sending its 3 old acks after the handshake
+       of a new INVAL. The SYNC behind that INVAL must wait for the fourth
+       ack, and the client's TLB must not hold a translation in its scope.
    * - ``cmd_reset_mid``, ``cmd_first_cycle``
      - Reset with commands in flight, and a tail write whose setup phase is
        in the first cycle after reset

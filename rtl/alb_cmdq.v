@@ -398,11 +398,13 @@ module alb_cmdq (
   // Step the executor
   wire cq_sd_room;
   wire cq_sd_idle;
+  wire cq_sd_arm;
   wire cq_sd_push;
   wire cq_inv_applied;
   wire cq_sync_ready;
 
   assign cq_inv_applied = (cq_state_q == CQ_INV_APPLY) && !cq_inv_valid && !wc_busy;
+  assign cq_sd_arm = (cq_state_q == CQ_INV_ROOM) && cq_sd_room;
   assign cq_sd_push = cq_inv_applied;
   assign cq_sync_ready = (cq_state_q == CQ_SYNC_WAIT) && cq_sd_idle &&
       (cq_amo_owed_q == {ALB_WALK_N{1'b0}});
@@ -526,6 +528,7 @@ module alb_cmdq (
       .clk(clk),
       .rst_n(rst_n),
       .rg_cq_client_en(rg_cq_client_en),
+      .sd_arm(cq_sd_arm),
       .sd_push(cq_sd_push),
       .sd_push_scope(cq_inv_scope),
       .sd_push_ctxid(cq_inv_ctxid),

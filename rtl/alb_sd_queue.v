@@ -4,6 +4,7 @@ module alb_sd_queue (
     clk,
     rst_n,
     rg_cq_client_en,
+    sd_arm,
     sd_push,
     sd_push_scope,
     sd_push_ctxid,
@@ -38,7 +39,8 @@ module alb_sd_queue (
   // Enabled clients
   input wire [ALB_NCLI-1:0] rg_cq_client_en;
 
-  // One INVAL for every enabled client
+  // One INVAL for every client enabled from its room check to its push
+  input wire sd_arm;
   input wire sd_push;
   input wire [ALB_SCOPE_W-1:0] sd_push_scope;
   input wire [ALB_CTXID_W-1:0] sd_push_ctxid;
@@ -62,8 +64,8 @@ module alb_sd_queue (
   genvar c;
 
   // Shared ring of the latest INVALs
-  // Every enabled client takes every INVAL in order, so the INVALs that a client has not
-  // loaded yet are always the newest ones, and a client holds at most four.
+  // A client takes every INVAL in order from the first one armed after its enable, so the
+  // INVALs that it has not loaded yet are always the newest ones, and it holds at most four.
   reg [SD_W-1:0] sd_ring[0:ALB_SD_Q_N-1];
   reg [SD_IDX_W-1:0] sd_wr_q;
 
@@ -84,6 +86,7 @@ module alb_sd_queue (
 
   generate
     for (c = 0; c < ALB_NCLI; c = c + 1) begin : g_client
+      reg sd_armed_q;
       reg [SD_CNT_W-1:0] sd_queued_q;
       reg [SD_CNT_W-1:0] sd_wait_q;
       reg sd_valid_q;
@@ -91,6 +94,7 @@ module alb_sd_queue (
       wire sd_en;
       wire sd_hs;
       wire sd_load;
+      wire sd_take;
       wire sd_ack_take;
       wire [SD_CNT_W-1:0] sd_total;
       wire [SD_IDX_W-1:0] sd_rd_idx;
@@ -98,9 +102,23 @@ module alb_sd_queue (
       assign sd_en = rg_cq_client_en[c];
       assign sd_hs = sd_valid_q && cl_sd_ready[c];
       assign sd_load = sd_en && (sd_queued_q != {SD_CNT_W{1'b0}}) && (!sd_valid_q || sd_hs);
-      assign sd_ack_take = sd_en && cl_sd_ack[c] && (sd_wait_q != {SD_CNT_W{1'b0}});
+      assign sd_take = sd_push && sd_armed_q && sd_en;
+      assign sd_ack_take = cl_sd_ack[c] && (sd_wait_q != {SD_CNT_W{1'b0}});
       assign sd_total = sd_queued_q + {{(SD_CNT_W - 1) {1'b0}}, sd_valid_q} + sd_wait_q;
       assign sd_rd_idx = sd_wr_q - sd_queued_q[SD_IDX_W-1:0];
+
+      // Arm at the room check
+      // A client enabled after the room check misses the INVAL, because its room was not
+      // counted and acks owed from before could fill its queue.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sd_armed_q <= 1'b0;
+        end else if (!sd_en) begin
+          sd_armed_q <= 1'b0;
+        end else if (sd_arm) begin
+          sd_armed_q <= 1'b1;
+        end
+      end
 
       // Count queued INVALs; a disabled client drops them
       always @(posedge clk or negedge rst_n) begin
@@ -109,7 +127,7 @@ module alb_sd_queue (
         end else if (!sd_en) begin
           sd_queued_q <= {SD_CNT_W{1'b0}};
         end else begin
-          sd_queued_q <= sd_queued_q + {{(SD_CNT_W - 1) {1'b0}}, sd_push} -
+          sd_queued_q <= sd_queued_q + {{(SD_CNT_W - 1) {1'b0}}, sd_take} -
               {{(SD_CNT_W - 1) {1'b0}}, sd_load};
         end
       end
@@ -129,11 +147,11 @@ module alb_sd_queue (
         end
       end
 
-      // Count shootdowns awaiting their ack
+      // Count acks owed for handed-over shootdowns
+      // The count survives a disable, so the first acks after the client is enabled again
+      // pay for the old shootdowns and never for a new one.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sd_wait_q <= {SD_CNT_W{1'b0}};
-        end else if (!sd_en) begin
           sd_wait_q <= {SD_CNT_W{1'b0}};
         end else begin
           sd_wait_q <= sd_wait_q + {{(SD_CNT_W - 1) {1'b0}}, sd_hs} -

@@ -39,6 +39,7 @@ module alb_cmdq_chk #(
     input logic [WALK_W-1:0] ax_cq_amo_done_walk,
     input logic cq_inv_valid,
     input logic wc_busy,
+    input logic cq_sd_arm,
     input logic cq_sd_push,
     input logic cq_sd_room,
     input logic cq_sd_idle,
@@ -55,9 +56,12 @@ module alb_cmdq_chk #(
     input logic [NCLI-1:0] cl_sd_ack
 );
 
-  // Model each client's queued and unacked shootdowns from the ports
+  // Model each client's queued shootdowns and owed acks from the ports
+  // A client owes an ack for every shootdown whose handshake completed, whatever CLIENT_EN
+  // does later. Disabling it drops only the shootdowns not yet on its port.
   int chk_queued[NCLI];
-  int chk_wait[NCLI];
+  int chk_owed[NCLI];
+  logic [NCLI-1:0] chk_armed;
   logic [NCLI-1:0] chk_hs;
   logic [NCLI-1:0] chk_idle;
   logic [NCLI-1:0] chk_room;
@@ -69,28 +73,44 @@ module alb_cmdq_chk #(
 
   assign chk_hs = cl_sd_valid & cl_sd_ready;
 
+  // Remember a shootdown held on its port, and the enables, from the cycle before
+  logic [NCLI-1:0] chk_held_q;
+  logic [NCLI-1:0] chk_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_held_q <= '0;
+      chk_en_q   <= '0;
+    end else begin
+      chk_held_q <= cl_sd_valid & ~cl_sd_ready;
+      chk_en_q   <= rg_cq_client_en;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NCLI; c++) begin
-      chk_idle[c] = !rg_cq_client_en[c] || (chk_queued[c] == 0 && chk_wait[c] == 0);
-      chk_room[c] = !rg_cq_client_en[c] || (chk_queued[c] + chk_wait[c] < SD_Q_N);
+      chk_idle[c] = !rg_cq_client_en[c] || (chk_queued[c] == 0 && chk_owed[c] == 0);
+      chk_room[c] = !rg_cq_client_en[c] || (chk_queued[c] + chk_owed[c] < SD_Q_N);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chk_armed <= '0;
       for (int c = 0; c < NCLI; c++) begin
         chk_queued[c] <= 0;
-        chk_wait[c]   <= 0;
+        chk_owed[c]   <= 0;
       end
     end else begin
       for (int c = 0; c < NCLI; c++) begin
         if (!rg_cq_client_en[c]) begin
+          chk_armed[c]  <= 1'b0;
           chk_queued[c] <= (cl_sd_valid[c] && !cl_sd_ready[c]) ? 1 : 0;
-          chk_wait[c]   <= 0;
         end else begin
-          chk_queued[c] <= chk_queued[c] + int'(cq_sd_push) - int'(chk_hs[c]);
-          chk_wait[c]   <= chk_wait[c] + int'(chk_hs[c]) - int'(cl_sd_ack[c] && chk_wait[c] > 0);
+          if (cq_sd_arm) chk_armed[c] <= 1'b1;
+          chk_queued[c] <= chk_queued[c] + int'(cq_sd_push && chk_armed[c]) - int'(chk_hs[c]);
         end
+        chk_owed[c] <= chk_owed[c] + int'(chk_hs[c]) - int'(cl_sd_ack[c] && chk_owed[c] > 0);
       end
     end
   end
@@ -147,14 +167,23 @@ module alb_cmdq_chk #(
         cl_sd_va[c*VA_W+:VA_W]
     )));
 
-    // At most four shootdowns queued or awaiting an ack
+    // At most four shootdowns queued or awaiting an ack, also across a disable
     a_sd_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rg_cq_client_en[c] |-> (chk_queued[c] + chk_wait[c] <= SD_Q_N));
+    assert property (@(posedge clk) disable iff (!rst_n) (chk_queued[c] + chk_owed[c] <= SD_Q_N));
 
     // A shootdown is sent only for a queued INVAL
     a_sd_queued :
     assert property (@(posedge clk) disable iff (!rst_n) cl_sd_valid[c] |-> chk_queued[c] > 0);
+
+    // Present a new shootdown only to a client enabled in the cycle before
+    a_sd_new_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cl_sd_valid[c] && !chk_held_q[c]) |-> chk_en_q[c]);
+
+    // Complete no SYNC while an enabled client owes an ack, also one from before a disable
+    a_sync_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cq_sync_ready && rg_cq_client_en[c]) |-> chk_owed[c] == 0);
   end
 
   // Broadcast an INVAL for one cycle; the walk cache reports its cascade from the next

@@ -1313,8 +1313,7 @@
       wait_cycles(50);
       if (cl_sd_valid[5]) tb_fail("shootdown valid to disabled client 5, which had taken every one");
 
-      // Clear what the disabled clients owe before they are enabled again, because the block cannot
-      // tell a late ack from the ack of a new shootdown
+      // Let the disabled clients ack what they owe before they are enabled again
       u_cli.sd_block[3] = 0;
       u_cli.sd_delay_min[5] = 0;
       u_cli.sd_delay_max[5] = 8;
@@ -1338,6 +1337,91 @@
       cmd_wait("SYNC with every client enabled again");
       if (mon_sd_hs[3] != start + 1) tb_fail("client 3 did not take the shootdown after it was enabled again");
     end
+  endtask
+
+  // Acks owed from before a disable, sent late after the client is enabled again, pay for the
+  // old shootdowns, so a SYNC waits for the ack of the new one
+  task automatic t_client_en_late_acks();
+    int unsigned k;
+    int unsigned seen;
+    int unsigned acked;
+    int unsigned writes;
+    longint unsigned va;
+    longint unsigned new_ack;
+    cmd_bring_up(knob("LAT", 20), 4);
+    k = knob("CLIENT", 5);
+    cctx[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 0, 0);
+    va = slot_va(1, 4);
+    map_page(cctx[0], va, ALB_SIZE_4K, 64'h5_1234, PTE_V | PTE_RWX | PTE_AD);
+
+    // Two shootdowns taken and not acked
+    u_cli.sd_delay_min[k] = 1000000;
+    u_cli.sd_delay_max[k] = 1000000;
+    seen = u_cli.sd_seen[k];
+    acked = u_cli.sd_acked[k];
+    for (int n = 0; n < 2; n++) cmd_inval(ALB_SCOPE_ASID, 0, cctx[0].asid, 0, 0);
+    cmd_publish();
+    cmd_wait("two INVALs");
+    while (u_cli.sd_seen[k] != seen + 2) @(posedge clk);
+
+    // A third held on the port and a fourth queued behind it
+    u_cli.sd_block[k] = 1;
+    wait_cycles(2);
+    for (int n = 0; n < 2; n++) cmd_inval(ALB_SCOPE_ASID, 0, cctx[0].asid, 0, 0);
+    cmd_publish();
+    cmd_wait("INVALs held at the client");
+    while (!cl_sd_valid[k]) @(posedge clk);
+
+    // Disabled: the shootdown on the port stays valid and the SYNC no longer waits for the client
+    client_en_write(16'hFFFF & ~(16'h1 << k));
+    cmd_sync(1, 0);
+    cmd_publish();
+    cmd_wait($sformatf("SYNC with client %0d disabled", k), 3000);
+    if (!cl_sd_valid[k]) tb_fail($sformatf("shootdown on the port of client %0d withdrawn by the disable", k));
+
+    // The client takes the shootdown on its port, and the queued one was dropped
+    u_cli.sd_block[k] = 0;
+    while (u_cli.sd_seen[k] != seen + 3) @(posedge clk);
+    wait_cycles(200);
+    if (u_cli.sd_seen[k] != seen + 3 || cl_sd_valid[k])
+      tb_fail($sformatf("disabled client %0d took %0d shootdowns, expected 3", k, u_cli.sd_seen[k] - seen));
+
+    // A translation that the new INVAL covers, received after every old shootdown
+    send_expect(k, 0, va, ALB_ACC_READ, 0, 64'h5_1234);
+    wait_idle("translation held by the client");
+
+    // Enabled again: the client owes three acks from before, and the SYNC must wait for a fourth
+    client_en_write(16'hFFFF);
+    sd_track_mask = '1;
+    for (int i = 0; i < ALB_NCLI; i++) ack_base[i] = mon_sd_acks[i];
+    ack_base[k] += 3;
+    invals_put = 0;
+    foreach (cmds[n]) cmds[n].invals_ahead = 0;
+    writes = mon_sync_w_count;
+    cmd_inval(ALB_SCOPE_ASID, 0, cctx[0].asid, 0, 0);
+    cmd_sync(1, 1);
+    cmd_publish();
+    while (u_cli.sd_seen[k] != seen + 4) @(posedge clk);
+
+    // The three old acks, late
+    for (int n = 0; n < 3; n++) u_cli.sd_q[k][n].due = cycle_now;
+    while (u_cli.sd_acked[k] != acked + 3) @(posedge clk);
+    wait_cycles(400);
+    cmd_poll();
+    if (ring_head_seen == ring_tail_pub || mon_sync_w_count != writes)
+      tb_fail($sformatf("SYNC completed on the late acks of client %0d, before the ack of the new shootdown", k));
+
+    // The ack of the new shootdown completes the SYNC
+    u_cli.sd_q[k][0].due = cycle_now;
+    while (u_cli.sd_acked[k] != acked + 4) @(posedge clk);
+    new_ack = cycle_now;
+    cmd_wait("SYNC after the new ack");
+    if (mon_sync_w_count != writes + 1 || mon_sync_w_cycle <= new_ack)
+      tb_fail($sformatf("SYNC completion write at %0d, the new ack at %0d", mon_sync_w_cycle, new_ack));
+    $display("client_en_late_acks: new ack at %0d, completion write at %0d", new_ack, mon_sync_w_cycle);
+    u_cli.sd_delay_min[k] = 0;
+    u_cli.sd_delay_max[k] = 8;
+    wait_idle("client_en_late_acks");
   endtask
 
   // Reset of the block with commands, shootdowns and a completion write in flight
@@ -1997,6 +2081,15 @@
     if (test_name == "client_en_clear") begin
       test_found = 1'b1;
       t_client_en_clear();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_client_en_late_acks
+    wait (test_go);
+    if (test_name == "client_en_late_acks") begin
+      test_found = 1'b1;
+      t_client_en_late_acks();
       test_done = 1'b1;
     end
   end

@@ -393,7 +393,10 @@ module tb_cmdq;
 
   sd_t cl_exp[NCLI][$];
   int cl_ack_due[NCLI][$];
-  bit cl_stale[NCLI];
+  int cl_ack_allow[NCLI];
+  int cl_ack_burst[NCLI];
+  bit cl_ready_hold[NCLI];
+  bit cl_armed[NCLI];
   int cl_sd_count[NCLI];
   int last_ack_cycle = 0;
 
@@ -414,12 +417,15 @@ module tb_cmdq;
     return 1'b1;
   endfunction
 
+  initial begin
+    for (int c = 0; c < NCLI; c++) cl_ack_allow[c] = -1;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NCLI; c++) begin
         cl_exp[c].delete();
         cl_ack_due[c].delete();
-        cl_stale[c] = 1'b0;
       end
       cl_sd_ready <= '0;
       cl_sd_ack   <= '0;
@@ -435,33 +441,34 @@ module tb_cmdq;
         got.va = cl_sd_va[c*ALB_VA_W+:ALB_VA_W];
         if (cl_sd_ack[c]) last_ack_cycle = cycle;
 
-        // A disabled client forgets its shootdowns; one on the port stays there
+        // A disabled client loses the shootdowns not yet on its port, and still owes its acks
         if (!rg_cq_client_en[c]) begin
-          if (cl_sd_valid[c]) cl_stale[c] = 1'b1;
-          cl_exp[c].delete();
-          cl_ack_due[c].delete();
+          if (cl_sd_valid[c] && cl_exp[c].size() > 0) begin
+            while (cl_exp[c].size() > 1) void'(cl_exp[c].pop_back());
+          end else begin
+            cl_exp[c].delete();
+          end
         end
 
         // Take a shootdown
         if (cl_sd_valid[c] && cl_sd_ready[c]) begin
-          if (cl_stale[c]) begin
-            cl_stale[c] = 1'b0;
-          end else begin
-            check(rg_cq_client_en[c], $sformatf("client %0d: shootdown only while enabled", c));
-            check(cl_exp[c].size() > 0, $sformatf("client %0d: shootdown expected", c));
-            if (cl_exp[c].size() > 0) begin
-              check(got == cl_exp[c][0], $sformatf("client %0d: shootdown fields", c));
-              void'(cl_exp[c].pop_front());
-            end
+          check(cl_exp[c].size() > 0, $sformatf("client %0d: shootdown expected", c));
+          if (cl_exp[c].size() > 0) begin
+            check(got == cl_exp[c][0], $sformatf("client %0d: shootdown fields", c));
+            void'(cl_exp[c].pop_front());
           end
-          if (rg_cq_client_en[c]) cl_ack_due[c].push_back(cycle + $urandom_range(1, ack_lat_max));
+          cl_ack_due[c].push_back(cycle + $urandom_range(1, ack_lat_max));
           cl_sd_count[c]++;
         end
 
         // Ack in order, now and then with none outstanding
-        if (cl_ack_due[c].size() > 0 && cl_ack_due[c][0] <= cycle) begin
+        if (cl_ack_burst[c] > 0) begin
+          ack_next[c] = 1'b1;
+          cl_ack_burst[c]--;
+        end else if (cl_ack_due[c].size() > 0 && cl_ack_due[c][0] <= cycle && cl_ack_allow[c] != 0) begin
           ack_next[c] = 1'b1;
           void'(cl_ack_due[c].pop_front());
+          if (cl_ack_allow[c] > 0) cl_ack_allow[c]--;
         end else if (cl_ack_due[c].size() == 0 && $urandom_range(0, 999) < 10 * spurious_pct) begin
           ack_next[c] = 1'b1;
         end
@@ -469,12 +476,11 @@ module tb_cmdq;
       cl_sd_ack <= ack_next;
       for (int c = 0; c < NCLI; c++) begin
         if (cl_sd_valid[c] && cl_sd_ready[c]) cl_sd_ready[c] <= 1'b0;
-        else cl_sd_ready[c] <= ($urandom_range(0, 99) < sd_ready_pct);
+        else cl_sd_ready[c] <= ($urandom_range(0, 99) < sd_ready_pct) && !cl_ready_hold[c];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Scoreboard of the commands in ring order
 
   localparam int K_INVAL = 0;
@@ -573,14 +579,20 @@ module tb_cmdq;
         inv_seen = 1'b1;
       end
 
-      // Queue the shootdowns for the enabled clients
+      // Queue the shootdowns for the clients enabled from the room check to the push
+      // A client enabled while an INVAL is applied may miss it, so the test follows the
+      // room check of the design.
       if (u_dut.cq_sd_push) begin
         check(inv_seen && !cq_inv_valid && !wc_busy,
               "shootdowns queued after the INVAL is applied");
         for (int c = 0; c < NCLI; c++) begin
-          if (rg_cq_client_en[c] && have) cl_exp[c].push_back(sd_of_cmd(e.cmd));
+          if (rg_cq_client_en[c] && cl_armed[c] && have) cl_exp[c].push_back(sd_of_cmd(e.cmd));
         end
         inv_pushed = 1'b1;
+      end
+      for (int c = 0; c < NCLI; c++) begin
+        if (!rg_cq_client_en[c]) cl_armed[c] = 1'b0;
+        else if (u_dut.cq_sd_arm) cl_armed[c] = 1'b1;
       end
 
       // The completion write of the SYNC at the head
@@ -839,6 +851,124 @@ module tb_cmdq;
     apb_read(ALB_REG_CMDQ_HEAD, head);
   endtask
 
+  // Disable a client that owes acks, enable it again, and ack the old shootdowns late
+  // The client owes an ack for every shootdown it took, so its first three acks after it is
+  // enabled again pay for the old ones, and the SYNC waits for the fourth.
+  task automatic reenable_late_acks(input int k);
+    bit flag;
+    int taken;
+    setup_ring(64'h200_0000, 4);
+    apb_write(ALB_REG_CLIENT_EN, 32'hFFFF);
+    spurious_pct = 0;
+
+    // Two shootdowns taken and not acked, after the acks of the earlier traffic
+    while (cl_exp[k].size() != 0 || cl_ack_due[k].size() != 0) @(posedge clk);
+    flag = 1'b0;
+    cl_ack_allow[k] = 0;
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_inval($urandom_range(0, 4)));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    fork
+      begin
+        while (cl_ack_due[k].size() != 2) @(posedge clk);
+        flag = 1'b1;
+      end
+      wait_cycles(2000);
+    join_any
+    disable fork;
+    check(flag, $sformatf("client %0d takes two shootdowns", k));
+
+    // A third held on the port and a fourth queued behind it
+    cl_ready_hold[k] = 1'b1;
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_inval($urandom_range(0, 4)));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    while (exp_q.size() > 0 || !cl_sd_valid[k]) @(posedge clk);
+    $display("cmdq: client %0d holds a shootdown on its port with %0d acks owed", k,
+             cl_ack_due[k].size());
+    check(cl_exp[k].size() == 2, $sformatf(
+          "client %0d has one shootdown on its port and one queued", k));
+
+    // Disabled: the SYNC stops waiting, and only the one on the port stays
+    apb_write(ALB_REG_CLIENT_EN, 32'hFFFF & ~(32'h1 << k));
+    put_cmd(make_sync(1'b1, 1'b0));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    flag = 1'b0;
+    fork
+      begin
+        while (exp_q.size() > 0) @(posedge clk);
+        flag = 1'b1;
+      end
+      wait_cycles(2000);
+    join_any
+    disable fork;
+    check(flag, $sformatf("SYNC completes without disabled client %0d", k));
+    check(cl_sd_valid[k], $sformatf("shootdown stays on the port of disabled client %0d", k));
+    taken = cl_sd_count[k];
+    cl_ready_hold[k] = 1'b0;
+    while (cl_sd_count[k] == taken) @(posedge clk);
+    wait_cycles(50);
+    check(cl_sd_count[k] == taken + 1 && !cl_sd_valid[k], $sformatf(
+          "disabled client %0d takes only the shootdown on its port", k));
+    check(cl_ack_due[k].size() == 3, $sformatf("client %0d owes three acks", k));
+
+    // Enabled again: a new INVAL and SYNC, and the three old acks come late
+    apb_write(ALB_REG_CLIENT_EN, 32'hFFFF);
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_sync(1'b1, 1'b1));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    $display("cmdq: client %0d enabled again with %0d acks owed", k, cl_ack_due[k].size());
+    while (cl_ack_due[k].size() != 4) @(posedge clk);
+    wait_cycles(20);
+    cl_ack_allow[k] = 3;
+    while (cl_ack_allow[k] != 0) @(posedge clk);
+    wait_cycles(200);
+    check(exp_q.size() == 1 && exp_q[0].kind == K_SYNC && !wr_taken && !irq_seen, $sformatf(
+          "SYNC waits for the ack of the new shootdown of client %0d", k));
+    cl_ack_allow[k] = -1;
+    flag = 1'b0;
+    fork
+      begin
+        while (exp_q.size() > 0) @(posedge clk);
+        flag = 1'b1;
+      end
+      wait_cycles(2000);
+    join_any
+    disable fork;
+    check(flag, $sformatf("SYNC completes after the new ack of client %0d", k));
+    if (irq_cmd) apb_write(ALB_REG_IRQ_STATUS, 32'h1);
+    $display("cmdq: client %0d disabled with three shootdowns owed and enabled again", k);
+
+    // A client that lost count while disabled clears what it owes with four acks
+    cl_ack_allow[k] = 0;
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_inval($urandom_range(0, 4)));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    while (exp_q.size() > 0 || cl_exp[k].size() > 0) @(posedge clk);
+    apb_write(ALB_REG_CLIENT_EN, 32'hFFFF & ~(32'h1 << k));
+    cl_ack_due[k].delete();
+    cl_ack_allow[k] = -1;
+    cl_ack_burst[k] = ALB_SD_Q_N;
+    while (cl_ack_burst[k] > 0) @(posedge clk);
+    wait_cycles(5);
+    apb_write(ALB_REG_CLIENT_EN, 32'hFFFF);
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_sync(1'b1, 1'b0));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    flag = 1'b0;
+    fork
+      begin
+        while (exp_q.size() > 0) @(posedge clk);
+        flag = 1'b1;
+      end
+      wait_cycles(2000);
+    join_any
+    disable fork;
+    check(flag, $sformatf("SYNC completes after client %0d cleared what it owed", k));
+    spurious_pct = 2;
+    $display("cmdq: client %0d cleared its owed acks with %0d acks while disabled", k, ALB_SD_Q_N);
+  endtask
+
   int seed;
 
   initial begin
@@ -930,6 +1060,9 @@ module tb_cmdq;
     run_traffic(150, 0, 0);
     amo_pct = 0;
     $display("cmdq: traffic after reset done");
+
+    // Late acks across a disable
+    reenable_late_acks($urandom_range(0, NCLI - 1));
 
     // SYNC latency with a 100-cycle memory and every ready high
     rd_ready_pct = 100;
