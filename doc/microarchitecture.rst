@@ -124,8 +124,11 @@ accepted, with one of four statuses:
      - Look up again later (no fetch slot, or a race with a fill or an
        invalidation).
 
-A fill notice with ``fault`` clear sends every parked entry of that context
-back to dispatch. With ``fault`` set they are answered with a context fault.
+A fill notice with ``fault`` clear carries the installed bundle
+(``cc_pb_fill_ctx``). The lowest parked entry of that context goes with it
+straight into the context buffer, and every other parked entry of that
+context goes back to dispatch and is looked up again. With ``fault`` set they
+are all answered with a context fault.
 
 Pending buffer to walk engine
 -----------------------------
@@ -254,6 +257,21 @@ while ``CTRL.EN`` is clear, an answer at once for a context with both stages
 bare, a context fault for a hashed first stage over a second stage (not built
 in this release), a join when the context ID and page match one of the 16 walk
 copies, or a new walk in the lowest free walk context.
+
+A fill notice puts the lowest parked entry of its context into the context
+buffer in the notice cycle, behind a HIT answered in the same cycle, so its
+walk can start in the next cycle. The walk engine looks up the walk cache in
+the cycle of the start, so the context fill, the notice and the lookup are in
+three consecutive cycles. The bypass is taken only while the buffer count
+plus the lookups in flight is at most 2, which keeps free the slots held for
+those lookups and for one about to issue. In a cycle that allows the bypass,
+the other parked entries of the context go back to dispatch through the
+return picker one cycle later than they would otherwise. The bypass is
+dropped, and the entry returns to dispatch, when an INVAL or a snoop of the
+context's line comes in the notice cycle, because the cache drops the
+installed entry from that cycle on and a walk must not start with it. From
+the next cycle on the entry sits in the buffer, where every INVAL and
+matching snoop flushes it like any other.
 
 A result updates every entry attached to its walk in the cycle it arrives.
 The per-request check runs there, and the outcome is stored in the entry. In
@@ -467,7 +485,9 @@ are compared. In the third the answer leaves from registers with the bundle
 from the RAM output. An allocated fetch slot raises its read in the same
 cycle as the answer. Beats 0 and 1 are captured in the slot, the entry is
 checked on the last beat and installed in that cycle, and the fill notice
-leaves one cycle later. Every cycle the snoop line is compared with all 64
+leaves one cycle later. The notice takes its bundle from the beats captured
+in the slot, which is idle in the notice cycle and cannot receive new beats
+yet, so the bundle needs no register of its own. Every cycle the snoop line is compared with all 64
 entry lines and the 4 slot lines. An invalidation presented in one cycle
 affects every answer from the next cycle on.
 

@@ -30,7 +30,9 @@ Unit tests
        flag, reset in mid-traffic with a request in the first cycle after
        reset
    * - ``pending``
-     - Both latency budgets, context miss and fill, joins (a walk started
+     - Both latency budgets, a walk start in the cycle after the fill
+       notice, context miss and fill, a snoop or INVAL in the cycle of a fill
+       notice that carries a stale bundle, joins (a walk started
        one cycle before, a join refused at leaf close), REDO, per-request
        checks over every permission pattern, zero response credits, INVAL
        turn-back of done entries (VA inside a 2 MiB span but outside the
@@ -38,7 +40,8 @@ Unit tests
        bare/bare, random traffic with one response per request, the fault
        record of every fault response
    * - ``ctx_cache``
-     - Hit, miss, parked requests released by one fill, four fetches and
+     - Hit, miss, parked requests released by one fill, the bundle of every
+       fill notice, four fetches and
        RETRY, context ID beyond the table, invalid and misconfigured
        entries, AXI error, invalidation by context, all and snoop line
        (poisoned fetch), replacement under random traffic

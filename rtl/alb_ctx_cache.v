@@ -14,6 +14,7 @@ module alb_ctx_cache (
     cc_pb_fill_valid,
     cc_pb_fill_ctxid,
     cc_pb_fill_fault,
+    cc_pb_fill_ctx,
     rg_cc_base,
     rg_cc_num,
     cc_ax_rd_valid,
@@ -77,10 +78,11 @@ module alb_ctx_cache (
   output wire [CC_ST_W-1:0] cc_pb_lk_rsp_status;
   output wire [ALB_CTXB_W-1:0] cc_pb_lk_rsp_ctx;
 
-  // Fill notice
+  // Fill notice, with the installed bundle
   output wire cc_pb_fill_valid;
   output wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   output wire cc_pb_fill_fault;
+  output wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Context table registers
   // Bits below the line offset are zero in the base register.
@@ -145,6 +147,7 @@ module alb_ctx_cache (
   reg cc_fill_valid_q;
   reg [ALB_CTXID_W-1:0] cc_fill_ctxid_q;
   reg cc_fill_fault_q;
+  reg [CC_SLOT_W-1:0] cc_fill_slot_q;
 
   // Combinational lookup signals
   reg [ALB_CC_N-1:0] cc_hit_vec_s1;
@@ -469,11 +472,13 @@ module alb_ctx_cache (
       cc_fill_valid_q <= 1'b0;
       cc_fill_ctxid_q <= {ALB_CTXID_W{1'b0}};
       cc_fill_fault_q <= 1'b0;
+      cc_fill_slot_q  <= {CC_SLOT_W{1'b0}};
     end else begin
       cc_fill_valid_q <= cc_r_finish;
       if (cc_r_finish) begin
         cc_fill_ctxid_q <= cc_slot_ctxid[cc_r_slot];
         cc_fill_fault_q <= cc_r_fault;
+        cc_fill_slot_q  <= cc_r_slot;
       end
     end
   end
@@ -481,6 +486,11 @@ module alb_ctx_cache (
   assign cc_pb_fill_valid = cc_fill_valid_q;
   assign cc_pb_fill_ctxid = cc_fill_ctxid_q;
   assign cc_pb_fill_fault = cc_fill_fault_q;
+
+  // Pass the bundle from the slot that filled
+  // The slot is idle in the notice cycle, so its captured beats still hold the entry that
+  // was installed, and no register copy of the bundle is needed.
+  assign cc_pb_fill_ctx   = {cc_slot_beat1[cc_fill_slot_q], cc_slot_beat0[cc_fill_slot_q]};
 
   // Choose the victim, an invalid entry first
   always @(*) begin

@@ -23,6 +23,7 @@ module alb_pending (
     cc_pb_fill_valid,
     cc_pb_fill_ctxid,
     cc_pb_fill_fault,
+    cc_pb_fill_ctx,
     we_pb_free,
     pb_we_start_valid,
     pb_we_start_walk,
@@ -112,6 +113,7 @@ module alb_pending (
   // Context buffer between lookup and walk start
   localparam PB_SK_N = 4;
   localparam PB_SK_W = 2;
+  localparam PB_SK_FILL_ROOM = PB_SK_N - 2;
 
   // Bits of VA above the physical address in a bare context
   localparam PB_BARE_HI_W = ALB_VA_W - ALB_PA_W;
@@ -155,6 +157,7 @@ module alb_pending (
   input wire cc_pb_fill_valid;
   input wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   input wire cc_pb_fill_fault;
+  input wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Walk start and join
   input wire [ALB_WALK_N-1:0] we_pb_free;
@@ -297,6 +300,13 @@ module alb_pending (
   wire lk_fault;
   wire lk_fill_same;
 
+  // Fill bypass of the lookup
+  wire [ALB_PEND_N-1:0] fl_match;
+  reg [ALB_PEND_W-1:0] fl_entry;
+  wire fl_try;
+  wire fl_kill;
+  wire fl_insert;
+
   // Context buffer
   reg [ALB_PEND_W-1:0] sk_entry_q[0:PB_SK_N-1];
   reg [ALB_CTXID_W-1:0] sk_ctxid_q[0:PB_SK_N-1];
@@ -306,6 +316,8 @@ module alb_pending (
   reg [PB_SK_W-1:0] sk_wr_q;
   reg [PB_SK_W-1:0] sk_rd_q;
   reg [PB_SK_W:0] sk_count_q;
+  wire [PB_SK_W-1:0] sk_fill_slot;
+  wire [1:0] sk_push;
 
   // Dispatch decision
   wire c_valid;
@@ -525,7 +537,31 @@ module alb_pending (
   assign lk_fault = lk_answer && (cc_pb_lk_rsp_status == PB_LK_FAULT);
   assign lk_fill_same = cc_pb_fill_valid && (cc_pb_fill_ctxid == lk2_ctxid_q);
 
+  // Pass one parked entry of a fill straight to the context buffer
+  // The fill notice carries the bundle, so the lowest parked entry of that context skips the
+  // second lookup. It goes only into room that no lookup in flight or about to issue has
+  // counted on, behind a hit answered in the same cycle. A snoop of the context line in the
+  // notice cycle kills the bypass, because the cache drops the installed entry in that cycle
+  // and the bundle is stale. An INVAL kills it through the flush.
+  always @(*) begin
+    fl_entry = {ALB_PEND_W{1'b0}};
+    for (i = ALB_PEND_N - 1; i >= 0; i = i - 1) begin
+      if (fl_match[i]) begin
+        fl_entry = i[ALB_PEND_W-1:0];
+      end
+    end
+  end
+
+  assign fl_try = cc_pb_fill_valid && !cc_pb_fill_fault &&
+      (({1'b0, sk_count_q} + {{(PB_SK_W + 1) {1'b0}}, lk1_valid_q} +
+        {{(PB_SK_W + 1) {1'b0}}, lk2_valid_q}) <= PB_SK_FILL_ROOM[PB_SK_W+1:0]);
+  assign fl_kill = sn_pb_inv_valid && (sn_pb_inv_ctxid == cc_pb_fill_ctxid);
+  assign fl_insert = fl_try && (fl_match != {ALB_PEND_N{1'b0}}) && !ctx_flush && !fl_kill;
+
   // Context buffer, flushed by an INVAL
+
+  assign sk_push = {1'b0, lk_hit} + {1'b0, fl_insert};
+  assign sk_fill_slot = sk_wr_q + {{(PB_SK_W - 1) {1'b0}}, lk_hit};
 
   always @(posedge clk) begin
     if (lk_hit) begin
@@ -534,6 +570,13 @@ module alb_pending (
       sk_vpn_q[sk_wr_q]   <= lk2_vpn_q;
       sk_acc_q[sk_wr_q]   <= lk2_acc_q;
       sk_ctx_q[sk_wr_q]   <= cc_pb_lk_rsp_ctx;
+    end
+    if (fl_insert) begin
+      sk_entry_q[sk_fill_slot] <= fl_entry;
+      sk_ctxid_q[sk_fill_slot] <= cc_pb_fill_ctxid;
+      sk_vpn_q[sk_fill_slot]   <= pb_vpn_q[fl_entry];
+      sk_acc_q[sk_fill_slot]   <= pb_acc_q[fl_entry];
+      sk_ctx_q[sk_fill_slot]   <= cc_pb_fill_ctx;
     end
   end
 
@@ -547,9 +590,9 @@ module alb_pending (
       sk_rd_q <= {PB_SK_W{1'b0}};
       sk_count_q <= {(PB_SK_W + 1) {1'b0}};
     end else begin
-      sk_wr_q <= sk_wr_q + {{(PB_SK_W - 1) {1'b0}}, lk_hit};
+      sk_wr_q <= sk_wr_q + sk_push;
       sk_rd_q <= sk_rd_q + {{(PB_SK_W - 1) {1'b0}}, c_pop};
-      sk_count_q <= sk_count_q + {{PB_SK_W{1'b0}}, lk_hit} - {{PB_SK_W{1'b0}}, c_pop};
+      sk_count_q <= sk_count_q + {{(PB_SK_W - 1) {1'b0}}, sk_push} - {{PB_SK_W{1'b0}}, c_pop};
     end
   end
 
@@ -715,9 +758,10 @@ module alb_pending (
 
       assign st = pb_state_q[e];
       assign pb_is_free[e] = st == PB_ST_FREE;
-      // Send released entries straight to the queue
+      // Send released entries straight to the queue, unless a fill may bypass the lookup
       assign rt_req[e] = (st == PB_ST_RETURN)
-          || ((st == PB_ST_PARKED) && parked_fill && !cc_pb_fill_fault);
+          || ((st == PB_ST_PARKED) && parked_fill && !cc_pb_fill_fault && !fl_try);
+      assign fl_match[e] = (st == PB_ST_PARKED) && parked_fill;
       assign rp_ready[e] = st == PB_ST_DONE;
 
       assign alloc_here = in_pb_valid && (pb_alloc_entry == e);
@@ -803,6 +847,8 @@ module alb_pending (
           PB_ST_PARKED: begin
             if (parked_fill && cc_pb_fill_fault) begin
               st_d = PB_ST_DONE;
+            end else if (parked_fill && fl_insert && (fl_entry == e)) begin
+              st_d = PB_ST_CTXQ;
             end else if (parked_fill) begin
               st_d = (dq_push_return && (rt_entry == e)) ? PB_ST_QUEUED : PB_ST_RETURN;
             end

@@ -223,6 +223,7 @@ module alb_top (
   wire [ALB_PA_W-1:0] cc_ax_rd_addr;
   wire [ALB_RD_TAG_W-1:0] cc_ax_rd_tag;
   wire cc_ax_rd_valid;
+  wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
   wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   wire cc_pb_fill_fault;
   wire cc_pb_fill_valid;
@@ -518,6 +519,7 @@ module alb_top (
       .cc_pb_fill_valid(cc_pb_fill_valid),
       .cc_pb_fill_ctxid(cc_pb_fill_ctxid),
       .cc_pb_fill_fault(cc_pb_fill_fault),
+      .cc_pb_fill_ctx(cc_pb_fill_ctx),
       .we_pb_free(we_pb_free),
       .pb_we_start_valid(pb_we_start_valid),
       .pb_we_start_walk(pb_we_start_walk),
@@ -621,6 +623,7 @@ module alb_top (
       .cc_pb_fill_valid(cc_pb_fill_valid),
       .cc_pb_fill_ctxid(cc_pb_fill_ctxid),
       .cc_pb_fill_fault(cc_pb_fill_fault),
+      .cc_pb_fill_ctx(cc_pb_fill_ctx),
       .rg_cc_base(rg_cc_base),
       .rg_cc_num(rg_cc_num),
       .cc_ax_rd_valid(cc_ax_rd_valid),

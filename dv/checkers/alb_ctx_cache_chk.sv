@@ -7,6 +7,7 @@ module alb_ctx_cache_chk #(
     parameter int PEND_W = 6,
     parameter int PA_W = 56,
     parameter int RD_TAG_W = 5,
+    parameter int CTXB_W = 199,
     parameter int MISS_BOUND = 20000
 ) (
     input logic clk,
@@ -20,6 +21,10 @@ module alb_ctx_cache_chk #(
     input logic [1:0] cc_pb_lk_rsp_status,
     input logic cc_pb_fill_valid,
     input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
+    input logic cc_pb_fill_fault,
+    input logic [CTXB_W-1:0] cc_pb_fill_ctx,
+    input logic cc_install,
+    input logic [CTXB_W-1:0] cc_install_data,
     input logic cc_ax_rd_valid,
     input logic ax_cc_rd_ready,
     input logic [PA_W-1:0] cc_ax_rd_addr,
@@ -172,6 +177,13 @@ module alb_ctx_cache_chk #(
   a_miss_has_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_status == ST_MISS)) |-> miss_slot);
+
+  // The notice of an install carries the installed bundle
+  a_fill_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cc_install |=> (cc_pb_fill_valid && !cc_pb_fill_fault && (cc_pb_fill_ctx == $past(
+      cc_install_data
+  ))));
 
   a_stable_addr :
   assert property (@(posedge clk) disable iff (!rst_n)

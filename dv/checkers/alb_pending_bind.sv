@@ -24,6 +24,7 @@ bind alb_pending alb_pending_chk u_chk (
     .lk2_state         (pb_state_q[lk2_entry_q]),
     .c_valid           (c_valid),
     .c_state           (pb_state_q[c_entry]),
+    .state             (pb_state_q),
     .rp_pick_valid     (rp_pick_valid),
     .rp_pick_entry     (rp_pick_entry),
     .rp_credit_count   (rp_credit_count),

@@ -36,6 +36,7 @@ module alb_pending_chk #(
     input logic [2:0] lk2_state,
     input logic c_valid,
     input logic [2:0] c_state,
+    input logic [2:0] state[PEND_N],
     input logic rp_pick_valid,
     input logic [PEND_W-1:0] rp_pick_entry,
     input logic [NCLI*CRED_W-1:0] rp_credit_count,
@@ -123,6 +124,16 @@ module alb_pending_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lk2_valid |-> lk2_state == ST_LOOKUP);
   a_c_live :
   assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_state == ST_CTXQ);
+
+  // Every entry waiting for dispatch holds a slot of the context buffer, also one passed by a fill
+  logic [PEND_N-1:0] chk_ctxq;
+
+  always_comb begin
+    for (int e = 0; e < PEND_N; e++) chk_ctxq[e] = state[e] == ST_CTXQ;
+  end
+
+  a_ctxq_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_ctxq) == int'(sk_count));
 
   // A walk starts only in a free context, never twice in a row
   a_start_free :

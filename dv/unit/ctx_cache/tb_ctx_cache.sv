@@ -48,6 +48,7 @@ module tb_ctx_cache;
   logic cc_pb_fill_valid;
   logic [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   logic cc_pb_fill_fault;
+  logic [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
   logic [ALB_PA_W-1:0] rg_cc_base;
   logic [ALB_CTX_NUM_W-1:0] rg_cc_num;
   logic cc_ax_rd_valid;
@@ -82,6 +83,7 @@ module tb_ctx_cache;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .rg_cc_base         (rg_cc_base),
       .rg_cc_num          (rg_cc_num),
       .cc_ax_rd_valid     (cc_ax_rd_valid),
@@ -361,6 +363,7 @@ module tb_ctx_cache;
         parked.delete(c);
         if (cc_pb_fill_fault) n_notice_fault++;
         if (!cc_pb_fill_fault && done_ctx.exists(c)) begin
+          check(cc_pb_fill_ctx == done_ctx[c], $sformatf("notice bundle of context %0d", c));
           present[c] = 1'b1;
           exp_ctx[c] = done_ctx[c];
           if (present.num() > ALB_CC_N) strict = 1'b0;

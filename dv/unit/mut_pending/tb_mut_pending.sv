@@ -39,6 +39,7 @@ module tb_mut_pending;
   logic cc_pb_fill_valid;
   logic [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   logic cc_pb_fill_fault;
+  logic [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
   logic [ALB_WALK_N-1:0] we_pb_free;
   logic pb_we_start_valid;
   logic [ALB_WALK_W-1:0] pb_we_start_walk;
@@ -116,6 +117,7 @@ module tb_mut_pending;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .we_pb_free         (we_pb_free),
       .pb_we_start_valid  (pb_we_start_valid),
       .pb_we_start_walk   (pb_we_start_walk),
@@ -236,6 +238,7 @@ module tb_mut_pending;
   assign cc_pb_fill_valid = 1'b0;
   assign cc_pb_fill_ctxid = '0;
   assign cc_pb_fill_fault = 1'b0;
+  assign cc_pb_fill_ctx   = '0;
 
   // Walk-engine model: a walk reports DONE a fixed time after its start and takes no joins
   localparam int WALK_CYCLES = 12;

@@ -87,6 +87,7 @@ module tb_pending;
   logic cc_pb_fill_valid;
   logic [CTXID_W-1:0] cc_pb_fill_ctxid;
   logic cc_pb_fill_fault;
+  logic [CTXB_W-1:0] cc_pb_fill_ctx;
   logic [WALK_N-1:0] we_pb_free;
   logic pb_we_start_valid;
   logic [WALK_W-1:0] pb_we_start_walk;
@@ -124,6 +125,15 @@ module tb_pending;
   logic [ASID_W-1:0] cq_inv_asid;
   logic [VMID_W-1:0] cq_inv_vmid;
   logic [VA_W-1:0] cq_inv_va;
+
+  // INVALs and snoops of the context-cache model, which take the place of the test's INVAL
+  logic mdl_inv_valid;
+  logic [CTXID_W-1:0] mdl_inv_ctxid;
+  logic sn_pb_inv_valid;
+  logic [CTXID_W-1:0] sn_pb_inv_ctxid;
+  wire dut_inv_valid = cq_inv_valid || mdl_inv_valid;
+  wire [SCOPE_W-1:0] dut_inv_scope = mdl_inv_valid ? SC_CTX : cq_inv_scope;
+  wire [CTXID_W-1:0] dut_inv_ctxid = mdl_inv_valid ? mdl_inv_ctxid : cq_inv_ctxid;
   logic pb_rg_busy;
   logic we_pb_res_s2;
   logic [55:0] we_pb_res_addr;
@@ -164,6 +174,7 @@ module tb_pending;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .we_pb_free         (we_pb_free),
       .pb_we_start_valid  (pb_we_start_valid),
       .pb_we_start_walk   (pb_we_start_walk),
@@ -195,14 +206,14 @@ module tb_pending;
       .cl_rsp_span        (cl_rsp_span),
       .cl_rsp_perm        (cl_rsp_perm),
       .cl_rsp_credit      (cl_rsp_credit),
-      .cq_inv_valid       (cq_inv_valid),
-      .cq_inv_scope       (cq_inv_scope),
-      .cq_inv_ctxid       (cq_inv_ctxid),
+      .cq_inv_valid       (dut_inv_valid),
+      .cq_inv_scope       (dut_inv_scope),
+      .cq_inv_ctxid       (dut_inv_ctxid),
       .cq_inv_asid        (cq_inv_asid),
       .cq_inv_vmid        (cq_inv_vmid),
       .cq_inv_va          (cq_inv_va),
-      .sn_pb_inv_valid    (1'b0),
-      .sn_pb_inv_ctxid    ('0),
+      .sn_pb_inv_valid    (sn_pb_inv_valid),
+      .sn_pb_inv_ctxid    (sn_pb_inv_ctxid),
       .pb_rg_busy         (pb_rg_busy),
       .we_pb_res_s2       (we_pb_res_s2),
       .we_pb_res_addr     (we_pb_res_addr),
@@ -626,6 +637,9 @@ module tb_pending;
 
   int lk_ready_rate = 100;
   int lk_retry_rate = 0;
+  int fill_kill_rate = 0;
+  int snoop_rate = 0;
+  int fill_kills = 0;
   bit cached[NCTX];
   int fill_due[NCTX];
   logic p1_valid;
@@ -638,6 +652,8 @@ module tb_pending;
       cc_pb_lk_ready <= 1'b0;
       cc_pb_lk_rsp_valid <= 1'b0;
       cc_pb_fill_valid <= 1'b0;
+      mdl_inv_valid <= 1'b0;
+      sn_pb_inv_valid <= 1'b0;
       p1_valid <= 1'b0;
       for (int i = 0; i < NCTX; i++) begin
         cached[i]   = 1'b0;
@@ -653,17 +669,41 @@ module tb_pending;
       cc_pb_lk_ready <= $urandom_range(1, 100) <= lk_ready_rate;
 
       // Send one due fill notice
+      // Now and then a snoop of the context line or an INVAL of the context comes in the
+      // notice cycle. The entry is then dropped, and the notice carries a bundle with another
+      // root, which no walk may start with.
       fired = 1'b0;
       cc_pb_fill_valid <= 1'b0;
+      mdl_inv_valid <= 1'b0;
+      sn_pb_inv_valid <= 1'b0;
       for (int i = 0; i < NCTX; i++) begin
         if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1) begin
+          bit kill;
+          kill = $urandom_range(1, 100) <= fill_kill_rate;
           fired = 1'b1;
           fill_due[i] = -1;
           cc_pb_fill_valid <= 1'b1;
           cc_pb_fill_ctxid <= CTXID_W'(i);
           cc_pb_fill_fault <= ctx_kind[i] == K_FILL_FAULT;
-          cached[i] = ctx_kind[i] == K_OK;
+          cc_pb_fill_ctx   <= ctx_bundle(i) ^ (kill ? CTXB_W'(1) << 38 : '0);
+          cached[i] = (ctx_kind[i] == K_OK) && !kill;
+          if (kill && $urandom_range(0, 1)) begin
+            sn_pb_inv_valid <= 1'b1;
+            sn_pb_inv_ctxid <= CTXID_W'(i);
+          end else if (kill) begin
+            mdl_inv_valid <= 1'b1;
+            mdl_inv_ctxid <= CTXID_W'(i);
+          end
+          if (kill) fill_kills++;
         end
+      end
+
+      // Snoop a context line at random
+      if (!fired && $urandom_range(1, 1000) <= snoop_rate) begin
+        id = $urandom_range(0, NCTX - 1);
+        sn_pb_inv_valid <= 1'b1;
+        sn_pb_inv_ctxid <= CTXID_W'(id);
+        cached[id] = 1'b0;
       end
 
       // Answer the lookup accepted last cycle
@@ -687,9 +727,9 @@ module tb_pending;
       end
 
       // Drop cached contexts on a context or global INVAL
-      if (cq_inv_valid && (cq_inv_scope == SC_ALL || cq_inv_scope == SC_CTX)) begin
+      if (dut_inv_valid && (dut_inv_scope == SC_ALL || dut_inv_scope == SC_CTX)) begin
         for (int i = 0; i < NCTX; i++) begin
-          if (cq_inv_scope == SC_ALL || cq_inv_ctxid == CTXID_W'(i)) cached[i] = 1'b0;
+          if (dut_inv_scope == SC_ALL || dut_inv_ctxid == CTXID_W'(i)) cached[i] = 1'b0;
         end
       end
     end
@@ -946,13 +986,29 @@ module tb_pending;
 
   // Use up a client's credits so that it holds none
   task automatic starve(int c);
+    int rounds;
     cap[c] = 0;
     wait_cycles(4);
-    while (held[c] != 0) begin
+    rounds = 0;
+    while (held[c] != 0 && rounds < 4) begin
       for (int i = held[c]; i > 0; i--) send(c, 6, 64'(i) << 12, ACC_R);
       drain("starve");
+      rounds++;
     end
+    check(held[c] == 0, $sformatf("client %0d starved of credits", c));
   endtask
+
+  // Budget: a walk starts the cycle after the fill notice of its context
+  bit fill_check = 1'b0;
+  int fill_cycle = -1;
+  int fill_start_lat = -1;
+
+  always @(posedge clk) begin
+    if (fill_check && pb_we_start_valid && fill_cycle >= 0 && fill_start_lat < 0) begin
+      fill_start_lat = cycle - fill_cycle;
+    end
+    if (fill_check && cc_pb_fill_valid && !cc_pb_fill_fault) fill_cycle = cycle;
+  end
 
   // Budgets: lookup the cycle after allocation, response two cycles after the result
   bit lat_check = 1'b0;
@@ -982,6 +1038,8 @@ module tb_pending;
     redo_rate = 5;
     lk_retry_rate = 5;
     lk_ready_rate = 80;
+    fill_kill_rate = 20;
+    snoop_rate = 5;
     for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
     n = 0;
     for (int k = 0; k < ncycles; k++) begin
@@ -1087,6 +1145,17 @@ module tb_pending;
     lat_check = 1'b0;
     check(lat_lookups == 4 && lat_rsps == 4, $sformatf(
           "latency measured (%0d, %0d)", lat_lookups, lat_rsps));
+
+    // Fill notice to walk start, with every context dropped first
+    $display("pending: fill notice to walk start");
+    inval(SC_ALL, 0, '0, '0, '0);
+    wait_cycles(4);
+    fill_check = 1'b1;
+    send(3, 2, 64'h0000_0000_5000_0000, ACC_R);
+    drain("fill latency");
+    fill_check = 1'b0;
+    check(fill_start_lat == 1, $sformatf(
+          "walk start %0d cycles after the fill notice, budget 1", fill_start_lat));
 
     // Miss, fill and context faults
     $display("pending: context miss, fill and faults");
@@ -1235,6 +1304,8 @@ module tb_pending;
     cq_inv_valid <= 1'b0;
     set_caps(15);
     drain("random", 40000);
+    $display("pending: %0d fill notices killed by a snoop or INVAL in their cycle", fill_kills);
+    check(fill_kills > 0, "fill notices killed in their cycle");
     $display("pending: %0d requests, %0d responses, %0d starts, %0d joins, %0d redos", requests,
              responses, starts, joins, redos);
     check(requests == responses, "one response per request");
@@ -1251,6 +1322,12 @@ module tb_pending;
     $display("pending: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pending: failures");
     $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #10ms;
+    $fatal(1, "pending: timeout");
   end
 
 endmodule
