@@ -30,7 +30,9 @@ Unit tests
        flag, reset in mid-traffic with a request in the first cycle after
        reset
    * - ``pending``
-     - Both latency budgets, context miss and fill, joins (a walk started
+     - Both latency budgets, a walk start in the cycle after the fill
+       notice, context miss and fill, a snoop or INVAL in the cycle of a fill
+       notice that carries a stale bundle, joins (a walk started
        one cycle before, a join refused at leaf close), REDO, per-request
        checks over every permission pattern, zero response credits, INVAL
        turn-back of done entries (VA inside a 2 MiB span but outside the
@@ -38,7 +40,8 @@ Unit tests
        bare/bare, random traffic with one response per request, the fault
        record of every fault response
    * - ``ctx_cache``
-     - Hit, miss, parked requests released by one fill, four fetches and
+     - Hit, miss, parked requests released by one fill, the bundle of every
+       fill notice, four fetches and
        RETRY, context ID beyond the table, invalid and misconfigured
        entries, AXI error, invalidation by context, all and snoop line
        (poisoned fetch), replacement under random traffic
@@ -60,7 +63,10 @@ Unit tests
      - Ring fetch against a poisoned memory image (a slot beyond the tail is
        never executed), rings of 4 to 64 slots with the wrap, every INVAL
        scope and SYNC flag against a scoreboard, shootdowns and acks with
-       random delays, spurious acks and ``CLIENT_EN`` changes, SYNC waiting
+       random delays, spurious acks and ``CLIENT_EN`` changes, a client
+       disabled with acks owed that acks them late after it is enabled
+       again, a client that clears what it owes with 4 acks while disabled,
+       SYNC waiting
        for AtomicCompares, backpressure on every port, each command error
        with recovery, ``CMDQ_CTRL.EN`` cleared in mid-traffic, reset in
        mid-traffic, a tail write in the first access after reset, and SYNC
@@ -354,6 +360,11 @@ context's root table, which only that INVAL makes visible.
        (fetch, opcode, scope, completion write) resumed by W1C
    * - ``client_en_clear``
      - CLIENT_EN cleared with shootdowns queued and unacked, then set again
+   * - ``client_en_late_acks``
+     - A client disabled with 2 acks owed, one shootdown on its port and one
+       queued, enabled again, and sending its 3 old acks after the handshake
+       of a new INVAL. The SYNC behind that INVAL must wait for the fourth
+       ack, and the client's TLB must not hold a translation in its scope.
    * - ``cmd_reset_mid``, ``cmd_first_cycle``
      - Reset with commands in flight, and a tail write whose setup phase is
        in the first cycle after reset
