@@ -517,8 +517,11 @@ module alb_walk_ctx (
   assign apply = wk_rs_valid && quiet;
   assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
 
-  // A REDO waiting to leave takes no further restart
-  assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO));
+  // A REDO waiting to leave takes no further restart, nor does a walk in the cycle that its
+  // restart from the context lookup is applied, because a later point would win and keep the
+  // old context
+  assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO)) &&
+                     !(apply && (wk_rs_point == ALB_RP_CTX));
   assign rq_new = rq_accept && (inv_hit || snoop_hit || replay || victim || amo_fail);
 
   // Restart a nested walk from its start, since recorded lines name no first-stage table there,
