@@ -15,7 +15,7 @@ VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/
 VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab synth model mutants mutants-equal unit top top-build top-run top-random clean
+.PHONY: all lint test elab synth model mutants mutants-equal formal unit top top-build top-run top-random clean
 
 all: lint test
 
@@ -48,6 +48,10 @@ mutants:
 # Prove the rows of the planted-fault table that are marked equivalent
 mutants-equal:
 	bash dv/mutants/run.sh --prove $$(awk -F'\t' '$$7 ~ /^equivalent/ { print $$1 }' dv/mutants/mutants.tsv)
+
+# Prove the properties of dv/formal
+formal:
+	bash dv/formal/run.sh
 
 # Check the protocol models
 model:
