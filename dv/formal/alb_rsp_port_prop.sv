@@ -6,8 +6,7 @@ module alb_rsp_port_prop #(
     parameter int PEND_N = 64,
     parameter int PEND_W = 6,
     parameter int CRED_W = 4,
-    parameter int CRED_MAX = 15,
-    parameter bit LEGAL_CLIENT = 1'b1
+    parameter int CRED_MAX = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,58 +60,33 @@ module alb_rsp_port_prop #(
 
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     logic [CRED_W-1:0] f_credit_q;
-    logic [CRED_W:0] f_avail_q;
-    logic f_pulse_q;
+    logic [CRED_W:0] f_credit_next;
+    logic f_usable_q;
     logic [CRED_W-1:0] f_count;
 
     assign f_count = rp_credit_count[c*CRED_W+:CRED_W];
+    assign f_credit_next = f_credit_q + cl_rsp_credit[c] - cl_rsp_valid[c];
 
-    // Count credits by the rules of the port, a pulse above the maximum being ignored
+    // Count credits at the ports, a response taking one in its valid cycle and a pulse above
+    // the maximum being ignored
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         f_credit_q <= '0;
-      end else if (cl_rsp_credit[c] && !f_send[c] && f_credit_q != CRED_MAX) begin
-        f_credit_q <= f_credit_q + 1'b1;
-      end else if (!cl_rsp_credit[c] && f_send[c]) begin
-        f_credit_q <= f_credit_q - 1'b1;
-      end
-    end
-
-    // Count credits returned and not yet answered, as the client sees them
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        f_avail_q <= '0;
-        f_pulse_q <= 1'b0;
+        f_usable_q <= 1'b0;
       end else begin
-        f_avail_q <= f_avail_q + cl_rsp_credit[c] - cl_rsp_valid[c];
-        f_pulse_q <= cl_rsp_credit[c];
-      end
-    end
-
-    // A client of at most 15 slots never returns a credit while 15 are unanswered
-    if (LEGAL_CLIENT) begin : g_legal
-      always @(*) begin
-        if (rst_n && cl_rsp_credit[c]) assume (f_avail_q < CRED_MAX);
+        f_credit_q <= (f_credit_next > CRED_MAX) ? CRED_MAX[CRED_W-1:0] : f_credit_next[CRED_W-1:0];
+        f_usable_q <= f_credit_q != cl_rsp_valid[c];
       end
     end
 
     // Hold the count of the rules, at most 15
     a_credit_count :
-    assert property (@(posedge clk) !rst_n || (f_count == f_credit_q && f_credit_q <= CRED_MAX));
+    assert property (@(posedge clk) !rst_n ||
+        (f_count + cl_rsp_valid[c] == f_credit_q && f_credit_q <= CRED_MAX));
 
-    // Pick an entry of this client only while a credit is held
-    a_send_credit :
-    assert property (@(posedge clk) !rst_n || !f_send[c] || f_credit_q != '0);
-
-    if (LEGAL_CLIENT) begin : g_view
-      // Answer no more responses than the credits returned at least a cycle before
-      a_avail :
-      assert property (@(posedge clk) !rst_n || !cl_rsp_valid[c] || f_avail_q > f_pulse_q);
-
-      // Relate the client's view to the count, for the induction step
-      a_view :
-      assert property (@(posedge clk) !rst_n || f_avail_q == f_credit_q + cl_rsp_valid[c]);
-    end
+    // Send a response only on a credit held in the cycle before, returned a cycle earlier still
+    a_credit_used :
+    assert property (@(posedge clk) !rst_n || !cl_rsp_valid[c] || f_usable_q);
   end
 
 endmodule
@@ -123,8 +97,7 @@ bind alb_rsp_port alb_rsp_port_prop #(
     .PEND_N(ALB_PEND_N),
     .PEND_W(ALB_PEND_W),
     .CRED_W(ALB_CRED_W),
-    .CRED_MAX(ALB_RSP_CRED_MAX),
-    .LEGAL_CLIENT(`ALB_FORMAL_LEGAL_CLIENT)
+    .CRED_MAX(ALB_RSP_CRED_MAX)
 ) u_prop (
     .clk            (clk),
     .rst_n          (rst_n),
