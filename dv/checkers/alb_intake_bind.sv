@@ -5,9 +5,11 @@ bind alb_intake alb_intake_chk u_chk (
     .rst_n         (rst_n),
     .cl_req_valid  (cl_req_valid),
     .cl_req_ready  (cl_req_ready),
+    .cl_req_tag    (cl_req_tag),
     .rg_in_limit   (rg_in_limit),
     .in_pb_valid   (in_pb_valid),
     .in_pb_client  (in_pb_client),
+    .in_pb_tag     (in_pb_tag),
     .pb_in_full    (pb_in_full),
     .pb_in_rsp_sent(pb_in_rsp_sent)
 );

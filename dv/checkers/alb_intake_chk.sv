@@ -3,21 +3,25 @@
 module alb_intake_chk #(
     parameter int NCLI   = 16,
     parameter int CLI_W  = 4,
-    parameter int CRED_W = 4
+    parameter int CRED_W = 4,
+    parameter int TAG_W  = 8
 ) (
     input logic clk,
     input logic rst_n,
     input logic [NCLI-1:0] cl_req_valid,
     input logic [NCLI-1:0] cl_req_ready,
+    input logic [NCLI*TAG_W-1:0] cl_req_tag,
     input logic [NCLI*CRED_W-1:0] rg_in_limit,
     input logic in_pb_valid,
     input logic [CLI_W-1:0] in_pb_client,
+    input logic [TAG_W-1:0] in_pb_tag,
     input logic pb_in_full,
     input logic [NCLI-1:0] pb_in_rsp_sent
 );
 
   logic [NCLI-1:0] chk_accept;
   logic [NCLI-1:0] chk_accept_q;
+  logic [TAG_W-1:0] chk_tag_q;
   int chk_out[NCLI];
 
   assign chk_accept = cl_req_valid & cl_req_ready;
@@ -27,8 +31,12 @@ module alb_intake_chk #(
     if (!rst_n) begin
       for (int c = 0; c < NCLI; c++) chk_out[c] <= 0;
       chk_accept_q <= '0;
+      chk_tag_q <= '0;
     end else begin
       chk_accept_q <= chk_accept;
+      for (int c = 0; c < NCLI; c++) begin
+        if (chk_accept[c]) chk_tag_q <= cl_req_tag[c*TAG_W+:TAG_W];
+      end
       for (int c = 0; c < NCLI; c++) begin
         chk_out[c] <= chk_out[c] + int'(chk_accept[c]) - int'(pb_in_rsp_sent[c]);
       end
@@ -46,6 +54,8 @@ module alb_intake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid == $past(|chk_accept));
   a_reg_client :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> chk_accept_q[in_pb_client]);
+  a_reg_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> in_pb_tag == chk_tag_q);
 
   // Outstanding requests stay within limits
   for (genvar c = 0; c < NCLI; c++) begin : g_client

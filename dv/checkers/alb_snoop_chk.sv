@@ -32,6 +32,7 @@ module alb_snoop_chk #(
     bit applied;
     int age;
     bit idle_seen;
+    int waited;
   } snoop_t;
 
   snoop_t chk_q[$];
@@ -44,6 +45,12 @@ module alb_snoop_chk #(
   logic ar_valid_q;
   logic [LINE_W-1:0] held_q[$];
   int chk_held;
+  logic chk_unheld;
+  logic chk_head_inv;
+  logic chk_head_cleared;
+  int chk_head_waited;
+  logic chk_apply_q;
+  logic [LINE_W-1:0] chk_apply_line_q;
 
   assign ac_fire = ac_valid && ac_ready;
   assign cr_fire = cr_valid && cr_ready;
@@ -54,11 +61,33 @@ module alb_snoop_chk #(
   // cycle before
   assign ar_new = ar_valid && (!ar_valid_q || ar_fire_q);
 
-  // Count the held lines
+  // Count the held lines and find any without a window
   always_comb begin
     chk_held = 0;
+    chk_unheld = 1'b0;
     foreach (chk_q[i]) begin
-      if (chk_q[i].inv) chk_held++;
+      if (chk_q[i].inv) begin
+        bit seen;
+        seen = 1'b0;
+        for (int w = 0; w < HOLD_N; w++) begin
+          if (win_valid[w] && (win_line[w*LINE_W+:LINE_W] == chk_q[i].line)) seen = 1'b1;
+        end
+        chk_held++;
+        if (!seen) chk_unheld = 1'b1;
+      end
+    end
+  end
+
+  // Describe the snoop at the head, the next to get its CR
+  always_comb begin
+    chk_head_inv = 1'b0;
+    chk_head_cleared = 1'b0;
+    chk_head_waited = 0;
+    if (chk_q.size() != 0) begin
+      chk_head_inv = chk_q[0].inv;
+      chk_head_cleared = chk_q[0].applied &&
+          (chk_q[0].idle_seen || chk_q[0].age > CASCADE_CYCLES);
+      chk_head_waited = chk_q[0].waited;
     end
   end
 
@@ -79,11 +108,15 @@ module alb_snoop_chk #(
       held_q.delete();
       ar_valid_q <= 1'b0;
       ar_fire_q  <= 1'b0;
+      chk_apply_q <= 1'b0;
+      chk_apply_line_q <= '0;
     end else begin
       snoop_t s;
       snoop_t done;
       ar_valid_q <= ar_valid;
       ar_fire_q  <= ar_valid && ar_ready;
+      chk_apply_q <= ac_fire && ac_kind;
+      chk_apply_line_q <= ac_line;
 
       // A new read never names a line held in the cycle it was chosen, which starts in the cycle
       // after the AC handshake
@@ -131,6 +164,7 @@ module alb_snoop_chk #(
           if (chk_q[i].age >= FIRST_AGE && !wc_busy) chk_q[i].idle_seen = 1'b1;
           chk_q[i].age++;
         end
+        chk_q[i].waited++;
       end
 
       // CR in AC order, only after application and the end of the cascade
@@ -151,6 +185,7 @@ module alb_snoop_chk #(
         s.applied = 1'b0;
         s.age = 0;
         s.idle_seen = 1'b0;
+        s.waited = 0;
         chk_q.push_back(s);
       end
     end
@@ -165,5 +200,27 @@ module alb_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N);
   a_cr_pending :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0);
+
+  // Hold the line of every invalidating snoop from the cycle after AC through its CR
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_unheld);
+
+  // Apply each invalidating snoop in the cycle after its AC, and nothing else
+  a_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_valid == chk_apply_q && (!inv_valid || inv_line == chk_apply_line_q));
+
+  // Raise CR for an invalidating snoop only after its application and cascade
+  a_cr_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cr_valid && chk_head_inv |-> chk_head_cleared);
+
+  // Raise CR at the head at once for an observe snoop and within 13 cycles of AC otherwise
+  a_cr_observe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_q.size() != 0 && !chk_head_inv |-> cr_valid);
+  a_cr_latest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_q.size() != 0 && chk_head_waited + 1 >= CASCADE_CYCLES + 2 |-> cr_valid);
 
 endmodule

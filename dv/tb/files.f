@@ -10,10 +10,14 @@ dv/checkers/alb_axi_master_chk.sv
 dv/checkers/alb_cmdq_chk.sv
 dv/checkers/alb_ctx_cache_chk.sv
 dv/checkers/alb_faultq_chk.sv
+dv/checkers/alb_fifo_chk.sv
 dv/checkers/alb_intake_chk.sv
 dv/checkers/alb_line_buf_chk.sv
 dv/checkers/alb_pending_chk.sv
 dv/checkers/alb_regs_chk.sv
+dv/checkers/alb_rr_tree_chk.sv
+dv/checkers/alb_rsp_port_chk.sv
+dv/checkers/alb_sd_queue_chk.sv
 dv/checkers/alb_snoop_chk.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
@@ -21,10 +25,14 @@ dv/checkers/alb_axi_master_bind.sv
 dv/checkers/alb_cmdq_bind.sv
 dv/checkers/alb_ctx_cache_bind.sv
 dv/checkers/alb_faultq_bind.sv
+dv/checkers/alb_fifo_bind.sv
 dv/checkers/alb_intake_bind.sv
 dv/checkers/alb_line_buf_bind.sv
 dv/checkers/alb_pending_bind.sv
 dv/checkers/alb_regs_bind.sv
+dv/checkers/alb_rr_tree_bind.sv
+dv/checkers/alb_rsp_port_bind.sv
+dv/checkers/alb_sd_queue_bind.sv
 dv/checkers/alb_snoop_bind.sv
 dv/checkers/alb_walk_cache_bind.sv
 dv/checkers/alb_walk_engine_bind.sv

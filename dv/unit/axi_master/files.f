@@ -2,5 +2,7 @@ rtl/common/alb_rr_arb.v
 rtl/common/alb_fifo.v
 rtl/alb_axi_master.v
 dv/checkers/alb_axi_master_chk.sv
+dv/checkers/alb_fifo_chk.sv
 dv/unit/axi_master/tb_axi_master.sv
 dv/checkers/alb_axi_master_bind.sv
+dv/checkers/alb_fifo_bind.sv

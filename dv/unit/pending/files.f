@@ -3,5 +3,9 @@ rtl/alb_rr_tree.v
 rtl/alb_rsp_port.v
 rtl/alb_pending.v
 dv/checkers/alb_pending_chk.sv
+dv/checkers/alb_rr_tree_chk.sv
+dv/checkers/alb_rsp_port_chk.sv
 dv/unit/pending/tb_pending.sv
 dv/checkers/alb_pending_bind.sv
+dv/checkers/alb_rr_tree_bind.sv
+dv/checkers/alb_rsp_port_bind.sv

@@ -1,0 +1,17 @@
+// Bind of the FIFO checker
+
+bind alb_fifo alb_fifo_chk #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .DEPTH_W(DEPTH_W)
+) u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .count     (count)
+);
