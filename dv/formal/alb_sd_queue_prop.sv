@@ -141,12 +141,25 @@ module alb_sd_queue_prop #(
   logic [CNT_W-1:0] f_queued;
   logic f_tracked_hs;
   logic [SD_W-1:0] f_tracked_fields;
+  logic [CNT_W-1:0] f_unit_queued;
 
   always @(posedge clk) f_client_q <= f_client_q;
 
-  assign f_queued = f_queued_all[f_client_q*CNT_W+:CNT_W];
+  // Select the tracked client by a compare per client, which is cheaper to prove than a shift
+  always @(*) begin
+    f_queued = '0;
+    f_tracked_fields = '0;
+    f_unit_queued = '0;
+    for (int c = 0; c < NCLI; c++) begin
+      if (f_client_q == c[CLI_W-1:0]) begin
+        f_queued = f_queued_all[c*CNT_W+:CNT_W];
+        f_tracked_fields = f_fields_all[c*SD_W+:SD_W];
+        f_unit_queued = f_unit_queued_all[c*CNT_W+:CNT_W];
+      end
+    end
+  end
+
   assign f_tracked_hs = f_hs[f_client_q];
-  assign f_tracked_fields = f_fields_all[f_client_q*SD_W+:SD_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,10 +191,8 @@ module alb_sd_queue_prop #(
   // Relate the ring to the tracked INVAL, for the induction step
   logic f_on_port;
   logic [1:0] f_ring_idx;
-  logic [CNT_W-1:0] f_unit_queued;
 
   assign f_on_port = sd_valid[f_client_q];
-  assign f_unit_queued = f_unit_queued_all[f_client_q*CNT_W+:CNT_W];
 
   assign f_ring_idx = alb_sd_queue.sd_wr_q - f_unit_queued[1:0] + f_ahead_q[1:0] - f_on_port;
 
