@@ -57,6 +57,26 @@ module alb_intake_chk #(
   a_reg_tag :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> in_pb_tag == chk_tag_q);
 
+  // Take a request in every cycle in which some client may send one, from the second edge
+  // after reset
+  logic chk_live_q;
+  logic [NCLI-1:0] chk_eligible;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_live_q <= 1'b0;
+    else chk_live_q <= 1'b1;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NCLI; c++) begin
+      chk_eligible[c] = cl_req_valid[c] && chk_out[c] < int'(rg_in_limit[c*CRED_W+:CRED_W]);
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_live_q && !pb_in_full && chk_eligible != '0 |-> chk_accept != '0);
+
   // Outstanding requests stay within limits
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     a_limit :

@@ -6,7 +6,8 @@ module alb_snoop_chk #(
     parameter int LINE_SHIFT = 6,
     parameter int HOLD_N = 4,
     parameter int FIRST_AGE = 3,
-    parameter int CASCADE_CYCLES = 11
+    parameter int CASCADE_CYCLES = 11,
+    parameter int CTXID_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,9 @@ module alb_snoop_chk #(
     input logic wc_busy,
     input logic inv_valid,
     input logic [LINE_W-1:0] inv_line,
+    input logic [PA_W-1:0] cc_base,
+    input logic pb_inv_valid,
+    input logic [CTXID_W-1:0] pb_inv_ctxid,
     input logic [HOLD_N-1:0] win_valid,
     input logic [HOLD_N*LINE_W-1:0] win_line,
     input logic ar_valid,
@@ -51,11 +55,15 @@ module alb_snoop_chk #(
   int chk_head_waited;
   logic chk_apply_q;
   logic [LINE_W-1:0] chk_apply_line_q;
+  logic [LINE_W-1:0] chk_table_offset;
+  logic chk_table_q;
+  logic [CTXID_W-1:0] chk_ctxid_q;
 
   assign ac_fire = ac_valid && ac_ready;
   assign cr_fire = cr_valid && cr_ready;
   assign ac_line = ac_addr[PA_W-1:LINE_SHIFT];
   assign ar_line = ar_addr[PA_W-1:LINE_SHIFT];
+  assign chk_table_offset = ac_line - cc_base[PA_W-1:LINE_SHIFT];
 
   // A read is new in the cycle its valid rises or follows a handshake, and was chosen in the
   // cycle before
@@ -110,6 +118,8 @@ module alb_snoop_chk #(
       ar_fire_q  <= 1'b0;
       chk_apply_q <= 1'b0;
       chk_apply_line_q <= '0;
+      chk_table_q <= 1'b0;
+      chk_ctxid_q <= '0;
     end else begin
       snoop_t s;
       snoop_t done;
@@ -117,6 +127,8 @@ module alb_snoop_chk #(
       ar_fire_q  <= ar_valid && ar_ready;
       chk_apply_q <= ac_fire && ac_kind;
       chk_apply_line_q <= ac_line;
+      chk_table_q <= chk_table_offset[LINE_W-1:CTXID_W] == '0;
+      chk_ctxid_q <= chk_table_offset[CTXID_W-1:0];
 
       // A new read never names a line held in the cycle it was chosen, which starts in the cycle
       // after the AC handshake
@@ -209,6 +221,12 @@ module alb_snoop_chk #(
   a_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
       inv_valid == chk_apply_q && (!inv_valid || inv_line == chk_apply_line_q));
+
+  // Apply a snoop of a context-table line to the pending buffer with the context of the line
+  a_apply_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_inv_valid == (chk_apply_q && chk_table_q) &&
+      (!pb_inv_valid || pb_inv_ctxid == chk_ctxid_q));
 
   // Raise CR for an invalidating snoop only after its application and cascade
   a_cr_cleared :

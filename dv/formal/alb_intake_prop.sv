@@ -67,11 +67,26 @@ module alb_intake_prop #(
   assert property (@(posedge clk) !rst_n || (in_pb_valid == f_accept_any_q &&
       (!in_pb_valid || (in_pb_client == f_client_q && in_pb_tag == f_tag_q))));
 
+  // Take a request in every cycle in which some client may send one, from the second edge
+  // after reset
+  logic f_live_q;
+  logic [NCLI-1:0] f_eligible;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) f_live_q <= 1'b0;
+    else f_live_q <= 1'b1;
+  end
+
+  a_progress :
+  assert property (@(posedge clk) !rst_n || !f_live_q || pb_in_full || f_eligible == '0 ||
+      f_accept != '0);
+
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     logic [CRED_W-1:0] f_out_q;
     logic [CRED_W-1:0] f_limit;
 
     assign f_limit = rg_in_limit[c*CRED_W+:CRED_W];
+    assign f_eligible[c] = cl_req_valid[c] && f_out_q < f_limit;
 
     // Count the requests outstanding from handshake to response
     always @(posedge clk or negedge rst_n) begin

@@ -5,6 +5,7 @@ module alb_snoop_prop #(
     parameter int LINE_W = 50,
     parameter int LINE_SHIFT = 6,
     parameter int HOLD_N = 4,
+    parameter int CTXID_W = 16,
     parameter int CASCADE_CYCLES = 11
 ) (
     input logic clk,
@@ -16,6 +17,9 @@ module alb_snoop_prop #(
     input logic cr_valid,
     input logic cr_ready,
     input logic wc_busy,
+    input logic [PA_W-1:0] cc_base,
+    input logic pb_inv_valid,
+    input logic [CTXID_W-1:0] pb_inv_ctxid,
     input logic lb_inv_valid,
     input logic [LINE_W-1:0] lb_inv_line,
     input logic cc_inv_valid,
@@ -57,10 +61,14 @@ module alb_snoop_prop #(
   logic f_apply_q;
   logic [LINE_W-1:0] f_apply_line_q;
   logic f_cr_wait_q;
+  logic [LINE_W-1:0] f_table_offset;
+  logic f_table_q;
+  logic [CTXID_W-1:0] f_ctxid_q;
 
   assign f_ac_fire = ac_valid && ac_ready;
   assign f_cr_fire = cr_valid && cr_ready;
   assign f_ac_line = ac_addr[PA_W-1:LINE_SHIFT];
+  assign f_table_offset = f_ac_line - cc_base[PA_W-1:LINE_SHIFT];
 
   // Count snoops from AC to CR and note each application
   always @(posedge clk or negedge rst_n) begin
@@ -69,11 +77,15 @@ module alb_snoop_prop #(
       f_apply_q <= 1'b0;
       f_apply_line_q <= '0;
       f_cr_wait_q <= 1'b0;
+      f_table_q <= 1'b0;
+      f_ctxid_q <= '0;
     end else begin
       f_count_q <= f_count_q + f_ac_fire - f_cr_fire;
       f_apply_q <= f_ac_fire && ac_kind;
       f_apply_line_q <= f_ac_line;
       f_cr_wait_q <= cr_valid && !cr_ready;
+      f_table_q <= f_table_offset[LINE_W-1:CTXID_W] == '0;
+      f_ctxid_q <= f_table_offset[CTXID_W-1:0];
     end
   end
 
@@ -98,6 +110,11 @@ module alb_snoop_prop #(
   assert property (@(posedge clk) !rst_n || !f_apply_q ||
       (lb_inv_line == f_apply_line_q && cc_inv_line == f_apply_line_q &&
        wc_inv_line == f_apply_line_q && we_inv_line == f_apply_line_q));
+
+  // Apply a snoop of a context-table line to the pending buffer with the context of the line
+  a_apply_table :
+  assert property (@(posedge clk) !rst_n ||
+      (pb_inv_valid == (f_apply_q && f_table_q) && (!pb_inv_valid || pb_inv_ctxid == f_ctxid_q)));
 
   // Track one snoop, picked by a free input, from AC to CR
   logic f_pick;
@@ -202,6 +219,7 @@ bind alb_snoop alb_snoop_prop #(
     .LINE_W(ALB_LINE_W),
     .LINE_SHIFT(ALB_LINE_SHIFT),
     .HOLD_N(ALB_SNP_WIN_N),
+    .CTXID_W(ALB_CTXID_W),
     .CASCADE_CYCLES(CASCADE_CYCLES)
 ) u_prop (
     .clk         (clk),
@@ -213,6 +231,9 @@ bind alb_snoop alb_snoop_prop #(
     .cr_valid    (snp_cr_valid),
     .cr_ready    (snp_cr_ready),
     .wc_busy     (wc_busy),
+    .cc_base     (rg_cc_base),
+    .pb_inv_valid(sn_pb_inv_valid),
+    .pb_inv_ctxid(sn_pb_inv_ctxid),
     .lb_inv_valid(sn_lb_inv_valid),
     .lb_inv_line (sn_lb_inv_line),
     .cc_inv_valid(sn_cc_inv_valid),

@@ -3,7 +3,7 @@ intake
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices

@@ -3,7 +3,7 @@ rsp_port
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices

@@ -3,7 +3,7 @@ snoop
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices

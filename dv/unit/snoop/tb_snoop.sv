@@ -65,22 +65,25 @@ module tb_snoop;
 
   // The checker sees no read port here
   alb_snoop_chk u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ac_valid (snp_ac_valid),
-      .ac_ready (snp_ac_ready),
-      .ac_addr  (snp_ac_addr),
-      .ac_kind  (snp_ac_kind),
-      .cr_valid (snp_cr_valid),
-      .cr_ready (snp_cr_ready),
-      .wc_busy  (wc_busy),
-      .inv_valid(sn_we_inv_valid),
-      .inv_line (sn_we_inv_line),
-      .win_valid(sn_ax_win_valid),
-      .win_line (sn_ax_win_line),
-      .ar_valid (1'b0),
-      .ar_ready (1'b0),
-      .ar_addr  ('0)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ac_valid    (snp_ac_valid),
+      .ac_ready    (snp_ac_ready),
+      .ac_addr     (snp_ac_addr),
+      .ac_kind     (snp_ac_kind),
+      .cr_valid    (snp_cr_valid),
+      .cr_ready    (snp_cr_ready),
+      .wc_busy     (wc_busy),
+      .inv_valid   (sn_we_inv_valid),
+      .inv_line    (sn_we_inv_line),
+      .cc_base     (rg_cc_base),
+      .pb_inv_valid(sn_pb_inv_valid),
+      .pb_inv_ctxid(sn_pb_inv_ctxid),
+      .win_valid   (sn_ax_win_valid),
+      .win_line    (sn_ax_win_line),
+      .ar_valid    (1'b0),
+      .ar_ready    (1'b0),
+      .ar_addr     ('0)
   );
 
   task automatic check(input bit ok, input string what);
