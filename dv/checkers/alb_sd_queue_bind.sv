@@ -11,6 +11,7 @@ bind alb_sd_queue alb_sd_queue_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .client_en (rg_cq_client_en),
+    .sd_arm    (sd_arm),
     .sd_push   (sd_push),
     .push_scope(sd_push_scope),
     .push_ctxid(sd_push_ctxid),

@@ -11,6 +11,7 @@ module alb_sd_queue_chk #(
     input logic clk,
     input logic rst_n,
     input logic [NCLI-1:0] client_en,
+    input logic sd_arm,
     input logic sd_push,
     input logic [SCOPE_W-1:0] push_scope,
     input logic [CTXID_W-1:0] push_ctxid,
@@ -35,6 +36,7 @@ module alb_sd_queue_chk #(
   fields_t chk_port[NCLI];
   int chk_queued[NCLI];
   logic chk_push_q;
+  logic [NCLI-1:0] chk_armed_q;
   logic [NCLI-1:0] chk_hs;
 
   assign chk_hs = sd_valid & sd_ready;
@@ -53,18 +55,21 @@ module alb_sd_queue_chk #(
     end
   end
 
-  // Keep every client's INVALs in push order; a disabled client keeps only the one on its port
+  // Keep every client's INVALs in push order from its first arm after an enable; a disabled
+  // client keeps only the one on its port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NCLI; c++) chk_q[c].delete();
       chk_push_q <= 1'b0;
+      chk_armed_q <= '0;
     end else begin
       chk_push_q <= sd_push;
+      chk_armed_q <= client_en & (chk_armed_q | {NCLI{sd_arm}});
       for (int c = 0; c < NCLI; c++) begin
         if (chk_hs[c] && chk_q[c].size() != 0) void'(chk_q[c].pop_front());
         if (!client_en[c]) begin
           while (chk_q[c].size() > ((sd_valid[c] && !sd_ready[c]) ? 1 : 0)) void'(chk_q[c].pop_back());
-        end else if (sd_push) begin
+        end else if (sd_push && chk_armed_q[c]) begin
           chk_q[c].push_back({push_scope, push_ctxid, push_asid, push_vmid, push_va});
         end
       end

@@ -13,6 +13,7 @@ module alb_sd_queue_prop #(
     input logic clk,
     input logic rst_n,
     input logic [NCLI-1:0] client_en,
+    input logic sd_arm,
     input logic sd_push,
     input logic [SCOPE_W-1:0] push_scope,
     input logic [CTXID_W-1:0] push_ctxid,
@@ -61,6 +62,7 @@ module alb_sd_queue_prop #(
   logic [NCLI*CNT_W-1:0] f_queued_all;
   logic [NCLI*SD_W-1:0] f_fields_all;
   logic [NCLI*CNT_W-1:0] f_unit_queued_all;
+  logic [NCLI-1:0] f_armed_all;
 
   assign f_push_fields = {push_scope, push_ctxid, push_asid, push_vmid, push_va};
   assign f_hs = sd_valid & sd_ready;
@@ -76,6 +78,18 @@ module alb_sd_queue_prop #(
     logic [CNT_W-1:0] f_wait_q;
     logic [SD_W-1:0] f_fields;
     logic f_ack;
+    logic f_armed_q;
+    logic f_take;
+
+    // Take INVALs from the first arm after the enable
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) f_armed_q <= 1'b0;
+      else if (!client_en[c]) f_armed_q <= 1'b0;
+      else if (sd_arm) f_armed_q <= 1'b1;
+    end
+
+    assign f_take = sd_push && f_armed_q;
+    assign f_armed_all[c] = f_armed_q;
 
     assign f_fields = {
       sd_scope[c*SCOPE_W+:SCOPE_W],
@@ -93,8 +107,10 @@ module alb_sd_queue_prop #(
       if (!rst_n) begin
         f_queued_q <= '0;
         f_wait_q <= '0;
-      end else if (client_en[c]) begin
-        f_queued_q <= f_queued_q + sd_push - f_hs[c];
+      end else begin
+        // A disabled client drops its queue but for the shootdown on its port, and owes its
+        // acks whatever its enable
+        f_queued_q <= client_en[c] ? f_queued_q + f_take - f_hs[c] : {2'd0, sd_valid[c] && !f_hs[c]};
         f_wait_q <= f_wait_q + f_hs[c] - f_ack;
       end
     end
@@ -116,10 +132,15 @@ module alb_sd_queue_prop #(
     a_present :
     assert property (@(posedge clk) !rst_n || f_queued_q <= f_push_q || sd_valid[c]);
 
+    // Queue nothing for an enabled client before its first arm, for the induction step
+    a_unarmed :
+    assert property (@(posedge clk) !rst_n || f_armed_q || !client_en[c] || f_queued_q == '0);
+
     // Relate the counts of the unit to the ports, for the induction step
     a_counts :
     assert property (@(posedge clk) !rst_n ||
-        (alb_sd_queue.g_client[c].sd_queued_q + alb_sd_queue.g_client[c].sd_valid_q == f_queued_q &&
+        (alb_sd_queue.g_client[c].sd_armed_q == f_armed_q &&
+         alb_sd_queue.g_client[c].sd_queued_q + alb_sd_queue.g_client[c].sd_valid_q == f_queued_q &&
          alb_sd_queue.g_client[c].sd_wait_q == f_wait_q &&
          alb_sd_queue.g_client[c].sd_valid_q == sd_valid[c] &&
          alb_sd_queue.g_client[c].sd_out_q == f_fields));
@@ -167,7 +188,8 @@ module alb_sd_queue_prop #(
       f_done_q <= 1'b0;
       f_data_q <= '0;
       f_ahead_q <= '0;
-    end else if (sd_push && f_pick && client_en[f_client_q] && !f_tracked_q && !f_done_q) begin
+    end else if (sd_push && f_pick && client_en[f_client_q] && f_armed_all[f_client_q] && !f_tracked_q &&
+                 !f_done_q) begin
       f_tracked_q <= 1'b1;
       f_data_q <= f_push_fields;
       f_ahead_q <= f_queued - f_tracked_hs;
@@ -185,6 +207,8 @@ module alb_sd_queue_prop #(
   a_order :
   assert property (@(posedge clk) !rst_n ||
       !(f_tracked_q && f_ahead_q == '0 && f_tracked_hs) || f_tracked_fields == f_data_q);
+  a_tracked_armed :
+  assert property (@(posedge clk) !rst_n || !f_tracked_q || f_armed_all[f_client_q]);
   a_inside :
   assert property (@(posedge clk) !rst_n || !f_tracked_q || f_ahead_q < f_queued);
 
@@ -216,6 +240,7 @@ bind alb_sd_queue alb_sd_queue_prop #(
     .clk       (clk),
     .rst_n     (rst_n),
     .client_en (rg_cq_client_en),
+    .sd_arm    (sd_arm),
     .sd_push   (sd_push),
     .push_scope(sd_push_scope),
     .push_ctxid(sd_push_ctxid),
