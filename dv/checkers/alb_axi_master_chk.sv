@@ -63,7 +63,13 @@ module alb_axi_master_chk #(
     input logic ax_lb_inv_valid,
     input logic [LINE_W-1:0] ax_lb_inv_line,
     input logic [WIN_N-1:0] sn_ax_win_valid,
-    input logic [WIN_N*LINE_W-1:0] sn_ax_win_line
+    input logic [WIN_N*LINE_W-1:0] sn_ax_win_line,
+    input logic ax_lb_r_err,
+    input logic ax_cc_r_valid,
+    input logic ax_cc_r_err,
+    input logic ax_cq_r_valid,
+    input logic ax_cq_r_err,
+    input logic ax_we_amo_done_err
 );
 
   // Hold AXI payloads until the handshake
@@ -226,5 +232,16 @@ module alb_axi_master_chk #(
 
   c_walk_ids_full :
   cover property (@(posedge clk) disable iff (!rst_n) walk_ids == WALK_IDS);
+
+
+  // Error responses on each kind of read
+  c_table_read_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid && ax_lb_r_err);
+  c_context_read_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_cc_r_valid && ax_cc_r_err);
+  c_command_read_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_cq_r_valid && ax_cq_r_err);
+  c_amo_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_we_amo_done && ax_we_amo_done_err);
 
 endmodule

@@ -52,7 +52,8 @@ module alb_cmdq_chk #(
     input logic [NCLI*ASID_W-1:0] cl_sd_asid,
     input logic [NCLI*VMID_W-1:0] cl_sd_vmid,
     input logic [NCLI*VA_W-1:0] cl_sd_va,
-    input logic [NCLI-1:0] cl_sd_ack
+    input logic [NCLI-1:0] cl_sd_ack,
+    input logic [2:0] cq_state_q
 );
 
   // Model each client's queued and unacked shootdowns from the ports
@@ -217,5 +218,13 @@ module alb_cmdq_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n && in_reset_q) |->
       (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid));
+
+
+  // SYNC waiting while a client holds off a shootdown
+  localparam logic [2:0] CQ_SYNC_WAIT = 3'd3;
+
+  c_sync_client_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cq_state_q == CQ_SYNC_WAIT && (cl_sd_valid & ~cl_sd_ready & rg_cq_client_en) != '0);
 
 endmodule

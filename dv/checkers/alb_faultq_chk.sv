@@ -105,4 +105,9 @@ module alb_faultq_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf && !fq_rg_err));
 
+
+  // Fault-ring overflow
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf);
+
 endmodule

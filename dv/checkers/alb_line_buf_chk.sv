@@ -31,7 +31,8 @@ module alb_line_buf_chk (
     input logic lb_valid_s1,
     input logic [1:0] lb_status_s1,
     input logic lb_we_line_valid,
-    input logic [3:0] lb_we_line_walk
+    input logic [3:0] lb_we_line_walk,
+    input logic lb_r_poison
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -179,6 +180,8 @@ module alb_line_buf_chk (
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_line_valid);
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_rsp_valid && (lb_we_rsp_status == 2'd2));
+  c_poisoned_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid && lb_r_poison);
   c_beat_many :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid && !$onehot(
       lb_we_beat_walks

@@ -29,5 +29,8 @@ bind alb_pending alb_pending_chk u_chk (
     .rp_credit_count   (rp_credit_count),
     .cl_rsp_valid      (cl_rsp_valid),
     .cl_rsp_credit     (cl_rsp_credit),
-    .pb_in_rsp_sent    (pb_in_rsp_sent)
+    .pb_in_rsp_sent    (pb_in_rsp_sent),
+    .cq_inv_valid      (cq_inv_valid),
+    .cq_inv_scope      (cq_inv_scope),
+    .pb_state          (pb_state_q)
 );

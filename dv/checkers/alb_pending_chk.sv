@@ -11,7 +11,9 @@ module alb_pending_chk #(
     parameter int RSP_CRED_MAX = 15,
     parameter int SK_N = 4,
     parameter logic [2:0] ST_LOOKUP = 3'd2,
-    parameter logic [2:0] ST_CTXQ = 3'd3
+    parameter logic [2:0] ST_CTXQ = 3'd3,
+    parameter logic [2:0] ST_DONE = 3'd6,
+    parameter logic [2:0] ST_RETURN = 3'd7
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,7 +43,10 @@ module alb_pending_chk #(
     input logic [NCLI*CRED_W-1:0] rp_credit_count,
     input logic [NCLI-1:0] cl_rsp_valid,
     input logic [NCLI-1:0] cl_rsp_credit,
-    input logic [NCLI-1:0] pb_in_rsp_sent
+    input logic [NCLI-1:0] pb_in_rsp_sent,
+    input logic cq_inv_valid,
+    input logic [2:0] cq_inv_scope,
+    input logic [2:0] pb_state[PEND_N]
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -135,5 +140,46 @@ module alb_pending_chk #(
   ));
   a_start_join :
   assert property (@(posedge clk) disable iff (!rst_n) !(pb_we_start_valid && pb_we_join_valid));
+
+
+  // Done entries that an INVAL turns back, by scope
+  logic [PEND_N-1:0] done_now;
+  logic [PEND_N-1:0] done_q;
+  logic [PEND_N-1:0] return_now;
+  logic inv_q;
+  logic [2:0] inv_scope_q;
+  logic inv_done_back;
+
+  always_comb begin
+    for (int e = 0; e < PEND_N; e++) begin
+      done_now[e] = pb_state[e] == ST_DONE;
+      return_now[e] = pb_state[e] == ST_RETURN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+      inv_q <= 1'b0;
+      inv_scope_q <= 3'd0;
+    end else begin
+      done_q <= done_now;
+      inv_q <= cq_inv_valid;
+      inv_scope_q <= cq_inv_scope;
+    end
+  end
+
+  assign inv_done_back = inv_q && ((done_q & return_now) != '0);
+
+  c_inval_va_done :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd0);
+  c_inval_asid_done :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd1);
+  c_inval_vmid_done :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd2);
+  c_inval_ctx_done :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd3);
+  c_inval_all_done :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd4);
 
 endmodule

@@ -163,4 +163,42 @@ module alb_walk_cache_chk #(
   c_dropped_fill :
   cover property (@(posedge clk) disable iff (!rst_n) wc_we_fill_done && !wc_we_fill_ok);
 
+
+  // Depth of each invalidated entry below the entry that started its cascade
+  logic [WC_N-1:0] kill_q;
+  logic [1:0] kill_depth[WC_N];
+  logic [1:0] kill_depth_q[WC_N];
+  logic cascade_depth3;
+
+  always_comb begin
+    cascade_depth3 = 1'b0;
+    for (int e = 0; e < WC_N; e++) begin
+      logic [WC_W-1:0] up;
+      kill_depth[e] = 2'd1;
+      up = wc_parent[e*WC_W+:WC_W];
+      if (wc_parent_v[e] && kill_q[up] && kill_depth_q[up] >= kill_depth[e]) begin
+        kill_depth[e] = (kill_depth_q[up] == 2'd3) ? 2'd3 : kill_depth_q[up] + 2'd1;
+      end
+      up = wc_gt[e*WC_W+:WC_W];
+      if (wc_gt_v[e] && kill_q[up] && kill_depth_q[up] >= kill_depth[e]) begin
+        kill_depth[e] = (kill_depth_q[up] == 2'd3) ? 2'd3 : kill_depth_q[up] + 2'd1;
+      end
+      if (wc_kill[e] && kill_depth[e] == 2'd3) cascade_depth3 = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q <= '0;
+      for (int e = 0; e < WC_N; e++) kill_depth_q[e] <= 2'd0;
+    end else begin
+      kill_q <= wc_kill;
+      for (int e = 0; e < WC_N; e++) kill_depth_q[e] <= kill_depth[e];
+    end
+  end
+
+  // A cascade that reaches the grandchild of the first invalidated entry
+  c_cascade_depth3 :
+  cover property (@(posedge clk) disable iff (!rst_n) cascade_depth3);
+
 endmodule

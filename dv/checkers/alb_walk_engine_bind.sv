@@ -54,5 +54,12 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .slot_walk(u_record.slot_walk),
     .chk_hashed(chk_hashed),
     .lb_we_line_valid(lb_we_line_valid),
-    .lb_we_line_walk(lb_we_line_walk)
+    .lb_we_line_walk(lb_we_line_walk),
+    .wk_mode(wk_mode),
+    .wk_s2mode(wk_s2mode),
+    .victim(victim),
+    .ax_we_amo_done_ok(ax_we_amo_done_ok),
+    .ax_we_amo_done_err(ax_we_amo_done_err),
+    .rec_hit_walks(rec_hit_walks),
+    .rec_hit_points(rec_hit_points)
 );

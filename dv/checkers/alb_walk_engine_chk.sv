@@ -54,7 +54,14 @@ module alb_walk_engine_chk #(
     input logic [WALK_W-1:0] slot_walk[SLOT_N],
     input logic chk_hashed,
     input logic lb_we_line_valid,
-    input logic [WALK_W-1:0] lb_we_line_walk
+    input logic [WALK_W-1:0] lb_we_line_walk,
+    input logic [2:0] wk_mode[WALK_N],
+    input logic [1:0] wk_s2mode[WALK_N],
+    input logic [WALK_N-1:0] victim,
+    input logic ax_we_amo_done_ok,
+    input logic ax_we_amo_done_err,
+    input logic [WALK_N-1:0] rec_hit_walks,
+    input logic [WALK_N*3-1:0] rec_hit_points
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -62,6 +69,15 @@ module alb_walk_engine_chk #(
   localparam logic [3:0] ST_LB_WAIT = 4'd4;
   localparam logic [3:0] ST_BEAT = 4'd5;
   localparam logic [3:0] ST_AMO_WAIT = 4'd9;
+  localparam logic [2:0] S1_SV39 = 3'd1;
+  localparam logic [2:0] S1_SV48 = 3'd2;
+  localparam logic [2:0] S1_SV57 = 3'd3;
+  localparam logic [2:0] S1_HASHED = 3'd4;
+  localparam logic [1:0] S2_BARE = 2'd0;
+  localparam logic [1:0] S2_SV39X4 = 2'd1;
+  localparam logic [1:0] S2_SV48X4 = 2'd2;
+  localparam logic [1:0] S2_SV57X4 = 2'd3;
+  localparam logic [3:0] FAULT_HASH_CHAIN = 4'd5;
 
   logic [WALK_N-1:0] started;
   logic [WALK_N-1:0] answered;
@@ -193,5 +209,70 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_res_valid && we_pb_res_fault != 4'd0 |->
         we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]));
+
+  // Joins onto a walk of each mode
+  logic [2:0] join_mode;
+  logic [1:0] join_s2mode;
+  assign join_mode = wk_mode[pb_we_join_walk];
+  assign join_s2mode = wk_s2mode[pb_we_join_walk];
+
+  c_join_sv39 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok && join_mode == S1_SV39 && join_s2mode == S2_BARE);
+  c_join_sv48 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok && join_mode == S1_SV48 && join_s2mode == S2_BARE);
+  c_join_sv57 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok && join_mode == S1_SV57 && join_s2mode == S2_BARE);
+  c_join_hashed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok && join_mode == S1_HASHED && join_s2mode == S2_BARE);
+  c_join_nested_sv39x4 :
+  cover property (@(posedge clk) disable iff (!rst_n) we_pb_join_ok && join_s2mode == S2_SV39X4);
+  c_join_nested_sv48x4 :
+  cover property (@(posedge clk) disable iff (!rst_n) we_pb_join_ok && join_s2mode == S2_SV48X4);
+  c_join_nested_sv57x4 :
+  cover property (@(posedge clk) disable iff (!rst_n) we_pb_join_ok && join_s2mode == S2_SV57X4);
+
+  // Snoops that replay a walk, one cover per restart point
+  logic [7:0] snoop_point_hit;
+  always_comb begin
+    snoop_point_hit = '0;
+    for (int w = 0; w < WALK_N; w++) begin
+      if (rec_hit_walks[w]) snoop_point_hit[rec_hit_points[w*3+:3]] = 1'b1;
+    end
+  end
+
+  c_snoop_replay_ctx :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[0]);
+  c_snoop_replay_start :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[1]);
+  c_snoop_replay_l4 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[2]);
+  c_snoop_replay_l3 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[3]);
+  c_snoop_replay_l2 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[4]);
+  c_snoop_replay_l1 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[5]);
+  c_snoop_replay_l0 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[6]);
+  c_snoop_replay_s2 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[7]);
+
+  // Replay of the youngest walk when the record pool is empty
+  c_pool_empty_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) victim != '0);
+
+  // AtomicCompare whose compare failed
+  c_amo_compare_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ax_we_amo_done && !ax_we_amo_done_ok && !ax_we_amo_done_err);
+
+  // Hashed chain fault
+  c_hash_chain_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    we_pb_res_valid && we_pb_res_fault == FAULT_HASH_CHAIN);
 
 endmodule

@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
-# Unit and top-level regression
+# Unit and top-level regression, and with --coverage the same runs in Verilator with coverage
 
 set -u
 cd "$(dirname "$0")/../.."
 jobs=${JOBS:-$(nproc)}
+mode=test
+[ "${1:-}" = --coverage ] && mode=coverage
 results=build/results
-rm -rf "$results"
-mkdir -p build/logs "$results"
+covdata=build/cov/$mode
+[ "$mode" = coverage ] && results=build/cov/results
+rm -rf "$results" "$covdata"
+mkdir -p build/logs "$results" "$covdata"
 order=()
 
 # Run one test in the background and leave its outcome in the results folder
@@ -60,7 +64,7 @@ report() {
   order=()
 }
 
-# Start every run of the top-level lists in one simulator
+# Start every run of the top-level lists in one simulator; Verilator runs leave coverage data
 start_top() {
   local sim=$1 test seed rest word expect args name
   while read -r test seed rest; do
@@ -77,9 +81,9 @@ start_top() {
     name="${sim}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
     name=${name//[^A-Za-z0-9_.-]/_}
     if [ "$sim" = vl ] && [ "$test" = random_init ]; then
-      start_one "$name" "$expect" make -s top-random SIM=verilator TEST="$test" SEED="$seed" ARGS="$args"
+      start_one "$name" "$expect" make -s top-random SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat"
     elif [ "$sim" = vl ]; then
-      start_one "$name" "$expect" make -s top-run TEST="$test" SEED="$seed" ARGS="$args"
+      start_one "$name" "$expect" make -s top-run TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat"
     elif [ "$test" = random_init ]; then
       start_one "$name" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="$args"
     else
@@ -93,6 +97,55 @@ fail=0
 known=0
 failed=()
 known_list=()
+
+# Run every top-level test in Verilator
+run_top_vl() {
+  echo "== top-level tests in Verilator ($jobs at a time)"
+  if [ -x build/vl/top/sim ]; then
+    start_top vl
+    wait
+    report
+  else
+    echo "FAIL  Verilator top-level build missing, no Verilator run"
+    fail=$((fail + 1))
+    failed+=(vl_top)
+  fi
+}
+
+# Close with the failed and known runs and the counts
+summary() {
+  echo
+  [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
+  [ ${#known_list[@]} -gt 0 ] && echo "$known listed known issues failed as expected: ${known_list[*]}"
+  echo "$pass passed, $fail failed"
+}
+
+# Coverage: every unit test and every top-level run in Verilator, then the report
+if [ "$mode" = coverage ]; then
+  echo "== Verilator build of the top-level testbench with coverage"
+  start_one vl_build pass make -s top-build
+
+  # Build one unit at a time beside the top-level build, which takes every core
+  echo "== unit tests in Verilator with coverage, one build at a time"
+  unit_jobs=$jobs
+  jobs=2
+  for dir in dv/unit/*/; do
+    unit=$(basename "$dir")
+    start_one "vl_unit_$unit" pass make -s unit-cov UNIT="$unit" SEED=1 COV_FILE="$covdata/unit_$unit.dat"
+  done
+  wait
+  jobs=$unit_jobs
+  report
+
+  run_top_vl
+  summary
+  echo
+  echo "== coverage of rtl/"
+  python3 dv/scripts/coverage_report.py --data "$covdata" --out build/cov
+  cov_status=$?
+  [ "$fail" -eq 0 ] && [ "$cov_status" -eq 0 ]
+  exit
+fi
 
 # Check the reference model on its own
 echo "== reference model self-test"
@@ -116,19 +169,6 @@ wait
 report
 
 # Run every top-level test in Verilator
-echo "== top-level tests in Verilator ($jobs at a time)"
-if [ -x build/vl/top/sim ]; then
-  start_top vl
-  wait
-  report
-else
-  echo "FAIL  Verilator top-level build missing, no Verilator run"
-  fail=$((fail + 1))
-  failed+=(vl_top)
-fi
-
-echo
-[ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
-[ ${#known_list[@]} -gt 0 ] && echo "$known listed known issues failed as expected: ${known_list[*]}"
-echo "$pass passed, $fail failed"
+run_top_vl
+summary
 [ "$fail" -eq 0 ]
