@@ -300,6 +300,93 @@ context's root table, which only that INVAL makes visible.
      - OVF with every request still answered, wrap, ``irq_fault``, record
        write error, FQ_CTRL.EN clear, and reset with records being written
 
+Coverage
+========
+
+``make coverage`` builds every unit test and the top-level testbench in
+Verilator with line coverage and cover points (``--coverage-line
+--coverage-user``), runs every unit test and every run of the lists
+``dv/tests/cases/top_*.txt``, and merges the data with
+``verilator_coverage``. Runs marked ``expect-fail`` count, because a failed
+run still writes its data. Only ``rtl/`` is counted (the testbench and the
+checkers are left out by ``dv/coverage/alb_coverage.vlt``). Points are
+counted by their place in the source, so the instances of a module and the
+copies of a generate loop share them, and a point is hit when any of them
+hits it.
+
+The figures are measured as follows:
+
+* Line coverage counts the source lines of ``rtl/`` that the lcov file of
+  ``verilator_coverage --write-info`` lists, and a line is hit when its count
+  is not zero.
+* Branch coverage counts the arms of every decision: both arms of each
+  ``if`` (the implied ``else`` included) and of each ``?:``, every item of a
+  ``case``, and the taken arm of each ``if`` that is followed by ``else
+  if``. These are Verilator's points of type ``branch`` and its line points
+  named ``if``, ``else``, ``elsif`` and ``case``. A ``case`` without
+  ``default`` has no arm for "no item matched".
+
+Both totals must reach 90%, and every cover point must be hit at least once.
+The report prints each file, the totals and each cover point with its hit
+count, and marks each figure ``PASS`` or ``MISS``. A miss fails the target
+unless it is listed with its reason in ``dv/coverage/known_misses.txt``, and
+a listed miss that is met is reported so that the line can be removed. Lines
+that no input can reach are listed with their reasons in
+``dv/coverage/exclusions.txt``, and an entry whose line no longer reads as
+listed fails the target. The merged data and the annotated sources are left
+in ``build/cov``.
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` of a bound checker, named in the
+report as ``checker.label``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Event
+   * - ``alb_walk_engine_chk.c_join_sv39``, ``c_join_sv48``,
+       ``c_join_sv57``, ``c_join_hashed``
+     - A request joins a single-stage walk of each first-stage mode
+   * - ``alb_walk_engine_chk.c_join_nested_sv39x4``,
+       ``c_join_nested_sv48x4``, ``c_join_nested_sv57x4``
+     - A request joins a walk over each second-stage mode
+   * - ``alb_walk_engine_chk.c_snoop_replay_ctx``, ``_start``, ``_l4`` to
+       ``_l0``, ``_s2``
+     - A snoop hits a line that a walk consumed, at each restart point
+   * - ``alb_walk_engine_chk.c_pool_empty_replay``
+     - The record pool is empty and the youngest walk that holds slots
+       replays
+   * - ``alb_walk_engine_chk.c_amo_compare_fail``
+     - An AtomicCompare returns without error and without a match
+   * - ``alb_walk_engine_chk.c_hash_chain_fault``
+     - A hashed walk ends with a chain fault
+   * - ``alb_line_buf_chk.c_poisoned_fill``
+     - A read beat returns for a fill that a snoop or AtomicCompare poisoned
+   * - ``alb_line_buf_chk.c_retry``
+     - The line buffer answers RETRY
+   * - ``alb_pending_chk.c_inval_va_done``, ``_asid_done``, ``_vmid_done``,
+       ``_ctx_done``, ``_all_done``
+     - An INVAL of each scope turns back a done entry in its scope
+   * - ``alb_cmdq_chk.c_sync_client_stalled``
+     - A SYNC waits while an enabled client holds off a shootdown
+   * - ``alb_faultq_chk.c_overflow``
+     - A fault record is dropped with ``FQ_STATUS.OVF``
+   * - ``alb_axi_master_chk.c_table_read_err``, ``c_context_read_err``,
+       ``c_command_read_err``, ``c_amo_err``
+     - An error response to a table read, a context fetch, a command fetch
+       and an AtomicCompare
+   * - ``alb_walk_cache_chk.c_cascade_depth3``
+     - A cascading invalidation reaches the grandchild of the first entry
+       invalidated (three depths)
+
+The checkers carry a few more cover points of their own (for example
+``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
+the report holds them to the same target.
+
 Gaps
 ====
 
@@ -308,5 +395,4 @@ These checks are not made yet:
 * hashed walks under a second stage, which the block does not build (the run
   ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
 * a SYNC completing while every fill in flight is poisoned,
-* the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
-  the formal proofs.
+* the QEMU cross-check of Sv39 and Sv48 tables and the formal proofs.

@@ -137,7 +137,14 @@ if [ "$mode" = coverage ]; then
   jobs=$unit_jobs
   report
 
-  run_top_vl
+  # Take the data of the Verilator runs of make test when this build made them from these lists
+  stamp=build/cov/test/complete
+  if [ -f "$stamp" ] && [ "$stamp" -nt build/vl/top/sim ] && [ -z "$(find dv/tests/cases -newer "$stamp")" ]; then
+    echo "== top-level tests: data of the $(ls build/cov/test/*.dat | wc -l) Verilator runs of make test, made by this build"
+    cp build/cov/test/*.dat "$covdata"/
+  else
+    run_top_vl
+  fi
   summary
   echo
   echo "== coverage of rtl/"
@@ -168,7 +175,8 @@ start_top sim
 wait
 report
 
-# Run every top-level test in Verilator
+# Run every top-level test in Verilator, and mark the coverage data complete when all passed
 run_top_vl
+[ "$fail" -eq 0 ] && touch "$covdata/complete"
 summary
 [ "$fail" -eq 0 ]
