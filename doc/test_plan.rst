@@ -395,4 +395,6 @@ These checks are not made yet:
 * hashed walks under a second stage, which the block does not build (the run
   ``mode_matrix 3`` with ``+HASHED_S2=1`` is listed as a known issue),
 * a SYNC completing while every fill in flight is poisoned,
+* a snoop of a line that a hashed walk or a nested walk consumed (the
+  coherence tests build single-stage radix tables only),
 * the QEMU cross-check of Sv39 and Sv48 tables and the formal proofs.

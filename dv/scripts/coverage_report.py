@@ -120,6 +120,7 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the merged data and annotation")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--known", default="dv/coverage/known_misses.txt")
+    parser.add_argument("--misses", action="store_true", help="list each line and branch arm never hit")
     args = parser.parse_args()
 
     errors = 0
@@ -153,6 +154,7 @@ def main():
     # Lines of rtl/ per file, less the exclusions
     line_hit = collections.Counter()
     line_all = collections.Counter()
+    misses = []
     for source, records in lines.items():
         if not source.startswith("rtl/"):
             continue
@@ -161,6 +163,8 @@ def main():
                 continue
             line_all[source] += 1
             line_hit[source] += count > 0
+            if count == 0:
+                misses.append((source, line, "line"))
 
     # Branch arms of rtl/ per file, summed over instances, less the exclusions
     arms = collections.Counter()
@@ -169,7 +173,9 @@ def main():
     for fields, count in points:
         source = fields["f"]
         if fields["t"] == "user":
-            name = fields["page"].split("/")[-1] + "." + fields.get("o", "cover")
+            # Name the checker without the suffix that Verilator adds per parameter set
+            checker = fields["page"].split("/")[-1].split("__")[0]
+            name = checker + "." + fields.get("o", "cover")
             covers[name] += count
             cover_where[name] = f"{source}:{fields['l']}"
             continue
@@ -179,9 +185,11 @@ def main():
             arms[(source, fields["l"], fields.get("n", ""), fields.get("o", ""))] += count
     branch_hit = collections.Counter()
     branch_all = collections.Counter()
-    for (source, _line, _column, _kind), count in arms.items():
+    for (source, line, column, kind), count in arms.items():
         branch_all[source] += 1
         branch_hit[source] += count > 0
+        if count == 0:
+            misses.append((source, int(line), f"branch {kind} at column {column}"))
 
     if not line_all:
         errors += fail("no line of rtl/ in the coverage data")
@@ -203,6 +211,10 @@ def main():
     excluded_count = sum(len(lines_) for lines_ in excluded.values())
     print(f"{excluded_count} lines excluded by {args.exclusions}")
     print(f"annotated sources in {annotate}")
+    if args.misses:
+        print()
+        for source, line, what in sorted(misses):
+            print(f"not hit: {source}:{line} {what}")
 
     # Compare every figure with its target
     figures = [("line", total_line >= TARGET, f"{total_line:.1f}% of lines, target {TARGET:.0f}%"),
