@@ -64,9 +64,11 @@ report() {
   order=()
 }
 
-# Start every run of the top-level lists in one simulator; Verilator runs leave coverage data
+# Start every run of the top-level lists in one simulator; Verilator runs leave coverage data.
+# The simulator "names" only lists the names of the Verilator runs.
 start_top() {
-  local sim=$1 test seed rest word expect args name
+  local sim=$1 prefix=$1 test seed rest word expect args name
+  [ "$sim" = names ] && prefix=vl
   while read -r test seed rest; do
     case "$test" in '' | '#'*) continue ;; esac
     expect=pass
@@ -78,8 +80,12 @@ start_top() {
         args="$args $word"
       fi
     done
-    name="${sim}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
+    name="${prefix}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
     name=${name//[^A-Za-z0-9_.-]/_}
+    if [ "$sim" = names ]; then
+      top_runs+=("$name")
+      continue
+    fi
     if [ "$sim" = vl ] && [ "$test" = random_init ]; then
       start_one "$name" "$expect" make -s top-random SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat"
     elif [ "$sim" = vl ]; then
@@ -97,6 +103,8 @@ fail=0
 known=0
 failed=()
 known_list=()
+covered=()
+top_runs=()
 
 # Run every top-level test in Verilator
 run_top_vl() {
@@ -126,12 +134,13 @@ if [ "$mode" = coverage ]; then
   start_one vl_build pass make -s top-build
 
   # Build one unit at a time beside the top-level build, which takes every core
-  echo "== unit tests in Verilator with coverage, one build at a time"
+  echo "== unit tests in Verilator with coverage, two jobs at a time"
   unit_jobs=$jobs
   jobs=2
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
     start_one "vl_unit_$unit" pass make -s unit-cov UNIT="$unit" SEED=1 COV_FILE="$covdata/unit_$unit.dat"
+    covered+=("unit_$unit")
   done
   wait
   jobs=$unit_jobs
@@ -145,6 +154,16 @@ if [ "$mode" = coverage ]; then
   else
     run_top_vl
   fi
+  start_top names
+  covered+=("${top_runs[@]}")
+  # Fail a run that left no coverage data
+  for name in "${covered[@]}"; do
+    if [ ! -s "$covdata/$name.dat" ]; then
+      echo "FAIL  $name left no coverage data"
+      fail=$((fail + 1))
+      failed+=("$name")
+    fi
+  done
   summary
   echo
   echo "== coverage of rtl/"
