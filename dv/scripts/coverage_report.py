@@ -129,6 +129,14 @@ def main():
         return fail(f"no coverage data in {args.data}")
     print(f"merging {len(runs)} coverage files from {args.data}")
 
+    # Refuse a run's file that is not coverage data, which the merge would pass over
+    for run in runs:
+        with open(run, encoding="utf-8", errors="replace") as handle:
+            header = handle.readline()
+            body = handle.readline()
+        if not header.startswith("# SystemC::Coverage") or (body and not body.startswith("C '")):
+            return fail(f"{run}: not a coverage data file")
+
     # Merge the runs and write the lcov file and the annotated sources
     merged = os.path.join(args.out, "merged.dat")
     info = os.path.join(args.out, "merged.info")
@@ -224,7 +232,6 @@ def main():
 
     print()
     passed = 0
-    missed = 0
     for name, met, text in figures:
         if met and name in known:
             print(f"PASS  {name}: {text}, listed as a known miss but met, clear it from {args.known}")
@@ -234,10 +241,8 @@ def main():
             passed += 1
         elif name in known:
             print(f"KNOWN {name}: {text}, known miss: {known[name]}")
-            missed += 1
         else:
             print(f"MISS  {name}: {text}")
-            missed += 1
             errors += 1
     for name in sorted(set(known) - {name for name, _met, _text in figures}):
         errors += fail(f"{args.known} lists {name}, which is no figure of the report")
@@ -246,7 +251,7 @@ def main():
     print()
     if listed:
         print(f"{listed} listed known misses")
-    print(f"coverage: {passed} passed, {missed - listed} failed")
+    print(f"coverage: {passed} passed, {errors} failed")
     return 1 if errors else 0
 
 
