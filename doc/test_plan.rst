@@ -334,7 +334,10 @@ a listed miss that is met is reported so that the line can be removed. Lines
 that no input can reach are listed with their reasons in
 ``dv/coverage/exclusions.txt``, and an entry whose line no longer reads as
 listed fails the target. The merged data and the annotated sources are left
-in ``build/cov``.
+in ``build/cov``. To list every line and branch arm that no run hit, you run
+the report again with ``--misses``::
+
+    python3 dv/scripts/coverage_report.py --data build/cov/coverage --out build/cov --misses
 
 Cover points
 ------------
