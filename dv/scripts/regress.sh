@@ -132,18 +132,23 @@ summary() {
 if [ "$mode" = coverage ]; then
   echo "== Verilator build of the top-level testbench with coverage"
   start_one vl_build pass make -s top-build
+  build_pid=$!
 
-  # Build one unit at a time beside the top-level build, which takes every core
-  echo "== unit tests in Verilator with coverage, two jobs at a time"
-  unit_jobs=$jobs
-  jobs=2
+  # Build one unit at a time beside the top-level build, which takes every core, and more once it is done
+  echo "== unit tests in Verilator with coverage"
+  all_jobs=$jobs
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
+    if kill -0 "$build_pid" 2>/dev/null; then
+      jobs=2
+    else
+      jobs=$(((all_jobs + 1) / 2))
+    fi
     start_one "vl_unit_$unit" pass make -s unit-cov UNIT="$unit" SEED=1 COV_FILE="$covdata/unit_$unit.dat"
     covered+=("unit_$unit")
   done
   wait
-  jobs=$unit_jobs
+  jobs=$all_jobs
   report
 
   # Take the data of the Verilator runs of make test when this build made them from these lists
