@@ -101,8 +101,8 @@ message model and the pipeline model run by ``make model``.
      - A poisoned fill keeps its line and read ID and reissues after its last
        beat. Four IDs are kept for context and command fetches.
      - top-level test ``poison_all_fills`` (a context fetch raised while
-       every fill is poisoned, at most 32 reads outstanding). A SYNC in the
-       same window is not tested
+       every fill is poisoned, at most 32 reads outstanding, and an INVAL
+       and SYNC published while the poisoned fills are outstanding)
    * - DR-10
      - A parent walk-cache entry is replaced while its children stay valid.
        A later rewrite of the parent's PTE is snooped but matches nothing
@@ -113,8 +113,8 @@ message model and the pipeline model run by ``make model``.
        entries it uses with their ancestors.
      - walk-cache unit test (``make unit UNIT=walk_cache``: a chain A, B, C
        with B replaced, then C gone), and top-level test
-       ``evicted_parent_rewrite``, which cannot show that the parent was
-       evicted
+       ``evicted_parent_rewrite``, which shows the eviction of each level-2
+       parent by its CR time (a level-1 parent cannot be shown this way)
    * - DR-11
      - A context with a bare first stage over Sv48x4 was answered at once
        with the PA equal to the GPA, outside the guest's memory.
@@ -140,8 +140,9 @@ message model and the pipeline model run by ``make model``.
      - A pool of 256 record slots shared by the walks, enough for the worst
        walk (246). When it is empty, the youngest walk holding slots replays
        from its start, so the oldest always completes.
-     - top-level tests ``hash_chain_compact`` and ``record_pool_full``
-       (radix walks only)
+     - top-level tests ``hash_compact_snooped`` (five sizes, chains of 8,
+       entries moved through the snoop port while walks run) and
+       ``record_pool_full`` (radix walks)
    * - DR-14
      - Sv57x4 had no partition for pointers to level-3 tables, so every lower
        fill had no parent and was dropped, and every walk stayed cold.

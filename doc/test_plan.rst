@@ -536,18 +536,13 @@ Gaps
 
 These checks are not made yet:
 
-* a SYNC completing while every fill in flight is poisoned,
-* line and branch coverage, and the formal proofs,
 * the cross-check on QEMU of Sv57, of nested walks, of A/D updates and of
-  physical addresses above the 2 GiB of RAM that QEMU is given.
-* hashed walks under a second stage pass no run yet, because the block does
-  not build them (the runs ``hashed_s2_*`` and ``mode_matrix 3`` with
-  ``+HASHED_S2=1`` fail with context faults),
+  physical addresses above the 2 GiB of RAM that QEMU is given,
 * the bound snoop checker's assertion on reads of held lines is not shown to
-  catch a design without the hold, although ``held_line_miss`` now makes
-  walks miss on held lines,
-* the QEMU cross-check of Sv39 and Sv48 tables, line and branch coverage, and
-  the formal proofs.
-* a snoop of a line that a hashed walk or a nested walk consumed (the
-  coherence tests build single-stage radix tables only),
-* the QEMU cross-check of Sv39 and Sv48 tables and the formal proofs.
+  catch a design without the hold, although ``held_line_miss`` makes walks
+  miss on held lines,
+* a snoop of a line that a nested radix walk consumed (the coherence tests
+  build single-stage radix tables, and only the ``hashed_s2_*`` runs snoop
+  lines of walks under a second stage),
+* formal proofs of the arbiters at full size (see the formal README in
+  ``dv/formal``).
