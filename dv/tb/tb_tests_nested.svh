@@ -1358,7 +1358,7 @@
     nexpect(0, 0, base, ALB_ACC_READ, 0, 64'h5_0000, ALB_SIZE_4K, ALB_SIZE_4K);
     wait_idle("perf_warm_sv57x4 warm-up");
 
-    // One walk at a time, each on its own PTE lines in both stages. Reads issued within one read
+    // One walk at a time, each on its own PTE lines in both stages. Reads issued landed one read
     // latency of the first read of a step belong to that step, so a read made beside another is
     // counted but not as a dependent one.
     s1_reads = 0;
@@ -1462,6 +1462,383 @@
     if (u_cli.fault_count[0] != walks) tb_fail($sformatf("nested_throughput: %0d of %0d walks translated", u_cli.fault_count[0], walks));
     $display("nested_throughput: %.2f cycles per walk over %0d walks (no target)",
              real'(u_cli.last_rsp_cycle - u_cli.first_accept_cycle) / real'(walks), walks);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snooped rewrites under nested radix walks
+
+  // Note a word that the agent may rewrite, once
+  function automatic void nsnoop_target(longint unsigned addr, ref bit noted[longint unsigned]);
+    if (noted.exists(addr)) return;
+    noted[addr] = 1;
+    coh_slot.push_back(addr);
+    coh_word.push_back(mem_read(addr));
+  endfunction
+
+  // Random nested radix traffic while the agent rewrites first-stage leaves and pointers, the
+  // second-stage leaves of guest table pages and of final pages, and context entries
+  task automatic t_nested_snoop();
+    int unsigned s1modes[$];
+    int unsigned s2modes[$];
+    bit noted[longint unsigned];
+    ctx_t c;
+    int unsigned size;
+    int unsigned s2size;
+    longint unsigned va;
+    longint unsigned gpa;
+    longint unsigned slot;
+    longint unsigned table_gpa;
+    longint unsigned req_va;
+    longint unsigned req_gpa;
+    bit [7:0] f1;
+    bit [7:0] f2;
+    if (knob("S2MODE", 0) != 0) begin
+      s1modes = '{ALB_S1_SV39, ALB_S1_SV48, ALB_S1_SV57, ALB_S1_SV48};
+      for (int m = 0; m < 4; m++) s2modes.push_back(knob("S2MODE", 0));
+    end else begin
+      s1modes = '{ALB_S1_SV39, ALB_S1_SV48, ALB_S1_SV57, ALB_S1_SV48, ALB_S1_SV39, ALB_S1_SV57};
+      s2modes = '{ALB_S2_SV39X4, ALB_S2_SV48X4, ALB_S2_SV57X4, ALB_S2_SV39X4, ALB_S2_SV57X4, ALB_S2_SV48X4};
+    end
+    coh_bring_up(knob("LAT", 100), 1, 1, 10, 50);
+    u_snp.snoop_always = knob("ALWAYS", 0) != 0;
+    u_snp.observe_pct = knob("OBSERVE", 3);
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      u_cli.gap_max[i] = knob("GAP", 3);
+      u_cli.drain_pct[i] = 50 + brand(50);
+    end
+    coh_slot.delete();
+    coh_word.delete();
+
+    // Build the contexts, noting the words to rewrite before any walk reads them
+    for (int unsigned id = 0; id < s1modes.size(); id++) begin
+      c = nested_ctx(id, s1modes[id], s2modes[id], brand(2), brand(2));
+      tb.ctxs[id] = c;
+      nsnoop_target(CTX_TABLE_BASE + 64 * 64'(id), noted);
+      for (int p = 0; p < knob("PAGES", 10); p++) begin
+        size = brand(s1_top_size(c.s1mode) == ALB_SIZE_1G ? 4 : 5);
+        s2size = brand(s2_top_size(c.s2mode) == ALB_SIZE_1G ? 4 : 5);
+        gpa = alloc_gpa(id, size, s2size == ALB_SIZE_512G);
+        if (c.s2mode == ALB_S2_SV39X4 && gpa >= (64'h1 << 41)) continue;
+        va = canon(64'(p + 1) << (size == ALB_SIZE_512G ? 39 : 30), c.s1mode);
+        f1 = PTE_V | PTE_AD | (c.umode ? PTE_U : 8'h0);
+        case (brand(4))
+          0: f1 |= PTE_R;
+          1: f1 |= PTE_R | PTE_W;
+          2: f1 |= PTE_X;
+          default: f1 |= PTE_RWX;
+        endcase
+        if (brand(100) < 15) f1 &= ~PTE_D;
+        s1_leaf(c, va, size, (gpa >> 12) | (size == ALB_SIZE_64K ? 64'h8 : 64'h0), f1);
+
+        // First-stage leaf, pointers above it and the second-stage leaves of their table pages
+        for (int level = int'(level_of_size(size)); level <= top_level(c.s1mode); level++) begin
+          slot = s1_slot(c, va, level);
+          if (level == int'(level_of_size(size)) || brand(3) == 0) nsnoop_target(slot, noted);
+          table_gpa = (slot - GUEST_OFFSET) & ~64'hFFF;
+          if (brand(2) == 0) nsnoop_target(s2_slot(c, table_gpa, 0), noted);
+        end
+
+        // Final pages of a few requests inside the page, each with its second-stage leaf
+        for (int q = 0; q < 2; q++) begin
+          req_va = va | (q == 0 ? 64'h0 : brand64() & ((64'h1 << shift_of(size)) - 1) & ~64'hFFF);
+          req_gpa = page_ppn(gpa >> 12, size, req_va) << 12;
+          slot = s2_slot(c, req_gpa, int'(level_of_size(s2size)));
+          if (mem_read(slot) == 0) begin
+            f2 = PTE_V | PTE_RWX | PTE_U | PTE_AD;
+            if (brand(100) < 15) f2 &= ~PTE_D;
+            s2_leaf(c, req_gpa, s2size, rand_ppn(s2size), f2);
+          end
+          nsnoop_target(slot, noted);
+          tb.pool_ctx.push_back(id);
+          tb.pool_va.push_back(req_va);
+          tb.pool_size.push_back(ALB_SIZE_4K);
+        end
+      end
+      // One second-stage pointer above the guest table pages
+      nsnoop_target(s2_slot(c, GUEST_TABLE_BASE, 1), noted);
+    end
+    $display("nested_snoop: %0d contexts, %0d pages in the pool, %0d words to rewrite", s1modes.size(),
+             tb.pool_va.size(), coh_slot.size());
+
+    coh_done = 0;
+    fork
+      begin
+        coh_traffic(knob("N", 3000), "nested_snoop");
+        coh_done = 1;
+      end
+      coh_rewriter(knob("RWGAP", 40));
+    join
+    wait_idle("nested_snoop");
+    u_snp.stream_pct = 0;
+    u_snp.observe_pct = 0;
+    agent_idle("nested_snoop");
+    for (int k = 0; k < 8; k++) $display("nested_snoop: %0d responses with fault %0d", u_cli.fault_count[k], k);
+    for (int s = 0; s < 5; s++) $display("nested_snoop: %0d translations of size %0d", u_cli.size_count[s], s);
+    agent_report("nested_snoop");
+    if (u_snp.invalidates_sent == 0) tb_fail("nested_snoop: no invalidating snoop was sent");
+  endtask
+
+  // Sweep monitor: first AR and first read beat of one line, and the last response
+  localparam int NSW_IDS = 1 << ALB_AXI_ID_W;
+  longint unsigned nsw_line;
+  bit nsw_armed;
+  longint unsigned nsw_ar_cycle;
+  longint unsigned nsw_beat_cycle;
+  longint unsigned nsw_read_line[NSW_IDS];
+  int unsigned nsw_read_beats[NSW_IDS];
+  longint unsigned nsw_last_read_beat;
+  longint unsigned nsw_rsp_ppn;
+  longint unsigned nsw_rsp_cycle;
+  int unsigned nsw_rsp_fault;
+
+  always @(posedge clk) begin
+    if (m_axi_arvalid && m_axi_arready) begin
+      nsw_read_line[m_axi_arid] = 64'(m_axi_araddr) >> 6;
+      nsw_read_beats[m_axi_arid] = 0;
+      if (nsw_armed && nsw_ar_cycle == 0 && (64'(m_axi_araddr) >> 6) == nsw_line) nsw_ar_cycle = cycle_now;
+    end
+    if (m_axi_rvalid && m_axi_rready && nsw_armed && nsw_beat_cycle == 0 && nsw_read_line[m_axi_rid] == nsw_line)
+      nsw_beat_cycle = cycle_now;
+    if (m_axi_rvalid && m_axi_rready) begin
+      if (nsw_read_beats[m_axi_rid] == 0) nsw_last_read_beat = cycle_now;
+      nsw_read_beats[m_axi_rid]++;
+    end
+    for (int i = 0; i < ALB_NCLI; i++)
+      if (cl_rsp_valid[i]) begin
+        nsw_rsp_ppn = 64'(cl_rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W]);
+        nsw_rsp_fault = int'(cl_rsp_fault[i*ALB_FAULT_W+:ALB_FAULT_W]);
+        nsw_rsp_cycle = cycle_now;
+      end
+  end
+
+  // Outcome of one cold walk of the sweep, times counted from the request's push
+  typedef struct {
+    longint unsigned ar;
+    longint unsigned beat;
+    longint unsigned ac;
+    longint unsigned rsp;
+    longint unsigned last_read;
+    longint unsigned ppn;
+    longint unsigned ppn_old;
+    longint unsigned ppn_new;
+    int unsigned fault;
+    int unsigned reads;
+  } nsw_result_t;
+
+  // One cold walk of a fresh context. Kind 0 rewrites the first-stage pointer below the root, kind 1
+  // the first-stage leaf, kind 2 the second-stage leaf of the page that holds the first-stage leaf
+  // table and kind 3 the second-stage leaf of the final page, each so that the page moves. Kinds 0 to
+  // 2 then rewrite a word that only the old path reads, so that a walk that kept the old line and read
+  // that word afterwards returns a page that no image held. A negative delay makes no rewrite.
+  task automatic nsw_walk(int unsigned id, int unsigned s1mode, int unsigned s2mode, int unsigned kind,
+                          int delay, output nsw_result_t res);
+    ctx_t c;
+    longint unsigned va;
+    longint unsigned gppn_old;
+    longint unsigned gppn_new;
+    longint unsigned gppn_bad;
+    longint unsigned hppn_old;
+    longint unsigned hppn_new;
+    longint unsigned hppn_bad;
+    longint unsigned addr;
+    longint unsigned data;
+    longint unsigned follow_addr;
+    longint unsigned follow_data;
+    longint unsigned alt;
+    longint unsigned slot;
+    longint unsigned table_gpa;
+    longint unsigned copy;
+    longint unsigned start;
+    int unsigned reads_before;
+    int unsigned cr_before;
+    int unsigned fault;
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    int plevel;
+    bit [7:0] f1;
+    bit [7:0] f2;
+    res = '{default: 0};
+    c = nested_ctx(id, s1mode, s2mode, 0, 0);
+    tb.ctxs[id] = c;
+    va = 64'h0000_0012_3456_7000;
+    f1 = PTE_V | PTE_RWX | PTE_AD;
+    f2 = PTE_V | PTE_RWX | PTE_U | PTE_AD;
+    gppn_old = alloc_gpa(id, ALB_SIZE_4K, 0) >> 12;
+    gppn_new = alloc_gpa(id, ALB_SIZE_4K, 0) >> 12;
+    gppn_bad = alloc_gpa(id, ALB_SIZE_4K, 0) >> 12;
+    hppn_old = rand_ppn(ALB_SIZE_4K);
+    hppn_new = rand_ppn(ALB_SIZE_4K);
+    hppn_bad = rand_ppn(ALB_SIZE_4K);
+    s1_leaf(c, va, ALB_SIZE_4K, gppn_old, f1);
+    s2_leaf(c, gppn_old << 12, ALB_SIZE_4K, hppn_old, f2);
+    s2_leaf(c, gppn_new << 12, ALB_SIZE_4K, hppn_new, f2);
+    s2_leaf(c, gppn_bad << 12, ALB_SIZE_4K, hppn_bad, f2);
+    follow_addr = 0;
+    follow_data = 0;
+    case (kind)
+      0: begin
+        // Pointer below the root, switched to a fresh subtree that maps the new guest page
+        plevel = top_level(s1mode) - 1;
+        addr = s1_slot(c, va, plevel);
+        use_ctx(c);
+        alt = alloc_guest_table();
+        slot = plevel == 1 ? alt + GUEST_OFFSET + 8 * 64'(table_index(va, 0, 0, 0))
+                           : pte_slot(alt >> 12, plevel - 1, 0, 1, va, 0);
+        mem_write(slot, make_pte(gppn_new, f1));
+        data = make_pte(alt >> 12, PTE_V);
+        follow_addr = s1_slot(c, va, 0);
+        follow_data = make_pte(gppn_bad, f1);
+      end
+      1: begin
+        addr = s1_slot(c, va, 0);
+        data = make_pte(gppn_new, f1);
+        follow_addr = s2_slot(c, gppn_old << 12, 0);
+        follow_data = make_pte(hppn_bad, f2);
+      end
+      2: begin
+        // Leaf table page moved to a host copy whose entry maps the new guest page
+        slot = s1_slot(c, va, 0);
+        table_gpa = (slot - GUEST_OFFSET) & ~64'hFFF;
+        copy = alloc_pages(1, 1);
+        for (int unsigned i = 0; i < 512; i++) mem_write(copy + 8 * i, mem_read(table_gpa + GUEST_OFFSET + 8 * i));
+        mem_write(copy + (slot & 64'hFFF), make_pte(gppn_new, f1));
+        addr = s2_slot(c, table_gpa, 0);
+        data = make_pte(copy >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD);
+        follow_addr = slot;
+        follow_data = make_pte(gppn_bad, f1);
+      end
+      default: begin
+        addr = s2_slot(c, gppn_old << 12, 0);
+        data = make_pte(hppn_new, f2);
+      end
+    endcase
+    void'(alb_model_expect(id, va, ALB_ACC_READ, cycle_now, fault, res.ppn_old, size, span, perm));
+    if (fault != 0 || res.ppn_old != hppn_old)
+      tb_fail($sformatf("nested_snoop_sweep: model gives fault %0d ppn %h before the rewrite, the test built %h (%s)",
+                        fault, res.ppn_old, hppn_old, alb_model_last_error()));
+
+    // Arm the monitor on the rewritten line, send one read and rewrite after the delay
+    nsw_line = addr >> 6;
+    nsw_ar_cycle = 0;
+    nsw_beat_cycle = 0;
+    nsw_rsp_cycle = 0;
+    nsw_armed = 1;
+    reads_before = u_mem.reads_seen;
+    cr_before = u_snp.cr_count;
+    start = cycle_now;
+    send(rr_client(), id, va | 64'h5A8, ALB_ACC_READ);
+    fork
+      begin
+        if (delay >= 0) begin
+          wait_cycles(delay);
+          agent_write(addr, data);
+          while (u_snp.cr_count == cr_before) @(posedge clk);
+          res.ac = u_snp.last_ac_cycle - start;
+          if (follow_addr != 0) agent_write(follow_addr, follow_data);
+        end
+      end
+      wait_idle($sformatf("nested_snoop_sweep: context %0d", id));
+    join
+    agent_idle("nested_snoop_sweep");
+    nsw_armed = 0;
+    res.ar = nsw_ar_cycle == 0 ? 0 : nsw_ar_cycle - start;
+    res.beat = nsw_beat_cycle == 0 ? 0 : nsw_beat_cycle - start;
+    res.rsp = nsw_rsp_cycle - start;
+    res.last_read = nsw_last_read_beat - start;
+    res.ppn = nsw_rsp_ppn;
+    res.fault = nsw_rsp_fault;
+    res.reads = u_mem.reads_seen - reads_before;
+    if (nsw_ar_cycle == 0) tb_fail($sformatf("nested_snoop_sweep: context %0d never read line %h", id, addr & ~64'h3F));
+    void'(alb_model_expect(id, va, ALB_ACC_READ, cycle_now, fault, res.ppn_new, size, span, perm));
+    if (delay >= 0 && (fault != 0 || res.ppn_new == res.ppn_old || res.ppn_new == hppn_bad))
+      tb_fail($sformatf("nested_snoop_sweep: model gives fault %0d ppn %h after the rewrite, before it %h (%s)", fault,
+                        res.ppn_new, res.ppn_old, alb_model_last_error()));
+  endtask
+
+  // Cold nested walks with one line rewritten at delays swept from before its read to after its use
+  task automatic t_nested_snoop_sweep();
+    int unsigned s1modes[2];
+    int unsigned s2modes[2];
+    string kind_name[4];
+    nsw_result_t cal;
+    nsw_result_t res;
+    int unsigned id;
+    int unsigned lat;
+    int first;
+    int last;
+    int step;
+    int delays[$];
+    int unsigned walks[4];
+    int unsigned before_read[4];
+    int unsigned landed[4];
+    int unsigned replayed[4];
+    int unsigned stale[4];
+    int unsigned total_landed;
+    s1modes = '{ALB_S1_SV48, ALB_S1_SV39};
+    s2modes = '{ALB_S2_SV48X4, ALB_S2_SV57X4};
+    kind_name = '{"first-stage pointer", "first-stage leaf", "second-stage leaf of the leaf table page",
+                  "second-stage leaf of the final page"};
+    lat = knob("LAT", 30);
+    coh_bring_up(lat, 0, 0, 0, 100);
+    u_snp.snoop_always = 1;
+    apb_write(ALB_REG_CTX_NUM, 4096);
+    walks = '{default: 0};
+    before_read = '{default: 0};
+    landed = '{default: 0};
+    replayed = '{default: 0};
+    stale = '{default: 0};
+    id = 0;
+    for (int pair = 0; pair < 2; pair++)
+      for (int unsigned kind = 0; kind < 4; kind++) begin
+        // Time the line's read and the response on a walk without a rewrite
+        nsw_walk(id, s1modes[pair], s2modes[pair], kind, -1, cal);
+        id++;
+        $display("nested_snoop_sweep: mode %0d over %0d, %s: line read at %0d, first beat at %0d, response at %0d, %0d reads",
+                 s1modes[pair], s2modes[pair], kind_name[kind], cal.ar, cal.beat, cal.rsp, cal.reads);
+
+        // Coarse delays from before the read to well after it, and every cycle around the first beat
+        delays.delete();
+        step = knob("STEP", 0) != 0 ? knob("STEP", 0) : (lat + 3) / 4;
+        first = int'(cal.ar) - 2 * int'(lat);
+        last = int'(cal.beat) + 3 * int'(lat);
+        if (first < 0) first = 0;
+        for (int d = first; d <= last; d += step) delays.push_back(d);
+        for (int d = int'(cal.beat) - 4; d <= int'(cal.beat) + 6; d++) if (d >= 0) delays.push_back(d);
+        if (int'(cal.rsp) > last) for (int d = int'(cal.rsp) - 6; d <= int'(cal.rsp) + 2; d += 2) delays.push_back(d);
+
+        foreach (delays[k]) begin
+          nsw_walk(id, s1modes[pair], s2modes[pair], kind, delays[k], res);
+          id++;
+          walks[kind]++;
+          if (res.beat == 0 || res.ac <= res.beat) before_read[kind]++;
+          if (res.beat != 0 && res.beat < res.ac && res.ac < res.rsp) begin
+            landed[kind]++;
+            if (res.fault == 0 && res.ppn == res.ppn_new) replayed[kind]++;
+            if (res.fault == 0 && res.ppn == res.ppn_old) stale[kind]++;
+            // The first beat of the walk's last read is its commit point at the latest
+            if (res.fault == 0 && res.ppn == res.ppn_old && res.ac + 2 < res.last_read)
+              tb_fail($sformatf("nested_snoop_sweep: context %0d, %s: AC at %0d after the line's data at %0d and before the last read's data at %0d, but the walk returned the old page %h",
+                                id - 1, kind_name[kind], res.ac, res.beat, res.last_read, res.ppn));
+          end
+          if (knob("SWEEP_TRACE", 0) != 0)
+            $display("nested_snoop_sweep: kind %0d delay %0d: read %0d beat %0d AC %0d last read %0d response %0d ppn %h (old %h new %h), %0d reads",
+                     kind, delays[k], res.ar, res.beat, res.ac, res.last_read, res.rsp, res.ppn, res.ppn_old, res.ppn_new,
+                     res.reads);
+        end
+      end
+
+    // Totals per rewritten line
+    total_landed = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      $display("nested_snoop_sweep: %s: %0d walks, %0d rewrites before the line's data, %0d inside the walk after its use, of which %0d returned the new page and %0d the old one",
+               kind_name[kind], walks[kind], before_read[kind], landed[kind], replayed[kind], stale[kind]);
+      total_landed += landed[kind];
+      if (kind < 3 && landed[kind] == 0)
+        tb_fail($sformatf("nested_snoop_sweep: no rewrite of the %s landed inside a walk", kind_name[kind]));
+    end
+    if (total_landed == 0) tb_fail("nested_snoop_sweep: no rewrite landed inside a walk");
+    agent_report("nested_snoop_sweep");
   endtask
 
   // Start each test from an initial block of its own, so that every test is compiled as a
@@ -1615,6 +1992,24 @@
     if (test_name == "nested_throughput") begin
       test_found = 1'b1;
       t_nested_throughput();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_snoop
+    wait (test_go);
+    if (test_name == "nested_snoop") begin
+      test_found = 1'b1;
+      t_nested_snoop();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_nested_snoop_sweep
+    wait (test_go);
+    if (test_name == "nested_snoop_sweep") begin
+      test_found = 1'b1;
+      t_nested_snoop_sweep();
       test_done = 1'b1;
     end
   end
