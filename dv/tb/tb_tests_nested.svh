@@ -1476,18 +1476,29 @@
   endfunction
 
   // Random nested radix traffic while the agent rewrites first-stage leaves and pointers, the
-  // second-stage leaves of guest table pages and of final pages, and context entries
+  // second-stage leaves of guest table pages and of final pages, and context entries. Pointers and
+  // context entries are broken and put back by the coherence rewriter. Leaves switch between two
+  // words that both translate: a first-stage leaf moves its page to another guest slot backed by the
+  // second stage, a table page moves to a host copy whose leaves have X toggled, and a final page
+  // moves to another host page.
   task automatic t_nested_snoop();
     int unsigned s1modes[$];
     int unsigned s2modes[$];
     bit noted[longint unsigned];
+    bit table_noted[longint unsigned];
+    longint unsigned table_pages[$];
+    int unsigned table_ctx[$];
     ctx_t c;
     int unsigned size;
     int unsigned s2size;
     longint unsigned va;
     longint unsigned gpa;
+    longint unsigned gpa_alt;
     longint unsigned slot;
     longint unsigned table_gpa;
+    longint unsigned host;
+    longint unsigned copy;
+    longint unsigned word;
     longint unsigned req_va;
     longint unsigned req_gpa;
     bit [7:0] f1;
@@ -1508,6 +1519,10 @@
     end
     coh_slot.delete();
     coh_word.delete();
+    hs_word_addr.delete();
+    hs_word_a.delete();
+    hs_word_b.delete();
+    hs_word_on_b.delete();
 
     // Build the contexts, noting the words to rewrite before any walk reads them
     for (int unsigned id = 0; id < s1modes.size(); id++) begin
@@ -1518,10 +1533,11 @@
         size = brand(s1_top_size(c.s1mode) == ALB_SIZE_1G ? 4 : 5);
         s2size = brand(s2_top_size(c.s2mode) == ALB_SIZE_1G ? 4 : 5);
         gpa = alloc_gpa(id, size, s2size == ALB_SIZE_512G);
-        if (c.s2mode == ALB_S2_SV39X4 && gpa >= (64'h1 << 41)) continue;
+        gpa_alt = alloc_gpa(id, size, s2size == ALB_SIZE_512G);
+        if (c.s2mode == ALB_S2_SV39X4 && gpa_alt >= (64'h1 << 41)) continue;
         va = canon(64'(p + 1) << (size == ALB_SIZE_512G ? 39 : 30), c.s1mode);
         f1 = PTE_V | PTE_AD | (c.umode ? PTE_U : 8'h0);
-        case (brand(4))
+        case (brand(8))
           0: f1 |= PTE_R;
           1: f1 |= PTE_R | PTE_W;
           2: f1 |= PTE_X;
@@ -1530,25 +1546,36 @@
         if (brand(100) < 15) f1 &= ~PTE_D;
         s1_leaf(c, va, size, (gpa >> 12) | (size == ALB_SIZE_64K ? 64'h8 : 64'h0), f1);
 
-        // First-stage leaf, pointers above it and the second-stage leaves of their table pages
+        // Leaf that moves the page to the other guest slot
+        slot = s1_slot(c, va, int'(level_of_size(size)));
+        word = mem_read(slot);
+        hs_target(slot, word, word ^ make_pte((gpa ^ gpa_alt) >> 12, 8'h0));
+
+        // Pointers above the leaf, and the table pages on the path
         for (int level = int'(level_of_size(size)); level <= top_level(c.s1mode); level++) begin
           slot = s1_slot(c, va, level);
-          if (level == int'(level_of_size(size)) || brand(3) == 0) nsnoop_target(slot, noted);
+          if (level > int'(level_of_size(size)) && brand(3) == 0) nsnoop_target(slot, noted);
           table_gpa = (slot - GUEST_OFFSET) & ~64'hFFF;
-          if (brand(2) == 0) nsnoop_target(s2_slot(c, table_gpa, 0), noted);
+          if (!table_noted.exists(table_gpa) && brand(2) == 0) begin
+            table_noted[table_gpa] = 1;
+            table_pages.push_back(table_gpa);
+            table_ctx.push_back(id);
+          end
         end
 
-        // Final pages of a few requests inside the page, each with its second-stage leaf
+        // Final pages of a few requests inside the page, backed in both guest slots
         for (int q = 0; q < 2; q++) begin
           req_va = va | (q == 0 ? 64'h0 : brand64() & ((64'h1 << shift_of(size)) - 1) & ~64'hFFF);
-          req_gpa = page_ppn(gpa >> 12, size, req_va) << 12;
-          slot = s2_slot(c, req_gpa, int'(level_of_size(s2size)));
-          if (mem_read(slot) == 0) begin
+          for (int alt = 0; alt < 2; alt++) begin
+            req_gpa = page_ppn((alt == 0 ? gpa : gpa_alt) >> 12, size, req_va) << 12;
+            slot = s2_slot(c, req_gpa, int'(level_of_size(s2size)));
+            if (mem_read(slot) != 0) continue;
             f2 = PTE_V | PTE_RWX | PTE_U | PTE_AD;
             if (brand(100) < 15) f2 &= ~PTE_D;
             s2_leaf(c, req_gpa, s2size, rand_ppn(s2size), f2);
+            word = mem_read(slot);
+            hs_target(slot, word, (word & ~make_pte(64'hFFF_FFFF_FFFF, 8'h0)) | make_pte(rand_ppn(s2size), 8'h0));
           end
-          nsnoop_target(slot, noted);
           tb.pool_ctx.push_back(id);
           tb.pool_va.push_back(req_va);
           tb.pool_size.push_back(ALB_SIZE_4K);
@@ -1557,16 +1584,34 @@
       // One second-stage pointer above the guest table pages
       nsnoop_target(s2_slot(c, GUEST_TABLE_BASE, 1), noted);
     end
-    $display("nested_snoop: %0d contexts, %0d pages in the pool, %0d words to rewrite", s1modes.size(),
-             tb.pool_va.size(), coh_slot.size());
+
+    // Table pages move to host copies with X toggled in their leaves, taken once every table is built
+    foreach (table_pages[k]) begin
+      c = nctx[table_ctx[k]];
+      slot = s2_slot(c, table_pages[k], 0);
+      word = mem_read(slot);
+      host = ((word >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+      copy = alloc_pages(1, 1);
+      for (int unsigned i = 0; i < 512; i++) begin
+        longint unsigned pte;
+        pte = mem_read(host + 8 * i);
+        mem_write(copy + 8 * i, (pte[0] && pte[3:1] != 0) ? pte ^ 64'(PTE_X) : pte);
+      end
+      hs_target(slot, word, make_pte(copy >> 12, PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD));
+    end
+    $display("nested_snoop: %0d contexts, %0d pages in the pool, %0d words to break, %0d words to switch",
+             s1modes.size(), tb.pool_va.size(), coh_slot.size(), hs_word_addr.size());
 
     coh_done = 0;
+    hs_traffic_done = 0;
     fork
       begin
         coh_traffic(knob("N", 3000), "nested_snoop");
         coh_done = 1;
+        hs_traffic_done = 1;
       end
-      coh_rewriter(knob("RWGAP", 40));
+      coh_rewriter(knob("BREAKGAP", 300));
+      hs_rewriter(knob("RWGAP", 40));
     join
     wait_idle("nested_snoop");
     u_snp.stream_pct = 0;
