@@ -300,6 +300,30 @@ It is run and reported, and it does not fail the suite.
        rewritten before each INVAL ALL. With ``+S2BARE=1`` these runs use
        single-stage tables, which checks the tests on the hashed walks that
        the block builds
+   * - ``nested_snoop``
+     - Random Sv39, Sv48 and Sv57 walks over the second stage of ``+S2MODE``
+       (a mix of all three without it) while the second agent rewrites
+       first-stage leaves and pointers, the second-stage leaves of guest
+       table pages and of final pages, and context entries. Leaves switch
+       between two words that both translate: a first-stage leaf moves its
+       page to another guest page, a table page moves to a host copy whose
+       leaves have ``X`` toggled, and a final page moves to another host
+       page. Pointers, the second-stage pointer above the guest tables and
+       context entries are broken and put back
+   * - ``nested_snoop_sweep``
+     - Cold Sv48 over Sv48x4 and Sv39 over Sv57x4 walks, each in a fresh
+       context, while one line is rewritten so that the page moves: the
+       first-stage pointer below the root, the first-stage leaf, the
+       second-stage leaf of the leaf table's page or the second-stage leaf
+       of the final page. The rewrite is swept from before the line's read
+       to after the response, one cycle apart around the line's first beat.
+       For the first three lines a second write then changes a word that
+       only the old path reads, so a walk that kept the old line and did not
+       replay returns a page that no image held. The run counts the walks
+       that took the line's data before the snoop and still returned the new
+       page, and fails if no rewrite of the first three lines lands inside a
+       walk, or if a walk returns the old page although its snoop came before
+       its last read
    * - ``perf_cold_nested``, ``perf_warm_sv57x4``, ``nested_throughput``
      - Cold Sv48 over Sv48x4 latency against its target and with A and D
        clear, dependent reads of warm Sv48 over Sv57x4 walks, and the
@@ -541,8 +565,5 @@ These checks are not made yet:
 * the bound snoop checker's assertion on reads of held lines is not shown to
   catch a design without the hold, although ``held_line_miss`` makes walks
   miss on held lines,
-* a snoop of a line that a nested radix walk consumed (the coherence tests
-  build single-stage radix tables, and only the ``hashed_s2_*`` runs snoop
-  lines of walks under a second stage),
 * formal proofs of the arbiters at full size (see the formal README in
   ``dv/formal``).

@@ -1574,6 +1574,9 @@
             if (brand(100) < 15) f2 &= ~PTE_D;
             s2_leaf(c, req_gpa, s2size, rand_ppn(s2size), f2);
             word = mem_read(slot);
+            if (knob("BUILD_TRACE", 0) != 0)
+              $display("nested_snoop: ctx %0d va %h size %0d first-stage flags %h, guest page %h (%s slot) size %0d second-stage leaf %h = %h",
+                       id, req_va, size, f1, req_gpa, alt == 0 ? "first" : "other", s2size, slot, word);
             hs_target(slot, word, (word & ~make_pte(64'hFFF_FFFF_FFFF, 8'h0)) | make_pte(rand_ppn(s2size), 8'h0));
           end
           tb.pool_ctx.push_back(id);
