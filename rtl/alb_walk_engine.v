@@ -403,6 +403,7 @@ module alb_walk_engine (
   wire [ALB_RP_W-1:0] chk_point;
   wire [ALB_VA_W-1:0] chk_va;
   wire [ACC_N-1:0] chk_acc;
+  wire chk_s1_ok;
   wire [ACC_N-1:0] chk_s1_acc;
   wire [ALB_FAULT_W-1:0] dir_fault;
   wire dir_final;
@@ -910,9 +911,14 @@ module alb_walk_engine (
                    (chk_s2 && chk_final) ? (wk_acc[chk_idx] & chk_s1_acc) : wk_acc[chk_idx];
 
   // Carry only the accesses that passed the first-stage leaf into the final sub-walk, so a
-  // joined access that the leaf denies sets no second-stage A or D
-  assign chk_s1_acc = {wk_s1_perm[chk_idx][ALB_PTE_X], wk_s1_perm[chk_idx][ALB_PTE_WRITE],
-                       wk_s1_perm[chk_idx][ALB_PTE_R]};
+  // joined access that the leaf denies sets no second-stage A or D. The pass needs A, D for a
+  // write and the context's U, as in the pending buffer's check, because with update off a
+  // clear A or D fails there.
+  assign chk_s1_ok = wk_s1_perm[chk_idx][ALB_PTE_A] &&
+                     (wk_s1_perm[chk_idx][ALB_PTE_U] == wk_umode[chk_idx]);
+  assign chk_s1_acc = {wk_s1_perm[chk_idx][ALB_PTE_X] && chk_s1_ok,
+                       wk_s1_perm[chk_idx][ALB_PTE_WRITE] && wk_s1_perm[chk_idx][ALB_PTE_D] && chk_s1_ok,
+                       wk_s1_perm[chk_idx][ALB_PTE_R] && chk_s1_ok};
 
   alb_radix_step u_step (
       .rs_pte       (chk_pte),
