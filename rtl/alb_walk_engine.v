@@ -330,6 +330,9 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] inv_now;
   reg [ALB_WALK_N-1:0] inv_prev;
   wire [ALB_WALK_N-1:0] victim;
+  reg [ALB_LINE_W-1:0] amo_req_line_q;
+  wire [ALB_WALK_N-1:0] amo_line_eq;
+  reg [ALB_WALK_N-1:0] amo_line_eq_q;
   wire [ALB_WALK_N-1:0] amo_line_match;
   wire rsp_amo_busy;
   wire [ALB_LB_ST_W-1:0] rsp_status;
@@ -691,10 +694,26 @@ module alb_walk_engine (
   // Turn a hit on a line with an AtomicCompare in flight into a RETRY, woken by the next
   // AtomicCompare response. The copy is invalidated only at that response, but memory may
   // already hold the update, which a request accepted since then must see.
+  // The line compare is made in the cycle before the answer, against the line of the request
+  // sent one cycle earlier, which is the answered walk's PTE line. A walk that is waiting on
+  // its AtomicCompare at the answer held the same address in that cycle, so the registered
+  // match is exact and only the state term is left behind the answer register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_req_line_q <= {ALB_LINE_W{1'b0}};
+      amo_line_eq_q  <= {ALB_WALK_N{1'b0}};
+    end else begin
+      if (we_lb_req_valid) begin
+        amo_req_line_q <= we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT];
+      end
+      amo_line_eq_q <= amo_line_eq;
+    end
+  end
+
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_amo_line
-      assign amo_line_match[g] = (wk_state[g] == ST_AMO_WAIT) &&
-          (wk_addr[g][ALB_PA_W-1:ALB_LINE_SHIFT] == wk_addr[lb_we_rsp_walk][ALB_PA_W-1:ALB_LINE_SHIFT]);
+      assign amo_line_eq[g] = (wk_addr[g][ALB_PA_W-1:ALB_LINE_SHIFT] == amo_req_line_q);
+      assign amo_line_match[g] = (wk_state[g] == ST_AMO_WAIT) && amo_line_eq_q[g];
     end
   endgenerate
   assign rsp_amo_busy = (amo_line_match != {ALB_WALK_N{1'b0}});

@@ -54,5 +54,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .slot_walk(u_record.slot_walk),
     .chk_hashed(chk_hashed),
     .lb_we_line_valid(lb_we_line_valid),
-    .lb_we_line_walk(lb_we_line_walk)
+    .lb_we_line_walk(lb_we_line_walk),
+    .wk_addr(wk_addr),
+    .rsp_amo_busy(rsp_amo_busy)
 );

@@ -54,7 +54,9 @@ module alb_walk_engine_chk #(
     input logic [WALK_W-1:0] slot_walk[SLOT_N],
     input logic chk_hashed,
     input logic lb_we_line_valid,
-    input logic [WALK_W-1:0] lb_we_line_walk
+    input logic [WALK_W-1:0] lb_we_line_walk,
+    input logic [55:0] wk_addr[WALK_N],
+    input logic rsp_amo_busy
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -70,6 +72,7 @@ module alb_walk_engine_chk #(
   logic [WALK_N-1:0] idle_q;
   logic [WALK_N-1:0] beat_ok;
   logic [WALK_N-1:0] slot_owner;
+  logic amo_busy_now;
 
   // Track each walk from start to result to free
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,6 +145,18 @@ module alb_walk_engine_chk #(
   a_lb_rsp_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT);
+  // The registered AtomicCompare line match equals a compare made at the answer
+  always_comb begin
+    amo_busy_now = 1'b0;
+    for (int a = 0; a < WALK_N; a++) begin
+      if (wk_state[a] == ST_AMO_WAIT && wk_addr[a][55:6] == wk_addr[lb_we_rsp_walk][55:6]) begin
+        amo_busy_now = 1'b1;
+      end
+    end
+  end
+  a_amo_line_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lb_we_rsp_valid |-> rsp_amo_busy == amo_busy_now);
   a_lb_beat_wait :
   assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
   a_wc_lk_wait :
