@@ -341,7 +341,13 @@ but memory can hold the update well before that. The walk engine therefore
 turns a line-buffer hit on the line of any AtomicCompare still in flight into
 a RETRY, and the walk steps again at the next AtomicCompare response. Without
 this, a request accepted after the update could take the old ``A`` or ``D``
-from a walk that joined or started late.
+from a walk that joined or started late. The line compare is made one cycle
+ahead of the answer. The line of each request is registered and compared
+with the PTE line of every walk in the next cycle, and the answer then only
+combines the registered matches with the walks that are waiting on an
+AtomicCompare. The match is exact, because the answer comes exactly two
+cycles after its request and a walk keeps its PTE address both while it waits
+for the answer and while it waits for its AtomicCompare.
 
 Each walk keeps one pending restart, and the earliest point wins. An INVAL
 restarts from the context lookup (a REDO result), a walk-cache replay and a
