@@ -61,5 +61,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .ax_we_amo_done_ok(ax_we_amo_done_ok),
     .ax_we_amo_done_err(ax_we_amo_done_err),
     .rec_hit_walks(rec_hit_walks),
-    .rec_hit_points(rec_hit_points)
+    .rec_hit_points(rec_hit_points),
+    .wk_addr(wk_addr),
+    .rsp_amo_busy(rsp_amo_busy)
 );
