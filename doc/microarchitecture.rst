@@ -500,7 +500,10 @@ first stage, arrives.
 
 A/D updates are made in the order the specification gives. The first-stage
 leaf is updated before the final sub-walk, and a second-stage leaf of either
-kind is updated where it is checked. A first-stage update needs ``W`` and
+kind is updated where it is checked. The final sub-walk checks only the
+accesses that pass the first-stage leaf, with ``A`` set, ``D`` set for a
+write and ``U`` equal to the context's ``UMODE``, so a write that fails on a
+clear ``D`` with ``S1ADUE`` clear sets no second-stage ``D``. A first-stage update needs ``W`` and
 ``D`` in the second-stage leaf of its table page, whose bits the walk keeps.
 With ``W`` or ``D`` clear, the walk saves the first-stage PTE and walks the
 table page again as a write without the guest-table partition. With ``W`` set
