@@ -8,6 +8,8 @@ LAYPNR ?= laypnr
 # Simulator of the test target
 SIM ?= poppy
 
+include tools/pnr.mk
+
 # Run a unit test: $(1) unit name, $(2) seed
 define sim_unit_poppy
 	$(POPPY) sim -Irtl/include -Isw/include -f dv/unit/$(1)/files.f --top tb_$(1) --seed $(2) +SEED=$(2)
