@@ -18,6 +18,7 @@ VL_COV_FLAGS = --coverage-line --coverage-user dv/coverage/alb_coverage.vlt dv/c
 VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
+.PHONY: pnr pnr-check
 .PHONY: all lint test coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov top top-build top-run top-random clean
 
 all: lint test
@@ -114,6 +115,18 @@ ifeq ($(SIM),verilator)
 else
 	$(call sim_top_$(SIM)_random,$(TEST),$(SEED),$(ARGS))
 endif
+
+# Lay out each unit of PNR_UNITS, prove it and check its reports (make -j2 pnr runs two at once)
+PNR_UNITS ?= intake snoop regs faultq cmdq axi_master
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-check
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(call pnr_unit,$*)
+
+# Check the layout reports of every unit of PNR_UNITS
+pnr-check:
+	python3 syn/pnr/check_layout.py $(BUILD)/pnr/flow $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
