@@ -1,0 +1,230 @@
+=====================
+Alberta-PTW sign-off
+=====================
+
+The block is signed off at 3.0 ns on the ASAP7 PDK. Each layout is placed
+and routed by the OpenROAD flow scripts, timed at the slow (``WC``) and fast
+(``BC``) corners, and its routed netlist is proved equal to the RTL. The tools behind each step
+and their versions are listed in ``tools/README.rst``.
+
+Layout unit by unit
+===================
+
+The whole block synthesizes to about 914,000 cells, because every RAM
+wrapper is built from flops until the arrays are mapped to the PDK's macros.
+That is far beyond a layout that the flow can finish here, so the block is
+laid out unit by unit, with the units of ``alb_top`` as the tops. A reduced
+parameter set is not possible without a switch in the product. The sizes
+are localparams of the include files, which the units declare in their
+bodies, so no parameter override reaches them. Every unit is laid out from
+the same config (``syn/pnr/config.mk``) and the same constraints
+(``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
+
+A unit enters the layout when it has under 40,000 cells and meets the clock
+in synthesis. The units below 40,000 cells all do. The units above it are left
+out, and their figures come from ``make synth`` and the unit synthesis that
+``make pnr`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Unit
+     - Cells after synthesis
+     - Layout
+   * - ``alb_intake``
+     - 1,579
+     - Laid out.
+   * - ``alb_snoop``
+     - 1,337
+     - Laid out.
+   * - ``alb_regs``
+     - 1,616
+     - Laid out.
+   * - ``alb_faultq``
+     - 13,597
+     - Laid out.
+   * - ``alb_cmdq``
+     - 14,458
+     - Laid out.
+   * - ``alb_axi_master``
+     - 15,966
+     - Laid out.
+   * - ``alb_ctx_cache``
+     - 70,440
+     - Left out. The 64 by 199 bit context array is built from flops (18,361
+       registers). It will fall below the limit once the array is a macro.
+   * - ``alb_line_buf``
+     - 79,360
+     - Left out. The four 32 by 128 bit data banks are built from flops.
+   * - ``alb_pending``
+     - 106,228
+     - Left out. 64 entries with their per-request state are held in
+       flops, and the unit has no array that a macro can take.
+   * - ``alb_walk_cache``
+     - 369,171
+     - Left out. The 256 by 55 bit payload array is built from flops.
+   * - ``alb_walk_engine``
+     - about 240,000 (the block's total less the other units)
+     - Left out. It misses 3.0 ns by 649 ps in synthesis, and the record of
+       consumed lines (256 slots of a 50-bit line address) is held in flops.
+
+Constraints
+===========
+
+One SDC serves synthesis and layout. Times are in picoseconds, the unit of
+the ASAP7 libraries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 3000
+     - ``clk``
+   * - Clock uncertainty, setup
+     - 100
+     - ``clk``
+   * - Clock uncertainty, hold
+     - 20
+     - ``clk``
+   * - Input delay, maximum and minimum
+     - 900 and 50
+     - every input but ``clk``, ``rst_n`` included
+   * - Output delay, maximum and minimum
+     - 900 and 50
+     - every output
+   * - Driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - every input but ``clk``
+   * - Load
+     - 2.0 fF
+     - every output
+
+The hold uncertainty is kept below the setup uncertainty because a hold
+check launches and captures on the same clock edge, so jitter does not
+reduce it. With 100 ps for hold, every input port needed about 100 ps of
+delay buffers, more than the hold repair is allowed to add.
+
+The reset is unbuffered before placement, so only data pins are timed
+until then. The SDC makes ``rst_n`` a false path, and the layout takes that
+exception back before clock tree synthesis (``syn/pnr/time_reset.tcl``, the
+flow's ``PRE_CTS_TCL``). From then on the recovery and removal checks of
+every reset flop are timed and repaired at both corners.
+
+RAM macros
+==========
+
+The macros that a layout may hold are listed, one name a line, in
+``syn/pnr/macros.txt``. The config turns the list into ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``, the same Liberty file serves both corners, and the unit
+synthesis reads the same files, so a wrapper that instantiates a macro needs
+no change to the flow. Macros get a halo of 2 um (``MACRO_PLACE_HALO = 2 2``),
+and ``GDS_ALLOW_EMPTY = fake.*`` lets the GDS merge pass over macros that have
+a LEF and no layout. A macro that is added to the PDK is added to the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Family
+     - Sizes (words by bits)
+   * - ``fakeregfile`` (1R1W)
+     - 32x46, 64x64, 128x64
+   * - ``fakeram7`` (one port)
+     - 64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256, 2048x39
+   * - ``fakeram`` (one port)
+     - 32x46, 64x20, 64x22, 256x64, 256x128, 512x8
+
+Floorplan
+=========
+
+The die is sized from the cells at a core utilization of 40% with a
+placement density of 0.60. Several units have more port bits than cells
+(``alb_intake`` has 1,714 port bits and about 1,600 cells), so pins are
+placed on every routing track of M4 and M5 (``PLACE_PINS_ARGS``).
+
+Running the layouts
+===================
+
+::
+
+    make -j2 pnr
+
+This synthesizes each unit of ``PNR_UNITS``, lays it out, proves its routed
+netlist equal to the RTL, and then runs ``make pnr-check``. With ``-j2`` two
+layouts run at once, each on two cores (``PNR_CORES``). ``make pnr-intake``
+runs one unit. The flow's files go to ``build/pnr/flow`` and the logs to
+``build/pnr/logs``.
+
+``make pnr-check`` reads the reports of every unit of ``PNR_UNITS`` and
+prints one line per layout with its cells, area, and worst setup and hold
+slack at both corners. It fails when a report or a section is missing, a net
+is unrouted, the router reports a DRC violation, or a slack is negative.
+
+Results
+=======
+
+The figures below were printed by ``make pnr-check`` after ``make pnr``.
+Slacks are the worst at each corner after detailed routing and extraction,
+in picoseconds. Cells count every instance but fillers, taps and decaps, and
+area is their area in um². Every layout has every net routed and no DRC
+violation in the router's report, and every routed netlist was proved equal
+to its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 13 13 14 14
+
+   * - Unit
+     - Cells
+     - Area
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+   * - ``alb_intake``
+     - 3,384
+     - 359.7
+     - 338.3
+     - 732.4
+     - 29.8
+     - 23.7
+   * - ``alb_snoop``
+     - 1,828
+     - 222.6
+     - 1,063.3
+     - 1,545.1
+     - 18.6
+     - 17.1
+   * - ``alb_regs``
+     - 2,222
+     - 298.6
+     - 498.9
+     - 813.0
+     - 21.6
+     - 17.3
+   * - ``alb_faultq``
+     - 16,208
+     - 2,235.4
+     - 228.1
+     - 1,131.9
+     - 43.0
+     - 15.9
+   * - ``alb_cmdq``
+     - 19,715
+     - 2,822.4
+     - 356.4
+     - 759.4
+     - 44.3
+     - 19.1
+   * - ``alb_axi_master``
+     - 22,274
+     - 2,928.1
+     - 271.7
+     - 704.0
+     - 36.0
+     - 17.7
