@@ -55,7 +55,11 @@ def check_unit(work, unit):
         return errors, None
 
     # Count the router's violations, one 'violation type' line each
-    figures["drc"] = sum(1 for line in drc.read_text().splitlines() if line.startswith("violation type"))
+    drc_lines = [line for line in drc.read_text().splitlines() if line.strip()]
+    figures["drc"] = sum(1 for line in drc_lines if line.startswith("violation type"))
+    if drc_lines and figures["drc"] == 0:
+        errors.append(f"{drc.name} is not empty and names no violation type")
+        return errors, None
 
     # Judge routing and slack
     if figures["unrouted nets"] != 0:
