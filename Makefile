@@ -18,7 +18,7 @@ VL_COV_FLAGS = --coverage-line --coverage-user dv/coverage/alb_coverage.vlt dv/c
 VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
-.PHONY: pnr pnr-check
+.PHONY: pnr pnr-check gate-sim gate-xstart
 .PHONY: all lint test coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov top top-build top-run top-random clean
 
 all: lint test
@@ -127,6 +127,17 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # Check the layout reports of every unit of PNR_UNITS
 pnr-check:
 	python3 syn/pnr/check_layout.py $(BUILD)/pnr/flow $(PNR_UNITS)
+
+# Run one short top-level test on the synthesized netlist of the block (after make synth)
+GATE_TEST ?= smoke
+gate-sim:
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: $(GATE_NETLIST) missing, run make synth"; exit 1; }
+	$(call gate_sim_top,$(GATE_TEST),$(SEED))
+
+# Reset the synthesized netlist from unknown values and check its handshake and interrupt outputs
+gate-xstart:
+	@test -f $(GATE_NETLIST) || { echo "gate-xstart: $(GATE_NETLIST) missing, run make synth"; exit 1; }
+	$(call gate_xstart)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,7 +4,9 @@ Alberta-PTW sign-off
 
 The block is signed off at 3.0 ns on the ASAP7 PDK. Each layout is placed
 and routed by the OpenROAD flow scripts, timed at the slow (``WC``) and fast
-(``BC``) corners, and its routed netlist is proved equal to the RTL. The tools behind each step
+(``BC``) corners, and its routed netlist is proved equal to the RTL. The
+synthesized netlist of the whole block also runs a top-level test and a reset
+from unknown register values in the simulator. The tools behind each step
 and their versions are listed in ``tools/README.rst``.
 
 Layout unit by unit
@@ -165,6 +167,17 @@ prints one line per layout with its cells, area, and worst setup and hold
 slack at both corners. It fails when a report or a section is missing, a net
 is unrouted, the router reports a DRC violation, or a slack is negative.
 
+Gate-level runs
+===============
+
+``make gate-sim`` runs the top-level test ``smoke`` (``GATE_TEST`` and
+``SEED`` choose another) on ``build/synth/alb_top_synth.v``, which ``make
+synth`` writes, with the PDK's cell models and without timing. ``make
+gate-xstart`` starts the same netlist with every register unknown, holds
+``rst_n`` low for four cycles with the inputs idle, and then checks for 32
+cycles that every valid, ready and interrupt output is known. The testbench
+is ``syn/gate/alb_xstart_tb.sv``.
+
 Results
 =======
 
@@ -228,3 +241,9 @@ to its RTL.
      - 704.0
      - 36.0
      - 17.7
+
+On the synthesized netlist of the whole block (913,951 cells), ``make
+gate-sim`` passes ``smoke`` with seed 1 (64 responses checked, no error),
+and ``make gate-xstart`` finds every handshake and interrupt output known in
+reset and for the 32 cycles after it. With ``rst_n`` never asserted, the same
+testbench reports unknown outputs and fails, as it should.
