@@ -2,7 +2,7 @@
 Alberta-PTW sign-off
 =====================
 
-The block is signed off at 3.0 ns on the ASAP7 PDK. Each layout is placed
+Sign-off is at 3.0 ns on the ASAP7 PDK. Each layout is placed
 and routed by the OpenROAD flow scripts, timed at the slow (``WC``) and fast
 (``BC``) corners, and its routed netlist is proved equal to the RTL. The
 synthesized netlist of the whole block also runs a top-level test and a reset
@@ -24,8 +24,8 @@ the same config (``syn/pnr/config.mk``) and the same constraints
 
 A unit enters the layout when it has under 40,000 cells and meets the clock
 in synthesis. The units below 40,000 cells all do. The units above it are left
-out, and their figures come from ``make synth`` and the unit synthesis that
-``make pnr`` runs.
+out. Their cell counts come from the same unit synthesis, which ``make
+pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
 
 .. list-table::
    :header-rows: 1
