@@ -13,8 +13,7 @@ PNR_RESULTS = $(PNR_BUILD)/flow/results/asap7/alb_$(1)/base
 define pnr_flow
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
 	  PNR_NETLIST_DIR=$(PNR_BUILD)/synth WORK_HOME=$(PNR_BUILD)/flow \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-	  $(if $(wildcard $(call PNR_RESULTS,$(1))/1_2_yosys.v),-o $(call PNR_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_RESULTS,$(1))/1_2_yosys.sdc) $(2)
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) $(2)
 endef
 
 # Synthesize, lay out and prove one unit: $(1) unit
@@ -24,6 +23,7 @@ define pnr_unit
 	$(GATESYN) tools/pnr_synth.tcl alb_$(1) $(PNR_BUILD)/synth $(PNR_MACRO_LIBS) > $(PNR_BUILD)/logs/alb_$(1)_synth.log 2>&1
 	grep -h "FLOW-040" $(PNR_BUILD)/logs/alb_$(1)_synth.log
 	@echo "pnr: layout of alb_$(1), log in $(PNR_BUILD)/logs/alb_$(1)_flow.log"
+	rm -rf $(foreach kind,logs objects reports results,$(PNR_BUILD)/flow/$(kind)/asap7/alb_$(1))
 	$(call pnr_flow,$(1),finish) > $(PNR_BUILD)/logs/alb_$(1)_flow.log 2>&1
 	@echo "pnr: equivalence of the routed alb_$(1)"
 	$(call pnr_equal,$(1))
