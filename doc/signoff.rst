@@ -23,9 +23,12 @@ the same config (``syn/pnr/config.mk``) and the same constraints
 (``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
 
 A unit enters the layout when it has under 40,000 cells and meets the clock
-in synthesis. The units below 40,000 cells all do. The units above it are left
-out. Their cell counts come from the same unit synthesis, which ``make
-pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
+in synthesis. The units below 40,000 cells all do. ``alb_ctx_cache`` is also
+laid out, although its flop array puts it above 40,000 cells, because it
+meets the clock and its layout and proof finish in well under an hour. The
+other units above 40,000 cells are left out. Their cell counts come from the
+same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -54,8 +57,9 @@ pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
      - Laid out.
    * - ``alb_ctx_cache``
      - 70,440
-     - Left out. The 64 by 199 bit context array is built from flops (18,361
-       registers). It will fall below the limit once the array is a macro.
+     - Laid out. The 64 by 199 bit context array is built from flops (18,361
+       registers), and the unit will fall below 40,000 cells once the array
+       is a macro.
    * - ``alb_line_buf``
      - 79,360
      - Left out. The four 32 by 128 bit data banks are built from flops.
@@ -241,6 +245,13 @@ to its RTL.
      - 704.0
      - 36.0
      - 17.7
+   * - ``alb_ctx_cache``
+     - 90,476
+     - 12,407.9
+     - 413.7
+     - 1,241.0
+     - 58.7
+     - 16.2
 
 On the synthesized netlist of the whole block (913,951 cells), ``make
 gate-sim`` passes ``smoke`` with seed 1 (64 responses checked, no error),
