@@ -448,6 +448,7 @@ module tb;
 `include "tb_tests_hashed.svh"
 `include "tb_tests.svh"
 `include "tb_tests_xcheck.svh"
+`include "tb_tests_replay.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

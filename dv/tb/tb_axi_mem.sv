@@ -76,6 +76,8 @@ module tb_axi_mem
   int unsigned tail_delay;
   bit tail_delay_line[longint unsigned];
   int amo_latency = -1;
+  // Extra latency of the reads of chosen 64-byte lines
+  int unsigned line_latency[longint unsigned];
 
   // Command ring window, empty while the tests leave the ring unused
   longint unsigned cmdq_lo;
@@ -271,6 +273,7 @@ module tb_axi_mem
     r.len = arlen;
     r.burst = arburst;
     r.due = cycle_now + 64'(latency);
+    if (line_latency.exists(line_of(r.addr))) r.due += 64'(line_latency[line_of(r.addr)]);
     for (int k = 0; k <= int'(r.len); k++) begin
       line = line_of(beat_addr(r.addr, r.len, r.burst, k));
       if (read_error.exists(line) && !r.error) begin
