@@ -424,6 +424,87 @@ context's root table, which only that INVAL makes visible.
        stays clear, and a burst of 24 into a ring of 8 slots, which sets OVF
        and answers every request
 
+Replay, progress and SYNC latency tests
+---------------------------------------
+
+These runs are listed in ``dv/tests/cases/top_replay.txt``. A walk that
+consumed a line later hit by an invalidating snoop must replay from the
+point at which it consumed that line: the read of that PTE for a radix walk,
+the sub-walk that translated a table page when the line is one of that
+sub-walk's, the final sub-walk for a line of the final sub-walk, and the
+probe and bucket of a hashed walk. With several matches it replays from the
+earliest. At the ports this means that the replay makes no read of a line
+that the walk consumed before the restart point.
+
+Each replay case makes one cold walk on client 0 over tables whose lines no
+other walk reads, and holds it at a read that comes after the snooped line by
+giving that line a latency of ``+SLOW`` cycles (4,000 by default). While the
+walk waits, clients 1 to 15 walk ``+FLOOD`` fresh leaf lines (128 by
+default), four times the line buffer, so that a replay from an earlier point
+would have to read its lines again. The snoop agent then snoops one line that
+the walk consumed. The case fails on any read after the AC of a line above
+the restart point, and also when the snooped line is not read again after
+its CR, because then the walk did not replay. Every read after the AC is
+printed with the table it belongs to. The walk cache can still hide the
+upper levels of a radix walk from a replay that starts too early, so the
+nested cases place every guest table page, and the final page, in a 4 TiB
+guest-physical region of its own. Each sub-walk then reads second-stage lines
+that no other sub-walk reads, and a sub-walk always reads its second-stage
+root line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``replay_single``
+     - Sv48 walks snooped at the level 2 and level 1 PTE lines. No read of
+       the lines above may follow. This is the control of the group
+   * - ``replay_nested``
+     - Sv48 over Sv48x4 walks. ``+KIND=0`` snoops the first-stage PTE line
+       of level 2, so no line of the sub-walks of the root and level 2
+       table pages may be read. ``+KIND=1`` snoops a line of the sub-walk
+       of the level 2 table page, so no line of the root's sub-walk and no
+       first-stage root line may be read. ``+KIND=2`` snoops the final
+       sub-walk's root line, so no line of the first stage or of a table
+       sub-walk may be read. ``+KIND=3`` puts the level 2 and level 1 table
+       pages on adjacent guest pages, whose second-stage leaves share a
+       line, and rewrites the leaf of the level 2 page so that the walk
+       takes a new path. A write that only the old path reads then breaks
+       the old leaf, so a replay from the later of the two sub-walks
+       returns a page that no image held, which the model rejects. The
+       response must carry the new path's page
+   * - ``replay_hashed``
+     - Three probes (4 KiB, 2 MiB, 1 GiB) over chains of two, three and
+       three buckets, with the hit in the last. ``+KIND=0`` snoops the middle
+       bucket of the last probe, so neither the earlier probes' buckets nor
+       the head of the last probe may be read. ``+KIND=1`` snoops the middle
+       bucket of the second probe
+   * - ``hash_rewrite_progress``
+     - The walks of ``hash_compact_snooped`` (one bucket array of one
+       bucket, a chain of eight, five probed sizes) while one chain line is
+       rewritten every ``+RWGAP`` cycles (600 by default). An entry is
+       copied into a free slot of another bucket, and the old slot is
+       cleared one period later, so every image holds every page. The run
+       prints the walks completed in each window of 10,000 cycles, the
+       rate over the run, and the longest and mean time from a request's
+       acceptance to its response. It fails only on a wrong response, a
+       miss, a lost response or the watchdog, because the specification
+       gives no progress bound for walks whose lines are rewritten
+   * - ``sync_fault_soak``
+     - Rounds of 8 to 39 requests from every client, mostly faults, with the
+       fault queue on, its records checked against the model, and write
+       responses ``+WLAT`` cycles late (300 by default). Each round
+       publishes INVALs and a SYNC with one tail write, either after every
+       response has been sent or while the walks run, with one to four
+       INVALs and SYNCs of every kind. The run prints the time from the
+       last client ack to the completion write's last W beat, or to
+       ``irq_cmd`` for a SYNC with only ``IRQ``. It fails when a SYNC
+       published after every response was sent takes more than the 64
+       cycles of the SYNC latency target, and prints the worst of the
+       others without a bound
+
 Cross-check on QEMU
 ===================
 
@@ -566,4 +647,8 @@ These checks are not made yet:
   catch a design without the hold, although ``held_line_miss`` makes walks
   miss on held lines,
 * formal proofs of the arbiters at full size (see the formal README in
-  ``dv/formal``).
+  ``dv/formal``),
+* a single-stage replay that starts above the snooped level but takes the
+  upper levels from the walk cache reads nothing more at the ports, so
+  ``replay_single`` cannot catch it, and the nested and hashed replay cases
+  rely on the flood to push the upper lines out of the line buffer.
