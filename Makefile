@@ -24,10 +24,10 @@ all: lint test
 
 # Lint every shipped file list
 lint:
-	@echo "lint: verilator -Wall on rtl/alb.f"
-	$(VERILATOR) $(VL_LINT_FLAGS) -f rtl/alb.f --top-module alb_top
-	@echo "lint: slang on rtl/alb.f"
-	$(SLANG) -q -Irtl/include -f rtl/alb.f --top alb_top
+	@echo "lint: verilator -Wall on rtl/alb.f, with the macro models"
+	$(VERILATOR) $(VL_LINT_FLAGS) -f rtl/macro_models/macro_models.f -f rtl/alb.f --top-module alb_top
+	@echo "lint: slang on rtl/alb.f, with the macro models"
+	$(SLANG) -q -Irtl/include -f rtl/macro_models/macro_models.f -f rtl/alb.f --top alb_top
 	@echo "lint: clean"
 
 # Run every unit and top-level test

@@ -1,6 +1,8 @@
 rtl/common/alb_fifo.v
 rtl/common/alb_rr_arb.v
 rtl/common/alb_wrr_arb.v
+rtl/common/alb_ram_sp_tile.v
+rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_1p.v
 rtl/common/alb_ram_1r1w.v
 rtl/alb_rr_tree.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb
+-f rtl/macro_models/macro_models.f
 dv/tb/tb_defs.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv

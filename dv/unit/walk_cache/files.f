@@ -1,4 +1,9 @@
 +incdir+rtl/include
+rtl/macro_models/alb_macro_model_1r1w.v
+rtl/macro_models/fakeregfile_32x46.v
+rtl/macro_models/fakeregfile_64x64.v
+rtl/macro_models/fakeregfile_128x64.v
+rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_1r1w.v
 rtl/alb_wc_entry.v
 rtl/alb_wc_pins.v

@@ -1,0 +1,32 @@
+// fakeram7_128x64 one-port RAM macro model
+
+module fakeram7_128x64 (
+    rd_out,
+    addr_in,
+    we_in,
+    wd_in,
+    clk,
+    ce_in
+);
+
+  output wire [63:0] rd_out;
+  input wire [6:0] addr_in;
+  input wire we_in;
+  input wire [63:0] wd_in;
+  input wire clk;
+  input wire ce_in;
+
+  alb_macro_model_1p #(
+      .DEPTH (128),
+      .ADDR_W(7),
+      .WIDTH (64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
