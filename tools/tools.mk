@@ -23,9 +23,13 @@ define sim_top_poppy_random
 	$(POPPY) sim -Irtl/include -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
 endef
 
+# Macro models, read as trusted files by the elaboration check, with the macros as black boxes
+MACRO_MODELS := $(shell grep -v '^\s*$$' rtl/macro_models/macro_models.f)
+MACRO_NAMES := $(basename $(notdir $(filter rtl/macro_models/fake%,$(MACRO_MODELS))))
+
 # Check the design for latches, loops, undriven and multiply driven nets
 define elab_check
-	$(GATESYN) lint --top alb_top --rules chip --no-latches -I rtl/include -f rtl/alb.f
+	$(GATESYN) lint --top alb_top --rules chip --no-latches -I rtl/include $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/alb.f
 endef
 
 # Synthesize the top to the slow-corner library
