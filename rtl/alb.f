@@ -5,6 +5,7 @@ rtl/common/alb_ram_sp_tile.v
 rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_1p.v
 rtl/common/alb_ram_1r1w.v
+rtl/common/alb_ram_1r1w_lanes.v
 rtl/alb_rr_tree.v
 rtl/alb_regs.v
 rtl/alb_intake.v

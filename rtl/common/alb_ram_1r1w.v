@@ -13,6 +13,8 @@ module alb_ram_1r1w (
   parameter DEPTH = 64;
   parameter ADDR_W = 6;
   parameter WIDTH = 64;
+  // Bits of the whole array, when this wrapper is one lane of a wider one
+  parameter ARRAY_BITS = DEPTH * WIDTH;
 
   // Arrays of up to this many bits stay in flops
   localparam FLOP_BITS_MAX = 4096;
@@ -81,7 +83,7 @@ module alb_ram_1r1w (
     end
   endfunction
 
-  localparam USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
+  localparam USE_MACRO = ARRAY_BITS > FLOP_BITS_MAX;
   localparam KIND = pick_kind(DEPTH, WIDTH);
   localparam T_DEPTH = tile_depth(KIND);
   localparam T_ADDR_W = tile_addr_w(KIND);

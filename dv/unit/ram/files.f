@@ -1,6 +1,7 @@
 rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_sp_tile.v
 rtl/common/alb_ram_1r1w.v
+rtl/common/alb_ram_1r1w_lanes.v
 rtl/common/alb_ram_1p.v
 rtl/macro_models/alb_macro_model_1p.v
 rtl/macro_models/alb_macro_model_1r1w.v

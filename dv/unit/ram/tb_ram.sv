@@ -144,9 +144,67 @@ module tb_ram;
     end
   end
 
+  // Lane-write wrapper in the line buffer's shape, 32 lines of four 128-bit beats
+  localparam int L_DEPTH = 32;
+  localparam int L_ADDR_W = 5;
+  localparam int L_WIDTH = 512;
+  localparam int L_LANES = 4;
+  localparam int L_LANE_W = L_WIDTH / L_LANES;
+
+  logic l_wr_en = 1'b0;
+  logic [L_LANES-1:0] l_wr_lane = '0;
+  logic [L_ADDR_W-1:0] l_wr_addr = '0;
+  logic [L_WIDTH-1:0] l_wr_data = '0;
+  logic l_rd_en = 1'b0;
+  logic [L_ADDR_W-1:0] l_rd_addr = '0;
+  logic [L_WIDTH-1:0] l_rd_data;
+  logic [L_WIDTH-1:0] l_ref_mem[L_DEPTH];
+  logic [L_WIDTH-1:0] l_want;
+  bit l_want_known = 1'b0;
+
+  alb_ram_1r1w_lanes #(
+      .DEPTH (L_DEPTH),
+      .ADDR_W(L_ADDR_W),
+      .WIDTH (L_WIDTH),
+      .LANES (L_LANES)
+  ) u_lanes (
+      .clk    (clk),
+      .wr_en  (l_wr_en),
+      .wr_lane(l_wr_lane),
+      .wr_addr(l_wr_addr),
+      .wr_data(l_wr_data),
+      .rd_en  (l_rd_en),
+      .rd_addr(l_rd_addr),
+      .rd_data(l_rd_data)
+  );
+
+  // Write whole lines first, then single beats and reads
+  always @(negedge clk) begin
+    l_wr_en <= $urandom_range(0, 2) != 0;
+    l_wr_lane <= ($time < 10 * L_DEPTH) ? '1 : L_LANES'($urandom_range(1, (1 << L_LANES) - 1));
+    l_wr_addr <= ($time < 10 * L_DEPTH) ? L_ADDR_W'($time / 10) : L_ADDR_W'($urandom_range(0, 3));
+    for (int i = 0; i < L_WIDTH / 32; i++) l_wr_data[i*32+:32] <= $urandom;
+    l_rd_en <= ($time >= 10 * L_DEPTH) && ($urandom_range(0, 2) != 0);
+    l_rd_addr <= L_ADDR_W'($urandom_range(0, 3));
+  end
+
+  always @(posedge clk) begin
+    if (l_want_known) check("1r1w lanes 32x512", $time / 10, l_rd_data[255:0], l_want[255:0]);
+    if (l_want_known) check("1r1w lanes 32x512", $time / 10, l_rd_data[511:256], l_want[511:256]);
+    if (l_rd_en) begin
+      l_want = l_ref_mem[l_rd_addr];
+      l_want_known = 1'b1;
+    end
+    if (l_wr_en) begin
+      for (int i = 0; i < L_LANES; i++) begin
+        if (l_wr_lane[i]) l_ref_mem[l_wr_addr][i*L_LANE_W+:L_LANE_W] = l_wr_data[i*L_LANE_W+:L_LANE_W];
+      end
+    end
+  end
+
   initial begin
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    $display("ram: %0d cycles of random reads and writes on %0d one-read one-write and %0d one-port shapes",
+    $display("ram: %0d cycles of random reads and writes on %0d one-read one-write, %0d one-port and one lane-write shape",
              CYCLES, R_N, S_N);
     repeat (CYCLES) @(posedge clk);
     $display("ram: %0d checks passed, %0d failed", n_pass, n_fail);
