@@ -74,8 +74,9 @@ Units
        for the memory master, application to every holder
    * - Common
      - ``alb_fifo``, ``alb_rr_arb``, ``alb_wrr_arb``, ``alb_rr_tree``,
-       ``alb_ram_1p``, ``alb_ram_1r1w``
-     - FIFO, arbiters and RAM wrappers
+       ``alb_ram_1p``, ``alb_ram_1r1w``, ``alb_ram_1r1w_lanes``,
+       ``alb_ram_sp_tile``, ``alb_ram_rf_tile``
+     - FIFO, arbiters, RAM wrappers and their macro tiles
 
 Signal names
 ============
@@ -796,7 +797,88 @@ The table gives the cycle budgets of the main paths.
    * - Final step to response ``valid``
      - 3
 
-Every array over 4,096 bits sits behind a RAM wrapper: line-buffer data,
-walk-cache payload and context payload. Tags, source lines, parent links and
-the record of consumed lines are flops, because snoops and INVALs match them
-all at once.
+RAMs
+====
+
+Arrays that are read by index alone sit behind the RAM wrappers of
+``rtl/common``. Arrays that are matched all at once, such as tags, source
+lines, parent links, the record of consumed lines and the pending buffer's
+entries, are flops in their units. A wrapper of 4,096 bits or less is built
+from flops. A larger one is built from the PDK's RAM macros, tiled in depth and
+width, and the wrapper picks at elaboration the macro whose tiling takes the
+least area, counting a 2 um halo around each macro. Both builds give the unit
+the same cycle behaviour, so you can change an array's size without touching
+the unit's control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Wrapper
+     - Macros it can pick
+     - Behaviour seen by the unit
+   * - ``alb_ram_1r1w``
+     - ``fakeregfile`` 32x46, 64x64, 128x64
+     - A write at the clock edge while ``wr_en`` is high. Read data one cycle
+       after ``rd_en``, the old word on a write to the same address in the
+       same cycle, and held until the next read.
+   * - ``alb_ram_1r1w_lanes``
+     - as ``alb_ram_1r1w``
+     - As ``alb_ram_1r1w``, but ``wr_lane`` selects the lanes of the word
+       that a write changes. The build follows the size of the whole array.
+   * - ``alb_ram_1p``
+     - ``fakeram7`` 64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34,
+       256x256, 2048x39 and ``fakeram`` 32x46, 64x20, 64x22, 256x64,
+       256x128, 512x8
+     - A write while ``en`` and ``we`` are high, else a read while ``en`` is
+       high. Read data one cycle after the read, held over writes and idle
+       cycles.
+
+The table gives the arrays of the block and how they are built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 18 30
+
+   * - Array
+     - Wrapper
+     - Words x bits
+     - Build
+   * - Walk-cache payload
+     - ``alb_ram_1r1w``
+     - 256 x 55
+     - 2 ``fakeregfile_128x64``, one per half of the entries
+   * - Context payload
+     - ``alb_ram_1r1w``
+     - 64 x 199
+     - 4 ``fakeregfile_64x64`` side by side
+   * - Line-buffer data
+     - ``alb_ram_1r1w``, one per beat
+     - 4 x (32 x 128)
+     - flops, because each bank holds 4,096 bits
+
+The register-file macros have one read and one write port on separate
+clocks, both tied to ``clk``, and a bit write mask that the wrapper holds at
+all ones. A read of a word that is written in the same cycle is undefined in
+the macro. The wrapper therefore registers each write and writes it to the
+macro one cycle later, and a read of the address of that registered write
+takes the registered data in place of the macro's output. A read in the cycle
+of a write still sees the old word. The one-port macros have no write mask,
+and their output is undefined after a write or an idle cycle. Every macro
+build keeps the last word read in a register and selects it when the
+previous cycle held no read. The macro build thus adds one word of flops
+(one-port) or two (one-read one-write), an address compare and a 2:1 select
+after the macro's output, which is well inside the cycle because the
+macros' clock-to-output delay is 218 ps.
+
+Synthesis reads the macros' slow-corner Liberty and keeps them as black
+boxes, so their models are not in ``rtl/alb.f``. The simulation models in
+``rtl/macro_models`` carry the module and pin names of each macro's LEF and
+Liberty, and ``rtl/macro_models/macro_models.f`` lists them for the
+testbench and the lint. The elaboration check reads them as trusted files
+and keeps the macros as black boxes. A model drives X on its output after a
+write, an idle cycle or a read of a word written in the same cycle, and an
+unknown enable or address corrupts the whole array, so a simulation shows any
+unit that relies on what the macros leave undefined. The unit test ``ram``
+compares every wrapper, in shapes that take flops and macros, with a
+reference array under random traffic that often reads a word just written.
