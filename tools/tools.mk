@@ -32,9 +32,11 @@ define elab_check
 	$(GATESYN) lint --top alb_top --rules chip --no-latches -I rtl/include $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/alb.f
 endef
 
-# Synthesize the top to the slow-corner library
+# Synthesize the top to the slow-corner library, then sum cells and area per unit, macros apart
 define synth_top
 	$(GATESYN) tools/synth.tcl $(1)
+	python3 tools/synth_units.py $(1)/alb_top_cells.rpt $(1)/alb_top_synth.v > $(1)/alb_top_units.rpt
+	cat $(1)/alb_top_units.rpt
 endef
 
 tools-versions:
