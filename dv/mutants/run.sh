@@ -1,350 +1,143 @@
 #!/usr/bin/env bash
-# Mutation run
+# Planted-fault run
 
 set -u
 cd "$(dirname "$0")/../.."
-
-usage() {
-  cat <<'EOF'
-Usage: bash dv/mutants/run.sh [--table FILE] [--limit SECONDS] [--prove] [ID...]
-
-Each row of the table is applied to its own copy of the repository under
-build/mutants/ID, and the row's test runs there: a unit test, or a top-level
-test written top:NAME. A mutant is killed when
-the test fails for any reason but a build error or the wall-clock limit, which
-is three times the test's own time on the unmodified design plus 60 seconds
-unless --limit is given. The run fails when a mutant that is not waived
-survives, when a row cannot run, or when more than two rows are waived.
-
-A row marked equivalent must still survive its test. Its equivalence proof
-with eqy runs only with --prove (make mutants-equal), because a proof of a
-whole unit takes tens of minutes. Without --prove the row is reported as
-equivalent with its proof not run in that run.
-EOF
-}
-
 table=dv/mutants/mutants.tsv
+out=build/mutants
+jobs=${JOBS:-$(nproc)}
+
+# Take --prove to prove the surviving rows marked equivalent, and the ids of the rows to run
 prove=0
-unproved=0
-limit=
-build=build/mutants
-only=()
+[ "${1:-}" = --prove ] && prove=1 && shift
+rm -rf "$out"
+mkdir -p "$out"
+begin=$SECONDS
 
-# Read the options
-while [ $# -gt 0 ]; do
-  case "$1" in
-    --table)
-      table=$2
-      shift 2
-      ;;
-    --limit)
-      limit=$2
-      shift 2
-      ;;
-    --prove)
-      prove=1
-      shift
-      ;;
-    -h | --help)
-      usage
-      exit 0
-      ;;
-    *)
-      only+=("$1")
-      shift
-      ;;
-  esac
-done
-
-if [ ! -s "$table" ]; then
-  echo "mutants: table $table not found"
-  exit 1
-fi
-mkdir -p "$build"
-start_all=$SECONDS
+# Keep the rows named on the command line, or every row
+awk -F'\t' -v want=" $* " '!/^#/ && $1 != "id" && NF && (want == "  " || index(want, " " $1 " "))' "$table" >"$out/rows"
+echo "mutants: $(wc -l <"$out/rows") rows of $table, $jobs at a time"
 
 # Copy the parts of the repository that a test reads
-copy_repo() {
-  local dest=$1 part
-  rm -rf "$dest"
-  mkdir -p "$dest"
-  for part in rtl dv sw tools Makefile; do
-    cp -r "$part" "$dest/" || return 1
-  done
+copy() {
+  mkdir -p "$1" && cp -r rtl dv sw tools Makefile "$1/"
 }
 
-# Check that the module of a file elaborates with the RTL of a test's file list
-build_check() {
-  local dir=$1 test=$2 file=$3 module
-  module=$(awk '/^module / { sub(/^module +/, ""); sub(/[^A-Za-z0-9_].*$/, ""); print; exit }' "$dir/$file")
-  local list="dv/unit/$test/files.f"
-  [ "${test#top:}" != "$test" ] && list=rtl/alb.f
-  (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-    $(grep -E '^rtl/.*\.v$' "$list") --top-module "$module")
-}
-
-# Run a unit test under the time limit
+# Run a unit test, or top:NAME at the top level, in a copy under a limit of CPU seconds
 run_test() {
-  local dir=$1 test=$2 seconds=$3
-  if [ "${test#top:}" != "$test" ]; then
-    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s top TEST="${test#top:}" SEED=1 </dev/null)
-  else
-    (cd "$dir" && timeout --kill-after=10 "$seconds" make -s unit UNIT="$test" SEED=1 </dev/null)
-  fi
+  local target="unit UNIT=$2"
+  [ "${2#top:}" != "$2" ] && target="top TEST=${2#top:}"
+  (cd "$1" && ulimit -t "$3" && timeout -k 10 $(($3 * 10)) make -s $target SEED=1 </dev/null)
 }
 
-# Give the testbench's closing line, or the last line it printed
-reason_of() {
-  local log=$1 line
-  line=$(grep -E '^[A-Za-z0-9_]+: [0-9]+ checks passed, [0-9]+ failed' "$log" | tail -1)
-  [ -z "$line" ] && line=$(grep -v '^make' "$log" | grep -v '^ *$' | tail -1)
-  echo "${line:0:120}"
+# Give the CPU seconds of the children in the output of times, rounded up
+cpu() {
+  awk 'END { split($1 " " $2, t, /[ms]+/); printf "%d", t[1] * 60 + t[2] + t[3] * 60 + t[4] + 1 }' "$1"
 }
 
-# Apply a row to a file of the copy: replace the one line whose text matches
-apply_row() {
-  local file=$1 old=$2 new=$3
-  local found
-  found=$(awk -v old="$old" '
+# Wait for a free job slot
+slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+}
+
+# Measure the CPU time of each test on the unmodified design
+copy "$out/unmodified" || exit 1
+for test in $(cut -f6 "$out/rows" | sort -u); do
+  slot
+  (run_test "$out/unmodified" "$test" 3600 >"$out/unmodified/${test#top:}.log" 2>&1 && times >"$out/base.${test#top:}") &
+done
+wait
+
+# Apply, build and test one row, and leave the verdict in its folder
+mutate() {
+  local id=$1 file=$2 old=$3 new=$4 test=$5 limit=$6 dir=$out/$1 found module status list=dv/unit/$5/files.f
+  [ "${test#top:}" != "$test" ] && list=rtl/alb.f
+  copy "$dir" || { echo "cannot run: cannot copy the repository" >"$dir/verdict" && return; }
+  grep -qxF "$file" "$list" || { echo "cannot run: $test does not read $file" >"$dir/verdict" && return; }
+  found=$(old=$old new=$new awk '
     { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t) }
-    t == old { n++; at = FNR }
-    END { print n + 0, at + 0 }
-  ' "$file")
-  if [ "${found%% *}" -ne 1 ]; then
-    echo "$found"
-    return 1
+    t == ENVIRON["old"] { n++; at = FNR; match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["new"] }
+    { print > (FILENAME ".mutant") }
+    END { print n + 0, at }' "$dir/$file" 2>/dev/null)
+  [ "${found% *}" = 1 ] || { echo "cannot run: old text matches ${found% *} lines of $file" >"$dir/verdict" && return; }
+  mv "$dir/$file.mutant" "$dir/$file"
+  echo "$file:${found#* }" >"$dir/where"
+  module=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$dir/$file" | head -1)
+  if ! (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+    $(grep -E '^rtl/.*\.v$' "$list") --top-module "$module") >"$dir/build.log" 2>&1; then
+    echo "cannot run: does not build (log $dir/build.log)" >"$dir/verdict"
+    return
   fi
-  awk -v old="$old" -v new="$new" '
-    {
-      t = $0
-      sub(/^[ \t]+/, "", t)
-      sub(/[ \t]+$/, "", t)
-      if (t == old) {
-        match($0, /^[ \t]*/)
-        print substr($0, 1, RLENGTH) new
-      } else {
-        print
-      }
-    }
-  ' "$file" >"$file.mutant" && mv "$file.mutant" "$file"
-  echo "$found"
+  run_test "$dir" "$test" "$limit" >"$dir/test.log" 2>&1
+  status=$?
+  if [ "$status" = 0 ]; then
+    echo "survived" >"$dir/verdict"
+  elif [ "$status" = 124 ] || [ "$status" = 137 ] || grep -q 'Error 1[35][27]$' "$dir/test.log"; then
+    echo "survived: limit of $limit s CPU, no kill" >"$dir/verdict"
+  else
+    echo "killed" >"$dir/verdict"
+  fi
 }
 
-# Prove a mutant equal to the original module. Asynchronous resets are made
+# Prove a mutant equal to the unmodified module. Asynchronous resets are made
 # synchronous so that reset values are compared, and only the SBY strategy is
 # used, because the SAT strategy passed sequential partitions that differ.
 prove_equal() {
-  local dir=$1 file=$2 log=$3
-  local module work=$dir/eqy gate_dir gold_dir
-  gate_dir=$(cd "$dir" && pwd)
-  gold_dir=$(cd "$build/unmodified" && pwd)
-  module=$(awk '/^module / { sub(/^module +/, ""); sub(/[^A-Za-z0-9_].*$/, ""); print; exit }' "$file")
-  rm -rf "$work"
-  mkdir -p "$work"
-  # Read every RTL file, so that the module's own submodules are found
-  local gold_files gate_files
-  gold_files=$(sed "s|^|$gold_dir/|" "$gold_dir/rtl/alb.f" | tr '\n' ' ')
-  gate_files=$(sed "s|^|$gate_dir/|" "$gate_dir/rtl/alb.f" | tr '\n' ' ')
-  cat >"$work/equal.eqy" <<EOF
-[gold]
-read_verilog -sv -I$gold_dir/rtl/include $gold_files
-prep -top $module
-async2sync
-
-[gate]
-read_verilog -sv -I$gate_dir/rtl/include $gate_files
-prep -top $module
-async2sync
-
-[strategy sby]
-use sby
-depth 20
-engine smtbmc bitwuzla
-EOF
-  (cd "$work" && timeout --kill-after=10 "${limit:-7200}" eqy -j "$(nproc)" -f equal.eqy </dev/null) >"$log" 2>&1
+  local file=$1 gold gate side dir module
+  gold=$(cd "$out/unmodified" && pwd)
+  gate=$(cd "$2" && pwd)
+  module=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$gate/$file" | head -1)
+  mkdir -p "$gate/eqy"
+  for side in gold gate; do
+    dir=${!side}
+    printf '[%s]\nread_verilog -sv -I%s/rtl/include %s\nprep -top %s\nasync2sync\n\n' "$side" "$dir" \
+      "$(sed "s|^|$dir/|" "$dir/rtl/alb.f" | tr '\n' ' ')" "$module"
+  done >"$gate/eqy/equal.eqy"
+  printf '[strategy sby]\nuse sby\ndepth 20\nengine smtbmc bitwuzla\n' >>"$gate/eqy/equal.eqy"
+  (cd "$gate/eqy" && timeout -k 10 7200 eqy -j "$(nproc)" -f equal.eqy </dev/null)
 }
 
-# Read the rows
-rows=$build/rows.tsv
-awk -F'\t' '!/^#/ && $1 != "id" && NF > 0' "$table" >"$rows"
-if [ ${#only[@]} -gt 0 ]; then
-  pattern=$(printf '%s\n' "${only[@]}")
-  awk -F'\t' -v want="$pattern" 'BEGIN { n = split(want, w, "\n"); for (i = 1; i <= n; i++) keep[w[i]] = 1 } $1 in keep' \
-    "$rows" >"$rows.only" && mv "$rows.only" "$rows"
-fi
-total=$(wc -l <"$rows")
-echo "mutants: $total rows from $table"
-
-# Hold the number of waived rows to the limit
-waivers=$(awk -F'\t' '$7 ~ /^waived/' "$table" | wc -l)
-broken=0
-if [ "$waivers" -gt 2 ]; then
-  echo "mutants: $waivers rows are waived, at most 2 may be"
-  broken=1
-fi
-
-# Run each named test on the unmodified design first
-declare -A base_ok base_limit
-echo "mutants: checking the tests on the unmodified design"
-if ! copy_repo "$build/unmodified"; then
-  echo "mutants: cannot copy the repository to $build/unmodified"
-  exit 1
-fi
-for test in $(cut -f6 "$rows" | sort -u); do
-  [ "$test" = "-" ] && continue
-  log=$build/unmodified/${test#top:}.log
-  t0=$SECONDS
-  if [ "${test#top:}" = "$test" ] && [ ! -f "dv/unit/$test/files.f" ]; then
-    echo "  $test: no such unit test"
-    base_ok[$test]=0
-    continue
-  fi
-  if run_test "$build/unmodified" "$test" "${limit:-1800}" >"$log" 2>&1; then
-    took=$((SECONDS - t0))
-    base_ok[$test]=1
-    base_limit[$test]=${limit:-$((took * 3 + 60))}
-    echo "  $test: passes ($took s, limit per mutant ${base_limit[$test]} s)"
+# Start the rows of the longest tests first, each with three times its test's CPU time and 60 s
+while IFS=$'\t' read -r id _ _ _ _ test _; do
+  if [ -s "$out/base.${test#top:}" ]; then
+    echo "$(cpu "$out/base.${test#top:}") $id"
   else
-    base_ok[$test]=0
-    echo "  $test: FAILS unmodified, its rows do not count (log $log)"
+    mkdir -p "$out/$id" && echo "cannot run: $test does not pass on the unmodified design" >"$out/$id/verdict"
   fi
-done
+done <"$out/rows" | sort -rn >"$out/order"
+while read -r base id; do
+  IFS=$'\t' read -r _ file old new _ test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$out/rows")
+  slot
+  mutate "$id" "$file" "$old" "$new" "$test" $((base * 3 + 60)) &
+done <"$out/order"
+wait
 
-killed=0
-survived=0
-waived=0
-equal=0
-unrun=0
-survivors=()
-problems=()
-
-# Run each row on its own copy
+# Report in table order and judge each survivor by its status
+killed=0 survived=0 waived=0 equal=0 unrun=0
 while IFS=$'\t' read -r id file old new kind test status; do
-  dir=$build/$id
-  t0=$SECONDS
-  where="$file"
-  if [ -z "$id" ] || [ -z "$file" ] || [ -z "$old" ] || [ -z "$new" ] || [ -z "$test" ] || [ -z "$status" ]; then
-    echo "$id  CANNOT RUN  row has empty fields"
-    problems+=("$id: row has empty fields")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  if [ "$test" = "-" ]; then
-    echo "$id  SURVIVED    no test named  $where"
-    survived=$((survived + 1))
-    survivors+=("$id")
-    continue
-  fi
-  if [ "${base_ok[$test]:-0}" != 1 ]; then
-    echo "$id  CANNOT RUN  $test fails on the unmodified design  $where"
-    problems+=("$id: $test fails on the unmodified design")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  list="dv/unit/$test/files.f"
-  [ "${test#top:}" != "$test" ] && list=rtl/alb.f
-  if ! grep -qxF "$file" "$list"; then
-    echo "$id  CANNOT RUN  $test does not read $file"
-    problems+=("$id: $test does not read $file")
-    unrun=$((unrun + 1))
-    continue
-  fi
-
-  # Apply the fault to a fresh copy
-  if ! copy_repo "$dir"; then
-    echo "$id  CANNOT RUN  cannot copy the repository to $dir"
-    problems+=("$id: cannot copy the repository")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  if [ ! -f "$dir/$file" ]; then
-    echo "$id  LINE GONE   $file no longer exists"
-    problems+=("$id: line gone, $file no longer exists")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  found=$(apply_row "$dir/$file" "$old" "$new")
-  matches=${found%% *}
-  if [ "$matches" = 0 ]; then
-    echo "$id  LINE GONE   $where"
-    problems+=("$id: line gone in $file")
-    unrun=$((unrun + 1))
-    continue
-  elif [ "$matches" != 1 ]; then
-    echo "$id  CANNOT RUN  old text matches $matches lines of $where"
-    problems+=("$id: old text matches $matches lines of $file")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  where="$file:${found##* }"
-
-  # Refuse a mutant that does not build, once its file builds unmodified
-  if ! build_check "$build/unmodified" "$test" "$file" >"$dir/build.unmodified.log" 2>&1; then
-    echo "$id  CANNOT RUN  $file does not build unmodified (log $dir/build.unmodified.log)"
-    problems+=("$id: $file does not build unmodified")
-    unrun=$((unrun + 1))
-    continue
-  fi
-  if ! build_check "$dir" "$test" "$file" >"$dir/build.log" 2>&1; then
-    echo "$id  NO BUILD    $where (log $dir/build.log)"
-    problems+=("$id: does not build")
-    unrun=$((unrun + 1))
-    continue
-  fi
-
-  # Run the test and judge the result
-  run_test "$dir" "$test" "${base_limit[$test]}" >"$dir/test.log" 2>&1
-  rc=$?
-  took=$((SECONDS - t0))
-  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    verdict=survived
-    note="time limit of ${base_limit[$test]} s, no kill"
-  elif [ "$rc" -ne 0 ]; then
-    verdict=killed
-    note=$(reason_of "$dir/test.log")
-  else
-    verdict=survived
-    note=$(reason_of "$dir/test.log")
-  fi
-
-  if [ "$verdict" = killed ]; then
-    killed=$((killed + 1))
-    printf '%s  killed      %-12s %-7s %s (%s s) %s\n' "$id" "$test" "$kind" "$where" "$took" "$note"
-    continue
-  fi
-  case "$status" in
-    waived*)
-      waived=$((waived + 1))
-      printf '%s  waived      %-12s %-7s %s (%s s) %s\n' "$id" "$test" "$kind" "$where" "$took" "${status#waived: }"
-      ;;
-    equivalent*)
-      if [ "$prove" -eq 0 ]; then
-        unproved=$((unproved + 1))
-        printf '%s  equivalent  %-12s %-7s %s (%s s) survives, proof not run here (make mutants-equal)\n' "$id" "$test" "$kind" "$where" "$took"
-      elif prove_equal "$dir" "$file" "$dir/equal.log"; then
-        equal=$((equal + 1))
-        printf '%s  equivalent  %-12s %-7s %s (%s s) proved, log %s\n' "$id" "$test" "$kind" "$where" "$((SECONDS - t0))" "$dir/equal.log"
-      else
-        survived=$((survived + 1))
-        survivors+=("$id")
-        printf '%s  SURVIVED    %-12s %-7s %s (%s s) equivalence not proved, log %s\n' "$id" "$test" "$kind" "$where" "$((SECONDS - t0))" "$dir/equal.log"
+  verdict=$(cat "$out/$id/verdict" 2>/dev/null || echo "cannot run: no verdict")
+  where=$(cat "$out/$id/where" 2>/dev/null || echo "$file")
+  note=$(grep -E '^[A-Za-z0-9_]+: [0-9]+ checks passed|^TEST (PASSED|FAILED)|^FAIL ' "$out/$id/test.log" 2>/dev/null | tail -1)
+  case "$verdict:$status" in
+    killed:*) killed=$((killed + 1)) word=killed ;;
+    cannot*) unrun=$((unrun + 1)) word="CANNOT RUN" note=${verdict#cannot run: } ;;
+    survived*:waived*) waived=$((waived + 1)) word=waived note=${status#waived: } ;;
+    survived*:equivalent*)
+      word=equivalent note="survives, proof not run (make mutants-equal)"
+      if [ "$prove" = 1 ] && prove_equal "$file" "$out/$id" >"$out/$id/equal.log" 2>&1; then
+        note="proved, log $out/$id/equal.log"
+      elif [ "$prove" = 1 ]; then
+        word=SURVIVED note="equivalence not proved, log $out/$id/equal.log"
       fi
+      [ "$word" = SURVIVED ] && survived=$((survived + 1)) || equal=$((equal + 1))
       ;;
-    *)
-      survived=$((survived + 1))
-      survivors+=("$id")
-      printf '%s  SURVIVED    %-12s %-7s %s (%s s) %s\n' "$id" "$test" "$kind" "$where" "$took" "$note"
-      ;;
+    *) survived=$((survived + 1)) word=SURVIVED note="${verdict#survived: } $note" ;;
   esac
-done <"$rows"
+  printf '%s  %-10s  %-12s %-7s %s  %s\n' "$id" "$word" "$test" "$kind" "$where" "$note"
+done <"$out/rows"
 
-echo
-[ ${#survivors[@]} -gt 0 ] && echo "survivors: ${survivors[*]}"
-for problem in "${problems[@]}"; do
-  echo "cannot run: $problem"
-done
-[ "$equal" -gt 0 ] && echo "$equal survivors proved equivalent"
-[ "$unproved" -gt 0 ] && echo "$unproved survivors marked equivalent, proof not run here (make mutants-equal)"
-echo "run time $((SECONDS - start_all)) s"
-echo "mutants: $killed killed, $survived survived, $waived waived"
-[ "$survived" -eq 0 ] && [ "$unrun" -eq 0 ] && [ "$broken" -eq 0 ]
+# Fail on a survivor, a row that cannot run, or more than two waivers
+waivers=$(awk -F'\t' '$7 ~ /^waived/' "$table" | wc -l)
+[ "$waivers" -le 2 ] || echo "mutants: $waivers rows are waived, at most 2 may be"
+echo "mutants: $killed killed, $survived survived, $waived waived, $equal equivalent, $unrun cannot run ($((SECONDS - begin)) s)"
+[ "$survived" = 0 ] && [ "$unrun" = 0 ] && [ "$waivers" -le 2 ]
