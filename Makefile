@@ -12,13 +12,13 @@ include tools/tools.mk
 VERILATOR ?= verilator
 SLANG ?= slang
 VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include
-VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 VL_COV_FLAGS = --coverage-line --coverage-user dv/coverage/alb_coverage.vlt dv/coverage/alb_cov_fatal.cpp -CFLAGS -DVL_USER_FATAL
 VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
-.PHONY: all lint test coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov top top-build top-run top-random clean
+.PHONY: all lint test coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov unit-cov-build top top-build top-run top-random clean
 
 all: lint test
 
@@ -82,26 +82,34 @@ else
 	$(call sim_unit_$(SIM),$(UNIT),$(SEED))
 endif
 
-# One unit test built with coverage: make unit-cov UNIT=name [SEED=n] [COV_FILE=path]
-unit-cov:
-	mkdir -p $(BUILD)/cov $(dir $(COV_FILE))
+# Build one unit testbench with coverage: make unit-cov-build UNIT=name
+unit-cov-build:
+	mkdir -p $(BUILD)/cov
 	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(VL_UNIT_COV_FLAGS) -f dv/unit/$(UNIT)/files.f --top-module tb_$(UNIT) -Mdir $(BUILD)/cov/unit_$(UNIT) -o sim > $(BUILD)/cov/unit_$(UNIT).log
+
+# One unit test built with coverage: make unit-cov UNIT=name [SEED=n] [COV_FILE=path]
+unit-cov: unit-cov-build
+	mkdir -p $(dir $(COV_FILE))
 	$(BUILD)/cov/unit_$(UNIT)/sim +SEED=$(SEED) +verilator+coverage+file+$(COV_FILE)
 
 # One top-level test: make top TEST=name [SEED=n] [ARGS=+PLUSARGS]
 top:
 ifeq ($(SIM),verilator)
-	mkdir -p $(BUILD)/vl
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) $(VL_COV_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+	$(vl_top_build)
 	$(BUILD)/vl/top/sim +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+coverage+file+$(COV_FILE) $(ARGS)
 else
 	$(call sim_top_$(SIM),$(TEST),$(SEED),$(ARGS))
 endif
 
-# Build the top-level testbench once for Verilator runs, with coverage counters
-top-build:
+# Build the top-level testbench once for Verilator runs, with coverage counters. A second build
+# waits for one in progress and then finds nothing to do, so that test and coverage share one.
+define vl_top_build
 	mkdir -p $(BUILD)/vl
-	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) $(VL_COV_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+	exec 9>$(BUILD)/vl/top.lock && flock 9 && MAKEFILES=$(CURDIR)/dv/scripts/vl_top.mk $(VERILATOR) $(VL_SIM_FLAGS) $(VL_TOP_FLAGS) $(VL_COV_FLAGS) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top-module tb -Mdir $(BUILD)/vl/top -o sim > $(BUILD)/vl_top.log
+endef
+
+top-build:
+	$(vl_top_build)
 
 # One top-level test on the Verilator build made by top-build
 top-run:

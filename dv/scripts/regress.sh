@@ -1,19 +1,24 @@
 #!/usr/bin/env bash
-# Unit and top-level regression, and with --coverage the same runs in Verilator with coverage
+# Unit and top-level regression, and with --coverage the coverage of the same runs in Verilator
 
 set -u
 cd "$(dirname "$0")/../.."
 jobs=${JOBS:-$(nproc)}
 mode=test
 [ "${1:-}" = --coverage ] && mode=coverage
-results=build/results
-covdata=build/cov/$mode
-[ "$mode" = coverage ] && results=build/cov/results
-rm -rf "$results" "$covdata"
-mkdir -p build/logs "$results" "$covdata"
+results=build/results/$mode
+covdata=build/cov/data
+stamp=$covdata/complete
+only=${ONLY:-}
+run_times=dv/scripts/run_times.txt
+[ -f "$run_times" ] || run_times=/dev/null
+rm -rf "$results"
+mkdir -p build/logs "$results"
 order=()
+queue=()
+begin_all=$SECONDS
 
-# Run one test in the background and leave its outcome in the results folder
+# Run one job in the background, once a slot is free, and leave its outcome, wall and CPU seconds
 start_one() {
   local name=$1 expect=$2
   shift 2
@@ -22,20 +27,41 @@ start_one() {
     wait -n
   done
   (
-    log=build/logs/$name.log
     begin=$SECONDS
-    if "$@" >"$log" 2>&1; then
+    if "$@" >"build/logs/$name.log" 2>&1; then
       outcome=pass
     else
       outcome=fail
     fi
-    echo "$outcome $expect $((SECONDS - begin))" >"$results/$name"
+    times >"$results/$name.times"
+    cpu=$(awk 'END { split($1 " " $2, t, /[ms]+/); printf "%.1f", t[1] * 60 + t[2] + t[3] * 60 + t[4] }' "$results/$name.times")
+    echo "$outcome $expect $((SECONDS - begin)) $cpu" >"$results/$name"
   ) &
+  last_pid=$!
 }
 
-# Report every test in start order and count the outcomes
+# Queue a job as NAME EXPECT COMMAND..., unless ONLY is set and the name does not match it
+add() {
+  [ -n "$only" ] && ! [[ $1 =~ $only ]] && return 1
+  queue+=("$(printf '%q ' "$@")")
+}
+
+# Start the queued jobs, the longest first by the CPU time of the job, or else of the same run in
+# the other simulator, in dv/scripts/run_times.txt, and jobs that it does not list before them
+start_queue() {
+  local line
+  while read -r _ line; do
+    eval "start_one $line"
+  done < <(printf '%s\n' "${queue[@]}" |
+    awk 'FILENAME == ARGV[1] { cpu[$1] = $2; next }
+      { other = $1; sub(/^vl_/, "x_", other); sub(/^sim_/, "vl_", other); sub(/^x_/, "sim_", other) }
+      { print ($1 in cpu ? cpu[$1] : other in cpu ? cpu[other] : 1e9), $0 }' "$run_times" - | sort -grs -k1,1)
+  queue=()
+}
+
+# Report every job in start order, count the outcomes and sum the CPU time of each kind of job
 report() {
-  local name outcome expect took
+  local name outcome expect took cpu kind
   for name in "${order[@]}"; do
     if [ ! -s "$results/$name" ]; then
       echo "FAIL  $name (no result)"
@@ -43,32 +69,40 @@ report() {
       failed+=("$name")
       continue
     fi
-    read -r outcome expect took <"$results/$name"
+    read -r outcome expect took cpu <"$results/$name"
+    case "$name" in
+      vl_build) kind=vl_build ;;
+      vl_build_*) kind=vl_build_unit ;;
+      sim_unit_* | vl_unit_*) kind=${name%%_unit_*}_unit ;;
+      sim_* | vl_*) kind=${name%%_*}_top ;;
+      *) kind=other ;;
+    esac
+    cpu_of[$kind]=$(awk -v a="${cpu_of[$kind]:-0}" -v b="$cpu" 'BEGIN { print a + b }')
+    count_of[$kind]=$((${count_of[$kind]:-0} + 1))
     if [ "$outcome" = pass ] && [ "$expect" = known ]; then
-      echo "PASS  $name ($took s, listed as a known issue but passed)"
+      echo "PASS  $name ($took s, $cpu s CPU, listed as a known issue but passed)"
       pass=$((pass + 1))
     elif [ "$outcome" = pass ]; then
-      echo "PASS  $name ($took s)"
+      echo "PASS  $name ($took s, $cpu s CPU)"
       pass=$((pass + 1))
     elif [ "$expect" = known ]; then
-      echo "KNOWN $name ($took s, known issue, log build/logs/$name.log)"
+      echo "KNOWN $name ($took s, $cpu s CPU, known issue, log build/logs/$name.log)"
       known=$((known + 1))
       known_list+=("$name")
     else
-      echo "FAIL  $name ($took s, log build/logs/$name.log)"
+      echo "FAIL  $name ($took s, $cpu s CPU, log build/logs/$name.log)"
       tail -5 "build/logs/$name.log" | sed 's/^/      /'
       fail=$((fail + 1))
       failed+=("$name")
     fi
+    echo "$name $cpu" >>build/logs/run_times_$mode.txt
   done
   order=()
 }
 
-# Start every run of the top-level lists in one simulator; Verilator runs leave coverage data.
-# The simulator "names" only lists the names of the Verilator runs.
-start_top() {
-  local sim=$1 prefix=$1 test seed rest word expect args name
-  [ "$sim" = names ] && prefix=vl
+# Queue every run of the top-level lists in one simulator. Verilator runs leave coverage data.
+add_top() {
+  local sim=$1 test seed rest word expect args name
   while read -r test seed rest; do
     case "$test" in '' | '#'*) continue ;; esac
     expect=pass
@@ -80,22 +114,53 @@ start_top() {
         args="$args $word"
       fi
     done
-    name="${prefix}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
+    name="${sim}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
     name=${name//[^A-Za-z0-9_.-]/_}
-    if [ "$sim" = names ]; then
-      top_runs+=("$name")
-      continue
-    fi
-    if [ "$sim" = vl ] && [ "$test" = random_init ]; then
-      start_one "$name" "$expect" make -s top-random SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat"
-    elif [ "$sim" = vl ]; then
-      start_one "$name" "$expect" make -s top-run TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat"
-    elif [ "$test" = random_init ]; then
-      start_one "$name" "$expect" make -s top-random TEST="$test" SEED="$seed" ARGS="$args"
+    target=top
+    [ "$sim" = vl ] && target=top-run
+    [ "$test" = random_init ] && target=top-random
+    if [ "$sim" = vl ]; then
+      add "$name" "$expect" make -s "$target" SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat" &&
+        top_runs+=("$name")
     else
-      start_one "$name" "$expect" make -s top TEST="$test" SEED="$seed" ARGS="$args"
+      add "$name" "$expect" make -s "$target" TEST="$test" SEED="$seed" ARGS="$args"
     fi
   done < <(cat dv/tests/cases/top_*.txt)
+}
+
+# Queue every unit test in Verilator with coverage
+add_units_vl() {
+  local dir unit
+  for dir in dv/unit/*/; do
+    unit=$(basename "$dir")
+    add "vl_unit_$unit" pass make -s unit-cov UNIT="$unit" SEED=1 COV_FILE="$covdata/unit_$unit.dat" &&
+      units+=("unit_$unit")
+  done
+}
+
+# Queue the Verilator top-level runs once the build is done, or fail them when it failed
+add_top_vl() {
+  wait "$build_pid"
+  if [ -x build/vl/top/sim ] && grep -q '^pass' "$results/vl_build"; then
+    add_top vl
+  else
+    echo "FAIL  Verilator top-level build failed, no Verilator top-level run (log build/logs/vl_build.log)"
+    fail=$((fail + 1))
+    failed+=(vl_top)
+  fi
+}
+
+# Close with the failed and known runs, the CPU time of each kind of job and the counts
+summary() {
+  local kind
+  echo
+  for kind in $(printf '%s\n' "${!cpu_of[@]}" | sort); do
+    printf 'cpu: %-10s %4d jobs %8.0f s\n' "$kind" "${count_of[$kind]}" "${cpu_of[$kind]}"
+  done
+  echo "wall: $((SECONDS - begin_all)) s with $jobs jobs at a time"
+  [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
+  [ ${#known_list[@]} -gt 0 ] && echo "$known listed known issues failed as expected: ${known_list[*]}"
+  echo "$pass passed, $fail failed"
 }
 
 pass=0
@@ -103,66 +168,35 @@ fail=0
 known=0
 failed=()
 known_list=()
-covered=()
+units=()
 top_runs=()
+declare -A cpu_of count_of
+: >build/logs/run_times_$mode.txt
 
-# Run every top-level test in Verilator
-run_top_vl() {
-  echo "== top-level tests in Verilator ($jobs at a time)"
-  if [ -x build/vl/top/sim ]; then
-    start_top vl
-    wait
-    report
-  else
-    echo "FAIL  Verilator top-level build missing, no Verilator run"
-    fail=$((fail + 1))
-    failed+=(vl_top)
-  fi
-}
-
-# Close with the failed and known runs and the counts
-summary() {
-  echo
-  [ ${#failed[@]} -gt 0 ] && echo "failed: ${failed[*]}"
-  [ ${#known_list[@]} -gt 0 ] && echo "$known listed known issues failed as expected: ${known_list[*]}"
-  echo "$pass passed, $fail failed"
-}
-
-# Coverage: every unit test and every top-level run in Verilator, then the report
+# Coverage: take the data of make test when it is complete and newer than every build and list
 if [ "$mode" = coverage ]; then
-  echo "== Verilator build of the top-level testbench with coverage"
+  echo "== Verilator builds of the top-level and unit testbenches"
   start_one vl_build pass make -s top-build
-  build_pid=$!
-
-  # Build one unit at a time beside the top-level build, which takes every core, and more once it is done
-  echo "== unit tests in Verilator with coverage"
-  all_jobs=$jobs
+  build_pid=$last_pid
   for dir in dv/unit/*/; do
-    unit=$(basename "$dir")
-    if kill -0 "$build_pid" 2>/dev/null; then
-      jobs=2
-    else
-      jobs=$(((all_jobs + 1) / 2))
-    fi
-    start_one "vl_unit_$unit" pass make -s unit-cov UNIT="$unit" SEED=1 COV_FILE="$covdata/unit_$unit.dat"
-    covered+=("unit_$unit")
+    start_one "vl_build_$(basename "$dir")" pass make -s unit-cov-build UNIT="$(basename "$dir")"
   done
   wait
-  jobs=$all_jobs
   report
-
-  # Take the data of the Verilator runs of make test when this build made them from these lists
-  stamp=build/cov/test/complete
-  if [ -f "$stamp" ] && [ "$stamp" -nt build/vl/top/sim ] && [ -z "$(find dv/tests/cases -newer "$stamp")" ]; then
-    echo "== top-level tests: data of the $(ls build/cov/test/*.dat | wc -l) Verilator runs of make test, made by this build"
-    cp build/cov/test/*.dat "$covdata"/
+  add_units_vl
+  add_top vl >/dev/null
+  if [ -f "$stamp" ] && [ -z "$(find build/vl/top/sim build/cov/unit_*/sim dv/tests/cases -newer "$stamp")" ]; then
+    echo "== data of the ${#top_runs[@]} top-level and ${#units[@]} unit runs in Verilator of make test"
+    queue=()
   else
-    run_top_vl
+    echo "== every unit and top-level run in Verilator with coverage ($jobs at a time)"
+    rm -rf "$covdata"
+    mkdir -p "$covdata"
+    start_queue
+    wait
+    report
   fi
-  start_top names
-  covered+=("${top_runs[@]}")
-  # Fail a run that left no coverage data
-  for name in "${covered[@]}"; do
+  for name in "${units[@]}" "${top_runs[@]}"; do
     if [ ! -s "$covdata/$name.dat" ]; then
       echo "FAIL  $name left no coverage data"
       fail=$((fail + 1))
@@ -178,34 +212,38 @@ if [ "$mode" = coverage ]; then
   exit
 fi
 
+rm -rf "$covdata"
+mkdir -p "$covdata"
+
+# Start the Verilator top-level build first, because the Verilator top-level runs wait for it
+echo "== Verilator build of the top-level testbench"
+start_one vl_build pass make -s top-build
+build_pid=$last_pid
+
 # Write the cross-check table image before any top-level run reads it
 echo "== cross-check table image"
 start_one xcheck_image pass make -s xcheck-image
-wait $!
+wait "$last_pid"
 
-# Check the reference model on its own
-echo "== reference model self-test"
-start_one model_selftest pass bash -c "mkdir -p build/model && gcc -O2 -Wall -Wextra -Idv/model -o build/model/test_model dv/model/test_model.c dv/model/alb_model.c && build/model/test_model"
-
-# Build the Verilator testbench while the simulator runs the unit tests
-echo "== Verilator build of the top-level testbench"
-start_one vl_build pass make -s top-build
-
-# Run every unit test
-echo "== unit tests"
+# Run the model self-test, every unit test in both simulators and every top-level run in the simulator
+echo "== model self-test, unit tests and top-level runs in the simulator, unit tests in Verilator ($jobs at a time)"
+add model_selftest pass bash -c "mkdir -p build/model && gcc -O2 -Wall -Wextra -Idv/model -o build/model/test_model dv/model/test_model.c dv/model/alb_model.c && build/model/test_model"
 for dir in dv/unit/*/; do
-  unit=$(basename "$dir")
-  start_one "unit_$unit" pass make -s unit UNIT="$unit" SEED=1
+  add "sim_unit_$(basename "$dir")" pass make -s unit UNIT="$(basename "$dir")" SEED=1 || true
 done
+add_units_vl
+add_top sim
+start_queue
 
-# Run every top-level test in the simulator
-echo "== top-level tests in the simulator ($jobs at a time)"
-start_top sim
+# Run every top-level test in Verilator once the build is done
+echo "== top-level runs in Verilator"
+top_runs=()
+add_top_vl
+start_queue
 wait
 report
 
-# Run every top-level test in Verilator, and mark the coverage data complete when all passed
-run_top_vl
-[ "$fail" -eq 0 ] && touch "$covdata/complete"
+# Mark the coverage data complete when every run passed
+[ "$fail" -eq 0 ] && [ -z "$only" ] && touch "$stamp"
 summary
 [ "$fail" -eq 0 ]
