@@ -10,6 +10,12 @@ module alb_pending_chk #(
     parameter int CRED_W = 4,
     parameter int RSP_CRED_MAX = 15,
     parameter int SK_N = 4,
+    parameter int CLI_W = 4,
+    parameter int TAG_W = 8,
+    parameter int FAULT_W = 4,
+    parameter int PPN_W = 44,
+    parameter int SIZE_W = 3,
+    parameter int PERM_W = 8,
     parameter logic [2:0] ST_LOOKUP = 3'd2,
     parameter logic [2:0] ST_CTXQ = 3'd3,
     parameter logic [2:0] ST_DONE = 3'd6,
@@ -47,7 +53,25 @@ module alb_pending_chk #(
     input logic [NCLI-1:0] pb_in_rsp_sent,
     input logic cq_inv_valid,
     input logic [2:0] cq_inv_scope,
-    input logic [2:0] pb_state[PEND_N]
+    input logic [2:0] pb_state[PEND_N],
+    input logic [CLI_W-1:0] in_pb_client,
+    input logic [TAG_W-1:0] in_pb_tag,
+    input logic [NCLI*TAG_W-1:0] cl_rsp_tag,
+    input logic [NCLI*FAULT_W-1:0] cl_rsp_fault,
+    input logic [NCLI*PPN_W-1:0] cl_rsp_ppn,
+    input logic [NCLI*SIZE_W-1:0] cl_rsp_size,
+    input logic [NCLI*SIZE_W-1:0] cl_rsp_span,
+    input logic [PEND_W-1:0] c_entry,
+    input logic [WALK_W-1:0] pb_we_join_walk,
+    input logic we_pb_join_ok,
+    input logic we_pb_res_valid,
+    input logic [WALK_W-1:0] we_pb_res_walk,
+    input logic we_pb_res_kind,
+    input logic [FAULT_W-1:0] we_pb_res_fault,
+    input logic [PPN_W-1:0] we_pb_res_ppn,
+    input logic [SIZE_W-1:0] we_pb_res_size,
+    input logic [SIZE_W-1:0] we_pb_res_span,
+    input logic [PERM_W-1:0] we_pb_res_perm
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -192,5 +216,90 @@ module alb_pending_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd3);
   c_inval_all_done :
   cover property (@(posedge clk) disable iff (!rst_n) inv_done_back && inv_scope_q == 3'd4);
+
+
+  // Answer every request once, on its own client's port with its tag, and a joined request with
+  // the result of the walk that it joined
+  logic [CLI_W-1:0] req_client[PEND_N];
+  logic [TAG_W-1:0] req_tag[PEND_N];
+  logic [PEND_N-1:0] req_joined;
+  logic [PEND_N-1:0] req_res;
+  logic [WALK_W-1:0] req_walk[PEND_N];
+  logic [FAULT_W-1:0] req_fault[PEND_N];
+  logic [PPN_W-1:0] req_ppn[PEND_N];
+  logic [SIZE_W-1:0] req_size[PEND_N];
+  logic [SIZE_W-1:0] req_span[PEND_N];
+  logic [PEND_N-1:0] req_leaf;
+  logic rsp_due;
+  logic [CLI_W-1:0] rsp_client;
+  logic [TAG_W-1:0] rsp_tag;
+  logic rsp_joined;
+  logic [FAULT_W-1:0] rsp_fault;
+  logic [PPN_W-1:0] rsp_ppn;
+  logic [SIZE_W-1:0] rsp_size;
+  logic [SIZE_W-1:0] rsp_span;
+  logic rsp_leaf;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_joined <= '0;
+      req_res <= '0;
+      rsp_due <= 1'b0;
+      rsp_joined <= 1'b0;
+    end else begin
+      for (int e = 0; e < PEND_N; e++) begin
+        if (in_pb_valid && alloc_entry == e) begin
+          req_client[e] <= in_pb_client;
+          req_tag[e] <= in_pb_tag;
+          req_joined[e] <= 1'b0;
+        end else if (c_valid && c_entry == e && pb_state[e] == ST_CTXQ) begin
+          req_joined[e] <= pb_we_join_valid && we_pb_join_ok;
+          req_walk[e] <= pb_we_join_walk;
+          req_res[e] <= 1'b0;
+        end else if (pb_state[e] == ST_RETURN) begin
+          req_joined[e] <= 1'b0;
+        end else if (req_joined[e] && !req_res[e] && we_pb_res_valid && we_pb_res_walk == req_walk[e]) begin
+          if (we_pb_res_kind || cq_inv_valid) begin
+            req_joined[e] <= 1'b0;
+          end else begin
+            req_res[e] <= 1'b1;
+            req_fault[e] <= we_pb_res_fault;
+            req_ppn[e] <= we_pb_res_ppn;
+            req_size[e] <= we_pb_res_size;
+            req_span[e] <= we_pb_res_span;
+            req_leaf[e] <= we_pb_res_perm[0];
+          end
+        end
+      end
+      rsp_due <= rp_pick_valid;
+      if (rp_pick_valid) begin
+        rsp_client <= req_client[rp_pick_entry];
+        rsp_tag <= req_tag[rp_pick_entry];
+        rsp_joined <= req_joined[rp_pick_entry];
+        rsp_fault <= req_fault[rp_pick_entry];
+        rsp_ppn <= req_ppn[rp_pick_entry];
+        rsp_size <= req_size[rp_pick_entry];
+        rsp_span <= req_span[rp_pick_entry];
+        rsp_leaf <= req_leaf[rp_pick_entry];
+      end
+    end
+  end
+
+  a_rsp_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_due |-> cl_rsp_valid == (NCLI'(1) << rsp_client) &&
+      cl_rsp_tag[rsp_client*TAG_W+:TAG_W] == rsp_tag);
+  a_join_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_pick_valid && req_joined[rp_pick_entry] |-> req_res[rp_pick_entry]);
+  a_join_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_due && rsp_joined |->
+      (cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != '0 ||
+       (cl_rsp_ppn[rsp_client*PPN_W+:PPN_W] == rsp_ppn &&
+        cl_rsp_size[rsp_client*SIZE_W+:SIZE_W] == rsp_size &&
+        cl_rsp_span[rsp_client*SIZE_W+:SIZE_W] == rsp_span)) &&
+      (rsp_fault == '0 || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != '0) &&
+      (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault));
 
 endmodule

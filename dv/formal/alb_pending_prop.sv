@@ -1,0 +1,312 @@
+// Pending buffer proof properties
+
+module alb_pending_prop #(
+    parameter int NCLI = 16,
+    parameter int CLI_W = 4,
+    parameter int TAG_W = 8,
+    parameter int PEND_N = 64,
+    parameter int PEND_W = 6,
+    parameter int WALK_W = 4,
+    parameter int CRED_W = 4,
+    parameter int CRED_MAX = 15,
+    parameter int FAULT_W = 4,
+    parameter int PPN_W = 44,
+    parameter int SIZE_W = 3,
+    parameter int PERM_W = 8,
+    parameter logic [FAULT_W-1:0] FAULT_NONE = '0,
+    parameter int PTE_V = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_pb_valid,
+    input logic [CLI_W-1:0] in_pb_client,
+    input logic [TAG_W-1:0] in_pb_tag,
+    input logic pb_in_full,
+    input logic pb_we_start_valid,
+    input logic pb_we_join_valid,
+    input logic [WALK_W-1:0] pb_we_join_walk,
+    input logic we_pb_join_ok,
+    input logic we_pb_res_valid,
+    input logic [WALK_W-1:0] we_pb_res_walk,
+    input logic we_pb_res_kind,
+    input logic [FAULT_W-1:0] we_pb_res_fault,
+    input logic [PPN_W-1:0] we_pb_res_ppn,
+    input logic [SIZE_W-1:0] we_pb_res_size,
+    input logic [SIZE_W-1:0] we_pb_res_span,
+    input logic [PERM_W-1:0] we_pb_res_perm,
+    input logic cq_inv_valid,
+    input logic [NCLI-1:0] cl_rsp_valid,
+    input logic [NCLI*TAG_W-1:0] cl_rsp_tag,
+    input logic [NCLI*FAULT_W-1:0] cl_rsp_fault,
+    input logic [NCLI*PPN_W-1:0] cl_rsp_ppn,
+    input logic [NCLI*SIZE_W-1:0] cl_rsp_size,
+    input logic [NCLI*SIZE_W-1:0] cl_rsp_span,
+    input logic [NCLI-1:0] cl_rsp_credit,
+    input logic [NCLI*CRED_W-1:0] rp_credit_count,
+    input logic [PEND_W-1:0] alloc_entry,
+    input logic rp_pick_valid,
+    input logic [PEND_W-1:0] rp_pick_entry,
+    input logic c_valid,
+    input logic [PEND_W-1:0] c_entry,
+    input logic [PEND_W:0] free_count,
+    input logic [TAG_W-1:0] entry_tag,
+    input logic [WALK_W-1:0] entry_walk,
+    input logic [FAULT_W-1:0] entry_fault,
+    input logic [PPN_W-1:0] entry_ppn,
+    input logic [SIZE_W-1:0] entry_size,
+    input logic [SIZE_W-1:0] entry_span
+);
+
+  localparam logic [2:0] ST_FREE = 3'd0;
+  localparam logic [2:0] ST_CTXQ = 3'd3;
+  localparam logic [2:0] ST_WALK = 3'd5;
+  localparam logic [2:0] ST_DONE = 3'd6;
+  localparam logic [2:0] ST_RETURN = 3'd7;
+
+  // Start in reset
+  logic f_init_q = 1'b1;
+
+  always @(posedge clk) f_init_q <= 1'b0;
+
+  always @(*) begin
+    if (f_init_q) assume (!rst_n);
+  end
+
+  // Take a request only in the cycle after the intake saw room, as the intake does
+  logic f_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) f_full_q <= 1'b0;
+    else f_full_q <= pb_in_full;
+  end
+
+  always @(*) begin
+    if (rst_n && in_pb_valid) assume (!f_full_q);
+  end
+
+  // Track one entry, whichever it is
+  logic [PEND_W-1:0] f_entry_q;
+
+  always @(posedge clk) f_entry_q <= f_entry_q;
+
+  logic [2:0] f_state;
+  logic f_alloc;
+  logic f_pick;
+  logic f_dispatch;
+  logic f_join;
+  logic f_result;
+
+  assign f_state = alb_pending.pb_state_q[f_entry_q];
+  assign f_alloc = in_pb_valid && alloc_entry == f_entry_q;
+  assign f_pick = rp_pick_valid && rp_pick_entry == f_entry_q;
+  assign f_dispatch = c_valid && c_entry == f_entry_q && f_state == ST_CTXQ;
+  assign f_join = f_dispatch && pb_we_join_valid && we_pb_join_ok;
+
+  // Record the request of the entry and the walk that it joined
+  logic f_live_q;
+  logic [CLI_W-1:0] f_client_q;
+  logic [TAG_W-1:0] f_tag_q;
+  logic f_joined_q;
+  logic [WALK_W-1:0] f_walk_q;
+  logic f_res_q;
+  logic [FAULT_W-1:0] f_fault_q;
+  logic [PPN_W-1:0] f_ppn_q;
+  logic [SIZE_W-1:0] f_size_q;
+  logic [SIZE_W-1:0] f_span_q;
+  logic f_leaf_q;
+
+  assign f_result = f_joined_q && !f_res_q && we_pb_res_valid && we_pb_res_walk == f_walk_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_live_q <= 1'b0;
+      f_client_q <= '0;
+      f_tag_q <= '0;
+      f_joined_q <= 1'b0;
+      f_walk_q <= '0;
+      f_res_q <= 1'b0;
+      f_fault_q <= '0;
+      f_ppn_q <= '0;
+      f_size_q <= '0;
+      f_span_q <= '0;
+      f_leaf_q <= 1'b0;
+    end else begin
+      if (f_alloc) begin
+        f_live_q <= 1'b1;
+        f_client_q <= in_pb_client;
+        f_tag_q <= in_pb_tag;
+        f_joined_q <= 1'b0;
+      end else if (f_pick) begin
+        f_live_q <= 1'b0;
+      end
+      if (f_dispatch) begin
+        f_joined_q <= f_join;
+        f_walk_q <= pb_we_join_walk;
+        f_res_q <= 1'b0;
+      end else if ((f_result && (we_pb_res_kind || cq_inv_valid)) || f_state == ST_RETURN) begin
+        f_joined_q <= 1'b0;
+      end else if (f_result) begin
+        f_res_q <= 1'b1;
+        f_fault_q <= we_pb_res_fault;
+        f_ppn_q <= we_pb_res_ppn;
+        f_size_q <= we_pb_res_size;
+        f_span_q <= we_pb_res_span;
+        f_leaf_q <= we_pb_res_perm[PTE_V];
+      end
+    end
+  end
+
+  // Carry the pick of the tracked entry to its response cycle
+  logic f_sent_q;
+  logic f_check_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_sent_q  <= 1'b0;
+      f_check_q <= 1'b0;
+    end else begin
+      f_sent_q  <= f_pick;
+      f_check_q <= f_pick && f_joined_q;
+    end
+  end
+
+  logic [TAG_W-1:0] f_rsp_tag;
+  logic [FAULT_W-1:0] f_rsp_fault;
+  logic [PPN_W-1:0] f_rsp_ppn;
+  logic [SIZE_W-1:0] f_rsp_size;
+  logic [SIZE_W-1:0] f_rsp_span;
+
+  assign f_rsp_tag = cl_rsp_tag[f_client_q*TAG_W+:TAG_W];
+  assign f_rsp_fault = cl_rsp_fault[f_client_q*FAULT_W+:FAULT_W];
+  assign f_rsp_ppn = cl_rsp_ppn[f_client_q*PPN_W+:PPN_W];
+  assign f_rsp_size = cl_rsp_size[f_client_q*SIZE_W+:SIZE_W];
+  assign f_rsp_span = cl_rsp_span[f_client_q*SIZE_W+:SIZE_W];
+
+  // Allocate only an entry whose request was answered, and answer a request only once
+  a_alloc_free :
+  assert property (@(posedge clk) !rst_n || !f_alloc || !f_live_q);
+  a_pick_live :
+  assert property (@(posedge clk) !rst_n || !f_pick || f_live_q);
+
+  // Answer the request of the entry on its own client's port with its tag
+  a_rsp_request :
+  assert property (@(posedge clk) !rst_n || !f_sent_q ||
+      (cl_rsp_valid == (NCLI'(1) << f_client_q) && f_rsp_tag == f_tag_q));
+
+  // Answer a joined request only after its walk's result, and with that result
+  a_join_done :
+  assert property (@(posedge clk) !rst_n || !f_pick || !f_joined_q || f_res_q);
+  a_join_result :
+  assert property (@(posedge clk) !rst_n || !f_check_q ||
+      ((f_rsp_fault != FAULT_NONE || (f_rsp_ppn == f_ppn_q && f_rsp_size == f_size_q &&
+                                      f_rsp_span == f_span_q)) &&
+       (f_fault_q == FAULT_NONE || f_rsp_fault != FAULT_NONE) &&
+       (f_fault_q == FAULT_NONE || f_leaf_q || f_rsp_fault == f_fault_q)));
+
+  // Send a response only on a credit held in the cycle before
+  for (genvar c = 0; c < NCLI; c++) begin : g_client
+    logic [CRED_W-1:0] f_credit_q;
+    logic [CRED_W:0] f_credit_next;
+
+    assign f_credit_next = f_credit_q + cl_rsp_credit[c] - cl_rsp_valid[c];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) f_credit_q <= '0;
+      else f_credit_q <= (f_credit_next > CRED_MAX) ? CRED_MAX[CRED_W-1:0] : f_credit_next[CRED_W-1:0];
+    end
+
+    a_rsp_credit :
+    assert property (@(posedge clk) !rst_n || !cl_rsp_valid[c] || f_credit_q != '0);
+
+    // Relate the credit count of the unit to the ports, for the induction step
+    a_credit_count :
+    assert property (@(posedge clk) !rst_n ||
+        rp_credit_count[c*CRED_W+:CRED_W] + cl_rsp_valid[c] == f_credit_q);
+  end
+
+  // Tie the free count and the tracked entry to the unit's registers, for the induction step
+  logic [PEND_W:0] f_free_n;
+
+  always @(*) begin
+    f_free_n = '0;
+    for (int e = 0; e < PEND_N; e++) f_free_n = f_free_n + (alb_pending.pb_state_q[e] == ST_FREE);
+  end
+
+  a_free_count :
+  assert property (@(posedge clk) !rst_n || (free_count == f_free_n &&
+      pb_in_full == (f_full_q ? free_count == '0 : free_count < 2) &&
+      (f_full_q || free_count != '0)));
+  a_entry :
+  assert property (@(posedge clk) !rst_n || (f_live_q == (f_state != ST_FREE) &&
+      (!f_live_q || (alb_pending.pb_client_q[f_entry_q*CLI_W+:CLI_W] == f_client_q &&
+                     entry_tag == f_tag_q))));
+  a_entry_walk :
+  assert property (@(posedge clk) !rst_n || !f_joined_q ||
+      (f_res_q ? (f_state == ST_DONE || f_state == ST_RETURN || f_state == ST_FREE) :
+                 (f_state == ST_WALK && entry_walk == f_walk_q)));
+  a_entry_result :
+  assert property (@(posedge clk) !rst_n || !f_joined_q || !f_res_q || f_state != ST_DONE ||
+      ((entry_fault != FAULT_NONE ||
+        (entry_ppn == f_ppn_q && entry_size == f_size_q &&
+         entry_span == f_span_q)) &&
+       (f_fault_q == FAULT_NONE || entry_fault != FAULT_NONE) &&
+       (f_fault_q == FAULT_NONE || f_leaf_q || entry_fault == f_fault_q)));
+
+endmodule
+
+bind alb_pending alb_pending_prop #(
+    .NCLI(ALB_NCLI),
+    .CLI_W(ALB_CLI_W),
+    .TAG_W(ALB_TAG_W),
+    .PEND_N(ALB_PEND_N),
+    .PEND_W(ALB_PEND_W),
+    .WALK_W(ALB_WALK_W),
+    .CRED_W(ALB_CRED_W),
+    .CRED_MAX(ALB_RSP_CRED_MAX),
+    .FAULT_W(ALB_FAULT_W),
+    .PPN_W(ALB_PPN_W),
+    .SIZE_W(ALB_SIZE_W),
+    .PERM_W(ALB_PERM_W),
+    .FAULT_NONE(ALB_FAULT_NONE),
+    .PTE_V(ALB_PTE_V)
+) u_prop (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_pb_valid      (in_pb_valid),
+    .in_pb_client     (in_pb_client),
+    .in_pb_tag        (in_pb_tag),
+    .pb_in_full       (pb_in_full),
+    .pb_we_start_valid(pb_we_start_valid),
+    .pb_we_join_valid (pb_we_join_valid),
+    .pb_we_join_walk  (pb_we_join_walk),
+    .we_pb_join_ok    (we_pb_join_ok),
+    .we_pb_res_valid  (we_pb_res_valid),
+    .we_pb_res_walk   (we_pb_res_walk),
+    .we_pb_res_kind   (we_pb_res_kind),
+    .we_pb_res_fault  (we_pb_res_fault),
+    .we_pb_res_ppn    (we_pb_res_ppn),
+    .we_pb_res_size   (we_pb_res_size),
+    .we_pb_res_span   (we_pb_res_span),
+    .we_pb_res_perm   (we_pb_res_perm),
+    .cq_inv_valid     (cq_inv_valid),
+    .cl_rsp_valid     (cl_rsp_valid),
+    .cl_rsp_tag       (cl_rsp_tag),
+    .cl_rsp_fault     (cl_rsp_fault),
+    .cl_rsp_ppn       (cl_rsp_ppn),
+    .cl_rsp_size      (cl_rsp_size),
+    .cl_rsp_span      (cl_rsp_span),
+    .cl_rsp_credit    (cl_rsp_credit),
+    .rp_credit_count  (rp_credit_count),
+    .alloc_entry      (pb_alloc_entry),
+    .rp_pick_valid    (rp_pick_valid),
+    .rp_pick_entry    (rp_pick_entry),
+    .c_valid          (c_valid),
+    .c_entry          (c_entry),
+    .free_count       (pb_free_count_q),
+    .entry_tag        (pb_tag_q[u_prop.f_entry_q]),
+    .entry_walk       (pb_walk_q[u_prop.f_entry_q]),
+    .entry_fault      (pb_fault_q[u_prop.f_entry_q]),
+    .entry_ppn        (pb_ppn_q[u_prop.f_entry_q]),
+    .entry_size       (pb_size_q[u_prop.f_entry_q]),
+    .entry_span       (pb_span_q[u_prop.f_entry_q])
+);
