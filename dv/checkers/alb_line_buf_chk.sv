@@ -33,7 +33,14 @@ module alb_line_buf_chk (
     input logic [1:0] lb_status_s1,
     input logic lb_we_line_valid,
     input logic [3:0] lb_we_line_walk,
-    input logic lb_r_poison
+    input logic lb_r_poison,
+    input logic [55:0] lb_ax_rd_addr,
+    input logic [4:0] lb_ax_rd_tag,
+    input logic ax_lb_inv_valid,
+    input logic [49:0] ax_lb_inv_line,
+    input logic sn_lb_inv_valid,
+    input logic [49:0] sn_lb_inv_line,
+    input logic cq_inv_all
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -137,6 +144,62 @@ module alb_line_buf_chk (
       end
     end
   end
+
+  // One read per line at the memory port: a line is read only while no read of it is in
+  // flight, and a tag is reused only after the last beat of its read
+  logic rd_issue;
+  logic [49:0] rd_issue_line;
+  logic [31:0] rd_open;
+  logic [49:0] rd_line[32];
+  logic [31:0] rd_poison;
+  logic rd_dup;
+
+  assign rd_issue = lb_ax_rd_valid && ax_lb_rd_ready;
+  assign rd_issue_line = lb_ax_rd_addr[55:6];
+
+  always_comb begin
+    rd_dup = 1'b0;
+    for (int t = 0; t < 32; t++) begin
+      if (rd_open[t] && rd_line[t] == rd_issue_line) rd_dup = 1'b1;
+    end
+  end
+
+  // Poison a read in flight from an invalidation of its line in or after its issue cycle, or
+  // from an error beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open <= '0;
+      rd_poison <= '0;
+    end else begin
+      for (int t = 0; t < 32; t++) begin
+        logic [49:0] line;
+        logic inv;
+        line = (rd_issue && lb_ax_rd_tag == t) ? rd_issue_line : rd_line[t];
+        inv = cq_inv_all || (ax_lb_inv_valid && ax_lb_inv_line == line) ||
+            (sn_lb_inv_valid && sn_lb_inv_line == line);
+        if (rd_issue && lb_ax_rd_tag == t) begin
+          rd_open[t] <= 1'b1;
+          rd_line[t] <= rd_issue_line;
+          rd_poison[t] <= inv;
+        end else if (ax_lb_r_valid && ax_lb_r_last && ax_lb_r_tag == t) begin
+          rd_open[t] <= 1'b0;
+          rd_poison[t] <= 1'b0;
+        end else if (rd_open[t]) begin
+          rd_poison[t] <= rd_poison[t] || inv || (ax_lb_r_valid && ax_lb_r_tag == t && ax_lb_r_err);
+        end
+      end
+    end
+  end
+
+  a_one_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_dup);
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_open[lb_ax_rd_tag]);
+
+  // Deliver no beat of a read after its poison
+  a_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_lb_r_valid && rd_poison[ax_lb_r_tag] |-> !lb_we_beat_valid && lb_we_beat_walks == '0);
 
   // Every waiter is delivered or errored within a bound
   int wait_age[16];
