@@ -21,6 +21,7 @@ dv/checkers/alb_sd_queue_chk.sv
 dv/checkers/alb_snoop_chk.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
+dv/checkers/alb_walk_record_chk.sv
 dv/checkers/alb_wrr_arb_chk.sv
 dv/checkers/alb_axi_master_bind.sv
 dv/checkers/alb_cmdq_bind.sv
@@ -37,4 +38,5 @@ dv/checkers/alb_sd_queue_bind.sv
 dv/checkers/alb_snoop_bind.sv
 dv/checkers/alb_walk_cache_bind.sv
 dv/checkers/alb_walk_engine_bind.sv
+dv/checkers/alb_walk_record_bind.sv
 dv/checkers/alb_wrr_arb_bind.sv

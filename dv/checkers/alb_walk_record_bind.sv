@@ -1,0 +1,28 @@
+// Bind of the record checker
+
+bind alb_walk_record alb_walk_record_chk #(
+    .WALK_N(ALB_WALK_N),
+    .WALK_W(ALB_WALK_W),
+    .LINE_W(ALB_LINE_W),
+    .RP_W(ALB_RP_W),
+    .RP_CTX(ALB_RP_CTX)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rec_ctx_valid  (rec_ctx_valid),
+    .rec_ctx_walk   (rec_ctx_walk),
+    .rec_ctx_line   (rec_ctx_line),
+    .rec_alloc_valid(rec_alloc_valid),
+    .rec_alloc_walk (rec_alloc_walk),
+    .rec_alloc_line (rec_alloc_line),
+    .rec_alloc_point(rec_alloc_point),
+    .rec_alloc_ready(rec_alloc_ready),
+    .rec_free_walks (rec_free_walks),
+    .rec_free_points(rec_free_points),
+    .rec_snoop_valid(rec_snoop_valid),
+    .rec_snoop_line (rec_snoop_line),
+    .rec_hit_walks  (rec_hit_walks),
+    .rec_hit_points (rec_hit_points),
+    .rec_hit_line   (rec_hit_line),
+    .rec_holds      (rec_holds)
+);

@@ -1,0 +1,183 @@
+// Record of consumed lines checker
+
+module alb_walk_record_chk #(
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int LINE_W = 50,
+    parameter int RP_W = 3,
+    parameter logic [RP_W-1:0] RP_CTX = '0,
+    parameter int REC_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rec_ctx_valid,
+    input logic [WALK_W-1:0] rec_ctx_walk,
+    input logic [LINE_W-1:0] rec_ctx_line,
+    input logic rec_alloc_valid,
+    input logic [WALK_W-1:0] rec_alloc_walk,
+    input logic [LINE_W-1:0] rec_alloc_line,
+    input logic [RP_W-1:0] rec_alloc_point,
+    input logic rec_alloc_ready,
+    input logic [WALK_N-1:0] rec_free_walks,
+    input logic [WALK_N*RP_W-1:0] rec_free_points,
+    input logic rec_snoop_valid,
+    input logic [LINE_W-1:0] rec_snoop_line,
+    input logic [WALK_N-1:0] rec_hit_walks,
+    input logic [WALK_N*RP_W-1:0] rec_hit_points,
+    input logic [LINE_W-1:0] rec_hit_line,
+    input logic [WALK_N-1:0] rec_holds
+);
+
+  // Records of the lines consumed by the walks, each with its walk and point. A record is live
+  // until its walk releases it at or below its point, or a new start replaces its context line,
+  // and it is held for two more cycles, which is how long the unit may still report it.
+  logic [REC_MAX-1:0] rec_used;
+  logic [REC_MAX-1:0] rec_live;
+  logic [REC_MAX-1:0] rec_pool;
+  logic [1:0] rec_age[REC_MAX];
+  logic [WALK_W-1:0] rec_walk[REC_MAX];
+  logic [LINE_W-1:0] rec_line[REC_MAX];
+  logic [RP_W-1:0] rec_point[REC_MAX];
+  logic rec_full;
+  int free_slot;
+
+  function automatic logic released(input logic [WALK_W-1:0] walk, input logic [RP_W-1:0] point);
+    released = rec_free_walks[walk] && rec_free_points[walk*RP_W+:RP_W] <= point;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_used <= '0;
+      rec_live <= '0;
+      rec_pool <= '0;
+      rec_full <= 1'b0;
+    end else begin
+      logic take;
+      take = rec_alloc_valid && rec_alloc_ready;
+
+      // Age the records that a release or a new start ends
+      for (int r = 0; r < REC_MAX; r++) begin
+        if (rec_used[r]) begin
+          logic ends;
+          ends = released(rec_walk[r], rec_point[r]) ||
+              (!rec_pool[r] && rec_ctx_valid && rec_ctx_walk == rec_walk[r]);
+          if (!rec_live[r] || ends) begin
+            rec_live[r] <= 1'b0;
+            rec_age[r] <= rec_age[r] + 2'd1;
+            if (rec_age[r] == 2'd2) rec_used[r] <= 1'b0;
+          end
+        end
+      end
+
+      // Add the line of a start and the line of an allocation
+      for (int k = 0; k < 2; k++) begin
+        logic add;
+        logic found;
+        found = 1'b0;
+        add = (k == 0) ? rec_ctx_valid : take;
+        if (add) begin
+          for (int r = 0; r < REC_MAX; r++) begin
+            if (!found && !rec_used[r] && (k == 0 || r != free_slot)) begin
+              found = 1'b1;
+              rec_used[r] <= 1'b1;
+              rec_pool[r] <= k == 1;
+              rec_walk[r] <= (k == 0) ? rec_ctx_walk : rec_alloc_walk;
+              rec_line[r] <= (k == 0) ? rec_ctx_line : rec_alloc_line;
+              rec_point[r] <= (k == 0) ? RP_CTX : rec_alloc_point;
+              rec_live[r] <= (k == 0) || !released(rec_alloc_walk, rec_alloc_point);
+              rec_age[r] <= {1'b0, k == 1 && released(rec_alloc_walk, rec_alloc_point)};
+            end
+          end
+          if (!found) rec_full <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the slot of the start ahead of the allocation's
+  always_comb begin
+    free_slot = -1;
+    for (int r = REC_MAX - 1; r >= 0; r--) begin
+      if (!rec_used[r]) free_slot = r;
+    end
+  end
+
+  // Carry the snoop to its answer, and the pooled records to their slot write
+  logic [1:0] snoop_q;
+  logic [LINE_W-1:0] snoop_line_q[2];
+  logic [WALK_N-1:0] pool_live_q;
+  logic [WALK_N-1:0] pool_live;
+  logic [WALK_N-1:0] pool_held;
+
+  always_comb begin
+    pool_live = '0;
+    pool_held = '0;
+    for (int r = 0; r < REC_MAX; r++) begin
+      if (rec_used[r] && rec_pool[r]) begin
+        pool_held[rec_walk[r]] = 1'b1;
+        if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_q <= '0;
+      pool_live_q <= '0;
+    end else begin
+      snoop_q <= {snoop_q[0], rec_snoop_valid};
+      snoop_line_q[1] <= snoop_line_q[0];
+      snoop_line_q[0] <= rec_snoop_line;
+      pool_live_q <= pool_live;
+    end
+  end
+
+  // Find, for the snooped line, each walk's earliest live point and the points it held
+  logic [WALK_N-1:0] line_live;
+  logic [RP_W-1:0] line_first[WALK_N];
+  logic [(1<<RP_W)-1:0] line_held[WALK_N];
+
+  always_comb begin
+    line_live = '0;
+    for (int w = 0; w < WALK_N; w++) begin
+      line_first[w] = '1;
+      line_held[w] = '0;
+    end
+    for (int r = 0; r < REC_MAX; r++) begin
+      if (rec_used[r] && rec_line[r] == rec_hit_line) begin
+        line_held[rec_walk[r]][rec_point[r]] = 1'b1;
+        if (rec_live[r]) begin
+          line_live[rec_walk[r]] = 1'b1;
+          if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
+        end
+      end
+    end
+  end
+
+  a_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_full);
+  a_hit_line :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_q[1] |-> rec_hit_line == snoop_line_q[1]);
+
+  for (genvar w = 0; w < WALK_N; w++) begin : g_walk
+    logic [RP_W-1:0] point;
+
+    assign point = rec_hit_points[w*RP_W+:RP_W];
+
+    // Replay a walk that holds the snooped line, from its earliest point or before
+    a_replay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snoop_q[1] && line_live[w] |-> rec_hit_walks[w] && point <= line_first[w]);
+
+    // Replay a walk only for a line that it held within two cycles, from a point where it held it
+    a_replay_held :
+    assert property (@(posedge clk) disable iff (!rst_n) rec_hit_walks[w] |-> line_held[w][point]);
+
+    // Report the walks that hold pooled slots
+    a_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_live_q[w] |-> rec_holds[w]);
+    a_holds_held :
+    assert property (@(posedge clk) disable iff (!rst_n) rec_holds[w] |-> pool_held[w]);
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+[tasks]
+walk_record
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+!sed -i -e 's/ALB_WALK_N = 16/ALB_WALK_N = 2/' -e 's/ALB_WALK_W = 4/ALB_WALK_W = 1/' -e 's/ALB_LINE_W = 50/ALB_LINE_W = 2/' alb_params.vh
+!grep -c -e 'ALB_WALK_N = 2;' -e 'ALB_WALK_W = 1;' -e 'ALB_LINE_W = 2;' alb_params.vh | grep -qx 3
+read_slang -I. --top alb_walk_record -G SLOT_N=4 -G SLOT_W=2 alb_walk_record.v alb_walk_record_prop.sv
+prep -top alb_walk_record
+
+[files]
+rtl/alb_walk_record.v
+rtl/include/alb_params.vh
+rtl/include/alb_fields.vh
+dv/formal/alb_walk_record_prop.sv
