@@ -6,7 +6,7 @@ module alb_walk_record_chk #(
     parameter int LINE_W = 50,
     parameter int RP_W = 3,
     parameter logic [RP_W-1:0] RP_CTX = '0,
-    parameter int REC_MAX = 512
+    parameter int REC_MAX = 320
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +39,7 @@ module alb_walk_record_chk #(
   logic [LINE_W-1:0] rec_line[REC_MAX];
   logic [RP_W-1:0] rec_point[REC_MAX];
   logic rec_full;
-  int free_slot;
+  int free_slot[2];
 
   function automatic logic released(input logic [WALK_W-1:0] walk, input logic [RP_W-1:0] point);
     released = rec_free_walks[walk] && rec_free_points[walk*RP_W+:RP_W] <= point;
@@ -70,35 +70,67 @@ module alb_walk_record_chk #(
       end
 
       // Add the line of a start and the line of an allocation
-      for (int k = 0; k < 2; k++) begin
-        logic add;
-        logic found;
-        found = 1'b0;
-        add = (k == 0) ? rec_ctx_valid : take;
-        if (add) begin
-          for (int r = 0; r < REC_MAX; r++) begin
-            if (!found && !rec_used[r] && (k == 0 || r != free_slot)) begin
-              found = 1'b1;
-              rec_used[r] <= 1'b1;
-              rec_pool[r] <= k == 1;
-              rec_walk[r] <= (k == 0) ? rec_ctx_walk : rec_alloc_walk;
-              rec_line[r] <= (k == 0) ? rec_ctx_line : rec_alloc_line;
-              rec_point[r] <= (k == 0) ? RP_CTX : rec_alloc_point;
-              rec_live[r] <= (k == 0) || !released(rec_alloc_walk, rec_alloc_point);
-              rec_age[r] <= {1'b0, k == 1 && released(rec_alloc_walk, rec_alloc_point)};
-            end
-          end
-          if (!found) rec_full <= 1'b1;
+      if (rec_ctx_valid || take) begin
+        int slot;
+        slot = rec_ctx_valid ? free_slot[1] : free_slot[0];
+        if (rec_ctx_valid && free_slot[0] >= 0) begin
+          rec_used[free_slot[0]] <= 1'b1;
+          rec_pool[free_slot[0]] <= 1'b0;
+          rec_live[free_slot[0]] <= 1'b1;
+          rec_age[free_slot[0]] <= 2'd0;
+          rec_walk[free_slot[0]] <= rec_ctx_walk;
+          rec_line[free_slot[0]] <= rec_ctx_line;
+          rec_point[free_slot[0]] <= RP_CTX;
         end
+        if (take && slot >= 0) begin
+          rec_used[slot] <= 1'b1;
+          rec_pool[slot] <= 1'b1;
+          rec_live[slot] <= !released(rec_alloc_walk, rec_alloc_point);
+          rec_age[slot] <= {1'b0, released(rec_alloc_walk, rec_alloc_point)};
+          rec_walk[slot] <= rec_alloc_walk;
+          rec_line[slot] <= rec_alloc_line;
+          rec_point[slot] <= rec_alloc_point;
+        end
+        if ((rec_ctx_valid && free_slot[0] < 0) || (take && slot < 0)) rec_full <= 1'b1;
       end
     end
   end
 
-  // Pick the slot of the start ahead of the allocation's
+  // Find two free records, the walks holding pooled lines, and for the snooped line each walk's
+  // earliest live point and the points at which it held the line
+  logic [WALK_N-1:0] pool_live;
+  logic [WALK_N-1:0] pool_held;
+  logic [WALK_N-1:0] line_live;
+  logic [RP_W-1:0] line_first[WALK_N];
+  logic [(1<<RP_W)-1:0] line_held[WALK_N];
+
   always_comb begin
-    free_slot = -1;
+    free_slot[0] = -1;
+    free_slot[1] = -1;
+    pool_live = '0;
+    pool_held = '0;
+    line_live = '0;
+    for (int w = 0; w < WALK_N; w++) begin
+      line_first[w] = '1;
+      line_held[w] = '0;
+    end
     for (int r = REC_MAX - 1; r >= 0; r--) begin
-      if (!rec_used[r]) free_slot = r;
+      if (!rec_used[r]) begin
+        free_slot[1] = free_slot[0];
+        free_slot[0] = r;
+      end else begin
+        if (rec_pool[r]) begin
+          pool_held[rec_walk[r]] = 1'b1;
+          if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
+        end
+        if (rec_line[r] == rec_hit_line) begin
+          line_held[rec_walk[r]][rec_point[r]] = 1'b1;
+          if (rec_live[r]) begin
+            line_live[rec_walk[r]] = 1'b1;
+            if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
+          end
+        end
+      end
     end
   end
 
@@ -106,19 +138,6 @@ module alb_walk_record_chk #(
   logic [1:0] snoop_q;
   logic [LINE_W-1:0] snoop_line_q[2];
   logic [WALK_N-1:0] pool_live_q;
-  logic [WALK_N-1:0] pool_live;
-  logic [WALK_N-1:0] pool_held;
-
-  always_comb begin
-    pool_live = '0;
-    pool_held = '0;
-    for (int r = 0; r < REC_MAX; r++) begin
-      if (rec_used[r] && rec_pool[r]) begin
-        pool_held[rec_walk[r]] = 1'b1;
-        if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,28 +148,6 @@ module alb_walk_record_chk #(
       snoop_line_q[1] <= snoop_line_q[0];
       snoop_line_q[0] <= rec_snoop_line;
       pool_live_q <= pool_live;
-    end
-  end
-
-  // Find, for the snooped line, each walk's earliest live point and the points it held
-  logic [WALK_N-1:0] line_live;
-  logic [RP_W-1:0] line_first[WALK_N];
-  logic [(1<<RP_W)-1:0] line_held[WALK_N];
-
-  always_comb begin
-    line_live = '0;
-    for (int w = 0; w < WALK_N; w++) begin
-      line_first[w] = '1;
-      line_held[w] = '0;
-    end
-    for (int r = 0; r < REC_MAX; r++) begin
-      if (rec_used[r] && rec_line[r] == rec_hit_line) begin
-        line_held[rec_walk[r]][rec_point[r]] = 1'b1;
-        if (rec_live[r]) begin
-          line_live[rec_walk[r]] = 1'b1;
-          if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
-        end
-      end
     end
   end
 
