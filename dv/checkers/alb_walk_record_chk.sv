@@ -39,29 +39,78 @@ module alb_walk_record_chk #(
   logic [LINE_W-1:0] rec_line[REC_MAX];
   logic [RP_W-1:0] rec_point[REC_MAX];
   logic rec_full;
-  int free_slot[2];
+
+  // Carry the snoop to its answer, and the pooled records to their slot write
+  logic [1:0] snoop_q;
+  logic [LINE_W-1:0] snoop_line_q[2];
+  logic [WALK_N-1:0] pool_live_q;
+
+  // Results of the checks, taken at each edge from the values before it
+  logic [WALK_N-1:0] bad_replay_q;
+  logic [WALK_N-1:0] bad_held_q;
+  logic [WALK_N-1:0] bad_holds_q;
+  logic [WALK_N-1:0] bad_holds_held_q;
+  logic bad_line_q;
 
   function automatic logic released(input logic [WALK_W-1:0] walk, input logic [RP_W-1:0] point);
     released = rec_free_walks[walk] && rec_free_points[walk*RP_W+:RP_W] <= point;
   endfunction
 
+  // Check and update the records in one pass, so that the model costs one loop a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_used <= '0;
       rec_live <= '0;
       rec_pool <= '0;
       rec_full <= 1'b0;
+      snoop_q <= '0;
+      pool_live_q <= '0;
+      bad_replay_q <= '0;
+      bad_held_q <= '0;
+      bad_holds_q <= '0;
+      bad_holds_held_q <= '0;
+      bad_line_q <= 1'b0;
     end else begin
       logic take;
-      take = rec_alloc_valid && rec_alloc_ready;
+      int free_slot[2];
+      int slot;
+      logic [WALK_N-1:0] pool_live;
+      logic [WALK_N-1:0] pool_held;
+      logic [WALK_N-1:0] line_live;
+      logic [RP_W-1:0] line_first[WALK_N];
+      logic [(1<<RP_W)-1:0] line_held[WALK_N];
 
-      // Age the records that a release or a new start ends
-      for (int r = 0; r < REC_MAX; r++) begin
-        if (rec_used[r]) begin
-          logic ends;
-          ends = released(rec_walk[r], rec_point[r]) ||
-              (!rec_pool[r] && rec_ctx_valid && rec_ctx_walk == rec_walk[r]);
-          if (!rec_live[r] || ends) begin
+      take = rec_alloc_valid && rec_alloc_ready;
+      free_slot[0] = -1;
+      free_slot[1] = -1;
+      pool_live = '0;
+      pool_held = '0;
+      line_live = '0;
+      for (int w = 0; w < WALK_N; w++) begin
+        line_first[w] = '1;
+        line_held[w] = '0;
+      end
+
+      // Find two free records, the walks holding pooled lines and the holders of the snooped
+      // line, and age the records that a release or a new start ends
+      for (int r = REC_MAX - 1; r >= 0; r--) begin
+        if (!rec_used[r]) begin
+          free_slot[1] = free_slot[0];
+          free_slot[0] = r;
+        end else begin
+          if (rec_pool[r]) begin
+            pool_held[rec_walk[r]] = 1'b1;
+            if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
+          end
+          if (rec_line[r] == rec_hit_line) begin
+            line_held[rec_walk[r]][rec_point[r]] = 1'b1;
+            if (rec_live[r]) begin
+              line_live[rec_walk[r]] = 1'b1;
+              if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
+            end
+          end
+          if (!rec_live[r] || released(rec_walk[r], rec_point[r]) ||
+              (!rec_pool[r] && rec_ctx_valid && rec_ctx_walk == rec_walk[r])) begin
             rec_live[r] <= 1'b0;
             rec_age[r] <= rec_age[r] + 2'd1;
             if (rec_age[r] == 2'd2) rec_used[r] <= 1'b0;
@@ -69,112 +118,65 @@ module alb_walk_record_chk #(
         end
       end
 
-      // Add the line of a start and the line of an allocation
-      if (rec_ctx_valid || take) begin
-        int slot;
-        slot = rec_ctx_valid ? free_slot[1] : free_slot[0];
-        if (rec_ctx_valid && free_slot[0] >= 0) begin
-          rec_used[free_slot[0]] <= 1'b1;
-          rec_pool[free_slot[0]] <= 1'b0;
-          rec_live[free_slot[0]] <= 1'b1;
-          rec_age[free_slot[0]] <= 2'd0;
-          rec_walk[free_slot[0]] <= rec_ctx_walk;
-          rec_line[free_slot[0]] <= rec_ctx_line;
-          rec_point[free_slot[0]] <= RP_CTX;
-        end
-        if (take && slot >= 0) begin
-          rec_used[slot] <= 1'b1;
-          rec_pool[slot] <= 1'b1;
-          rec_live[slot] <= !released(rec_alloc_walk, rec_alloc_point);
-          rec_age[slot] <= {1'b0, released(rec_alloc_walk, rec_alloc_point)};
-          rec_walk[slot] <= rec_alloc_walk;
-          rec_line[slot] <= rec_alloc_line;
-          rec_point[slot] <= rec_alloc_point;
-        end
-        if ((rec_ctx_valid && free_slot[0] < 0) || (take && slot < 0)) rec_full <= 1'b1;
+      // Check the answer and the holders of this cycle
+      bad_line_q <= snoop_q[1] && rec_hit_line != snoop_line_q[1];
+      for (int w = 0; w < WALK_N; w++) begin
+        logic [RP_W-1:0] point;
+        point = rec_hit_points[w*RP_W+:RP_W];
+        bad_replay_q[w] <= snoop_q[1] && line_live[w] && !(rec_hit_walks[w] && point <= line_first[w]);
+        bad_held_q[w] <= rec_hit_walks[w] && !line_held[w][point];
+        bad_holds_q[w] <= pool_live_q[w] && !rec_holds[w];
+        bad_holds_held_q[w] <= rec_holds[w] && !pool_held[w];
       end
-    end
-  end
-
-  // Find two free records, the walks holding pooled lines, and for the snooped line each walk's
-  // earliest live point and the points at which it held the line
-  logic [WALK_N-1:0] pool_live;
-  logic [WALK_N-1:0] pool_held;
-  logic [WALK_N-1:0] line_live;
-  logic [RP_W-1:0] line_first[WALK_N];
-  logic [(1<<RP_W)-1:0] line_held[WALK_N];
-
-  always_comb begin
-    free_slot[0] = -1;
-    free_slot[1] = -1;
-    pool_live = '0;
-    pool_held = '0;
-    line_live = '0;
-    for (int w = 0; w < WALK_N; w++) begin
-      line_first[w] = '1;
-      line_held[w] = '0;
-    end
-    for (int r = REC_MAX - 1; r >= 0; r--) begin
-      if (!rec_used[r]) begin
-        free_slot[1] = free_slot[0];
-        free_slot[0] = r;
-      end else begin
-        if (rec_pool[r]) begin
-          pool_held[rec_walk[r]] = 1'b1;
-          if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
-        end
-        if (rec_line[r] == rec_hit_line) begin
-          line_held[rec_walk[r]][rec_point[r]] = 1'b1;
-          if (rec_live[r]) begin
-            line_live[rec_walk[r]] = 1'b1;
-            if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
-          end
-        end
-      end
-    end
-  end
-
-  // Carry the snoop to its answer, and the pooled records to their slot write
-  logic [1:0] snoop_q;
-  logic [LINE_W-1:0] snoop_line_q[2];
-  logic [WALK_N-1:0] pool_live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_q <= '0;
-      pool_live_q <= '0;
-    end else begin
+      pool_live_q <= pool_live;
       snoop_q <= {snoop_q[0], rec_snoop_valid};
       snoop_line_q[1] <= snoop_line_q[0];
       snoop_line_q[0] <= rec_snoop_line;
-      pool_live_q <= pool_live;
+
+      // Add the line of a start and the line of an allocation
+      slot = rec_ctx_valid ? free_slot[1] : free_slot[0];
+      if (rec_ctx_valid && free_slot[0] >= 0) begin
+        rec_used[free_slot[0]] <= 1'b1;
+        rec_pool[free_slot[0]] <= 1'b0;
+        rec_live[free_slot[0]] <= 1'b1;
+        rec_age[free_slot[0]] <= 2'd0;
+        rec_walk[free_slot[0]] <= rec_ctx_walk;
+        rec_line[free_slot[0]] <= rec_ctx_line;
+        rec_point[free_slot[0]] <= RP_CTX;
+      end
+      if (take && slot >= 0) begin
+        rec_used[slot] <= 1'b1;
+        rec_pool[slot] <= 1'b1;
+        rec_live[slot] <= !released(rec_alloc_walk, rec_alloc_point);
+        rec_age[slot] <= {1'b0, released(rec_alloc_walk, rec_alloc_point)};
+        rec_walk[slot] <= rec_alloc_walk;
+        rec_line[slot] <= rec_alloc_line;
+        rec_point[slot] <= rec_alloc_point;
+      end
+      if ((rec_ctx_valid && free_slot[0] < 0) || (take && slot < 0)) rec_full <= 1'b1;
     end
   end
 
+  // Each check fails in the cycle after the one that it names
   a_rec_room :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_full);
   a_hit_line :
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_q[1] |-> rec_hit_line == snoop_line_q[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_line_q);
 
   for (genvar w = 0; w < WALK_N; w++) begin : g_walk
-    logic [RP_W-1:0] point;
-
-    assign point = rec_hit_points[w*RP_W+:RP_W];
-
     // Replay a walk that holds the snooped line, from its earliest point or before
     a_replay :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        snoop_q[1] && line_live[w] |-> rec_hit_walks[w] && point <= line_first[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_replay_q[w]);
 
     // Replay a walk only for a line that it held within two cycles, from a point where it held it
     a_replay_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rec_hit_walks[w] |-> line_held[w][point]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_held_q[w]);
 
     // Report the walks that hold pooled slots
     a_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) pool_live_q[w] |-> rec_holds[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_q[w]);
     a_holds_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rec_holds[w] |-> pool_held[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_held_q[w]);
   end
 
 endmodule
