@@ -248,6 +248,78 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // An AtomicCompare issued while its line fills from a read issued before it
+
+  task automatic t_amo_filling_line();
+    longint unsigned va_x;
+    longint unsigned va_y;
+    longint unsigned va_z;
+    longint unsigned leaf_x;
+    longint unsigned leaf_z;
+    longint unsigned table_base;
+    int unsigned reads;
+    int unsigned amos;
+    int unsigned sample;
+    int unsigned tail;
+    coh_bring_up(100, 1, 1, 0, 0);
+    coh_ctxs[0] = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    table_base = slot_va(1, 2);
+    map_page(coh_ctxs[0], table_base + 64'h1F_F000, ALB_SIZE_4K, 64'hBFF, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, 0, table_base + 64'h1F_F000, ALB_ACC_READ);
+    wait_idle("amo_filling_line warm-up");
+
+    for (int round = 0; round < int'(knob("ROUNDS", 8)); round++) begin
+      // Read sampled at its AR or at its beats, and the beat of X before or after the response
+      sample = (round % 2 == 0) ? 100 : 0;
+      tail = (round % 4 < 2) ? 0 : knob("TAIL", 600);
+      // X and Z share a line (X in beat 0, Z in beat 3), and Y has a line of its own
+      va_x = table_base + 64'(16 * round + 1) * 4096;
+      va_z = table_base + 64'(16 * round + 6) * 4096;
+      va_y = table_base + 64'(16 * round + 8) * 4096;
+      map_page(coh_ctxs[0], va_x, ALB_SIZE_4K, 64'hB00 + 64'(round), PTE_V | PTE_RWX | PTE_A);
+      map_page(coh_ctxs[0], va_z, ALB_SIZE_4K, 64'hB40 + 64'(round), PTE_V | PTE_RWX | PTE_AD);
+      map_page(coh_ctxs[0], va_y, ALB_SIZE_4K, 64'hB80 + 64'(round), PTE_V | PTE_RWX | PTE_A);
+      leaf_x = s1_slot(coh_ctxs[0], va_x, 0);
+      leaf_z = s1_slot(coh_ctxs[0], va_z, 0);
+      for (int p = 0; p < 3; p++) send_now(rr_client(), 0, p == 0 ? va_x : p == 1 ? va_y : va_z, ALB_ACC_READ);
+      wait_idle("amo_filling_line lines in");
+
+      // Keep the write stage busy with Y's AtomicCompare while its AW is refused
+      u_mem.sample_at_ar_pct = sample;
+      u_mem.tail_delay = tail;
+      u_mem.tail_delay_line[leaf_x >> 6] = 1;
+      u_mem.amo_latency = knob("AMOLAT", 400);
+      u_mem.aw_stall_pct = 100;
+      amos = u_mem.amos_seen;
+      send(1, 0, va_y, ALB_ACC_WRITE);
+      while (!u_mem.awvalid) @(posedge clk);
+      // X's AtomicCompare waits behind it, on the PTE from the valid line
+      send(2, 0, va_x, ALB_ACC_WRITE);
+      wait_cycles(40);
+      // Another agent rewrites Z, which drops the line and replays the walk of X
+      agent_write(leaf_z, make_pte(64'hBC0 + 64'(round), PTE_V | PTE_RWX | PTE_AD));
+      agent_idle("amo_filling_line rewrite");
+      // A walk of Z reads the line again before X's AtomicCompare leaves
+      reads = u_mem.reads_seen;
+      send(3, 0, va_z, ALB_ACC_READ);
+      while (u_mem.reads_seen == reads) @(posedge clk);
+      u_mem.aw_stall_pct = 0;
+      while (u_mem.amos_seen < amos + 2) @(posedge clk);
+      if ((mem_read(leaf_x) & 64'(PTE_D)) == 0)
+        tb_fail($sformatf("amo_filling_line: round %0d, X's AtomicCompare left D clear", round));
+      // A read of X accepted now must see D, whatever the fill in flight carries
+      send(4, 0, va_x, ALB_ACC_READ);
+      wait_idle("amo_filling_line");
+      u_mem.tail_delay_line.delete();
+      $display("[%0d] amo_filling_line: round %0d, read sampled %s, tail %0d cycles, AtomicCompare response at %0d cycles",
+               cycle_now, round, sample == 100 ? "at its AR" : "at its beats", tail, u_mem.amo_latency);
+    end
+    u_mem.sample_at_ar_pct = 0;
+    $display("amo_filling_line: %0d AtomicCompares, %0d failed their compare", u_mem.amos_seen, u_mem.amo_mismatches);
+    agent_report("amo_filling_line");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DR-4: snoops to lines that no walk uses
 
   task automatic t_snoop_unrelated_stream();
@@ -1053,6 +1125,15 @@
     if (test_name == "amo_fill_race") begin
       test_found = 1'b1;
       t_amo_fill_race();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin : run_amo_filling_line
+    wait (test_go);
+    if (test_name == "amo_filling_line") begin
+      test_found = 1'b1;
+      t_amo_filling_line();
       test_done = 1'b1;
     end
   end
