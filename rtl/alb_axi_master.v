@@ -129,9 +129,11 @@ module alb_axi_master (
   localparam AX_BEAT_SHIFT = ALB_LINE_SHIFT - ALB_BEAT_IDX_W;
   localparam AX_HALF_BIT = AX_BEAT_SHIFT - 1;
 
-  // Plain writes outstanding, answered in issue order
-  localparam AX_BFIFO_N = 16;
-  localparam AX_BFIFO_W = 4;
+  // Plain writes outstanding, answered in issue order: 16 fault records and one SYNC write
+  localparam AX_FQ_OUT_N = 16;
+  localparam AX_FQ_OUT_W = 5;
+  localparam AX_BFIFO_N = AX_FQ_OUT_N + 1;
+  localparam AX_BFIFO_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -415,6 +417,9 @@ module alb_axi_master (
   reg [ALB_WR_BEATS_MAX*ALB_AXI_STRB_W-1:0] ax_w_strb;
   wire ax_wr_free;
   wire ax_bfifo_ready;
+  reg ax_cq_out;
+  reg [AX_FQ_OUT_W-1:0] ax_fq_out;
+  wire ax_cq_first;
   wire ax_amo_id_ok;
   wire ax_amo_room;
   wire [AX_WR_PORTS-1:0] ax_wr_req;
@@ -430,10 +435,14 @@ module alb_axi_master (
   assign ax_wr_free = !ax_aw_pend && (ax_w_left == {AX_WR_PORT_W{1'b0}});
   assign ax_amo_id_ok = ax_id_any && !(ax_rd_issue && (ax_rd_id == ax_amo_id_new));
   assign ax_amo_room = ax_rd_issue_lb ? (ax_walk_ids + 1'b1 < AX_WALK_IDS) : ax_walk_room;
+  // Give the SYNC write its own slot and the next turn of the write stage, so that it never
+  // waits for fault records
+  assign ax_cq_first = cq_ax_wr_valid && ax_wr_free && !ax_cq_out && ax_bfifo_ready;
   assign ax_wr_req[AX_WR_AMO] = we_ax_amo_valid && ax_wr_free && ax_amo_id_ok && ax_amo_room &&
-      !ax_amo_busy[we_ax_amo_walk];
-  assign ax_wr_req[AX_WR_CQ] = cq_ax_wr_valid && ax_wr_free && ax_bfifo_ready;
-  assign ax_wr_req[AX_WR_FQ] = fq_ax_wr_valid && ax_wr_free && ax_bfifo_ready;
+      !ax_amo_busy[we_ax_amo_walk] && !ax_cq_first;
+  assign ax_wr_req[AX_WR_CQ] = ax_cq_first;
+  assign ax_wr_req[AX_WR_FQ] = fq_ax_wr_valid && ax_wr_free && ax_bfifo_ready &&
+      (ax_fq_out != AX_FQ_OUT_N[AX_FQ_OUT_W-1:0]) && !ax_cq_first;
   assign ax_wr_issue = |ax_wr_req;
   assign ax_amo_issue = ax_wr_grant[AX_WR_AMO] && ax_wr_req[AX_WR_AMO];
   assign ax_plain_issue = ax_wr_issue && !ax_amo_issue;
@@ -560,6 +569,28 @@ module alb_axi_master (
       .count     (ax_bfifo_count)
   );
 
+  // Count the plain writes of each port
+  wire ax_cq_b;
+  wire ax_fq_b;
+
+  assign ax_cq_b = ax_plain_b && ax_bfifo_valid && !ax_bfifo_src;
+  assign ax_fq_b = ax_plain_b && ax_bfifo_valid && ax_bfifo_src;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ax_cq_out <= 1'b0;
+      ax_fq_out <= {AX_FQ_OUT_W{1'b0}};
+    end else begin
+      if (ax_cq_wr_ready) begin
+        ax_cq_out <= 1'b1;
+      end else if (ax_cq_b) begin
+        ax_cq_out <= 1'b0;
+      end
+      ax_fq_out <= ax_fq_out + {{(AX_FQ_OUT_W - 1) {1'b0}}, ax_fq_wr_ready} -
+          {{(AX_FQ_OUT_W - 1) {1'b0}}, ax_fq_b};
+    end
+  end
+
   // Report plain writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -568,8 +599,8 @@ module alb_axi_master (
       ax_fq_wr_done <= 1'b0;
       ax_fq_wr_err  <= 1'b0;
     end else begin
-      ax_cq_wr_done <= ax_plain_b && ax_bfifo_valid && !ax_bfifo_src;
-      ax_fq_wr_done <= ax_plain_b && ax_bfifo_valid && ax_bfifo_src;
+      ax_cq_wr_done <= ax_cq_b;
+      ax_fq_wr_done <= ax_fq_b;
       ax_cq_wr_err  <= m_axi_bresp[1];
       ax_fq_wr_err  <= m_axi_bresp[1];
     end

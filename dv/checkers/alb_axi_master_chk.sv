@@ -255,11 +255,13 @@ module alb_axi_master_chk #(
   end
 
   // Record the port of each plain write in issue order
-  localparam int PLAIN_RING = 2 * PLAIN_N;
+  localparam int PLAIN_RING = 2 * (PLAIN_N + 1);
 
   bit plain_fq[PLAIN_RING];
   int plain_taken;
   int plain_answered;
+  int plain_cq_out;
+  int plain_fq_out;
   int plain_aw;
   bit b_plain_q;
   bit b_fq_q;
@@ -269,6 +271,8 @@ module alb_axi_master_chk #(
     if (!rst_n) begin
       plain_taken <= 0;
       plain_answered <= 0;
+      plain_cq_out <= 0;
+      plain_fq_out <= 0;
       plain_aw <= 0;
       b_plain_q <= 1'b0;
       b_fq_q <= 1'b0;
@@ -296,9 +300,14 @@ module alb_axi_master_chk #(
         b_err_q <= m_axi_bresp[1];
         plain_answered <= plain_answered + 1;
       end
+      // Keep the fault records to PLAIN_N and the SYNC write to a slot of its own
+      plain_cq_out <= plain_cq_out + int'(cq_ax_wr_valid && ax_cq_wr_ready) -
+          int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID) && !plain_fq[plain_answered%PLAIN_RING]);
+      plain_fq_out <= plain_fq_out + int'(fq_ax_wr_valid && ax_fq_wr_ready) -
+          int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID) && plain_fq[plain_answered%PLAIN_RING]);
       a_plain_out :
-      assert (plain_taken - plain_answered <= PLAIN_N)
-      else $error("%0d plain writes outstanding", plain_taken - plain_answered);
+      assert (plain_fq_out <= PLAIN_N && plain_cq_out <= 1)
+      else $error("%0d fault records and %0d SYNC writes outstanding", plain_fq_out, plain_cq_out);
     end
   end
 

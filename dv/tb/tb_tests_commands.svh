@@ -90,6 +90,7 @@
   int unsigned irq_owed;
   longint unsigned mon_irq_cmd_rise;
   longint unsigned mon_sync_w_cycle;
+  int unsigned perf_records_at_sync;
   int unsigned mon_sync_w_count;
   int unsigned mon_sync_write_errors;
 
@@ -427,6 +428,7 @@
     w.sync_seq = cmds[k].seq;
     mon_sync_w_cycle = w.w_cycle;
     mon_sync_w_count++;
+    perf_records_at_sync = u_mem.wr_busy[ALB_WR_ID] - 1;
     sync_checks(k, "its completion write");
   endfunction
 
@@ -1604,11 +1606,18 @@
     string label[$];
     longint unsigned target;
     bit [31:0] status;
+    int unsigned faults;
     target = 64;
+    faults = knob("FAULTS", 0);
     mem_setup(100, 0, 0, 0);
     cmd_bring_up(100, 3);
+    u_mem.write_latency = knob("WLAT", 100);
+    // Record every fault of the burst that the record queue takes, and drop the rest
+    if (faults != 0) begin
+      fq_setup(6);
+      fq_drop_ok = 1;
+    end
     u_mem.latency = 100;
-    u_mem.write_latency = 100;
     u_cli.sd_ready_pct = 100;
     for (int i = 0; i < ALB_NCLI; i++) begin
       u_cli.sd_delay_min[i] = 0;
@@ -1628,7 +1637,24 @@
       mon_sync_w_count = 0;
       mon_irq_cmd_rise = 0;
       cmd_publish();
+      // Send context faults from every client, so that record writes hold the write slots
+      // when the SYNC completes
+      if (faults != 0) begin
+        fork
+          begin
+            wait_cycles(knob("FAULT_AT", 20));
+            for (int unsigned k = 0; k < faults; k++) send(k % ALB_NCLI, 64 + k, 64'h1000, ALB_ACC_READ);
+          end
+        join_none
+      end
       cmd_wait("measured INVAL and SYNC", 5000);
+      if (faults != 0 && !irq_only)
+        $display("perf_sync: %0d record writes outstanding at the last W beat of the SYNC write",
+                 perf_records_at_sync);
+      if (faults != 0) begin
+        wait_idle("perf_sync faults");
+        fq_drain("perf_sync faults");
+      end
       ack = mon_last_ack_edge;
       if (irq_only) begin
         if (mon_irq_cmd_rise == 0) begin
@@ -1647,6 +1673,10 @@
                                 c % 2 == 0 ? 4 : 0, c % 2 == 0 ? "" : " across the wrap",
                                 irq_only ? "irq_cmd rising" : "the last W beat of the completion write"));
       $display("perf_sync: %s: %0d cycles after the last ack", label[$], result[$]);
+    end
+    if (faults != 0) begin
+      $display("perf_sync: %0d faults sent in each case, %0d records written, %0d dropped", faults, fq_records,
+               fq_dropped);
     end
     foreach (result[k]) if (result[k] > target)
       tb_fail($sformatf("perf_sync: %s took %0d cycles, target %0d", label[k], result[k], target));

@@ -1164,20 +1164,49 @@ module tb_axi_master;
     plain_only(2);
     plain_mark();
     plain_b_hold = 1;
-    cq_burst = 12;
-    fq_burst = 12;
+    cq_burst = 4;
+    fq_burst = 20;
     tick(400);
     $display("[%0d] depth: %0d plain writes outstanding, %0d writes still offered", cyc, plain_out,
              cq_burst + fq_burst + int'(cq_ax_wr_valid) + int'(fq_ax_wr_valid));
-    check(plain_out == PLAIN_N, $sformatf(
-          "%0d plain writes outstanding with B held, expected %0d", plain_out, PLAIN_N));
+    check(plain_out == PLAIN_N + 1, $sformatf(
+          "%0d plain writes outstanding with B held, expected 16 records and one SYNC write", plain_out));
     check(cq_ax_wr_valid && fq_ax_wr_valid && !ax_cq_wr_ready && !ax_fq_wr_ready,
-          "both ports wait while 16 plain writes are outstanding");
+          "both ports wait while 16 records and one SYNC write are outstanding");
     plain_b_hold = 0;
     drain("depth");
-    check(plain_done_n == 24 && plain_out_max == PLAIN_N, $sformatf(
+    check(plain_done_n == 24 && plain_out_max == PLAIN_N + 1, $sformatf(
           "depth: %0d of 24 writes answered, at most %0d outstanding", plain_done_n, plain_out_max
           ));
+  endtask
+
+  // A SYNC write taken at once while 16 fault records hold every record slot
+  task automatic t_sync_slot();
+    int start;
+    int taken;
+    int wlast;
+    $display("[%0d] test: SYNC write behind 16 fault records", cyc);
+    plain_only(2);
+    plain_mark();
+    plain_b_hold = 1;
+    fq_burst = PLAIN_N + 4;
+    tick(200);
+    check(plain_out == PLAIN_N && fq_ax_wr_valid && !ax_fq_wr_ready, "sync slot: 16 records outstanding, more waiting");
+    cq_burst = 1;
+    start = cyc;
+    taken = -1;
+    wlast = -1;
+    while (cyc - start < 100 && wlast < 0) begin
+      @(posedge clk);
+      if (taken < 0 && cq_ax_wr_valid && ax_cq_wr_ready) taken = cyc;
+      if (taken >= 0 && m_axi_wvalid && m_axi_wready && m_axi_wlast) wlast = cyc;
+    end
+    $display("[%0d] sync slot: SYNC write taken at +%0d, last W beat at +%0d", cyc, taken - start, wlast - start);
+    check(taken >= 0 && taken - start <= 3, "sync slot: SYNC write taken with 16 records outstanding");
+    check(wlast >= 0 && wlast - start <= 8, "sync slot: SYNC write's last W beat within 8 cycles");
+    plain_b_hold = 0;
+    drain("sync slot");
+    check(plain_done_n == PLAIN_N + 5 && plain_out_max == PLAIN_N + 1, "sync slot: every write answered");
   endtask
 
   // A burst of 16 fault-record writes against a 100-cycle write latency
@@ -1210,7 +1239,7 @@ module tb_axi_master;
              plain_err_n, plain_err_idx);
     check(plain_done_n == 16 && plain_err_n == 1 && plain_err_idx == 7,
           "burst error: one error, on the eighth write");
-    check(plain_out_max == PLAIN_N, "burst error: 16 writes outstanding");
+    check(plain_out_max == 11, "burst error: ten records and one SYNC write outstanding");
   endtask
 
   initial begin
@@ -1280,6 +1309,7 @@ module tb_axi_master;
     $display("[%0d] writes: plain writes %0d, AtomicCompares %0d", cyc, pw_count, amo_done_count);
 
     t_plain_depth();
+    t_sync_slot();
     t_plain_burst();
     t_plain_error();
 
