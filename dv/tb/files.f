@@ -19,6 +19,7 @@ dv/checkers/alb_rr_tree_chk.sv
 dv/checkers/alb_rsp_port_chk.sv
 dv/checkers/alb_sd_queue_chk.sv
 dv/checkers/alb_snoop_chk.sv
+dv/checkers/alb_snoop_wc_chk.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_wrr_arb_chk.sv
@@ -35,6 +36,7 @@ dv/checkers/alb_rr_tree_bind.sv
 dv/checkers/alb_rsp_port_bind.sv
 dv/checkers/alb_sd_queue_bind.sv
 dv/checkers/alb_snoop_bind.sv
+dv/checkers/alb_snoop_wc_bind.sv
 dv/checkers/alb_walk_cache_bind.sv
 dv/checkers/alb_walk_engine_bind.sv
 dv/checkers/alb_wrr_arb_bind.sv

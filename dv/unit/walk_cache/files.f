@@ -6,3 +6,5 @@ rtl/alb_walk_cache.v
 dv/checkers/alb_walk_cache_chk.sv
 dv/unit/walk_cache/tb_walk_cache.sv
 dv/checkers/alb_walk_cache_bind.sv
+dv/checkers/alb_snoop_wc_chk.sv
+dv/checkers/alb_snoop_wc_unit_bind.sv

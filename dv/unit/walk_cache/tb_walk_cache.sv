@@ -73,6 +73,8 @@ module tb_walk_cache;
   logic sn_wc_inv_valid;
   logic [ALB_LINE_W-1:0] sn_wc_inv_line;
   logic wc_busy;
+  logic snoop_cr = 1'b0;
+  int unsigned snoop_open = 0;
 
   alb_walk_cache dut (
       .clk(clk),
@@ -597,12 +599,20 @@ module tb_walk_cache;
   end
 
   always @(posedge clk) if (rst_n) cycle++;
+  always @(posedge clk) if (rst_n && sn_wc_inv_valid) snoop_open++;
 
   // Wait for the cascade and compare the replay pulses with the model
   task automatic settle_and_check_replay(string what);
     idle(2);
     while (wc_busy) idle(1);
     idle(SETTLE);
+    // Answer the snoops presented since the last settle, for the descent checker
+    while (snoop_open != 0) begin
+      snoop_cr = 1;
+      idle(1);
+      snoop_cr = 0;
+      snoop_open--;
+    end
     check(obs_replay == m_replay_exp, $sformatf(
           "%s: replay pulses %h expected %h", what, obs_replay, m_replay_exp));
     check(obs_replay_dup == 0, $sformatf("%s: no repeated replay pulse", what));
