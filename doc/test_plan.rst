@@ -11,6 +11,18 @@ called over DPI-C. Bound SystemVerilog checkers in ``dv/checkers`` carry the
 handshake, FIFO and invariant assertions of each unit, and they are on in
 every test.
 
+The snoop descent checker (``alb_snoop_wc_chk``) checks the CR rule without
+restating it. It follows every walk-cache fill from its request to its
+answer, records the line of its PTE and the entries it was linked below, and
+at each CR handshake asserts that no entry built from the snooped line,
+directly or through its links, is still valid, and that every walk pinning
+such an entry has been sent a replay since the AC handshake. It is bound at
+the top and in the ``walk_cache`` unit test, whose testbench answers each
+snoop once the cascade has settled. There a fill requested after the snoop
+counts as a read of the new line. With the CR sent one cycle after the AC
+handshake, or with the cascade that no longer follows parent links, it
+fails in ``snoop_same_line_pair``.
+
 You run everything with ``make test``, which prints one line per test and
 closes with ``N passed, M failed``. A unit test runs with ``make unit
 UNIT=name SEED=n``, and a top-level test with ``make top TEST=name SEED=n
@@ -103,10 +115,13 @@ Unit tests
        ones, probe order, leaf checks, page and A/D result of a hit entry
    * - ``axi_master``
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
-       lanes, burst type and result, the hazard hold, plain writes, random
-       latency, reordering, interleaving and backpressure, 16 plain writes
-       outstanding with every B held, a burst of 16 against a 100-cycle write
-       latency, and an error response in the middle of a burst
+       lanes, burst type and result, the line invalidation in the cycle
+       after each AtomicCompare is taken, the hazard hold, plain writes,
+       random latency, reordering, interleaving and backpressure, 16 record
+       writes and one SYNC write outstanding with every B held, a SYNC write
+       taken within 3 cycles while 16 records hold every record slot, a
+       burst of 16 against a 100-cycle write latency, and an error response
+       in the middle of a burst
    * - ``snoop``
      - A snoop in the first cycle after reset, random AC and CR traffic with
        backpressure, four held lines and AC refused, a walk cache that stays
@@ -179,6 +194,13 @@ It is run and reported, and it does not fail the suite.
    * - ``amo_fill_race``
      - A fill whose beats after the first return after the AtomicCompare to
        its line, so a stale copy would fail the next compare
+   * - ``amo_filling_line``
+     - An AtomicCompare held behind another one in the write stage while a
+       snoop drops its line and a walk reads the line again, so that the
+       AtomicCompare is issued with that fill in flight. A read accepted
+       once memory holds ``D`` waits on the fill and must answer with ``D``
+       set. The rounds take the read at its AR or at its beats, and the
+       beat with the PTE before or after the AtomicCompare's responses
    * - ``snoop_unrelated_stream``, ``replay_count``
      - A steady stream of snoops to lines no walk uses. Every walk
        completes, and cold walks make as many reads as without the stream
@@ -399,7 +421,9 @@ context's root table, which only that INVAL makes visible.
    * - ``perf_sync``
      - SYNC latency after the last ack, with the INVAL in a line's last slot
        and across the wrap, to the last W beat and to ``irq_cmd``. It fails
-       above 64 cycles.
+       above 64 cycles. With ``+FAULTS=N`` every case also sends N context
+       faults, whose records hold the master's record slots when the SYNC
+       completes, and ``+WLAT`` sets the write latency
    * - ``fq_records``, ``fq_records_nested``
      - Every fault cause written with its fields, checked against the
        model's record, the nested run over radix and hashed first stages
@@ -562,8 +586,5 @@ These checks are not made yet:
 
 * the cross-check on QEMU of Sv57, of nested walks, of A/D updates and of
   physical addresses above the 2 GiB of RAM that QEMU is given,
-* the bound snoop checker's assertion on reads of held lines is not shown to
-  catch a design without the hold, although ``held_line_miss`` makes walks
-  miss on held lines,
 * formal proofs of the arbiters at full size (see the formal README in
   ``dv/formal``).
