@@ -13,9 +13,10 @@ window_SET  = NREQ=1 NWALK=1 NWRITE=2 NSNOOP=2 STALL_HI=0 A_LO=1
 atomic_SET  = NREQ=2 NWALK=2 NWRITE=1 NSNOOP=1 WC_REPLACE=false STALL_HI=0 A_HI=0
 credits_SET = NREQ=2 NWALK=1 NWRITE=1 NSNOOP=1 WC_REPLACE=false A_LO=1
 
-# Pipeline model configuration
-PIPE_CONFIGS = cycle
+# Pipeline model configurations
+PIPE_CONFIGS = cycle amo
 cycle_SET =
+amo_SET   = NAMO=1 CRIT_BEAT=true NWRITE=1 NINVAL=0 NREQ=2
 
 # Turn NAME=VALUE into a sed edit of the constant NAME
 override_const = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) *[^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
@@ -25,9 +26,9 @@ MUTANTS = msg:window:HOLD_READS msg:window:WC_CASCADE msg:window:CR_IN_ORDER \
   msg:atomic:AMO_INVAL msg:atomic:SYNC_WAIT_AMO msg:credits:INVAL_DONE \
   msg:credits:SYNC_NO_DRAIN pipe:cycle:APPLY_CURRENT pipe:cycle:DROP_STEP \
   pipe:cycle:DROP_FILL pipe:cycle:CASCADE_LIVE pipe:cycle:INVAL_RESULT \
-  pipe:cycle:WAKE_ON_INVALID
+  pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE
 
-export window_SET atomic_SET credits_SET cycle_SET
+export window_SET atomic_SET credits_SET cycle_SET amo_SET
 
 .PHONY: check check-msg check-pipe mutants clean
 .SECONDARY:
@@ -41,7 +42,7 @@ check-msg: $(foreach c,$(MSG_CONFIGS),$(OUT)/alb_msg_$(c).bin)
 	  || { echo "model: message model failed or ran past $(LIMIT) s"; exit 1; }
 
 check-pipe: $(foreach c,$(PIPE_CONFIGS),$(OUT)/alb_pipe_$(c).bin)
-	@echo "model: running the pipeline model, limit $(LIMIT) s"
+	@echo "model: running the pipeline model ($(PIPE_CONFIGS)), limit $(LIMIT) s"
 	@timeout $(LIMIT) bash -c 'for c in $(PIPE_CONFIGS); do $(call run_one,$(OUT)/alb_pipe_$$c) || exit 1; done' \
 	  || { echo "model: pipeline model failed or ran past $(LIMIT) s"; exit 1; }
 

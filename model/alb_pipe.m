@@ -8,6 +8,8 @@ const
   NWRITE : 3;     -- writes by the other agent
   NREQ   : 3;     -- requests the client makes, one at a time
   NINVAL : 2;
+  NAMO   : 0;     -- AtomicCompares to the leaf by another walk
+  CRIT_BEAT : false; -- the beat with the PTE can arrive ahead of the last beat
   APPLY_CURRENT : true;  -- snoop apply compares holders as they are in the apply cycle
   DROP_STEP     : true;  -- snoop apply drops step-pipeline registers of its line
   DROP_FILL     : true;  -- snoop apply drops a walk-cache fill from its line
@@ -15,12 +17,15 @@ const
   FILL_PARENT_AT_WRITE : true; -- fill checks its parent in the write cycle
   WAKE_ON_INVALID : true; -- a waiting walk also wakes when its line is invalidated
   INVAL_RESULT  : true;  -- INVAL drops the result path and turns done entries back
+  AMO_INV_AT_ISSUE : true; -- an AtomicCompare invalidates its line when issued, not at its response
+  RETRY_AMO_HIT : true;  -- a hit on the line of an AtomicCompare in flight is answered RETRY
 
 type
   Line   : 0..NLINE-1;
   Entry  : 0..NENTRY-1;
   Ver    : 0..1;
   Result : 0..7;
+  Image  : 0..15;        -- line versions and the leaf's D bit
   Epoch  : 0..NINVAL;
   LineOpt : 0..NLINE;   -- NLINE is none
 
@@ -28,8 +33,11 @@ type
   LineRec : record
     state  : LineState;
     ver    : Ver;        -- data RAM, kept when the line is invalidated
+    d      : boolean;    -- leaf D bit in the data RAM (line 2 only)
     issued : boolean;
+    pte    : boolean;    -- the beat with the PTE is written
     readVer : Ver;       -- memory as the read first found it
+    readD  : boolean;
   end;
 
   EntryRec : record
@@ -37,11 +45,12 @@ type
     ver   : array [Line] of Ver;
   end;
 
-  WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT };
+  WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT, W_RETRY };
   WalkRec : record
     state : WalkState;
     next  : Line;
     ver   : array [Line] of Ver;
+    d     : boolean;
     cons  : array [Line] of boolean;
     used  : array [Entry] of boolean;
     epoch : Epoch;
@@ -51,6 +60,7 @@ type
     valid : boolean;
     line  : Line;
     ver   : Ver;
+    d     : boolean;
   end;
 
   FillReg : record
@@ -61,15 +71,24 @@ type
 
   ResultReg : record
     valid  : boolean;
-    result : Result;
+    result : Image;
     epoch  : Epoch;
   end;
 
   ReqState : enum { R_FREE, R_QUEUED, R_WALKING, R_DONE };
   ReqRec : record
     state  : ReqState;
-    result : Result;
+    result : Image;
     epoch  : Epoch;
+    seen   : array [boolean] of boolean;  -- values of the leaf's D in memory since acceptance
+  end;
+
+  -- AtomicCompare of another walk on the leaf, from its issue to its response
+  AmoState : enum { A_IDLE, A_ISSUED, A_PERFORMED };
+  AmoRec : record
+    state : AmoState;
+    ver   : Ver;         -- leaf version that its compare value holds
+    inv   : boolean;     -- line invalidation registered, applied next cycle
   end;
 
   SnoopStage : enum { S_IDLE, S_MATCH, S_APPLY, S_CASCADE, S_RESPOND };
@@ -86,6 +105,7 @@ type
 
   State : record
     mem    : array [Line] of Ver;
+    memD   : boolean;
     lb     : array [Line] of LineRec;
     wc     : array [Entry] of EntryRec;
     walk   : WalkRec;
@@ -95,10 +115,12 @@ type
     r1     : ResultReg;    -- final step to pending buffer
     pend   : ReqRec;
     snoop  : SnoopRec;
+    amo    : AmoRec;
     epoch  : Epoch;
     writesLeft : 0..NWRITE;
     reqsLeft   : 0..NREQ;
     invalsLeft : 0..NINVAL;
+    amosLeft   : 0..NAMO;
   end;
 
 var
@@ -109,12 +131,34 @@ begin
   return t.mem[0] * 4 + t.mem[1] * 2 + t.mem[2];
 end;
 
+-- Note the leaf's D in memory in this cycle for the request's window. The versions are
+-- checked against memory at the walk's commit point, and only the AtomicCompare changes D.
+procedure noteImage(var t : State);
+begin
+  if NAMO > 0 & t.pend.state != R_FREE then
+    t.pend.seen[t.memD] := true;
+  endif;
+end;
+
+-- Apply an invalidation to a line: drop a valid copy, poison an issued fill
+procedure invalidateLine(var t : State; l : Line);
+begin
+  switch t.lb[l].state
+  case LB_VALID:
+    t.lb[l].state := LB_INVALID;
+  case LB_FILLING:
+    if t.lb[l].issued then t.lb[l].state := LB_POISONED; endif;
+  else
+  endswitch;
+end;
+
 procedure clearWalk(var w : WalkRec);
 begin
   for l : Line do
     w.cons[l] := false;
     undefine w.ver[l];
   endfor;
+  undefine w.d;
   for e : Entry do w.used[e] := false; endfor;
   undefine w.next;
 end;
@@ -124,9 +168,11 @@ begin
   t.p1.valid := false;
   undefine t.p1.line;
   undefine t.p1.ver;
+  undefine t.p1.d;
   t.p2.valid := false;
   undefine t.p2.line;
   undefine t.p2.ver;
+  undefine t.p2.d;
 end;
 
 -- Replay the walk from the step that reads line l
@@ -138,6 +184,7 @@ begin
       undefine t.walk.ver[k];
     endif;
   endfor;
+  undefine t.walk.d;
   dropStep(t);
   t.walk.next := l;
   t.walk.state := W_ISSUE;
@@ -161,37 +208,67 @@ end;
 
 -- One clock cycle of the whole block. Every register is computed from the
 -- state at the start of the cycle (o) into the next state (n).
-procedure cycle(ac : LineOpt; ret : LineOpt; late : boolean; crReady : boolean;
-                inval : boolean; request : boolean; credit : boolean);
+procedure cycle(ac : LineOpt; ret : LineOpt; early : boolean; late : boolean; crReady : boolean;
+                inval : boolean; request : boolean; credit : boolean;
+                amoIssue : boolean; amoPerform : boolean; amoResp : boolean);
 var o : State;
 var n : State;
 var l : Line;
 var hit : boolean;
+var bver : Ver;
+var bd : boolean;
 begin
   o := s;
   n := s;
 
-  -- memory master: issue reads to lines not held by a snoop
+  -- memory master: issue reads to lines not held by a snoop or an AtomicCompare
   for k : Line do
     if o.lb[k].state = LB_FILLING & !o.lb[k].issued
-       & !(o.snoop.stage != S_IDLE & o.snoop.line = k) then
+       & !(o.snoop.stage != S_IDLE & o.snoop.line = k)
+       & !(k = LEAF & o.amo.state != A_IDLE) then
       n.lb[k].issued := true;
+      n.lb[k].pte := false;
       n.lb[k].readVer := o.mem[k];
+      if k = LEAF then n.lb[k].readD := o.memD; endif;
     endif;
   endfor;
 
-  -- read data: the last beat this cycle, with memory as first read or as now
+  -- read data: the beat with the PTE ahead of the last, or the last beat, each with memory as
+  -- first read or as now. A beat with the PTE ahead of the last goes straight to a walk
+  -- waiting for it, and the last beat wakes the walk to look the line up again.
   if ret != NLINE then
     l := ret;
+    if late then
+      bver := o.mem[l];
+      bd := (l = LEAF) & o.memD;
+    else
+      bver := o.lb[l].readVer;
+      bd := (l = LEAF) & o.lb[l].readD;
+    endif;
     if o.lb[l].issued & (o.lb[l].state = LB_FILLING | o.lb[l].state = LB_POISONED) then
-      if o.lb[l].state = LB_FILLING then
-        n.lb[l].state := LB_VALID;
-        if late then n.lb[l].ver := o.mem[l]; else n.lb[l].ver := o.lb[l].readVer; endif;
-      else
-        n.lb[l].state := LB_FILLING;
+      if o.lb[l].state = LB_FILLING & !o.lb[l].pte then
+        n.lb[l].pte := true;
+        n.lb[l].ver := bver;
+        if l = LEAF then n.lb[l].d := bd; endif;
+        if early & o.walk.state = W_WAIT & o.walk.next = l then
+          n.p2.valid := true;
+          n.p2.line := l;
+          n.p2.ver := bver;
+          if l = LEAF then n.p2.d := bd; endif;
+          n.walk.state := W_INFLIGHT;
+        endif;
       endif;
-      n.lb[l].issued := false;
-      undefine n.lb[l].readVer;
+      if !early then
+        if o.lb[l].state = LB_FILLING then
+          n.lb[l].state := LB_VALID;
+        else
+          n.lb[l].state := LB_FILLING;
+        endif;
+        n.lb[l].issued := false;
+        n.lb[l].pte := false;
+        undefine n.lb[l].readVer;
+        undefine n.lb[l].readD;
+      endif;
     endif;
   endif;
 
@@ -210,10 +287,12 @@ begin
   if o.p2.valid then
     l := o.p2.line;
     n.walk.ver[l] := o.p2.ver;
+    if l = LEAF then n.walk.d := o.p2.d; endif;
     n.walk.cons[l] := true;
     n.p2.valid := false;
     undefine n.p2.line;
     undefine n.p2.ver;
+    undefine n.p2.d;
     if l < NENTRY then
       if l = 0 | FILL_PARENT_AT_WRITE | o.wc[0].valid then
         n.fill.valid := true;
@@ -230,7 +309,7 @@ begin
         error "walk committed a PTE that differs from memory";
       endif;
       n.r1.valid := true;
-      n.r1.result := n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2];
+      n.r1.result := (n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2]) * 2 + (n.walk.d ? 1 : 0);
       n.r1.epoch := o.walk.epoch;
       clearWalk(n.walk);
       n.walk.state := W_IDLE;
@@ -240,6 +319,7 @@ begin
     n.p2.valid := true;
     n.p2.line := o.p1.line;
     n.p2.ver := o.lb[o.p1.line].ver;
+    if o.p1.line = LEAF then n.p2.d := o.lb[o.p1.line].d; endif;
     n.p1.valid := false;
     undefine n.p1.line;
   endif;
@@ -264,23 +344,42 @@ begin
     n.walk.state := W_ISSUE;
   case W_ISSUE:
     l := o.walk.next;
-    switch o.lb[l].state
-    case LB_VALID:
-      n.p1.valid := true;
-      n.p1.line := l;
-      n.walk.state := W_INFLIGHT;
-    case LB_INVALID:
-      n.lb[l].state := LB_FILLING;
-      n.lb[l].issued := false;
-      n.walk.state := W_WAIT;
+    if (o.lb[l].state = LB_VALID | o.lb[l].state = LB_FILLING & o.lb[l].pte)
+       & RETRY_AMO_HIT & l = LEAF & (o.amo.state != A_IDLE | o.amo.inv) then
+      -- a hit on the line of an AtomicCompare in flight waits for its response, and the
+      -- invalidation that the line buffer matches in the same cycle
+      n.walk.state := W_RETRY;
     else
-      n.walk.state := W_WAIT;
-    endswitch;
+      switch o.lb[l].state
+      case LB_VALID:
+        n.p1.valid := true;
+        n.p1.line := l;
+        n.walk.state := W_INFLIGHT;
+      case LB_INVALID:
+        n.lb[l].state := LB_FILLING;
+        n.lb[l].issued := false;
+        n.lb[l].pte := false;
+        n.walk.state := W_WAIT;
+      case LB_FILLING:
+        if o.lb[l].pte then
+          n.p1.valid := true;
+          n.p1.line := l;
+          n.walk.state := W_INFLIGHT;
+        else
+          n.walk.state := W_WAIT;
+        endif;
+      else
+        n.walk.state := W_WAIT;
+      endswitch;
+    endif;
+  case W_RETRY:
+    if o.amo.state = A_IDLE & !o.amo.inv then n.walk.state := W_ISSUE; endif;
   case W_WAIT:
     -- wake on a valid line, and also on an invalidated one so that the walk
     -- misses again instead of waiting for a fill that will never come
-    if o.lb[o.walk.next].state = LB_VALID
-       | WAKE_ON_INVALID & o.lb[o.walk.next].state = LB_INVALID then
+    if n.walk.state = W_WAIT
+       & (o.lb[o.walk.next].state = LB_VALID
+          | WAKE_ON_INVALID & o.lb[o.walk.next].state = LB_INVALID) then
       n.walk.state := W_ISSUE;
     endif;
   else
@@ -299,9 +398,13 @@ begin
     if o.pend.epoch != o.epoch then
       error "response built before an INVAL sent after it was applied";
     endif;
+    if NAMO > 0 & !o.pend.seen[o.pend.result % 2 = 1] then
+      error "response differs from memory at every instant since the request was accepted";
+    endif;
     n.pend.state := R_FREE;
     undefine n.pend.result;
     undefine n.pend.epoch;
+    undefine n.pend.seen;
   endif;
   if o.pend.state = R_QUEUED & o.walk.state = W_IDLE & !o.r1.valid then
     n.pend.state := R_WALKING;
@@ -311,6 +414,10 @@ begin
   if request & o.pend.state = R_FREE & o.reqsLeft > 0 then
     n.pend.state := R_QUEUED;
     n.reqsLeft := o.reqsLeft - 1;
+    if NAMO > 0 then
+      n.pend.seen[false] := false;
+      n.pend.seen[true] := false;
+    endif;
   endif;
 
   -- snoop pipeline
@@ -389,6 +496,28 @@ begin
     n.writesLeft := o.writesLeft - 1;
   endif;
 
+  -- AtomicCompare of another walk on the leaf: issue, performed by memory in a later cycle,
+  -- response after that. Its line invalidation is registered and applied a cycle later.
+  if o.amo.inv then
+    invalidateLine(n, LEAF);
+    n.amo.inv := false;
+  endif;
+  if amoIssue & o.amo.state = A_IDLE & o.amosLeft > 0 then
+    n.amo.state := A_ISSUED;
+    n.amo.ver := o.mem[LEAF];
+    n.amosLeft := o.amosLeft - 1;
+    if AMO_INV_AT_ISSUE then n.amo.inv := true; endif;
+  endif;
+  if amoPerform & o.amo.state = A_ISSUED then
+    if o.mem[LEAF] = o.amo.ver then n.memD := true; endif;
+    n.amo.state := A_PERFORMED;
+  endif;
+  if amoResp & o.amo.state = A_PERFORMED then
+    n.amo.state := A_IDLE;
+    undefine n.amo.ver;
+    if !AMO_INV_AT_ISSUE then n.amo.inv := true; endif;
+  endif;
+
   -- INVAL applied in one cycle, after everything above
   if inval & o.invalsLeft > 0 then
     n.invalsLeft := o.invalsLeft - 1;
@@ -419,30 +548,40 @@ begin
     endif;
   endif;
 
+  noteImage(n);
   s := n;
 end;
 
 ruleset ac : LineOpt do
 ruleset ret : LineOpt do
+ruleset early : boolean do
 ruleset late : boolean do
 ruleset crReady : boolean do
 ruleset inval : boolean do
 ruleset request : boolean do
 ruleset credit : boolean do
+ruleset amoIssue : boolean do
+ruleset amoPerform : boolean do
+ruleset amoResp : boolean do
   rule "clock"
     -- keep only inputs that can matter this cycle
     (ac = NLINE | s.snoop.stage = S_IDLE & s.writesLeft > 0)
     & (ret = NLINE | s.lb[ret].issued)
+    & (!early | CRIT_BEAT & ret != NLINE & s.lb[ret].state = LB_FILLING & !s.lb[ret].pte)
     & (!late | ret != NLINE)
     & (!crReady | s.snoop.stage = S_RESPOND)
     & (!inval | s.invalsLeft > 0)
     & (!request | s.pend.state = R_FREE & s.reqsLeft > 0)
     & (!credit | s.pend.state = R_DONE)
+    & (!amoIssue | s.amo.state = A_IDLE & s.amosLeft > 0 & !s.memD)
+    & (!amoPerform | s.amo.state = A_ISSUED)
+    & (!amoResp | s.amo.state = A_PERFORMED)
   ==>
   begin
-    cycle(ac, ret, late, crReady, inval, request, credit);
+    cycle(ac, ret, early, late, crReady, inval, request, credit, amoIssue, amoPerform, amoResp);
   end;
 endruleset; endruleset; endruleset; endruleset; endruleset; endruleset; endruleset;
+endruleset; endruleset; endruleset; endruleset;
 
 startstate "reset"
 begin
@@ -450,9 +589,17 @@ begin
     s.mem[l] := 0;
     s.lb[l].state := LB_INVALID;
     s.lb[l].ver := 0;
+    s.lb[l].d := false;
     s.lb[l].issued := false;
+    s.lb[l].pte := false;
     undefine s.lb[l].readVer;
+    undefine s.lb[l].readD;
   endfor;
+  s.memD := false;
+  s.amo.state := A_IDLE;
+  undefine s.amo.ver;
+  s.amo.inv := false;
+  s.amosLeft := NAMO;
   for e : Entry do
     s.wc[e].valid := false;
     undefine s.wc[e].ver;
@@ -490,6 +637,9 @@ invariant "no stale PTE in the step pipeline survives a CR"
 
 invariant "no consumed PTE of a walk differs from memory"
   forall l : Line do s.walk.cons[l] -> s.walk.ver[l] = s.mem[l] endforall;
+
+invariant "no copy of the leaf older than an AtomicCompare's response"
+  s.amo.state = A_IDLE & !s.amo.inv & s.lb[LEAF].state = LB_VALID -> s.lb[LEAF].d = s.memD;
 
 invariant "walk-cache child has its parent outside a cascade"
   s.wc[1].valid -> s.wc[0].valid | s.snoop.stage = S_CASCADE;
