@@ -185,6 +185,23 @@ module alb_axi_master_chk #(
     end
   end
 
+  // Invalidate the line of every AtomicCompare in the cycle after it is issued, and only then
+  logic amo_issue_q;
+  logic [LINE_W-1:0] amo_issue_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_issue_q <= 1'b0;
+      amo_issue_line_q <= '0;
+    end else begin
+      a_issue_inv :
+      assert (ax_lb_inv_valid == amo_issue_q && (!amo_issue_q || (ax_lb_inv_line == amo_issue_line_q)))
+      else $error("line invalidation does not follow the AtomicCompare issued");
+      amo_issue_q <= we_ax_amo_valid && ax_we_amo_ready;
+      amo_issue_line_q <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
+    end
+  end
+
   // Track AtomicCompares from acceptance to completion
   bit amo_busy[WALK_N];
   logic [LINE_W-1:0] amo_line[WALK_N];
@@ -200,9 +217,6 @@ module alb_axi_master_chk #(
         a_done_busy :
         assert (amo_busy[ax_we_amo_done_walk])
         else $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
-        a_done_inv :
-        assert (ax_lb_inv_valid && (ax_lb_inv_line == amo_line[ax_we_amo_done_walk]))
-        else $error("AtomicCompare done without its line invalidation");
         amo_busy[ax_we_amo_done_walk] <= 1'b0;
       end
       if (we_ax_amo_valid && ax_we_amo_ready) begin
@@ -241,11 +255,13 @@ module alb_axi_master_chk #(
   end
 
   // Record the port of each plain write in issue order
-  localparam int PLAIN_RING = 2 * PLAIN_N;
+  localparam int PLAIN_RING = 2 * (PLAIN_N + 1);
 
   bit plain_fq[PLAIN_RING];
   int plain_taken;
   int plain_answered;
+  int plain_cq_out;
+  int plain_fq_out;
   int plain_aw;
   bit b_plain_q;
   bit b_fq_q;
@@ -255,6 +271,8 @@ module alb_axi_master_chk #(
     if (!rst_n) begin
       plain_taken <= 0;
       plain_answered <= 0;
+      plain_cq_out <= 0;
+      plain_fq_out <= 0;
       plain_aw <= 0;
       b_plain_q <= 1'b0;
       b_fq_q <= 1'b0;
@@ -282,9 +300,14 @@ module alb_axi_master_chk #(
         b_err_q <= m_axi_bresp[1];
         plain_answered <= plain_answered + 1;
       end
+      // Keep the fault records to PLAIN_N and the SYNC write to a slot of its own
+      plain_cq_out <= plain_cq_out + int'(cq_ax_wr_valid && ax_cq_wr_ready) -
+          int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID) && !plain_fq[plain_answered%PLAIN_RING]);
+      plain_fq_out <= plain_fq_out + int'(fq_ax_wr_valid && ax_fq_wr_ready) -
+          int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID) && plain_fq[plain_answered%PLAIN_RING]);
       a_plain_out :
-      assert (plain_taken - plain_answered <= PLAIN_N)
-      else $error("%0d plain writes outstanding", plain_taken - plain_answered);
+      assert (plain_fq_out <= PLAIN_N && plain_cq_out <= 1)
+      else $error("%0d fault records and %0d SYNC writes outstanding", plain_fq_out, plain_cq_out);
     end
   end
 
