@@ -65,10 +65,10 @@ GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7
 
 # Run a top-level test on the netlist: $(1) test name, $(2) seed
 define gate_sim_top
-	$(POPPY) sim -Irtl/include -f syn/gate/tb.f $(GATE_NETLIST) $(GATE_CELL_MODELS) dv/model/alb_model.c --top tb -nospecify --seed $(2) +TEST=$(1) +SEED=$(2)
+	$(POPPY) sim -Irtl/include -f syn/gate/tb.f -f rtl/macro_models/macro_models.f $(GATE_NETLIST) $(GATE_CELL_MODELS) dv/model/alb_model.c --top tb -nospecify --seed $(2) +TEST=$(1) +SEED=$(2)
 endef
 
 # Reset the netlist from unknown register values and check its control outputs
 define gate_xstart
-	$(POPPY) sim -Irtl/include $(GATE_NETLIST) $(GATE_CELL_MODELS) syn/gate/alb_xstart_tb.sv --top alb_xstart_tb -nospecify --seed 1
+	$(POPPY) sim -Irtl/include -f rtl/macro_models/macro_models.f $(GATE_NETLIST) $(GATE_CELL_MODELS) syn/gate/alb_xstart_tb.sv --top alb_xstart_tb -nospecify --seed 1
 endef
