@@ -1083,16 +1083,17 @@ whatever its outcome, invalidates a valid line-buffer copy of its line and
 poisons a filling one when it is issued. Until both of its responses have
 arrived, no read of the line raises ``ARVALID`` after the cycle in which the
 AtomicCompare's ``AWVALID`` rises, and no R beat of a fill of the line that
-arrives from that cycle on reaches a walk. Memory
+arrives after that cycle reaches a walk. Memory
 can make the update at any instant after the AW handshake, and a fill read
 before the AtomicCompare may have been read by memory before or after the
 update, with beats arriving before or after the AtomicCompare's responses.
-Its beats from that cycle on are therefore discarded, and the line is read
+Its beats after that cycle are therefore discarded, and the line is read
 again for the walks that still wait once the responses are in. A beat that
-reached a walk earlier was read before the update, and every request attached
-to that walk had been accepted by then, because a radix walk takes no more
-requests once its leaf has arrived. Its result is therefore memory as it
-stood just before the update.
+reached a walk earlier was read before the update. A walk that took its leaf
+from such a beat still accepts joins until it checks that leaf, so a request
+accepted after the update can be answered from the leaf as it stood before
+it. This departs from the first rule of `Invariants`_ and is a known fault of
+this release.
 
 A hashed entry is updated the same way, on its low 8 bytes.
 

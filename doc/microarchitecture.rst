@@ -340,10 +340,11 @@ walk-cache release.
 
 The walk engine turns a line-buffer hit on the line of any AtomicCompare
 still in flight into a RETRY, and the walk steps again at the next
-AtomicCompare response. The check dates from a line buffer that dropped its
-copy only at the response, and it is now redundant, because the line is
-invalidated when the AtomicCompare is issued and no read of it leaves before
-the response (see Table-line buffer). The line compare is made one cycle
+AtomicCompare response. The line is also invalidated when the AtomicCompare
+is issued and no read of it leaves before the response (see Table-line
+buffer), but the check is still needed for a hit answered in the cycle of
+that invalidation, which would otherwise hand a walk the PTE as it stood
+before the update. The line compare is made one cycle
 ahead of the answer. The line of each request is registered and compared
 with the PTE line of every walk in the next cycle, and the answer then only
 combines the registered matches with the walks that are waiting on an
