@@ -5,7 +5,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had not
 written it. They worked concrete cases through it and reported only faults
 that they could show. Rows DR-15 to DR-19 come from the same kind of review of
-later changes. Each row gives the failing case, its severity, the fix now in
+later changes. Row DR-20 was found by the pipeline model, and rows DR-21 to
+DR-24 by reviews of the AtomicCompare change of DR-20 and of a change of the
+replay rule that is not in this release. The rows without a fix are in the
+README's known issues. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
 message model and the pipeline model run by ``make model``.
@@ -196,3 +199,61 @@ message model and the pipeline model run by ``make model``.
        entry. It faults only if W is clear or second-stage update is
        disabled.
      - top-level test ``nested_ad_guest_table``
+   * - DR-20
+     - A fill read before an AtomicCompare returns its beats after memory
+       has made the update. The line was poisoned only at the AtomicCompare's
+       response, so a walk that started waiting after the update took the
+       old PTE, and a request accepted after the update was answered with
+       ``D`` clear.
+     - high
+     - The AtomicCompare invalidates a valid copy of its line and poisons a
+       filling one in the cycle its ``AWVALID`` rises. Beats after that
+       cycle are dropped, and the line is read again once both responses
+       are in.
+     - top-level test ``amo_filling_line``; pipeline model, configuration
+       ``amo``
+   * - DR-21
+     - A walk takes its leaf from a beat that arrived before another walk's
+       AtomicCompare to the same PTE, and waits for the check stage. Memory
+       makes the update, and a request accepted after it joins the walk,
+       which has not checked its leaf yet. The request is answered with
+       ``A`` or ``D`` clear, or with a page fault where update is off,
+       although memory held the bit for its whole window.
+     - medium
+     - None in this release. Closing joins from the cycle a PTE reaches a
+       walk until its check, or replaying the walks that hold the
+       AtomicCompare's line, would remove it.
+     - none yet
+   * - DR-22
+     - A walk's AtomicCompare is outstanding when a snoop replays the walk,
+       which reads a new leaf and sends a second AtomicCompare. An INVAL and
+       a SYNC follow. SYNC tracks AtomicCompares by one bit per walk, so the
+       response of the second clears the bit and the SYNC completes while
+       the first can still write memory that software has reused.
+     - medium
+     - None in this release. Tracking AtomicCompares by AXI ID, or holding a
+       walk's next AtomicCompare until the previous one has answered, would
+       remove it.
+     - none yet
+   * - DR-23
+     - A walk has consumed the lines of its level-2 and level-1 PTEs. Two
+       invalidating snoops of those lines arrive in consecutive cycles. The
+       first replays the walk from level 2, and the compare of the second,
+       made against the slot of level 1 before its release lands, restarts
+       the walk again at level 1 in the table that the new level-2 PTE no
+       longer points to. The response mixes the two tables.
+     - high
+     - None in this release. A restart count per walk, carried with the
+       slots and the compare pipeline so that matches made before the last
+       applied restart are dropped, would remove it.
+     - top-level runs of the list ``top_snoop_pairs``
+   * - DR-24
+     - A nested walk replays from its final second-stage sub-walk, which
+       releases every walk-cache pin that it holds. The entry that the walk
+       started from is then invalidated by a snoop of a line that the walk
+       never read itself, and the walk does not replay. The response mixes
+       the old first-stage path with the new final page.
+     - high
+     - None in this release. Releasing at a replay only the pins taken at or
+       after its restart point would remove it.
+     - none yet
