@@ -449,6 +449,7 @@ module tb;
 `include "tb_tests.svh"
 `include "tb_tests_xcheck.svh"
 `include "tb_tests_replay.svh"
+`include "tb_tests_snoop_pairs.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
