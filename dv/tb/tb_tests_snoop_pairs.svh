@@ -7,6 +7,8 @@
   longint unsigned sp_rsp_ppn;
   int unsigned sp_rsp_fault;
   longint unsigned sp_rsp_cycle;
+  longint unsigned sp_watch_line;
+  longint unsigned sp_beat_cycle;
   int unsigned sp_cases;
   int unsigned sp_failed;
   int unsigned sp_mixed;
@@ -16,6 +18,8 @@
       sp_ac_cycle.push_back(cycle_now);
       sp_ac_line.push_back(64'(snp_ac_addr) >> 6);
     end
+    if (sp_armed && sp_beat_cycle == 0 && m_axi_rvalid && m_axi_rready && nsw_read_line[m_axi_rid] == sp_watch_line)
+      sp_beat_cycle = cycle_now;
     if (sp_armed && cl_rsp_valid[0]) begin
       sp_rsp_ppn = 64'(cl_rsp_ppn[0+:ALB_PPN_W]);
       sp_rsp_fault = int'(cl_rsp_fault[0+:ALB_FAULT_W]);
@@ -27,6 +31,7 @@
   localparam int SP_POS_LEAF = 0;
   localparam int SP_POS_IDLE = 1;
   localparam int SP_POS_LEVEL1 = 2;
+  localparam int SP_POS_RETURN = 3;
 
   // Context and page for the requests that use up client 0's response credits
   localparam int unsigned SP_FILL_CTX = 39;
@@ -42,6 +47,7 @@
     case (pos)
       SP_POS_LEAF: return "slow leaf read";
       SP_POS_IDLE: return "no read outstanding, response held for a credit";
+      SP_POS_RETURN: return "leaf read returning";
       default: return "slow level 1 read";
     endcase
   endfunction
@@ -61,7 +67,7 @@
   // One case. The walk of va is held where pos says. The agent then rewrites the PTE of level
   // first (or the context's root) to lead down a fresh path to page B, and gap cycles later the old
   // level 1 PTE to lead to page C. Memory held A before the first CR and B after it, never C.
-  task automatic sp_case(int unsigned id, int unsigned mode, int first, int gap, int pos);
+  task automatic sp_case(int unsigned id, int unsigned mode, int first, int gap, int pos, int settle);
     ctx_t c;
     string what;
     int top;
@@ -93,8 +99,8 @@
     bit [7:0] leaf_flags;
 
     top = top_level(mode);
-    what = $sformatf("snoop_pairs Sv%0d, first %s, gap %0d, %s", mode == ALB_S1_SV48 ? 48 : 39,
-                     sp_first_name(first, top), gap, sp_pos_name(pos));
+    what = $sformatf("snoop_pairs Sv%0d, first %s, gap %0d, %s %0d cycles after its AR", mode == ALB_S1_SV48 ? 48 : 39,
+                     sp_first_name(first, top), gap, sp_pos_name(pos), settle);
     errors_before = errors;
     leaf_flags = PTE_V | PTE_RWX | PTE_AD;
     ppn_a = 64'h7_0000 + 64'(id) * 16;
@@ -137,7 +143,9 @@
     // Hold the walk
     if (pos == SP_POS_IDLE) sp_drain_credits(what);
     slow_line = pos == SP_POS_LEVEL1 ? line[1] : line[0];
-    if (pos != SP_POS_IDLE) u_mem.line_latency[slow_line] = knob("SLOW", 600);
+    if (pos == SP_POS_LEAF || pos == SP_POS_LEVEL1) u_mem.line_latency[slow_line] = knob("SLOW", 600);
+    sp_watch_line = slow_line;
+    sp_beat_cycle = 0;
     rp_ar_cycle.delete();
     rp_ar_line.delete();
     sp_ac_cycle.delete();
@@ -157,7 +165,7 @@
       foreach (rp_ar_line[k]) if (rp_ar_line[k] == slow_line) seen = 1;
     end
     if (!seen) tb_fail($sformatf("%s: no read of line %h", what, slow_line << 6));
-    repeat (pos == SP_POS_IDLE ? knob("LAT", 100) + 40 : knob("SETTLE", 10)) @(posedge clk);
+    repeat (settle) @(posedge clk);
     if (u_cli.answered[0] != answered || sp_rsp_cycle != 0)
       tb_fail($sformatf("%s: the walk ended before the snoops", what));
 
@@ -196,9 +204,10 @@
       tb_fail($sformatf("%s: response fault %0d ppn %h, legal %h or %h, %h mixes the old level %0d path with the new level 1 PTE",
                         what, sp_rsp_fault, sp_rsp_ppn, ppn_a, ppn_b, ppn_c, first > top ? top + 1 : first));
     end
-    $display("%s: snoops of %h and %h at %0d and %0d, response at %0d ppn %h fault %0d, legal %h or %h",
+    $display("%s: snoops of %h and %h at %0d and %0d, first beat of line %h at %0d, response at %0d ppn %h fault %0d, legal %h or %h",
              what, first_addr >> 6 << 6, second_addr >> 6 << 6, sp_ac_cycle.size() > 0 ? sp_ac_cycle[0] : 0,
-             sp_ac_cycle.size() > 1 ? sp_ac_cycle[1] : 0, sp_rsp_cycle, sp_rsp_ppn, sp_rsp_fault, ppn_a, ppn_b);
+             sp_ac_cycle.size() > 1 ? sp_ac_cycle[1] : 0, slow_line << 6, sp_beat_cycle, sp_rsp_cycle, sp_rsp_ppn,
+             sp_rsp_fault, ppn_a, ppn_b);
     if (knob("SP_TRACE", 0) != 0)
       foreach (rp_ar_line[k]) $display("%s:   read of %h at %0d", what, rp_ar_line[k] << 6, rp_ar_cycle[k]);
     sp_cases++;
@@ -211,6 +220,9 @@
     int only_gap;
     int only_first;
     int modes;
+    int settle_lo;
+    int settle_hi;
+    int settle_step;
     int unsigned id;
     int unsigned mode;
     ctx_t fill;
@@ -218,7 +230,16 @@
     only_gap = knob("SNPGAP", -1);
     only_first = knob("FIRSTAT", -1);
     modes = knob("SV39", 1);
-    coh_bring_up(knob("LAT", 100), 1, 0, 0, 0);
+    case (pos)
+      SP_POS_IDLE: settle_lo = knob("LAT", 100) + 40;
+      SP_POS_RETURN: settle_lo = knob("LAT", 100) - 14;
+      default: settle_lo = 10;
+    endcase
+    settle_lo = knob("SETTLE", settle_lo);
+    settle_hi = knob("SETTLE_HI", pos == SP_POS_RETURN ? settle_lo + 15 : settle_lo);
+    settle_step = knob("SETTLE_STEP", 1);
+    coh_bring_up(knob("LAT", 100), knob("REORDER", 1), 0, 0, 0);
+    apb_write(ALB_REG_CTX_NUM, 1024);
     u_snp.snoop_always = 1;
     fill = new_radix_ctx(SP_FILL_CTX, ALB_S1_SV39, 0, 0, 0);
     coh_ctxs[SP_FILL_CTX] = fill;
@@ -228,12 +249,13 @@
     for (int m = 0; m < (modes != 0 ? 2 : 1); m++) begin
       mode = m == 0 ? ALB_S1_SV48 : ALB_S1_SV39;
       for (int first = top_level(mode) + 1; first >= 2; first--)
-        for (int gap = 1; gap <= 4; gap++) begin
-          if (only_gap >= 0 && gap != only_gap) continue;
-          if (only_first >= 0 && first != only_first) continue;
-          sp_case(id, mode, first, gap, pos);
-          id++;
-        end
+        for (int gap = 1; gap <= 4; gap++)
+          for (int settle = settle_lo; settle <= settle_hi; settle += settle_step) begin
+            if (only_gap >= 0 && gap != only_gap) continue;
+            if (only_first >= 0 && first != only_first) continue;
+            sp_case(id, mode, first, gap, pos, settle);
+            id++;
+          end
     end
     $display("snoop_pairs: %0d cases at %s, %0d failed, %0d returned the mixed page", sp_cases, sp_pos_name(pos),
              sp_failed, sp_mixed);
