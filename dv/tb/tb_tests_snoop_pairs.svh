@@ -67,7 +67,7 @@
   // One case. The walk of va is held where pos says. The agent then rewrites the PTE of level
   // first (or the context's root) to lead down a fresh path to page B, and gap cycles later the old
   // level 1 PTE to lead to page C. Memory held A before the first CR and B after it, never C.
-  task automatic sp_case(int unsigned id, int unsigned mode, int first, int gap, int pos, int settle);
+  task automatic sp_case(int unsigned id, int unsigned mode, bit nested, int first, int gap, int pos, int settle);
     ctx_t c;
     string what;
     int top;
@@ -79,6 +79,7 @@
     longint unsigned ppn_a;
     longint unsigned ppn_b;
     longint unsigned ppn_c;
+    longint unsigned host_c;
     longint unsigned ctx_addr;
     longint unsigned first_addr;
     longint unsigned first_data;
@@ -99,8 +100,8 @@
     bit [7:0] leaf_flags;
 
     top = top_level(mode);
-    what = $sformatf("snoop_pairs Sv%0d, first %s, gap %0d, %s %0d cycles after its AR", mode == ALB_S1_SV48 ? 48 : 39,
-                     sp_first_name(first, top), gap, sp_pos_name(pos), settle);
+    what = $sformatf("snoop_pairs Sv%0d%s, first %s, gap %0d, %s %0d cycles after its AR", mode == ALB_S1_SV48 ? 48 : 39,
+                     nested ? " over Sv48x4" : "", sp_first_name(first, top), gap, sp_pos_name(pos), settle);
     errors_before = errors;
     leaf_flags = PTE_V | PTE_RWX | PTE_AD;
     ppn_a = 64'h7_0000 + 64'(id) * 16;
@@ -108,7 +109,7 @@
     ppn_c = ppn_a + 2;
 
     // Build the original path to page A
-    c = new_radix_ctx(id, mode, 0, 0, 0);
+    c = new_radix_ctx(id, mode, nested ? ALB_S2_SV48X4 : 0, 0, 0);
     coh_ctxs[id] = c;
     va = canon(brand64() & (mode == ALB_S1_SV48 ? 64'h0000_7FFF_FFFF_F000 : 64'h0000_003F_FFFF_F000), mode);
     map_page(c, va, ALB_SIZE_4K, ppn_a, leaf_flags);
@@ -117,13 +118,23 @@
       line[l] = slot[l] >> 6;
     end
 
-    // Build the fresh path below the first rewrite to page B, and a leaf table for page C
-    for (int l = 0; l < first && l <= top; l++) fresh[l] = alloc_pages(1, 1);
+    // Build the fresh path below the first rewrite to page B, and a leaf table for page C. Under a
+    // second stage the tables are guest pages, and the context's own second stage maps them.
+    use_ctx(c);
+    for (int l = 0; l < first && l <= top; l++) fresh[l] = nested ? alloc_guest_table() : alloc_pages(1, 1);
     for (int l = 1; l < first && l <= top; l++)
-      mem_write(fresh[l] + 8 * 64'(table_index(va, l, top, 0)), make_pte(fresh[l-1] >> 12, PTE_V));
-    mem_write(fresh[0] + 8 * 64'(table_index(va, 0, top, 0)), make_pte(ppn_b, leaf_flags));
-    leaf_c = alloc_pages(1, 1);
-    mem_write(leaf_c + 8 * 64'(table_index(va, 0, top, 0)), make_pte(ppn_c, leaf_flags));
+      mem_write(space_pa(fresh[l], nested) + 8 * 64'(table_index(va, l, top, 0)), make_pte(fresh[l-1] >> 12, PTE_V));
+    mem_write(space_pa(fresh[0], nested) + 8 * 64'(table_index(va, 0, top, 0)), make_pte(ppn_b, leaf_flags));
+    leaf_c = nested ? alloc_guest_table() : alloc_pages(1, 1);
+    mem_write(space_pa(leaf_c, nested) + 8 * 64'(table_index(va, 0, top, 0)), make_pte(ppn_c, leaf_flags));
+    host_c = ppn_c;
+    if (nested) begin
+      for (int k = 1; k < 3; k++)
+        s2_map((ppn_a + 64'(k)) << 12, 0, space_pa((ppn_a + 64'(k)) << 12, 1) >> 12, PTE_V | PTE_RWX | PTE_U | PTE_AD);
+      host_c = space_pa(ppn_c << 12, 1) >> 12;
+      ppn_a = space_pa(ppn_a << 12, 1) >> 12;
+      ppn_b = space_pa(ppn_b << 12, 1) >> 12;
+    end
 
     // Rewrite the root pointer in the context's first word, or the PTE of level first
     if (first > top) begin
@@ -200,9 +211,9 @@
     if (sp_rsp_cycle == 0) begin
       tb_fail($sformatf("%s: no response seen", what));
     end else if (sp_rsp_fault != 0 || (sp_rsp_ppn != ppn_a && sp_rsp_ppn != ppn_b)) begin
-      if (sp_rsp_fault == 0 && sp_rsp_ppn == ppn_c) sp_mixed++;
+      if (sp_rsp_fault == 0 && sp_rsp_ppn == host_c) sp_mixed++;
       tb_fail($sformatf("%s: response fault %0d ppn %h, legal %h or %h, %h mixes the old level %0d path with the new level 1 PTE",
-                        what, sp_rsp_fault, sp_rsp_ppn, ppn_a, ppn_b, ppn_c, first > top ? top + 1 : first));
+                        what, sp_rsp_fault, sp_rsp_ppn, ppn_a, ppn_b, host_c, first > top ? top + 1 : first));
     end
     $display("%s: snoops of %h and %h at %0d and %0d, first beat of line %h at %0d, response at %0d ppn %h fault %0d, legal %h or %h",
              what, first_addr >> 6 << 6, second_addr >> 6 << 6, sp_ac_cycle.size() > 0 ? sp_ac_cycle[0] : 0,
@@ -220,6 +231,7 @@
     int only_gap;
     int only_first;
     int modes;
+    bit nested;
     int settle_lo;
     int settle_hi;
     int settle_step;
@@ -229,7 +241,7 @@
     pos = knob("POS", SP_POS_LEAF);
     only_gap = knob("SNPGAP", -1);
     only_first = knob("FIRSTAT", -1);
-    modes = knob("SV39", 1);
+    modes = knob("MODES", 3);
     case (pos)
       SP_POS_IDLE: settle_lo = knob("LAT", 100) + 40;
       SP_POS_RETURN: settle_lo = knob("LAT", 100) - 14;
@@ -246,14 +258,16 @@
     for (int k = 0; k < 4; k++) map_page(fill, SP_FILL_VA + 64'(k) * 4096, ALB_SIZE_4K, 64'h7_F000 + 64'(k),
                                          PTE_V | PTE_RWX | PTE_AD);
     id = 40;
-    for (int m = 0; m < (modes != 0 ? 2 : 1); m++) begin
-      mode = m == 0 ? ALB_S1_SV48 : ALB_S1_SV39;
+    for (int m = 0; m < 3; m++) begin
+      if (((modes >> m) & 1) == 0) continue;
+      mode = m == 1 ? ALB_S1_SV39 : ALB_S1_SV48;
+      nested = m == 2;
       for (int first = top_level(mode) + 1; first >= 2; first--)
         for (int gap = 1; gap <= 4; gap++)
           for (int settle = settle_lo; settle <= settle_hi; settle += settle_step) begin
             if (only_gap >= 0 && gap != only_gap) continue;
             if (only_first >= 0 && first != only_first) continue;
-            sp_case(id, mode, first, gap, pos, settle);
+            sp_case(id, mode, nested, first, gap, pos, settle);
             id++;
           end
     end
