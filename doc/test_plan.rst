@@ -505,6 +505,50 @@ root line.
        cycles of the SYNC latency target, and prints the worst of the
        others without a bound
 
+Snoop pair tests
+----------------
+
+These runs are listed in ``dv/tests/cases/top_snoop_pairs.txt``. Each case
+makes one cold walk on client 0, and the second agent then makes two
+rewrites whose invalidating snoops are accepted ``g`` cycles apart, for ``g``
+from 1 to 4. The first rewrite moves the path at one point (the context's
+root, or the PTE of level 3 or 2) to a fresh path that ends at page B. The
+second rewrites the old level 1 PTE to lead to page C. Memory holds page A
+until the first CR and page B after it, and never C, so a walk that replays
+from the first snoop and then restarts from level 1 in the old table on a
+late match of the second returns C. Every response is checked by the model
+over the images between acceptance and response, and the case also fails
+when the page is neither A nor B, when the model does not give A before the
+rewrites and B after them, or when the snoops are not accepted exactly
+``g`` cycles apart. Each case prints both AC cycles, the first data beat of
+the line the walk was held at, and the response.
+
+``+POS`` places the walk when the snoops arrive:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - ``+POS``
+     - Walk position
+   * - 0
+     - Held at the leaf read, which has a latency of ``+SLOW`` cycles (600
+       by default)
+   * - 1
+     - Every read returned, and the response held because client 0 has
+       returned no response credit
+   * - 2
+     - Held at a slow level 1 read, so the second snoop meets that read in
+       flight
+   * - 3
+     - The snoops sent from ``LAT - 14`` to ``LAT + 1`` cycles after the
+       leaf read's AR, one case per cycle, across the leaf data and the
+       response of a single-stage walk
+
+``+MODES`` selects Sv48 (bit 0), Sv39 (bit 1) and Sv48 over Sv48x4 (bit 2).
+A nested case builds each context with a second stage of its own, so every
+table it writes before the request is in lines that the block has not read.
+
 Cross-check on QEMU
 ===================
 
@@ -651,4 +695,7 @@ These checks are not made yet:
 * a single-stage replay that starts above the snooped level but takes the
   upper levels from the walk cache reads nothing more at the ports, so
   ``replay_single`` cannot catch it, and the nested and hashed replay cases
-  rely on the flood to push the upper lines out of the line buffer.
+  rely on the flood to push the upper lines out of the line buffer,
+* the snoop pair cases are not shown to catch a design that restarts from
+  the old level 1 table, and their nested sweep crosses only the first-stage
+  leaf read, not the final sub-walk or the response.
