@@ -243,9 +243,12 @@ message model and the pipeline model run by ``make model``.
        the walk again at level 1 in the table that the new level-2 PTE no
        longer points to. The response mixes the two tables.
      - high
-     - None in this release. A restart count per walk, carried with the
-       slots and the compare pipeline so that matches made before the last
-       applied restart are dropped, would remove it.
+     - The case was found in the changed replay rule, which is not taken.
+       On this release the runs of ``top_snoop_pairs`` returned no mixed
+       translation. They have not been run against a design known to have
+       the fault, so the case is not closed. A restart count per walk,
+       carried with the slots and the compare pipeline so that matches made
+       before the last applied restart are dropped, would remove it.
      - top-level runs of the list ``top_snoop_pairs``
    * - DR-24
      - A nested walk replays from its final second-stage sub-walk, which
