@@ -190,7 +190,10 @@ Slacks are the worst at each corner after detailed routing and extraction,
 in picoseconds. Cells count every instance but fillers, taps and decaps, and
 area is their area in um². Every layout has every net routed and no DRC
 violation in the router's report, and every routed netlist was proved equal
-to its RTL.
+to its RTL. The context cache was laid out with its payload in four
+``fakeregfile_64x64`` macros. The memory master was laid out before its
+AtomicCompare invalidation moved to the issue and its SYNC write slot was
+added, and has not been laid out again since.
 
 .. list-table::
    :header-rows: 1
@@ -246,12 +249,12 @@ to its RTL.
      - 36.0
      - 17.7
    * - ``alb_ctx_cache``
-     - 90,476
-     - 12,407.9
-     - 413.7
-     - 1,241.0
-     - 58.7
-     - 16.2
+     - 33,079
+     - 5,621.1
+     - 315.7
+     - 1,187.2
+     - 68.5
+     - 13.6
 
 On the synthesized netlist of the whole block (913,951 cells), ``make
 gate-sim`` passes ``smoke`` with seed 1 (64 responses checked, no error),
