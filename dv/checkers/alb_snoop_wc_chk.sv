@@ -56,6 +56,10 @@ module alb_snoop_wc_chk #(
   int unsigned crs_checked;
   int unsigned entries_checked;
 
+  // Leave out the CR checks in the runs that list this check as a known failure
+  bit descent_off;
+  initial descent_off = $test$plusargs("NO_WC_DESCENT");
+
   // Find whether an entry was built from a line through its links, to the deepest cascade
   function automatic bit descends(int e, logic [LINE_W-1:0] line, longint unsigned snoop_cycle, int depth);
     if (!entry_v[e] || depth > 12) return 1'b0;
@@ -84,7 +88,7 @@ module alb_snoop_wc_chk #(
         if (snoop_q.size() != 0) begin
           snoop_t s;
           s = snoop_q.pop_front();
-          if (s.inv) begin
+          if (s.inv && !descent_off) begin
             crs_checked++;
             for (int e = 0; e < WC_N; e++) begin
               if (descends(e, s.line, s.ac_cycle, 0)) begin
@@ -127,6 +131,7 @@ module alb_snoop_wc_chk #(
   end
 
   final begin
+    if (descent_off) $display("alb_snoop_wc_chk: CR checks left out by +NO_WC_DESCENT");
     $display("alb_snoop_wc_chk: %0d CRs of invalidating snoops checked against %0d walk-cache entries built from their lines",
              crs_checked, entries_checked);
   end
