@@ -190,10 +190,12 @@ Slacks are the worst at each corner after detailed routing and extraction,
 in picoseconds. Cells count every instance but fillers, taps and decaps, and
 area is their area in um². Every layout has every net routed and no DRC
 violation in the router's report, and every routed netlist was proved equal
-to its RTL. The context cache was laid out with its payload in four
-``fakeregfile_64x64`` macros. The memory master was laid out before its
-AtomicCompare invalidation moved to the issue and its SYNC write slot was
-added, and has not been laid out again since.
+to its RTL, except the memory master. The context cache was laid out with
+its payload in four ``fakeregfile_64x64`` macros. The memory master was laid
+out again after its AtomicCompare invalidation moved to the issue and its
+SYNC write slot was added. Its layout is clean, but the equivalence proof of
+that routed netlist ended undecided (exit 2), so it is not proved. The
+earlier version of the unit was proved.
 
 .. list-table::
    :header-rows: 1
@@ -242,12 +244,12 @@ added, and has not been laid out again since.
      - 44.3
      - 19.1
    * - ``alb_axi_master``
-     - 22,274
-     - 2,928.1
-     - 271.7
-     - 704.0
-     - 36.0
-     - 17.7
+     - 21,999
+     - 2,890.9
+     - 264.6
+     - 701.2
+     - 33.3
+     - 16.2
    * - ``alb_ctx_cache``
      - 33,079
      - 5,621.1
