@@ -23,6 +23,13 @@ counts as a read of the new line. With the CR sent one cycle after the AC
 handshake, or with the cascade that no longer follows parent links, it
 fails in ``snoop_same_line_pair``.
 
+On this release the checker fails 13 top-level runs on the block itself.
+Those runs are listed as known failures in
+``dv/tests/cases/top_wc_descent.txt``, and the same runs in the other lists
+carry ``+NO_WC_DESCENT``, which leaves out only the checker's CR assertions,
+so that every other check of those runs still counts. Every other run has
+the checker on.
+
 You run everything with ``make test``, which prints one line per test and
 closes with ``N passed, M failed``. A unit test runs with ``make unit
 UNIT=name SEED=n``, and a top-level test with ``make top TEST=name SEED=n
