@@ -258,7 +258,8 @@ earlier version of the unit was proved.
      - 68.5
      - 13.6
 
-On the synthesized netlist of the whole block (913,951 cells), ``make
+On the synthesized netlist of the whole block (827,997 cells with 6
+register-file macros, run with the macro models), ``make
 gate-sim`` passes ``smoke`` with seed 1 (64 responses checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
 reset and for the 32 cycles after it. With ``rst_n`` never asserted, the same
