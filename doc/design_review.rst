@@ -6,8 +6,8 @@ The architecture was reviewed before design work by reviewers who had not
 written it. They worked concrete cases through it and reported only faults
 that they could show. Rows DR-15 to DR-19 come from the same kind of review of
 later changes. Row DR-20 was found by the pipeline model, and rows DR-21 to
-DR-24 by reviews of the AtomicCompare change of DR-20 and of a change of the
-replay rule that is not in this release. The rows without a fix are in the
+DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, neither
+of which is in this release. The rows without a fix are in the
 README's known issues. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -206,12 +206,13 @@ message model and the pipeline model run by ``make model``.
        old PTE, and a request accepted after the update was answered with
        ``D`` clear.
      - high
-     - The AtomicCompare invalidates a valid copy of its line and poisons a
-       filling one in the cycle its ``AWVALID`` rises. Beats after that
-       cycle are dropped, and the line is read again once both responses
-       are in.
-     - top-level test ``amo_filling_line``; pipeline model, configuration
-       ``amo``
+     - None in this release. Invalidating the line when the AtomicCompare
+       is issued removes the case in the pipeline model and in
+       ``amo_filling_line``, but the version built made the run
+       ``nested_snoop 4`` return a page fault for a mapped page, so it is not
+       taken.
+     - top-level test ``amo_filling_line`` (a listed known failure);
+       pipeline model, configuration ``amo``
    * - DR-21
      - A walk takes its leaf from a beat that arrived before another walk's
        AtomicCompare to the same PTE, and waits for the check stage. Memory

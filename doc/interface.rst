@@ -1076,24 +1076,16 @@ For an 8-byte compare at an 8-byte aligned address ``P`` the transaction is:
 The block waits for both R and B. The update succeeded when neither response
 is an error and the old value equals the compare value. If the old value
 differs, the walk restarts from the level of that PTE and reads it again. If R
-or B is an error, the walk ends with an access fault.
-
-The block's own writes are not snooped back to it, so every AtomicCompare,
-whatever its outcome, invalidates a valid line-buffer copy of its line and
-poisons a filling one when it is issued. Until both of its responses have
-arrived, no read of the line raises ``ARVALID`` after the cycle in which the
-AtomicCompare's ``AWVALID`` rises, and no R beat of a fill of the line that
-arrives after that cycle reaches a walk. Memory
-can make the update at any instant after the AW handshake, and a fill read
-before the AtomicCompare may have been read by memory before or after the
-update, with beats arriving before or after the AtomicCompare's responses.
-Its beats after that cycle are therefore discarded, and the line is read
-again for the walks that still wait once the responses are in. A beat that
-reached a walk earlier was read before the update. A walk that took its leaf
-from such a beat still accepts joins until it checks that leaf, so a request
-accepted after the update can be answered from the leaf as it stood before
-it. This departs from the first rule of `Invariants`_ and is a known fault of
-this release.
+or B is an error, the walk ends with an access fault. Every AtomicCompare
+response, success or failure, invalidates a valid line-buffer copy of its line
+and poisons a filling one, because the block's own writes are not snooped
+back to it. No read of the line is issued while the AtomicCompare is
+outstanding. A fill of the line whose read was issued before the
+AtomicCompare can be read by memory before the update and still hand the old
+PTE to a waiting walk after memory has made it, so a request accepted after
+the update can be answered with ``A`` or ``D`` clear. This departs from the
+first rule of `Invariants`_ and is a known fault of this release (run
+``amo_filling_line``).
 
 A hashed entry is updated the same way, on its low 8 bytes.
 
@@ -2079,12 +2071,6 @@ correct.
        complete)
      - The fill is poisoned and issued again, in the same line, after its
        last beat. No walk uses its data.
-   * - AtomicCompare against a fill of its line in flight (read issued
-       before the AtomicCompare)
-     - The fill is poisoned when the AtomicCompare is issued. Beats that
-       arrived earlier keep their walks, later beats reach no walk, and the
-       line is read again after the AtomicCompare's responses. Whether memory
-       read the line before or after the update is free.
    * - Invalidating snoop against an AtomicCompare in flight to the same
        line
      - The walk that consumed the line replays from that level whatever the
@@ -2278,16 +2264,10 @@ AtomicCompare, INVAL and SYNC
 -----------------------------
 
 10. A walk that replays while its AtomicCompare is outstanding does not
-    wait for it. The AtomicCompare completes on its own: its issue has
-    already invalidated a valid copy of its line or poisoned a filling one,
-    and its response frees its ID and counts toward any SYNC that waits for
-    it. The replayed walk's read of the line is held until that response.
-#. An AtomicCompare invalidates and poisons its line when it is issued, not
-   at its response. A fill whose read was issued before the AtomicCompare
-   can be read by memory before the update and still be arriving after
-   memory has made it. Poisoned only at the response, its beats would hand
-   the old PTE to a walk waiting on the line, and a read accepted after the
-   update would be answered with ``D`` clear (test ``amo_filling_line``).
+    wait for it. The AtomicCompare completes on its own: its response still
+    invalidates a valid copy of its line or poisons a filling one, frees its
+    ID, and counts toward any SYNC that waits for it. The replayed walk's
+    read of the line is held until that response.
 #. An INVAL applied in a cycle drops a result that leaves the final step in
    the same cycle, as well as the results already in the result path, and
    their requests go back to dispatch. A response sent in the INVAL's
@@ -2306,8 +2286,7 @@ should produce at least the behavior they allow:
 * Reads return in any order, and a read is sampled by the memory at any
   instant between its AR and its last beat.
 * A PTE is reduced to a version per line, so a walk's result is the list of
-  versions on its path. The leaf also carries ``D``, which only an
-  AtomicCompare of another walk sets. Second stages, hashed tables, superpages, faults,
+  versions on its path. Second stages, hashed tables, superpages, faults,
   context fetches and INVAL scopes narrower than the page are not in the
   models, and the tag and span matching of `INVAL scopes`_ is covered by
   directed tests only.

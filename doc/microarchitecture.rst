@@ -242,8 +242,8 @@ port (address and a local tag) and receive their beats with the beat index,
 ``last`` and ``err``. Line reads are 4-beat WRAP bursts from the beat holding
 the PTE. Context and command fetches are INCR bursts from the start of the
 line. The walk engine has an AtomicCompare port and the command and fault
-queues have plain write ports. Every AtomicCompare also invalidates its line
-in the line buffer (``ax_lb_inv_*``) in the cycle after the master takes it.
+queues have plain write ports. Every AtomicCompare response also invalidates
+the line in the line buffer (``ax_lb_inv_*``).
 
 Pipelines
 =========
@@ -338,13 +338,12 @@ result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
 
-The walk engine turns a line-buffer hit on the line of any AtomicCompare
-still in flight into a RETRY, and the walk steps again at the next
-AtomicCompare response. The line is also invalidated when the AtomicCompare
-is issued and no read of it leaves before the response (see Table-line
-buffer), but the check is still needed for a hit answered in the cycle of
-that invalidation, which would otherwise hand a walk the PTE as it stood
-before the update. The line compare is made one cycle
+The line buffer drops its copy of a line only at the AtomicCompare response,
+but memory can hold the update well before that. The walk engine therefore
+turns a line-buffer hit on the line of any AtomicCompare still in flight into
+a RETRY, and the walk steps again at the next AtomicCompare response. Without
+this, a request accepted after the update could take the old ``A`` or ``D``
+from a walk that joined or started late. The line compare is made one cycle
 ahead of the answer. The line of each request is registered and compared
 with the PTE line of every walk in the next cycle, and the answer then only
 combines the registered matches with the walks that are waiting on an
@@ -557,7 +556,7 @@ Table-line buffer
 
 In the request cycle the PTE's line is compared with the 32 tags, and with
 the line of any invalidation arriving in the same cycle, which withholds a
-hit. An invalidation (AtomicCompare issue, snoop or INVAL ALL) is compared
+hit. An invalidation (AtomicCompare response, snoop or INVAL ALL) is compared
 with the tags on arrival and applied to the line state one cycle later, so a
 beat that arrives in the invalidation's own cycle still reaches its waiting
 walks. A filling line counts as a hit when the beat holding the PTE is
@@ -595,17 +594,6 @@ in the next cycle. A PTE hit in the cycle a delivery is picked would need
 the same banks, so it is answered RETRY and a retry wake follows. A line
 with a queued delivery is never chosen as a victim.
 
-An AtomicCompare's invalidation arrives in the cycle in which its
-``AWVALID`` rises, and it poisons a fill of its line whose read has been
-accepted by the memory master. The beat of that cycle was sent by memory
-before the AW handshake, so it cannot hold the update and still reaches its
-walks. Every later beat of the fill is dropped, whether memory read the line
-before or after the update, and whether the beat comes before or after the
-AtomicCompare's responses. The walks still waiting are served by the read
-issued again after the last beat, which the memory master holds until the
-responses. A fill poisoned only at the response would hand the old PTE to
-walks that started after memory held the update.
-
 Memory master
 -------------
 
@@ -615,21 +603,15 @@ snoop windows, the lowest free ID is chosen (line reads and AtomicCompares
 together hold at most 28), and the three read ports are arbitrated
 round-robin. An R beat is routed through the ID table to its owner in the
 next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
-time. An AtomicCompare holds reads of its line from the cycle after it is
-taken, sends its line to the line buffer as an invalidation in that cycle,
-and finishes when both its R beat and its B response are in.
+time. An AtomicCompare finishes when both its R beat and its B response are
+in.
 
 Plain writes from the command queue and the fault queue share ID 32, so the
-memory returns their B responses in issue order. The master keeps up to 16
-fault-record writes and one SYNC completion write outstanding, counted per
-port. A 17-entry FIFO of one bit per write, pushed when a port's write is
-taken, records which port each write came from. A B response with ID 32 pops
-the FIFO and reaches that port as its done pulse (with the error bit) in the
-next cycle. The fault queue's port is not ready while 16 records are
-outstanding, and the command queue's while its write is. A waiting SYNC
-write takes the next turn of the write stage ahead of AtomicCompares and
-records, so it waits at most for the write already in the stage, whatever
-the number of records in flight.
+memory returns their B responses in issue order. The master keeps up to 16 of
+them outstanding. A 16-entry FIFO of one bit per write, pushed when a port's
+write is taken, records which port each write came from. A B response with ID
+32 pops the FIFO and reaches that port as its done pulse (with the error bit)
+in the next cycle. While the FIFO is full, neither plain write port is ready.
 
 Fault queue
 -----------
@@ -669,9 +651,9 @@ every queued record, and the B responses of the writes still in flight are
 added to the stale count. Clearing ``FQ_CTRL.EN`` drops the records that have
 not reached the write stage. A record already in the write stage is still
 written, because the write port holds its valid until the handshake. The unit
-never has more than 16 writes in flight, stale ones included. The SYNC
-completion write has a slot of its own in the master, so it never waits for
-these B responses.
+never has more than 16 writes in flight, stale ones included. With 16 in
+flight it holds every entry of the master's FIFO, and a SYNC completion write
+waits for the next B response.
 
 Snoop unit
 ----------
@@ -786,8 +768,7 @@ ahead while the INVAL waited for them.
 
    * - SYNC completion
      - Cycles
-   * - Last ``cl_sd_ack`` to the W handshake of the completion write, also
-       with 16 fault-record writes in flight
+   * - Last ``cl_sd_ack`` to the W handshake of the completion write
      - 3
    * - Last ``cl_sd_ack`` to ``irq_cmd`` rising, ``IRQ`` only
      - 3

@@ -754,36 +754,25 @@ module alb_axi_master (
     end
   end
 
-  // Report a finished AtomicCompare
+  // Report a finished AtomicCompare and invalidate its line
+  reg ax_inv_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ax_we_amo_done <= 1'b0;
       ax_we_amo_done_walk <= {ALB_WALK_W{1'b0}};
       ax_we_amo_done_ok <= 1'b0;
       ax_we_amo_done_err <= 1'b0;
+      ax_inv_q <= 1'b0;
+      ax_lb_inv_line <= {ALB_LINE_W{1'b0}};
     end else begin
       ax_we_amo_done <= ax_fin;
+      ax_inv_q <= ax_fin;
       if (ax_fin) begin
         ax_we_amo_done_walk <= ax_fin_walk;
         ax_we_amo_done_ok <= ax_amo_equal[ax_fin_walk] && !ax_amo_err[ax_fin_walk];
         ax_we_amo_done_err <= ax_amo_err[ax_fin_walk];
-      end
-    end
-  end
-
-  // Invalidate the line of an AtomicCompare as it is issued. A fill read before the issue can
-  // return the old PTE after memory holds the update, so its later beats must not reach a walk.
-  // The read hold covers the line from the next cycle until the responses.
-  reg ax_inv_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ax_inv_q <= 1'b0;
-      ax_lb_inv_line <= {ALB_LINE_W{1'b0}};
-    end else begin
-      ax_inv_q <= ax_amo_issue;
-      if (ax_amo_issue) begin
-        ax_lb_inv_line <= we_ax_amo_addr[ALB_PA_W-1:ALB_LINE_SHIFT];
+        ax_lb_inv_line <= ax_amo_line[ax_fin_walk];
       end
     end
   end

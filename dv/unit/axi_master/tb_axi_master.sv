@@ -308,8 +308,6 @@ module tb_axi_master;
   // AtomicCompares
   bit amo_out[NW];
   longint amo_addr[NW];
-  bit inv_due;
-  longint inv_due_line;
   logic [63:0] amo_cmp[NW];
   logic [63:0] amo_swap[NW];
   int amo_id[NW];
@@ -442,20 +440,15 @@ module tb_axi_master;
         check(
             ax_we_amo_done_ok == (amo_equal[w] && !amo_err[w]) && ax_we_amo_done_err == amo_err[w],
             "AtomicCompare result");
+        check(ax_lb_inv_valid && ax_lb_inv_line == (amo_addr[w] >> ALB_LINE_SHIFT),
+              "AtomicCompare invalidates its line");
         check(amo_last_cyc[w] < cyc, "AtomicCompare done after its last response");
         amo_out[w] = 0;
         amo_done_count++;
         if (ax_we_amo_done_ok) amo_ok_count++;
-      end
-
-      // Line invalidation in the cycle after each AtomicCompare is issued
-      if (inv_due) begin
-        check(ax_lb_inv_valid && ax_lb_inv_line == inv_due_line, "AtomicCompare invalidates its line at issue");
       end else begin
-        check(!ax_lb_inv_valid, "line invalidation without an AtomicCompare issued");
+        check(!ax_lb_inv_valid, "line invalidation without an AtomicCompare");
       end
-      inv_due = we_ax_amo_valid && ax_we_amo_ready;
-      inv_due_line = we_ax_amo_addr >> ALB_LINE_SHIFT;
 
       // Port read handshakes
       for (int p = 0; p < 3; p++) begin
