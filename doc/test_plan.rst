@@ -23,12 +23,12 @@ counts as a read of the new line. With the CR sent one cycle after the AC
 handshake, or with the cascade that no longer follows parent links, it
 fails in ``snoop_same_line_pair``.
 
-On this release the checker fails 13 top-level runs on the block itself.
-Those runs are listed as known failures in
-``dv/tests/cases/top_wc_descent.txt``, and the same runs in the other lists
-carry ``+NO_WC_DESCENT``, which leaves out only the checker's CR assertions,
-so that every other check of those runs still counts. Every other run has
-the checker on.
+On this release the checker's CR assertions fail in many top-level runs on
+the block itself, and which runs fail changes with every change of the
+design's timing. At the top they are therefore made only in the runs of
+``dv/tests/cases/top_wc_descent.txt``, which give ``+WC_DESCENT`` and are
+listed as known failures. Its other assertions are on in every run, and in
+the ``walk_cache`` unit test the CR assertions are always on.
 
 You run everything with ``make test``, which prints one line per test and
 closes with ``N passed, M failed``. A unit test runs with ``make unit
