@@ -45,7 +45,7 @@ module alb_axi_master (
     ax_we_amo_done_err,
     ax_lb_inv_valid,
     ax_lb_inv_line,
-    ax_cq_amo_count,
+    sn_ax_ac_inv,
     cq_ax_wr_valid,
     ax_cq_wr_ready,
     cq_ax_wr_addr,
@@ -191,7 +191,7 @@ module alb_axi_master (
   output reg ax_we_amo_done_err;
   output wire ax_lb_inv_valid;
   output reg [ALB_LINE_W-1:0] ax_lb_inv_line;
-  output reg [ALB_AMO_CNT_W-1:0] ax_cq_amo_count;
+  input wire sn_ax_ac_inv;
 
   // Plain write ports
   input wire cq_ax_wr_valid;
@@ -438,8 +438,10 @@ module alb_axi_master (
   // Give the SYNC write its own slot and the next turn of the write stage, so that it never
   // waits for fault records
   assign ax_cq_first = cq_ax_wr_valid && ax_wr_free && !ax_cq_out && ax_bfifo_ready;
+  // Keep an AtomicCompare out of the cycle of an invalidating snoop's AC handshake. Both are
+  // applied to the record of consumed lines one cycle later through its single compare port.
   assign ax_wr_req[AX_WR_AMO] = we_ax_amo_valid && ax_wr_free && ax_amo_id_ok && ax_amo_room &&
-      !ax_amo_busy[we_ax_amo_walk] && !ax_cq_first;
+      !ax_amo_busy[we_ax_amo_walk] && !ax_cq_first && !sn_ax_ac_inv;
   assign ax_wr_req[AX_WR_CQ] = ax_cq_first;
   assign ax_wr_req[AX_WR_FQ] = fq_ax_wr_valid && ax_wr_free && ax_bfifo_ready &&
       (ax_fq_out != AX_FQ_OUT_N[AX_FQ_OUT_W-1:0]) && !ax_cq_first;
@@ -754,25 +756,36 @@ module alb_axi_master (
     end
   end
 
-  // Report a finished AtomicCompare and invalidate its line
-  reg ax_inv_q;
-
+  // Report a finished AtomicCompare
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ax_we_amo_done <= 1'b0;
       ax_we_amo_done_walk <= {ALB_WALK_W{1'b0}};
       ax_we_amo_done_ok <= 1'b0;
       ax_we_amo_done_err <= 1'b0;
-      ax_inv_q <= 1'b0;
-      ax_lb_inv_line <= {ALB_LINE_W{1'b0}};
     end else begin
       ax_we_amo_done <= ax_fin;
-      ax_inv_q <= ax_fin;
       if (ax_fin) begin
         ax_we_amo_done_walk <= ax_fin_walk;
         ax_we_amo_done_ok <= ax_amo_equal[ax_fin_walk] && !ax_amo_err[ax_fin_walk];
         ax_we_amo_done_err <= ax_amo_err[ax_fin_walk];
-        ax_lb_inv_line <= ax_amo_line[ax_fin_walk];
+      end
+    end
+  end
+
+  // Invalidate the line of an AtomicCompare in the cycle after its issue
+  // Memory can make the update as soon as the AW leaves, so a fill read earlier must not hand its
+  // beats to a walk from then on. The read hold covers the line from the same cycle.
+  reg ax_inv_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ax_inv_q <= 1'b0;
+      ax_lb_inv_line <= {ALB_LINE_W{1'b0}};
+    end else begin
+      ax_inv_q <= ax_amo_issue;
+      if (ax_amo_issue) begin
+        ax_lb_inv_line <= we_ax_amo_addr[ALB_PA_W-1:ALB_LINE_SHIFT];
       end
     end
   end
@@ -796,7 +809,6 @@ module alb_axi_master (
     if (!rst_n) begin
       ax_id_busy <= {ALB_RD_IDS{1'b0}};
       ax_walk_ids <= {AX_ID_CNT_W{1'b0}};
-      ax_cq_amo_count <= {ALB_AMO_CNT_W{1'b0}};
       for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
         ax_id_src[i]  <= AX_SRC_LB;
         ax_id_tag[i]  <= {ALB_RD_TAG_W{1'b0}};
@@ -807,8 +819,6 @@ module alb_axi_master (
       ax_walk_ids <= ax_walk_ids + {{(AX_ID_CNT_W - 1) {1'b0}}, ax_rd_issue_lb} +
           {{(AX_ID_CNT_W - 1) {1'b0}}, ax_amo_issue} - {{(AX_ID_CNT_W - 1) {1'b0}}, ax_r_lb_end} -
           {{(AX_ID_CNT_W - 1) {1'b0}}, ax_fin};
-      ax_cq_amo_count <= ax_cq_amo_count + {{(ALB_AMO_CNT_W - 1) {1'b0}}, ax_amo_issue} -
-          {{(ALB_AMO_CNT_W - 1) {1'b0}}, ax_fin};
       if (m_axi_rvalid) begin
         ax_id_beat[ax_r_id] <= ax_r_beat_now + 1'b1;
       end

@@ -33,9 +33,8 @@ module alb_cmdq (
     cq_ax_wr_strb,
     ax_cq_wr_done,
     ax_cq_wr_err,
-    ax_cq_amo_count,
-    ax_cq_amo_issue,
-    ax_cq_amo_issue_walk,
+    we_cq_amo_new,
+    we_cq_amo_new_walk,
     ax_cq_amo_done,
     ax_cq_amo_done_walk,
     cq_inv_valid,
@@ -122,9 +121,8 @@ module alb_cmdq (
   input wire ax_cq_wr_err;
 
   // AtomicCompares in flight
-  input wire [ALB_AMO_CNT_W-1:0] ax_cq_amo_count;
-  input wire ax_cq_amo_issue;
-  input wire [ALB_WALK_W-1:0] ax_cq_amo_issue_walk;
+  input wire we_cq_amo_new;
+  input wire [ALB_WALK_W-1:0] we_cq_amo_new_walk;
   input wire ax_cq_amo_done;
   input wire [ALB_WALK_W-1:0] ax_cq_amo_done_walk;
 
@@ -366,16 +364,16 @@ module alb_cmdq (
   assign cq_sync_data = cq_cmd_q[ALB_CMD_SYNC_DATA_HI:ALB_CMD_SYNC_DATA_LO];
 
   // Collect the AtomicCompares that a SYNC must wait for
-  // An INVAL owes every AtomicCompare outstanding from its broadcast to the end of its
-  // application. The count drains to zero only when none is left, which clears the debt early.
+  // A walk has at most one AtomicCompare, tracked from its creation in the walk engine (before
+  // it has an ID) to its response. An INVAL owes every one that exists during its application.
   reg [ALB_WALK_N-1:0] cq_amo_out_q;
   reg [ALB_WALK_N-1:0] cq_amo_owed_q;
   wire [ALB_WALK_N-1:0] cq_amo_set;
   wire [ALB_WALK_N-1:0] cq_amo_clr;
   wire cq_amo_take;
 
-  assign cq_amo_set = ax_cq_amo_issue ?
-      ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << ax_cq_amo_issue_walk) : {ALB_WALK_N{1'b0}};
+  assign cq_amo_set = we_cq_amo_new ?
+      ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_cq_amo_new_walk) : {ALB_WALK_N{1'b0}};
   assign cq_amo_clr = ax_cq_amo_done ?
       ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << ax_cq_amo_done_walk) : {ALB_WALK_N{1'b0}};
   assign cq_amo_take = cq_state_q == CQ_INV_APPLY;
@@ -385,13 +383,9 @@ module alb_cmdq (
       cq_amo_out_q  <= {ALB_WALK_N{1'b0}};
       cq_amo_owed_q <= {ALB_WALK_N{1'b0}};
     end else begin
-      cq_amo_out_q <= (cq_amo_out_q & ~cq_amo_clr) | cq_amo_set;
-      if (ax_cq_amo_count == {ALB_AMO_CNT_W{1'b0}}) begin
-        cq_amo_owed_q <= cq_amo_take ? cq_amo_set : {ALB_WALK_N{1'b0}};
-      end else begin
-        cq_amo_owed_q <= ((cq_amo_owed_q | (cq_amo_take ? cq_amo_out_q : {ALB_WALK_N{1'b0}})) &
-            ~cq_amo_clr) | (cq_amo_take ? cq_amo_set : {ALB_WALK_N{1'b0}});
-      end
+      cq_amo_out_q  <= (cq_amo_out_q & ~cq_amo_clr) | cq_amo_set;
+      cq_amo_owed_q <= ((cq_amo_owed_q | (cq_amo_take ? cq_amo_out_q : {ALB_WALK_N{1'b0}})) &
+          ~cq_amo_clr) | (cq_amo_take ? cq_amo_set : {ALB_WALK_N{1'b0}});
     end
   end
 

@@ -10,6 +10,8 @@ module alb_hash_ctx (
     hx_start_ctx,
     hx_rewind_valid,
     hx_rewind_walk,
+    hx_restore,
+    hx_restore_pos,
     hx_cmp_valid,
     hx_cmp_walk,
     hx_cmp_hit,
@@ -46,7 +48,10 @@ module alb_hash_ctx (
     hx_amo_entry,
     hx_hit_walks,
     hx_first_addrs,
+    hx_restore_addrs,
+    hx_positions,
     hx_ready,
+    hx_younger,
     hx_turn_used,
     hx_turn_valid,
     hx_turn_walk
@@ -64,6 +69,8 @@ module alb_hash_ctx (
   localparam LOG2_W = ALB_CTX_HLOG2_HI - ALB_CTX_HLOG2_LO + 1;
   localparam HORDER_W = ALB_CTX_HORDER_HI - ALB_CTX_HORDER_LO + 1;
   localparam ORDER_PAD_W = (1 << PROBE_W) * ALB_SIZE_W;
+  localparam PLACE_W = ALB_HPOS_W - PROBE_W;
+  localparam CHAIN_N = ALB_HASH_PROBE_MAX * ALB_HASH_BOUND_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -79,6 +86,10 @@ module alb_hash_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire hx_rewind_valid;
   input wire [ALB_WALK_W-1:0] hx_rewind_walk;
+
+  // Replay from a bucket
+  input wire [ALB_WALK_N-1:0] hx_restore;
+  input wire [ALB_WALK_N*ALB_HPOS_W-1:0] hx_restore_pos;
 
   // Bucket compare
   input wire hx_cmp_valid;
@@ -121,9 +132,12 @@ module alb_hash_ctx (
   output wire [ALB_PTE_W-1:0] hx_amo_entry;
   output wire [ALB_WALK_N-1:0] hx_hit_walks;
   output wire [ALB_WALK_N*ALB_PA_W-1:0] hx_first_addrs;
+  output wire [ALB_WALK_N*ALB_PA_W-1:0] hx_restore_addrs;
+  output wire [ALB_WALK_N*ALB_HPOS_W-1:0] hx_positions;
 
   // Turn at the check stage
   input wire [ALB_WALK_N-1:0] hx_ready;
+  input wire [ALB_WALK_N*ALB_WALK_N-1:0] hx_younger;
   input wire hx_turn_used;
   output reg hx_turn_valid;
   output reg [ALB_WALK_W-1:0] hx_turn_walk;
@@ -143,6 +157,11 @@ module alb_hash_ctx (
   reg [ALB_HASH_IDX_W-1:0] hx_index[0:ALB_WALK_N-1];
   reg [ALB_PA_W-1:0] hx_addr[0:ALB_WALK_N-1];
   reg [SEEN_N*ALB_HASH_IDX_W-1:0] hx_seen[0:ALB_WALK_N-1];
+
+  // Index of every bucket read, by probe and place, to restore a replayed chain
+  reg [CHAIN_N*ALB_HASH_IDX_W-1:0] hx_chain[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N*ALB_HASH_IDX_W-1:0] rs_index;
+  wire [ALB_WALK_N*SEEN_N*ALB_HASH_IDX_W-1:0] rs_seen;
 
   // Compare outcome per walk
   reg [ALB_WALK_N-1:0] hx_hit;
@@ -167,33 +186,46 @@ module alb_hash_ctx (
   integer w;
   genvar g;
 
-  // Give one waiting walk the turn at the check stage, from registered state only, so that the
-  // hashed checks read their walk's state through a registered index
+  // Address of a bucket, guest-physical under a second stage
+  function [ALB_PA_W-1:0] bucket_addr;
+    input [ALB_PPN_W-1:0] hbase;
+    input [ALB_HASH_IDX_W-1:0] index;
+    begin
+      bucket_addr = {
+        hbase + {{(ALB_PPN_W - 18) {1'b0}}, index[ALB_HASH_IDX_W-1:6]}, index[5:0], 6'd0
+      };
+    end
+  endfunction
+
+  // Give the oldest waiting walk the turn at the check stage, from registered state only, so that
+  // the hashed checks read their walk's state through a registered index
+  // Age order lets the oldest walk finish while snoops keep replaying the others, where a fair
+  // turn would spread the checks so thin that no walk ends between two rewrites of its chain.
   wire [ALB_WALK_N-1:0] turn_held;
   wire [ALB_WALK_N-1:0] turn_cand;
-  // The arbiter's index alone is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ALB_WALK_N-1:0] turn_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ALB_WALK_W-1:0] turn_pick_idx;
+  reg [ALB_WALK_N-1:0] turn_pick;
+  reg [ALB_WALK_N-1:0] turn_older;
+  reg [ALB_WALK_W-1:0] turn_pick_idx;
   wire turn_take;
+  integer h;
 
   assign turn_held = hx_turn_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << hx_turn_walk) :
       {ALB_WALK_N{1'b0}};
   assign turn_cand = hx_ready & ~turn_held;
   assign turn_take = !hx_turn_valid || hx_turn_used || !hx_ready[hx_turn_walk];
 
-  alb_rr_arb #(
-      .N  (ALB_WALK_N),
-      .N_W(ALB_WALK_W)
-  ) u_turn_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (turn_cand),
-      .advance  (turn_take && (turn_cand != 0)),
-      .grant    (turn_pick),
-      .grant_idx(turn_pick_idx)
-  );
+  always @(*) begin
+    turn_pick_idx = {ALB_WALK_W{1'b0}};
+    for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+      for (h = 0; h < ALB_WALK_N; h = h + 1) begin
+        turn_older[h] = hx_younger[h*ALB_WALK_N+w];
+      end
+      turn_pick[w] = turn_cand[w] && ((turn_cand & turn_older) == {ALB_WALK_N{1'b0}});
+      if (turn_pick[w]) begin
+        turn_pick_idx = turn_pick_idx | w[ALB_WALK_W-1:0];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +271,21 @@ module alb_hash_ctx (
   assign sp_addr = {sp_hbase_q + {{(ALB_PPN_W - 18) {1'b0}}, sp_index[ALB_HASH_IDX_W-1:6]},
                     sp_index[5:0], 6'd0};
 
+  // Read the index of the bucket to go back to, the current one not yet being in the chain
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_restore
+      wire [PROBE_W-1:0] probe;
+      wire [PLACE_W-1:0] place;
+      assign probe = hx_restore_pos[g*ALB_HPOS_W+PLACE_W+:PROBE_W];
+      assign place = hx_restore_pos[g*ALB_HPOS_W+:PLACE_W];
+      assign rs_index[g*ALB_HASH_IDX_W+:ALB_HASH_IDX_W] =
+          ((probe == hx_probe[g]) && ({1'b0, place} == hx_count[g])) ? hx_index[g] :
+          hx_chain[g][{probe, place}*ALB_HASH_IDX_W+:ALB_HASH_IDX_W];
+      assign rs_seen[g*SEEN_N*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W] =
+          hx_chain[g][probe*ALB_HASH_BOUND_MAX*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W];
+    end
+  endgenerate
+
   // Update the walks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +305,7 @@ module alb_hash_ctx (
         hx_index[w] <= {ALB_HASH_IDX_W{1'b0}};
         hx_addr[w] <= {ALB_PA_W{1'b0}};
         hx_seen[w] <= {(SEEN_N * ALB_HASH_IDX_W) {1'b0}};
+        hx_chain[w] <= {(CHAIN_N * ALB_HASH_IDX_W) {1'b0}};
         hx_sel[w] <= 2'd0;
         hx_entry[w] <= {ALB_PTE_W{1'b0}};
         hx_next_index[w] <= {ALB_HASH_IDX_W{1'b0}};
@@ -286,7 +334,16 @@ module alb_hash_ctx (
           hx_count[w] <= {COUNT_W{1'b0}};
           hx_index[w] <= hx_first_index[w];
           hx_addr[w] <= hx_first_addr[w];
+        end else if (hx_restore[w]) begin
+          // Go back to a bucket read before, with the chain visited up to it
+          hx_probe[w] <= hx_restore_pos[w*ALB_HPOS_W+PLACE_W+:PROBE_W];
+          hx_count[w] <= {1'b0, hx_restore_pos[w*ALB_HPOS_W+:PLACE_W]};
+          hx_index[w] <= rs_index[w*ALB_HASH_IDX_W+:ALB_HASH_IDX_W];
+          hx_addr[w]  <= bucket_addr(hx_hbase[w], rs_index[w*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]);
+          hx_seen[w]  <= rs_seen[w*SEEN_N*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W];
         end else if (hx_chk_valid && (hx_chk_walk == w[ALB_WALK_W-1:0])) begin
+          hx_chain[w][{hx_probe[w], hx_count[w][PLACE_W-1:0]}*ALB_HASH_IDX_W+:ALB_HASH_IDX_W] <=
+              hx_index[w];
           if (hx_chk_new_probe) begin
             hx_probe[w] <= hx_probe[w] + 1'b1;
             hx_count[w] <= {COUNT_W{1'b0}};
@@ -341,6 +398,10 @@ module alb_hash_ctx (
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_first
       assign hx_first_addrs[g*ALB_PA_W+:ALB_PA_W] = hx_first_addr[g];
+      assign hx_restore_addrs[g*ALB_PA_W+:ALB_PA_W] = bucket_addr(
+          hx_hbase[g], rs_index[g*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]
+      );
+      assign hx_positions[g*ALB_HPOS_W+:ALB_HPOS_W] = {hx_probe[g], hx_count[g][PLACE_W-1:0]};
     end
   endgenerate
 

@@ -693,12 +693,14 @@ module alb_line_buf (
     end
   end
 
+  // Size the banks as one array, so that the wrapper builds them from macros
   generate
     for (g = 0; g < ALB_BEATS; g = g + 1) begin : g_bank
       alb_ram_1r1w #(
-          .DEPTH (ALB_LB_N),
-          .ADDR_W(ALB_LB_W),
-          .WIDTH (ALB_AXI_DATA_W)
+          .DEPTH     (ALB_LB_N),
+          .ADDR_W    (ALB_LB_W),
+          .WIDTH     (ALB_AXI_DATA_W),
+          .ARRAY_BITS(ALB_BEATS * ALB_LB_N * ALB_AXI_DATA_W)
       ) u_bank (
           .clk    (clk),
           .wr_en  (lb_r_good && (ax_lb_r_beat == g)),

@@ -150,6 +150,11 @@ module alb_regs (
   reg [ALB_WEIGHT_W-1:0] rg_cfg_weight[0:ALB_NCLI-1];
 
   // Access decode
+  wire rg_setup;
+  wire [ALB_APB_ADDR_W-1:0] rg_setup_addr;
+  reg [ALB_APB_ADDR_W-1:0] rg_addr_q;
+  reg rg_cq_clr_q;
+  reg rg_fq_clr_q;
   wire rg_access;
   wire [ALB_APB_ADDR_W-1:0] rg_addr;
   // Offset bits below the register index are zero by construction.
@@ -172,14 +177,33 @@ module alb_regs (
   wire [ALB_RING_LOG2_W-1:0] rg_new_log2;
   wire [ALB_RING_IDX_W-1:0] rg_cmdq_idx_mask;
   wire [ALB_RING_IDX_W-1:0] rg_fq_idx_mask;
-  wire rg_wr_cmdq_log2;
-  wire rg_wr_fq_log2;
   wire [ALB_RING_LOG2_W-1:0] rg_new_cmdq_log2;
   wire [ALB_RING_LOG2_W-1:0] rg_new_fq_log2;
 
+  // Register the offset in the setup phase
+  // APB4 holds the address and direction from the setup phase through the access phase, so the
+  // access decodes from a flop and the ring clears are flops set by the setup phase of a write.
+  // This keeps the APB inputs off the fault queue's and command queue's pointer paths.
+  assign rg_setup = apb_psel && !apb_penable;
+  assign rg_setup_addr = {apb_paddr[ALB_APB_ADDR_W-1:RG_CFG_IDX_LO], {RG_CFG_IDX_LO{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_addr_q   <= {ALB_APB_ADDR_W{1'b0}};
+      rg_cq_clr_q <= 1'b0;
+      rg_fq_clr_q <= 1'b0;
+    end else begin
+      if (rg_setup) begin
+        rg_addr_q <= rg_setup_addr;
+      end
+      rg_cq_clr_q <= rg_setup && apb_pwrite && (rg_setup_addr == ALB_REG_CMDQ_LOG2);
+      rg_fq_clr_q <= rg_setup && apb_pwrite && (rg_setup_addr == ALB_REG_FQ_LOG2);
+    end
+  end
+
   // Decode the access
   assign rg_access = apb_psel && apb_penable && rg_ready_q;
-  assign rg_addr = {apb_paddr[ALB_APB_ADDR_W-1:RG_CFG_IDX_LO], {RG_CFG_IDX_LO{1'b0}}};
+  assign rg_addr = rg_addr_q;
   assign rg_cfg_off = rg_addr - ALB_REG_CLIENT_CFG0;
   assign rg_sel_cfg = (rg_addr >= ALB_REG_CLIENT_CFG0) &&
       (rg_cfg_off[ALB_APB_ADDR_W-1:RG_CFG_IDX_HI+1] == {(ALB_APB_ADDR_W - RG_CFG_IDX_HI - 1) {1'b0}});
@@ -286,10 +310,8 @@ module alb_regs (
   assign rg_fq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_fq_log2_q);
 
   // A ring size write empties that ring
-  assign rg_wr_cmdq_log2 = rg_wr && (rg_addr == ALB_REG_CMDQ_LOG2);
-  assign rg_wr_fq_log2 = rg_wr && (rg_addr == ALB_REG_FQ_LOG2);
-  assign rg_cq_ring_clr = rg_wr_cmdq_log2;
-  assign rg_fq_ring_clr = rg_wr_fq_log2;
+  assign rg_cq_ring_clr = rg_cq_clr_q;
+  assign rg_fq_ring_clr = rg_fq_clr_q;
 
   // Write configuration registers
   always @(posedge clk or negedge rst_n) begin

@@ -192,7 +192,9 @@ module alb_top (
   wire [ALB_RD_TAG_W-1:0] ax_cc_r_tag;
   wire ax_cc_r_valid;
   wire ax_cc_rd_ready;
-  wire [ALB_AMO_CNT_W-1:0] ax_cq_amo_count;
+  wire we_cq_amo_new;
+  wire [ALB_WALK_W-1:0] we_cq_amo_new_walk;
+  wire sn_ax_ac_inv;
   wire [ALB_BEAT_IDX_W-1:0] ax_cq_r_beat;
   wire [ALB_AXI_DATA_W-1:0] ax_cq_r_data;
   wire ax_cq_r_err;
@@ -751,6 +753,8 @@ module alb_top (
       .ax_we_amo_done_walk(ax_we_amo_done_walk),
       .ax_we_amo_done_ok(ax_we_amo_done_ok),
       .ax_we_amo_done_err(ax_we_amo_done_err),
+      .we_cq_amo_new(we_cq_amo_new),
+      .we_cq_amo_new_walk(we_cq_amo_new_walk),
       .cq_inv_valid(cq_inv_valid),
       .cq_inv_scope(cq_inv_scope),
       .cq_inv_ctxid(cq_inv_ctxid),
@@ -903,7 +907,7 @@ module alb_top (
       .ax_we_amo_done_err(ax_we_amo_done_err),
       .ax_lb_inv_valid(ax_lb_inv_valid),
       .ax_lb_inv_line(ax_lb_inv_line),
-      .ax_cq_amo_count(ax_cq_amo_count),
+      .sn_ax_ac_inv(sn_ax_ac_inv),
       .cq_ax_wr_valid(cq_ax_wr_valid),
       .ax_cq_wr_ready(ax_cq_wr_ready),
       .cq_ax_wr_addr(cq_ax_wr_addr),
@@ -959,6 +963,9 @@ module alb_top (
   );
 
 
+  // Flag an invalidating snoop's AC handshake to the AtomicCompare issue
+  assign sn_ax_ac_inv = snp_ac_valid && snp_ac_ready && snp_ac_kind;
+
   // Command queue and shootdowns
   alb_cmdq u_cmdq (
       .clk(clk),
@@ -993,9 +1000,8 @@ module alb_top (
       .cq_ax_wr_strb(cq_ax_wr_strb),
       .ax_cq_wr_done(ax_cq_wr_done),
       .ax_cq_wr_err(ax_cq_wr_err),
-      .ax_cq_amo_count(ax_cq_amo_count),
-      .ax_cq_amo_issue(ax_we_amo_ready),
-      .ax_cq_amo_issue_walk(we_ax_amo_walk),
+      .we_cq_amo_new(we_cq_amo_new),
+      .we_cq_amo_new_walk(we_cq_amo_new_walk),
       .ax_cq_amo_done(ax_we_amo_done),
       .ax_cq_amo_done_walk(ax_we_amo_done_walk),
       .cq_inv_valid(cq_inv_valid),

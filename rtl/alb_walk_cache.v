@@ -72,6 +72,8 @@ module alb_walk_cache (
   localparam WC_SET_N = ALB_WC_PARTS * ALB_WC_SETS;
   localparam WC_SET_IDX_W = ALB_WC_PART_W + ALB_WC_SET_W;
   localparam WC_PAYLOAD_W = ALB_PPN_W + ALB_PERM_W + ALB_SIZE_W;
+  localparam WC_TAG_W = ALB_S1MODE_W + ALB_S2MODE_W + ALB_ASID_W + ALB_VMID_W + 2 * ALB_PPN_W +
+      ALB_VPN_W;
   localparam [ALB_LEVEL_W-1:0] WC_LEVEL_3 = 3'd3;
 
   input wire clk;
@@ -211,7 +213,7 @@ module alb_walk_cache (
 
   // Entry outputs
   wire [ALB_WC_N-1:0] wc_lk_match;
-  wire [ALB_WC_N-1:0] wc_fill_match;
+  wire [ALB_WC_N*WC_TAG_W-1:0] wc_tag;
   wire [ALB_WC_N-1:0] wc_inv_match;
   wire [ALB_WC_N-1:0] wc_cascade;
   wire [ALB_WC_N-1:0] wc_valid;
@@ -240,8 +242,18 @@ module alb_walk_cache (
   // Fill decision
   reg [ALB_WC_SET_W-1:0] wc_fl_set;
   wire [WC_SET_IDX_W-1:0] wc_fl_set_idx;
+  reg [ALB_VPN_W-1:0] wc_fl_vpn_mask;
+  wire [WC_TAG_W-1:0] wc_fl_key;
+  reg [WC_SET_N-1:0] wc_fl_set_sel;
+  reg [WC_TAG_W-1:0] wc_fl_way_tag[0:ALB_WC_WAYS-1];
+  reg [ALB_WC_WAYS-1:0] wc_fl_way_dup;
+  reg [ALB_WC_WAYS-1:0] wc_fl_way_kill;
   reg wc_fl_dup;
-  reg [ALB_WC_W-1:0] wc_fl_dup_idx;
+  reg [ALB_WC_WAY_W-1:0] wc_fl_dup_way;
+  // Only the bound checker reads the identical entry as a vector over the entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ALB_WC_N-1:0] wc_fill_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [ALB_WC_WAYS-1:0] wc_fl_way_free;
   reg [ALB_WC_WAYS-1:0] wc_fl_way_repl;
   reg wc_fl_free_any;
@@ -407,7 +419,6 @@ module alb_walk_cache (
           .lk_s2root(wc_lk1_s2root),
           .lk_vpn(wc_lk1_vpn),
           .lk_match(wc_lk_match[e]),
-          .fill_part(wc_fl1_part),
           .fill_depth3(wc_fl1_depth3),
           .fill_mode(wc_fl1_mode),
           .fill_s2mode(wc_fl1_s2mode),
@@ -416,7 +427,6 @@ module alb_walk_cache (
           .fill_root(wc_fl1_root),
           .fill_s2root(wc_fl1_s2root),
           .fill_vpn(wc_fl1_vpn),
-          .fill_match(wc_fill_match[e]),
           .wr_en(wc_wr_en[e]),
           .wr_line(wc_fl1_line),
           .wr_parent_v(wc_fl1_parent_v),
@@ -442,16 +452,15 @@ module alb_walk_cache (
           .ent_parent_v(wc_parent_v[e]),
           .ent_parent(wc_parent[e*ALB_WC_W+:ALB_WC_W]),
           .ent_gt_v(wc_gt_v[e]),
-          .ent_gt(wc_gt[e*ALB_WC_W+:ALB_WC_W])
+          .ent_gt(wc_gt[e*ALB_WC_W+:ALB_WC_W]),
+          .ent_tag(wc_tag[e*WC_TAG_W+:WC_TAG_W])
       );
 
       // Invalidate a matched entry or a child of a dead one
-      assign wc_kill[e] = wc_valid[e] && ((wc_inv_hit_q[e] && !wc_repl_q[e]) || wc_cascade[e]);
+      assign wc_kill[e]  = wc_valid[e] && ((wc_inv_hit_q[e] && !wc_repl_q[e]) || wc_cascade[e]);
 
       // Write the identical entry, else the chosen way of the set
-      assign wc_wr_en[e] = wc_fl_ok && (wc_fl_dup ? wc_fill_match[e] :
-          (wc_fl_idx[ALB_WC_W-1:ALB_WC_WAY_W] == ENTRY_IDX[ALB_WC_W-1:ALB_WC_WAY_W]) &&
-          (wc_fl_way == ENTRY_IDX[ALB_WC_WAY_W-1:0]));
+      assign wc_wr_en[e] = wc_fl_ok && (wc_fl_idx == ENTRY_IDX);
     end
   endgenerate
 
@@ -623,15 +632,64 @@ module alb_walk_cache (
 
   assign wc_fl_set_idx = {wc_fl1_part, wc_fl_set};
 
-  // Find an identical entry
+  // Mask the fill's tag as an entry of its partition and depth stores it
+  always @(*) begin
+    case (wc_fl1_part)
+      ALB_WCP_S1_L3: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 36;
+      ALB_WCP_S1_L2: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 27;
+      ALB_WCP_S1_L1: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 18;
+      ALB_WCP_S1_L0: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 9;
+      ALB_WCP_S2_L32:
+      wc_fl_vpn_mask = wc_fl1_depth3 ? ({ALB_VPN_W{1'b1}} << 36) : ({ALB_VPN_W{1'b1}} << 27);
+      ALB_WCP_S2_L1: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 18;
+      ALB_WCP_S2_L0: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 9;
+      default: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}};
+    endcase
+  end
+
+  assign wc_fl_key = wc_fl1_part[ALB_WC_PART_W-1] ?
+      {wc_fl1_mode & 3'b011, {ALB_S2MODE_W{1'b0}}, {ALB_ASID_W{1'b0}}, wc_fl1_vmid, {ALB_PPN_W{1'b0}},
+       wc_fl1_s2root, wc_fl1_vpn & wc_fl_vpn_mask} :
+      {wc_fl1_mode, wc_fl1_s2mode, wc_fl1_asid, wc_fl1_vmid, wc_fl1_root, wc_fl1_s2root,
+       wc_fl1_vpn & wc_fl_vpn_mask};
+
+  // Gather the tags of the fill's set, one per way
+  // An identical entry has the same prefix, so it can only sit in the set that the fill maps to,
+  // and only the eight ways of that set are compared.
+  always @(*) begin
+    wc_fl_set_sel = {WC_SET_N{1'b0}};
+    wc_fl_set_sel[wc_fl_set_idx] = 1'b1;
+    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
+      wc_fl_way_tag[i] = {WC_TAG_W{1'b0}};
+    end
+    for (i = 0; i < ALB_WC_N; i = i + 1) begin
+      wc_fl_way_tag[i%ALB_WC_WAYS] = wc_fl_way_tag[i%ALB_WC_WAYS] |
+          ({WC_TAG_W{wc_fl_set_sel[i/ALB_WC_WAYS]}} & wc_tag[i*WC_TAG_W+:WC_TAG_W]);
+    end
+  end
+
+  // Find an identical entry among the ways
   always @(*) begin
     wc_fl_dup = 1'b0;
-    wc_fl_dup_idx = {ALB_WC_W{1'b0}};
-    for (i = 0; i < ALB_WC_N; i = i + 1) begin
-      if (wc_fill_match[i]) begin
+    wc_fl_dup_way = {ALB_WC_WAY_W{1'b0}};
+    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
+      wc_fl_way_dup[i] = wc_valid[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
+          ((wc_fl1_part != ALB_WCP_S2_L32) ||
+           (wc_depth3[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] == wc_fl1_depth3)) &&
+          (wc_fl_way_tag[i] == wc_fl_key);
+      wc_fl_way_kill[i] = wc_kill[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}];
+      if (wc_fl_way_dup[i]) begin
         wc_fl_dup = 1'b1;
-        wc_fl_dup_idx = wc_fl_dup_idx | i[ALB_WC_W-1:0];
+        wc_fl_dup_way = wc_fl_dup_way | i[ALB_WC_WAY_W-1:0];
       end
+    end
+  end
+
+  // Show the identical entry over the entries for the checker
+  always @(*) begin
+    wc_fill_match = {ALB_WC_N{1'b0}};
+    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
+      wc_fill_match[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] = wc_fl1_valid && wc_fl_way_dup[i];
     end
   end
 
@@ -714,8 +772,8 @@ module alb_walk_cache (
         !wc_replaying[wc_fl1_walk] && (wc_fl1_stage == wc_fl1_part[ALB_WC_PART_W-1]);
     wc_fl_way = wc_fl_free_any ? wc_fl_free_way : wc_fl_repl_way;
     if (wc_fl_dup) begin
-      wc_fl_ok  = wc_fl_ok && ((wc_fill_match & wc_kill) == {ALB_WC_N{1'b0}});
-      wc_fl_idx = wc_fl_dup_idx;
+      wc_fl_ok  = wc_fl_ok && ((wc_fl_way_dup & wc_fl_way_kill) == {ALB_WC_WAYS{1'b0}});
+      wc_fl_idx = {wc_fl_set_idx, wc_fl_dup_way};
     end else begin
       wc_fl_ok  = wc_fl_ok && (wc_fl_free_any || wc_fl_repl_any);
       wc_fl_idx = {wc_fl_set_idx, wc_fl_way};

@@ -63,6 +63,8 @@ module alb_walk_ctx (
     hash_hit,
     hash_gpa,
     hash_turn,
+    hash_pos,
+    hash_restore_addr,
     line_valid,
     amo_grant,
     amo_done,
@@ -81,6 +83,7 @@ module alb_walk_ctx (
     inv_hit,
     snoop_hit,
     snoop_point,
+    snoop_count,
     snoop_table,
     replay,
     victim,
@@ -91,6 +94,9 @@ module alb_walk_ctx (
     wk_rsp,
     wk_free_slots,
     wk_free_point,
+    wk_count,
+    wk_hrestore,
+    wk_hrestore_pos,
     wk_chk_req,
     wk_step_req,
     wk_lk_req,
@@ -179,7 +185,7 @@ module alb_walk_ctx (
 
   localparam ACC_N = 3;
   localparam LEVEL_N = 5;
-  localparam POINT_NONE = 4'd8;
+  localparam [ALB_RP_W:0] POINT_NONE = {1'b1, {ALB_RP_W{1'b0}}};
   localparam HALF_SEL = 3;
   localparam VPN_PART_W = 9;
 
@@ -261,6 +267,8 @@ module alb_walk_ctx (
   input wire hash_hit;
   input wire [ALB_PA_W-1:0] hash_gpa;
   input wire hash_turn;
+  input wire [ALB_HPOS_W-1:0] hash_pos;
+  input wire [ALB_PA_W-1:0] hash_restore_addr;
   input wire line_valid;
 
   // AtomicCompare, result and fill stages
@@ -283,6 +291,7 @@ module alb_walk_ctx (
   input wire inv_hit;
   input wire snoop_hit;
   input wire [ALB_RP_W-1:0] snoop_point;
+  input wire [ALB_RC_W-1:0] snoop_count;
   input wire [ALB_PPN_W-1:0] snoop_table;
   input wire replay;
   input wire victim;
@@ -295,6 +304,9 @@ module alb_walk_ctx (
   output wire wk_rsp;
   output wire wk_free_slots;
   output wire [ALB_RP_W-1:0] wk_free_point;
+  output reg [ALB_RC_W-1:0] wk_count;
+  output wire wk_hrestore;
+  output wire [ALB_HPOS_W-1:0] wk_hrestore_pos;
   output wire wk_chk_req;
   output wire wk_step_req;
   output wire wk_lk_req;
@@ -375,6 +387,11 @@ module alb_walk_ctx (
   reg wk_noncanon;
   reg wk_redir;
   reg [ALB_RP_W-1:0] wk_rs_point;
+  reg [ALB_RP_W-1:0] rc_last_point;
+  reg [ALB_RP_W-1:0] rc_prev_point;
+  wire [ALB_RC_W-1:0] rc_age;
+  wire snoop_fresh;
+  wire snoop_take;
   reg [ALB_PPN_W-1:0] wk_rs_table;
   wire wk_ending;
   wire st_free;
@@ -396,6 +413,17 @@ module alb_walk_ctx (
   reg [ALB_PPN_W-1:0] rq_table;
   wire [ALB_RP_W-1:0] snoop_eff;
   wire [ALB_RP_W-1:0] amo_point;
+  wire [ALB_RP_W-1:0] hash_read_point;
+  wire [ALB_RP_W-1:0] rs_step;
+  wire rs_bucket;
+  wire rs_read;
+  wire [ALB_LEVEL_W-1:0] rs_level;
+  wire restart_any;
+
+  // Table of each first-stage level, as a GPA, and its second-stage leaf bits
+  reg [ALB_PA_W-1:0] lv_gpa[0:LEVEL_N-1];
+  reg [ALB_PERM_W-1:0] lv_perm2[0:LEVEL_N-1];
+  integer lv;
   wire [ALB_PTE_W-1:0] beat_half;
   wire [ALB_LEVEL_W-1:0] top;
   wire [ALB_LEVEL_W-1:0] s2top;
@@ -458,6 +486,21 @@ module alb_walk_ctx (
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Restart points of the sub-walk that translates a first-stage table, and of its read
+  function [ALB_RP_W-1:0] sub_point;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      sub_point = ALB_RP_FIRST + {{(ALB_RP_W - ALB_LEVEL_W - 1) {1'b0}}, 3'd4 - level, 1'b0};
+    end
+  endfunction
+
+  function [ALB_RP_W-1:0] read_point;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      read_point = sub_point(level) + 1'b1;
+    end
+  endfunction
+
   // Top table levels
   assign top = s1_top_of(wk_mode);
   assign s2top = s2_top_of(wk_s2mode);
@@ -510,9 +553,9 @@ module alb_walk_ctx (
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
 
-  // Restart only with no answer or fill outstanding
+  // Restart only with no answer or fill outstanding; an AtomicCompare is not waited for
   assign quiet = ((wk_state == ST_LOOKUP) || (wk_state == ST_STEP) || (wk_state == ST_RETRY) ||
-                  st_check || (wk_state == ST_AMO) || st_result) &&
+                  st_check || (wk_state == ST_AMO) || (wk_state == ST_AMO_WAIT) || st_result) &&
                  (wk_fill_count == 2'd0) && !fill_pending && !wk_s2lk_pend && !wk_redir;
   assign apply = wk_rs_valid && quiet;
   assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
@@ -522,14 +565,16 @@ module alb_walk_ctx (
   // old context
   assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO)) &&
                      !(apply && (wk_rs_point == ALB_RP_CTX));
-  assign rq_new = rq_accept && (inv_hit || snoop_hit || replay || victim || amo_fail);
+  assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail);
 
-  // Restart a nested walk from its start, since recorded lines name no first-stage table there,
-  // and a hashed walk from its first probe
-  assign snoop_eff = (snoop_point != ALB_RP_CTX) &&
-                     (wk_hashed || (nested && (snoop_point != ALB_RP_S2))) ? ALB_RP_START : snoop_point;
-  assign amo_point = wk_hashed ? ALB_RP_START :
-                     !wk_s2 ? (ALB_RP_L0 - wk_level) : (wk_final ? ALB_RP_S2 : ALB_RP_START);
+  // Replay a hashed bucket under a second stage from the sub-walk of its page, whose translation
+  // the walk no longer holds once it has moved on
+  assign hash_read_point = ALB_RP_FIRST + {hash_pos, 1'b1};
+  assign snoop_eff = (wk_hashed && nested && (snoop_point != ALB_RP_FINAL) &&
+                      (snoop_point >= ALB_RP_FIRST) && snoop_point[0]) ? (snoop_point - 1'b1) : snoop_point;
+  assign amo_point = (wk_s2 && wk_final) ? ALB_RP_FINAL :
+                     wk_hashed ? (wk_s2 ? (hash_read_point - 1'b1) : hash_read_point) :
+                     wk_s2 ? sub_point(wk_s1_level) : read_point(wk_level);
 
   // Merge restart requests, earliest point first
   always @(*) begin
@@ -542,7 +587,7 @@ module alb_walk_ctx (
       rq_best  = {1'b0, amo_point};
       rq_table = wk_table;
     end
-    if (snoop_hit && ({1'b0, snoop_eff} < rq_best)) begin
+    if (snoop_take && ({1'b0, snoop_eff} < rq_best)) begin
       rq_best  = {1'b0, snoop_eff};
       rq_table = snoop_table;
     end
@@ -554,9 +599,45 @@ module alb_walk_ctx (
     end
   end
 
-  // Release record slots at a restart or the end
-  assign wk_free_slots = wk_ending || rq_new;
-  assign wk_free_point = wk_ending ? ALB_RP_CTX : rq_best[ALB_RP_W-1:0];
+  // Release record slots at a restart request, again when it is applied, and at the end
+  // A walk can still read between the request and the application, and the slots of those reads
+  // belong to the pass that the restart abandons.
+  assign wk_free_slots = wk_ending || rq_new || apply;
+  assign wk_free_point = wk_ending ? ALB_RP_CTX :
+                         (apply && !(rq_new && (rq_best[ALB_RP_W-1:0] < wk_rs_point))) ? wk_rs_point :
+                         rq_best[ALB_RP_W-1:0];
+
+  // Drop a snoop match made before a restart at or before its point
+  // The compare reads the slots two cycles after the count it carries, so up to two restarts can
+  // come between. Such a restart frees the matched slot and reads the line again after the CR.
+  assign rc_age = wk_count - snoop_count;
+  assign snoop_fresh = (rc_age == 2'd0) ||
+                       ((rc_age == 2'd1) && (snoop_point < rc_last_point)) ||
+                       ((rc_age == 2'd2) && (snoop_point < rc_last_point) &&
+                        (snoop_point < rc_prev_point));
+  assign snoop_take = snoop_hit && snoop_fresh;
+
+  // Decode the pending restart point into a level, or a hashed bucket, and a read or a sub-walk
+  assign rs_step = wk_rs_point - ALB_RP_FIRST;
+  assign rs_bucket = wk_hashed && (wk_rs_point >= ALB_RP_FIRST) && (wk_rs_point != ALB_RP_FINAL);
+  assign rs_read = rs_step[0];
+  assign rs_level = 3'd4 - rs_step[ALB_LEVEL_W:1];
+  assign wk_hrestore = apply && rs_bucket;
+  assign wk_hrestore_pos = rs_step[ALB_HPOS_W:1];
+  assign restart_any = apply && (wk_rs_point != ALB_RP_CTX) && (wk_rs_point != ALB_RP_START);
+
+  // Count restarts and the end, keeping the points of the last two
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_count <= {ALB_RC_W{1'b0}};
+      rc_last_point <= ALB_RP_CTX;
+      rc_prev_point <= ALB_RP_CTX;
+    end else if (wk_free_slots) begin
+      wk_count <= wk_count + 1'b1;
+      rc_last_point <= wk_free_point;
+      rc_prev_point <= rc_last_point;
+    end
+  end
 
   // Free and open flags
   always @(posedge clk or negedge rst_n) begin
@@ -710,12 +791,37 @@ module alb_walk_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};
+    end else if (restart_any && rs_read && !rs_bucket && (wk_rs_point != ALB_RP_FINAL)) begin
+      wk_tbl_perm2 <= lv_perm2[rs_level];
     end else if (redirect && lk_gt) begin
       wk_tbl_perm2 <= lk_perm;
     end else if (chk_grant && chk_resume) begin
       wk_tbl_perm2 <= chk_perm;
     end else if (ev_amo_done && wk_s2 && !wk_final) begin
       wk_tbl_perm2 <= wk_upd_perm;
+    end
+  end
+
+  // Keep the table GPA and the second-stage leaf bits of each first-stage level for a replay
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lv = 0; lv < LEVEL_N; lv = lv + 1) begin
+        lv_gpa[lv]   <= {ALB_PA_W{1'b0}};
+        lv_perm2[lv] <= {ALB_PERM_W{1'b0}};
+      end
+    end else begin
+      if (ev_lookup && nested) begin
+        lv_gpa[lk_start_level] <= lk_start_gpa[ALB_PA_W-1:0];
+      end else if (chk_grant && !chk_direct && !chk_dr19 && chk_sub && chk_next) begin
+        lv_gpa[chk_next_level] <= chk_gpa[ALB_PA_W-1:0];
+      end
+      if (redirect && lk_gt) begin
+        lv_perm2[wk_s1_level] <= lk_perm;
+      end else if (chk_grant && chk_resume) begin
+        lv_perm2[wk_s1_level] <= chk_perm;
+      end else if (ev_amo_done && wk_s2 && !wk_final) begin
+        lv_perm2[wk_s1_level] <= wk_upd_perm;
+      end
     end
   end
 
@@ -734,6 +840,7 @@ module alb_walk_ctx (
       .clk            (clk),
       .rst_n          (rst_n),
       .start_valid    (start_valid),
+      .restart        (apply),
       .s1_answer      (ev_lookup),
       .s1_top         (top),
       .s2_answer      (ev_lookup2),
@@ -831,16 +938,36 @@ module alb_walk_ctx (
         wk_send <= 1'b1;
         wk_kind <= KIND_REDO;
         wk_res_fault <= ALB_FAULT_NONE;
-      end else if ((wk_rs_point == ALB_RP_START) || (wk_rs_point == ALB_RP_S2)) begin
+      end else if (wk_rs_point == ALB_RP_START) begin
         wk_state <= ST_RESULT;
         wk_send  <= 1'b0;
-        wk_s2 <= (wk_rs_point == ALB_RP_S2) || wk_s1_bare;
-        wk_final <= (wk_rs_point == ALB_RP_S2) || wk_s1_bare;
+        wk_s2 <= wk_s1_bare;
+        wk_final <= wk_s1_bare;
+      end else if ((wk_rs_point == ALB_RP_FINAL) || !rs_read) begin
+        // Translate the final page, a first-stage table or a bucket page again
+        wk_state <= ST_LOOKUP;
+        wk_s2 <= 1'b1;
+        wk_final <= (wk_rs_point == ALB_RP_FINAL);
+        wk_level <= s2top;
+        wk_table <= wk_s2root;
+        if (rs_bucket) begin
+          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_restore_addr};
+        end else if (wk_rs_point != ALB_RP_FINAL) begin
+          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lv_gpa[rs_level]};
+          wk_s1_level <= rs_level;
+        end
       end else begin
+        // Read the first-stage PTE or the bucket again, in the table of the snooped line
         wk_state <= ST_STEP;
-        wk_level <= ALB_RP_L0 - wk_rs_point;
         wk_table <= wk_rs_table;
         wk_s2 <= 1'b0;
+        wk_final <= 1'b0;
+        // The GPA of the PTE is kept too, because a walk of its table page again as a write
+        // translates it
+        if (!rs_bucket) begin
+          wk_level <= rs_level;
+          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lv_gpa[rs_level]};
+        end
       end
     end else if (chk_grant) begin
       // Take the outcome of the check stage

@@ -104,6 +104,8 @@ module alb_walk_engine (
     ax_we_amo_done_walk,
     ax_we_amo_done_ok,
     ax_we_amo_done_err,
+    we_cq_amo_new,
+    we_cq_amo_new_walk,
     cq_inv_valid,
     cq_inv_scope,
     cq_inv_ctxid,
@@ -254,6 +256,8 @@ module alb_walk_engine (
   input wire [ALB_WALK_W-1:0] ax_we_amo_done_walk;
   input wire ax_we_amo_done_ok;
   input wire ax_we_amo_done_err;
+  output wire we_cq_amo_new;
+  output wire [ALB_WALK_W-1:0] we_cq_amo_new_walk;
 
   // INVAL and snoop
   input wire cq_inv_valid;
@@ -313,6 +317,7 @@ module alb_walk_engine (
   wire [LEVEL_N-1:0] wk_par_root[0:ALB_WALK_N-1];
   wire [LEVEL_N*ALB_WC_W-1:0] wk_par_index[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] wk_older[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N*ALB_WALK_N-1:0] younger_flat;
   wire [ALB_WALK_N-1:0] wk_send;
   wire [ALB_WALK_N-1:0] wk_kind;
   wire [ALB_FAULT_W-1:0] wk_res_fault[0:ALB_WALK_N-1];
@@ -321,6 +326,13 @@ module alb_walk_engine (
   wire [ALB_PERM_W-1:0] wk_res_perm[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_res_level[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] wk_rs_valid;
+  wire [ALB_WALK_N*ALB_RC_W-1:0] wk_count;
+  wire [ALB_WALK_N-1:0] wk_hrestore;
+  wire [ALB_WALK_N*ALB_HPOS_W-1:0] wk_hrestore_pos;
+  wire [ALB_WALK_N*ALB_HPOS_W-1:0] hash_positions;
+  wire [ALB_WALK_N*ALB_PA_W-1:0] hash_restore_addrs;
+  wire [ALB_HPOS_W-1:0] step_pos;
+  wire [ALB_HPOS_W-1:0] chk_pos;
   wire [ALB_PTE_W-1:0] arrive_pte[0:ALB_WALK_N-1];
   wire [ALB_WALK_N-1:0] arrive_err;
   wire [ALB_WALK_N-1:0] st_free;
@@ -330,12 +342,14 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] inv_now;
   reg [ALB_WALK_N-1:0] inv_prev;
   wire [ALB_WALK_N-1:0] victim;
-  reg [ALB_LINE_W-1:0] amo_req_line_q;
-  wire [ALB_WALK_N-1:0] amo_line_eq;
-  reg [ALB_WALK_N-1:0] amo_line_eq_q;
-  wire [ALB_WALK_N-1:0] amo_line_match;
-  wire rsp_amo_busy;
-  wire [ALB_LB_ST_W-1:0] rsp_status;
+  reg [ALB_WALK_N-1:0] amo_out;
+  reg [ALB_WALK_N-1:0] amo_stale;
+  wire [ALB_WALK_N-1:0] amo_ask;
+  wire [ALB_WALK_N-1:0] amo_live;
+  reg amo_inv_valid_q;
+  reg [ALB_LINE_W-1:0] amo_inv_line_q;
+  reg [ALB_WALK_W-1:0] amo_inv_walk_q;
+  reg amo_inv_skip_q;
 
   // Arbiters
   wire [ALB_WALK_N-1:0] chk_req;
@@ -345,6 +359,13 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] step_req;
   wire [ALB_WALK_N-1:0] step_grant;
   wire [ALB_WALK_W-1:0] step_idx;
+  wire [ALB_WALK_N-1:0] rr_step_grant;
+  wire [ALB_WALK_W-1:0] rr_step_idx;
+  wire [ALB_WALK_N-1:0] oldest;
+  reg [ALB_WALK_N-1:0] oldest_q;
+  reg [ALB_WALK_W-1:0] oldest_idx_q;
+  reg [ALB_WALK_W-1:0] oldest_idx;
+  wire oldest_step;
   wire step_fire;
   wire [ALB_WALK_N-1:0] lk_req;
   wire [ALB_WALK_N-1:0] lk_grant;
@@ -483,6 +504,8 @@ module alb_walk_engine (
   wire rec_pool_empty;
   wire [ALB_WALK_N-1:0] rec_hit_walks;
   wire [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
+  wire [ALB_WALK_N*ALB_RC_W-1:0] rec_hit_counts;
+  wire rec_alloc_valid;
   wire [ALB_LINE_W-1:0] rec_hit_line;
   wire [ALB_WALK_N-1:0] rec_holds;
   wire [ALB_WALK_N-1:0] rec_free_walks;
@@ -576,11 +599,27 @@ module alb_walk_engine (
     end
   endfunction
 
-  // Restart point of a first-stage level
-  function [ALB_RP_W-1:0] level_point;
+  // Restart points of the sub-walk that translates a first-stage table, and of its read
+  function [ALB_RP_W-1:0] sub_point;
     input [ALB_LEVEL_W-1:0] level;
     begin
-      level_point = ALB_RP_L0 - level;
+      sub_point = ALB_RP_FIRST + {{(ALB_RP_W - ALB_LEVEL_W - 1) {1'b0}}, 3'd4 - level, 1'b0};
+    end
+  endfunction
+
+  function [ALB_RP_W-1:0] read_point;
+    input [ALB_LEVEL_W-1:0] level;
+    begin
+      read_point = sub_point(level) + 1'b1;
+    end
+  endfunction
+
+  // Restart points of a hashed bucket's page sub-walk and of its read
+  function [ALB_RP_W-1:0] bucket_point;
+    input [ALB_HPOS_W-1:0] pos;
+    input read;
+    begin
+      bucket_point = ALB_RP_FIRST + {pos, read};
     end
   endfunction
 
@@ -692,34 +731,6 @@ module alb_walk_engine (
   assign start_bare = (start_mode == ALB_S1_BARE);
   assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_lk;
 
-  // Turn a hit on a line with an AtomicCompare in flight into a RETRY, woken by the next
-  // AtomicCompare response. The copy is invalidated only at that response, but memory may
-  // already hold the update, which a request accepted since then must see.
-  // The line compare is made in the cycle before the answer, against the line of the request
-  // sent one cycle earlier, which is the answered walk's PTE line. A walk that is waiting on
-  // its AtomicCompare at the answer held the same address in that cycle, so the registered
-  // match is exact and only the state term is left behind the answer register.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_req_line_q <= {ALB_LINE_W{1'b0}};
-      amo_line_eq_q  <= {ALB_WALK_N{1'b0}};
-    end else begin
-      if (we_lb_req_valid) begin
-        amo_req_line_q <= we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT];
-      end
-      amo_line_eq_q <= amo_line_eq;
-    end
-  end
-
-  generate
-    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_amo_line
-      assign amo_line_eq[g] = (wk_addr[g][ALB_PA_W-1:ALB_LINE_SHIFT] == amo_req_line_q);
-      assign amo_line_match[g] = (wk_state[g] == ST_AMO_WAIT) && amo_line_eq_q[g];
-    end
-  endgenerate
-  assign rsp_amo_busy = (amo_line_match != {ALB_WALK_N{1'b0}});
-  assign rsp_status = ((lb_we_rsp_status == ALB_LB_HIT) && rsp_amo_busy) ? ALB_LB_RETRY : lb_we_rsp_status;
-
   // Walk contexts
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_walk
@@ -773,12 +784,12 @@ module alb_walk_engine (
           .step_grant    (step_fire && step_grant[g]),
           .step_addr     (step_addr),
           .rsp_valid     (lb_we_rsp_valid && (lb_we_rsp_walk == g)),
-          .rsp_status    (rsp_status),
+          .rsp_status    (lb_we_rsp_status),
           .rsp_data      (lb_we_rsp_data),
           .beat_valid    (lb_we_beat_valid && lb_we_beat_walks[g]),
           .beat_data     (lb_we_beat_data),
           .beat_err      (lb_we_beat_err),
-          .retry_wake    (lb_we_retry_wake || ax_we_amo_done),
+          .retry_wake    (lb_we_retry_wake),
           .chk_grant     (chk_fire && chk_grant[g]),
           .chk_next      (chk_next),
           .chk_leaf      (chk_leaf),
@@ -802,9 +813,11 @@ module alb_walk_engine (
           .hash_hit      (hash_hit_walks[g]),
           .hash_gpa      (hash_first_addrs[g*ALB_PA_W+:ALB_PA_W]),
           .hash_turn     (hash_turn_valid && (hash_turn_walk == g)),
+          .hash_pos      (hash_positions[g*ALB_HPOS_W+:ALB_HPOS_W]),
+          .hash_restore_addr(hash_restore_addrs[g*ALB_PA_W+:ALB_PA_W]),
           .line_valid    (lb_we_line_valid && (lb_we_line_walk == g)),
           .amo_grant     (amo_load && amo_grant[g]),
-          .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g)),
+          .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g) && amo_live[g]),
           .amo_ok        (ax_we_amo_done_ok),
           .amo_err       (ax_we_amo_done_err),
           .out_grant     (out_fire && out_grant[g] && !chk_direct),
@@ -820,6 +833,7 @@ module alb_walk_engine (
           .inv_hit       (inv_now[g]),
           .snoop_hit     (rec_hit_walks[g]),
           .snoop_point   (rec_hit_points[g*ALB_RP_W+:ALB_RP_W]),
+          .snoop_count   (rec_hit_counts[g*ALB_RC_W+:ALB_RC_W]),
           .snoop_table   (rec_hit_line[ALB_LINE_W-1:ALB_LINE_W-ALB_PPN_W]),
           .replay        (wc_we_replay[g]),
           .victim        (victim[g]),
@@ -830,6 +844,9 @@ module alb_walk_engine (
           .wk_rsp        (ev_rsp[g]),
           .wk_free_slots (rec_free_walks[g]),
           .wk_free_point (rec_free_points[g*ALB_RP_W+:ALB_RP_W]),
+          .wk_count      (wk_count[g*ALB_RC_W+:ALB_RC_W]),
+          .wk_hrestore   (wk_hrestore[g]),
+          .wk_hrestore_pos(wk_hrestore_pos[g*ALB_HPOS_W+:ALB_HPOS_W]),
           .wk_chk_req    (chk_req[g]),
           .wk_step_req   (step_req[g]),
           .wk_lk_req     (lk_req[g]),
@@ -899,6 +916,9 @@ module alb_walk_engine (
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_age
       assign youngest[g] = holders[g] && ((wk_older[g] & holders) == 0);
+      assign oldest[g] = !st_free[g] &&
+          ((younger_flat[g*ALB_WALK_N+:ALB_WALK_N] | st_free | (1 << g)) == {ALB_WALK_N{1'b1}});
+      assign younger_flat[g*ALB_WALK_N+:ALB_WALK_N] = wk_older[g];
     end
   endgenerate
   assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || (step_req != 0));
@@ -991,6 +1011,8 @@ module alb_walk_engine (
       .hx_start_ctx     (pb_we_start_ctx),
       .hx_rewind_valid  (wc_we_lk_valid && (wk_state[wc_we_lk_walk] == ST_LK_WAIT)),
       .hx_rewind_walk   (wc_we_lk_walk),
+      .hx_restore       (wk_hrestore),
+      .hx_restore_pos   (wk_hrestore_pos),
       .hx_cmp_valid     (hash_cmp_valid),
       .hx_cmp_walk      (hash_cmp_walk),
       .hx_cmp_hit       (hash_cmp_hit),
@@ -1027,7 +1049,10 @@ module alb_walk_engine (
       .hx_amo_entry     (hash_amo_entry),
       .hx_hit_walks     (hash_hit_walks),
       .hx_first_addrs   (hash_first_addrs),
+      .hx_restore_addrs (hash_restore_addrs),
+      .hx_positions     (hash_positions),
       .hx_ready         (hash_ready),
+      .hx_younger       (younger_flat),
       .hx_turn_used     (chk_fire && chk_hashed),
       .hx_turn_valid    (hash_turn_valid),
       .hx_turn_walk     (hash_turn_walk)
@@ -1137,12 +1162,40 @@ module alb_walk_engine (
   assign chk_issue_addr = (chk_sub || chk_dr19) ? chk_s2_root_addr :
                           chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
                           chk_next_addr;
-  assign chk_point = (chk_s2 && chk_final) ? ALB_RP_S2 :
-                     chk_s2 ? level_point(wk_s1_level[chk_idx]) :
-                     chk_dr19 ? level_point(wk_level[chk_idx]) :
-                     (chk_sub && !chk_next) ? ALB_RP_S2 : level_point(chk_next_level);
+  // Point of the read issued from the check: the next level of a sub-walk, the first-stage PTE
+  // after its table's sub-walk, or the first read of a new sub-walk or level
+  assign chk_pos = hash_positions[chk_idx*ALB_HPOS_W+:ALB_HPOS_W];
+  assign chk_point = (chk_s2 && chk_final) ? ALB_RP_FINAL :
+                     (chk_s2 && wk_hashed[chk_idx]) ? bucket_point(chk_pos, 1'b0) :
+                     (chk_s2 && chk_resume) ? read_point(wk_s1_level[chk_idx]) :
+                     chk_s2 ? sub_point(wk_s1_level[chk_idx]) :
+                     chk_dr19 ? sub_point(wk_level[chk_idx]) :
+                     (chk_sub && !chk_next) ? ALB_RP_FINAL :
+                     chk_sub ? sub_point(chk_next_level) : read_point(chk_next_level);
 
-  // Arbitrate line-buffer requests, the step just checked first
+  // Register the oldest walk in flight
+  always @(*) begin
+    oldest_idx = {ALB_WALK_W{1'b0}};
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      if (oldest[i]) begin
+        oldest_idx = oldest_idx | i[ALB_WALK_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_q <= {ALB_WALK_N{1'b0}};
+      oldest_idx_q <= {ALB_WALK_W{1'b0}};
+    end else begin
+      oldest_q <= oldest;
+      oldest_idx_q <= oldest_idx;
+    end
+  end
+
+  // Arbitrate line-buffer requests, the oldest walk first, then in turn
+  // Snoops that keep replaying every walk would otherwise hold them all in step, so that none ends
+  // between two rewrites of lines they share.
   alb_rr_arb #(
       .N  (ALB_WALK_N),
       .N_W(ALB_WALK_W)
@@ -1150,10 +1203,13 @@ module alb_walk_engine (
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (step_req),
-      .advance  (step_fire),
-      .grant    (step_grant),
-      .grant_idx(step_idx)
+      .advance  (step_fire && !oldest_step),
+      .grant    (rr_step_grant),
+      .grant_idx(rr_step_idx)
   );
+  assign oldest_step = (step_req & oldest_q) != {ALB_WALK_N{1'b0}};
+  assign step_grant = oldest_step ? oldest_q : rr_step_grant;
+  assign step_idx = oldest_step ? oldest_idx_q : rr_step_idx;
   assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
   assign step_addr = wk_hstep[step_idx] ?
       ((wk_s2mode[step_idx] == ALB_S2_BARE) ? hash_step_addr :
@@ -1162,9 +1218,10 @@ module alb_walk_engine (
       s2_pte_addr(wk_table[step_idx], wk_gpa[step_idx], wk_level[step_idx],
                   wk_level[step_idx] == s2_top_of(wk_s2mode[step_idx])) :
       {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
-  assign step_point = wk_hashed[step_idx] ? ALB_RP_START :
-                      !wk_s2[step_idx] ? level_point(wk_level[step_idx]) :
-                      wk_final[step_idx] ? ALB_RP_S2 : level_point(wk_s1_level[step_idx]);
+  assign step_pos = hash_positions[step_idx*ALB_HPOS_W+:ALB_HPOS_W];
+  assign step_point = (wk_s2[step_idx] && wk_final[step_idx]) ? ALB_RP_FINAL :
+                      wk_hashed[step_idx] ? bucket_point(step_pos, !wk_s2[step_idx]) :
+                      !wk_s2[step_idx] ? read_point(wk_level[step_idx]) : sub_point(wk_s1_level[step_idx]);
   assign issue_point = chk_fast ? chk_point : step_point;
 
   assign we_lb_req_valid = chk_fast || step_fire;
@@ -1211,12 +1268,13 @@ module alb_walk_engine (
   ) u_amo_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (amo_req),
+      .req      (amo_ask),
       .advance  (amo_load),
       .grant    (amo_grant),
       .grant_idx(amo_idx)
   );
-  assign amo_fire = (amo_req != 0);
+  assign amo_ask = amo_req & ~amo_out;
+  assign amo_fire = (amo_ask != 0);
   assign amo_word = wk_hstep[amo_idx] ? hash_amo_entry : wk_pte[amo_idx];
   assign amo_load = amo_fire && (!amo_valid_q || ax_we_amo_ready);
 
@@ -1239,6 +1297,58 @@ module alb_walk_engine (
       amo_valid_q <= 1'b0;
     end
   end
+
+  // Keep one AtomicCompare per walk from its creation to its response
+  // A walk that leaves its wait before the response has replayed or restarted, so the response
+  // only frees the ID and the SYNC tracking and never reaches the walk.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_out   <= {ALB_WALK_N{1'b0}};
+      amo_stale <= {ALB_WALK_N{1'b0}};
+    end else begin
+      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+        if (amo_load && (amo_idx == i[ALB_WALK_W-1:0])) begin
+          amo_out[i]   <= 1'b1;
+          amo_stale[i] <= 1'b0;
+        end else if (ax_we_amo_done && (ax_we_amo_done_walk == i[ALB_WALK_W-1:0])) begin
+          amo_out[i]   <= 1'b0;
+          amo_stale[i] <= 1'b0;
+        end else if (amo_out[i] && (wk_state[i] != ST_AMO_WAIT)) begin
+          amo_stale[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_amo_live
+      assign amo_live[g] = amo_out[g] && !amo_stale[g] && (wk_state[g] == ST_AMO_WAIT);
+    end
+  endgenerate
+
+  // Count the AtomicCompare for SYNC from its creation
+  assign {we_cq_amo_new, we_cq_amo_new_walk} = {amo_load, amo_idx};
+
+  // Snoop the line of an AtomicCompare for the other walks in the cycle after its issue
+  // The sender is left out only while it still waits for this AtomicCompare. A stale one may
+  // belong to a walk that was sent back to dispatch, and the next walk of that context can hold
+  // the old PTE.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_inv_valid_q <= 1'b0;
+      amo_inv_line_q  <= {ALB_LINE_W{1'b0}};
+      amo_inv_walk_q  <= {ALB_WALK_W{1'b0}};
+      amo_inv_skip_q  <= 1'b0;
+    end else begin
+      amo_inv_valid_q <= amo_valid_q && ax_we_amo_ready;
+      if (amo_valid_q && ax_we_amo_ready) begin
+        amo_inv_line_q <= amo_addr_q[ALB_PA_W-1:ALB_LINE_SHIFT];
+        amo_inv_walk_q <= amo_walk_q;
+        amo_inv_skip_q <= amo_live[amo_walk_q];
+      end
+    end
+  end
+
   assign we_ax_amo_valid = amo_valid_q;
   assign we_ax_amo_walk  = amo_walk_q;
   assign we_ax_amo_addr  = amo_addr_q;
@@ -1465,6 +1575,11 @@ module alb_walk_engine (
   assign we_wc_fill_gt = fill_gt_index;
 
   // Record consumed lines
+  // A walk redirected with a restart pending reads without a slot. It will not check that read,
+  // and a slot taken after the restart's release would stay and could later replay the walk
+  // from a point that it has not reached again.
+  assign rec_alloc_valid = we_lb_req_valid && !wk_rs_valid[we_lb_req_walk];
+
   alb_walk_record #(
       .SLOT_N(REC_SLOTS),
       .SLOT_W(REC_SLOT_W)
@@ -1474,7 +1589,7 @@ module alb_walk_engine (
       .rec_ctx_valid  (pb_we_start_valid),
       .rec_ctx_walk   (pb_we_start_walk),
       .rec_ctx_line   (pb_we_start_ctx_line),
-      .rec_alloc_valid(we_lb_req_valid),
+      .rec_alloc_valid(rec_alloc_valid),
       .rec_alloc_walk (we_lb_req_walk),
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
       .rec_alloc_point(issue_point),
@@ -1482,10 +1597,16 @@ module alb_walk_engine (
       .rec_pool_empty (rec_pool_empty),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),
+      .rec_walk_counts(wk_count),
       .rec_snoop_valid(sn_we_inv_valid),
       .rec_snoop_line (sn_we_inv_line),
+      .rec_amo_valid  (amo_inv_valid_q),
+      .rec_amo_line   (amo_inv_line_q),
+      .rec_amo_walk   (amo_inv_walk_q),
+      .rec_amo_skip   (amo_inv_skip_q),
       .rec_hit_walks  (rec_hit_walks),
       .rec_hit_points (rec_hit_points),
+      .rec_hit_counts (rec_hit_counts),
       .rec_hit_line   (rec_hit_line),
       .rec_holds      (rec_holds)
   );

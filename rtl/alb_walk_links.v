@@ -4,6 +4,7 @@ module alb_walk_links (
     clk,
     rst_n,
     start_valid,
+    restart,
     s1_answer,
     s1_top,
     s2_answer,
@@ -46,6 +47,7 @@ module alb_walk_links (
   input wire clk;
   input wire rst_n;
   input wire start_valid;
+  input wire restart;
   input wire s1_answer;
   input wire [ALB_LEVEL_W-1:0] s1_top;
   input wire s2_answer;
@@ -143,12 +145,14 @@ module alb_walk_links (
   end
 
   // Guest-table link of the current first-stage table; an answer for an earlier table is dropped
+  // A replay can go back to a table whose link is no longer held, so it drops the link and the
+  // fills that would need it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_gt_v <= 1'b0;
       wk_gt_index <= {ALB_WC_W{1'b0}};
       gt_wait <= 1'b0;
-    end else if (start_valid || sub_start) begin
+    end else if (start_valid || sub_start || restart) begin
       wk_gt_v <= 1'b0;
       gt_wait <= 1'b0;
     end else if (s2_answer && lk_hit && lk_gt) begin

@@ -14,10 +14,16 @@ module alb_walk_record (
     rec_pool_empty,
     rec_free_walks,
     rec_free_points,
+    rec_walk_counts,
     rec_snoop_valid,
     rec_snoop_line,
+    rec_amo_valid,
+    rec_amo_line,
+    rec_amo_walk,
+    rec_amo_skip,
     rec_hit_walks,
     rec_hit_points,
+    rec_hit_counts,
     rec_hit_line,
     rec_holds
 );
@@ -44,18 +50,26 @@ module alb_walk_record (
   output wire rec_pool_empty;
   input wire [ALB_WALK_N-1:0] rec_free_walks;
   input wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
+  input wire [ALB_WALK_N*ALB_RC_W-1:0] rec_walk_counts;
   input wire rec_snoop_valid;
   input wire [ALB_LINE_W-1:0] rec_snoop_line;
+  input wire rec_amo_valid;
+  input wire [ALB_LINE_W-1:0] rec_amo_line;
+  input wire [ALB_WALK_W-1:0] rec_amo_walk;
+  input wire rec_amo_skip;
   output reg [ALB_WALK_N-1:0] rec_hit_walks;
   output reg [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
+  output wire [ALB_WALK_N*ALB_RC_W-1:0] rec_hit_counts;
   output wire [ALB_LINE_W-1:0] rec_hit_line;
   output reg [ALB_WALK_N-1:0] rec_holds;
 
-  localparam POINT_N = 8;
+  // Earliest matching point of a walk, with a top bit set for no match
+  localparam HIT_W = ALB_RP_W + 1;
+  localparam [HIT_W-1:0] HIT_NONE = {1'b1, {ALB_RP_W{1'b0}}};
 
   localparam SLOT_P = 1 << SLOT_W;
 
-  // Slots below ALB_WALK_N hold each walk's context line, the rest are pooled
+  // Slots below ALB_WALK_N hold each walk's context line, outside the pool of the rest
   reg [SLOT_N-1:0] slot_valid;
   reg [ALB_LINE_W-1:0] slot_line[0:SLOT_N-1];
   reg [ALB_WALK_W-1:0] slot_walk[0:SLOT_N-1];
@@ -99,14 +113,21 @@ module alb_walk_record (
   reg [SLOT_N-1:0] match_q;
   reg snoop_valid_q;
   reg [ALB_LINE_W-1:0] snoop_line_q;
+  reg [ALB_WALK_N*ALB_RC_W-1:0] snoop_counts_q;
   reg compare_valid_q;
+  reg sender_valid_q;
+  reg [ALB_WALK_W-1:0] sender_walk_q;
+  reg sender_cmp_valid_q;
+  reg [ALB_WALK_W-1:0] sender_cmp_walk_q;
   reg [ALB_LINE_W-1:0] compare_line_q;
-  reg [ALB_WALK_N*POINT_N-1:0] walk_point_hit;
+  reg [ALB_WALK_N*ALB_RC_W-1:0] compare_counts_q;
+  wire [ALB_WALK_N*HIT_W-1:0] walk_min;
+  reg [HIT_W-1:0] walk_best;
   integer s;
   integer w;
-  integer p;
   genvar g;
   genvar n;
+  genvar v;
 
   // Find a free pooled slot one cycle ahead, passing over the one offered now
   // The search reads only flops, so the late allocation and release decisions stay off it. A
@@ -257,14 +278,25 @@ module alb_walk_record (
     end
   end
 
-  // Register the snoop line
+  // Register the snoop line, or the line of an AtomicCompare with its sender left out, with the
+  // restart count of every walk
+  // The memory master never issues an AtomicCompare in the cycle of an invalidating snoop, so the
+  // two never arrive together. The slots compared in the next cycle hold no line that a restart
+  // before this sample freed, so a walk drops a match made against an older count when a restart
+  // since lies at or before it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snoop_valid_q <= 1'b0;
-      snoop_line_q  <= {ALB_LINE_W{1'b0}};
+      snoop_valid_q  <= 1'b0;
+      snoop_line_q   <= {ALB_LINE_W{1'b0}};
+      sender_valid_q <= 1'b0;
+      sender_walk_q  <= {ALB_WALK_W{1'b0}};
+      snoop_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
-      snoop_valid_q <= rec_snoop_valid;
-      snoop_line_q  <= rec_snoop_line;
+      snoop_valid_q  <= rec_snoop_valid || rec_amo_valid;
+      snoop_line_q   <= rec_snoop_valid ? rec_snoop_line : rec_amo_line;
+      sender_valid_q <= rec_amo_valid && rec_amo_skip && !rec_snoop_valid;
+      sender_walk_q  <= rec_amo_walk;
+      snoop_counts_q <= rec_walk_counts;
     end
   end
 
@@ -296,52 +328,77 @@ module alb_walk_record (
     if (!rst_n) begin
       match_q <= {SLOT_N{1'b0}};
       compare_valid_q <= 1'b0;
+      sender_cmp_valid_q <= 1'b0;
+      sender_cmp_walk_q <= {ALB_WALK_W{1'b0}};
       compare_line_q <= {ALB_LINE_W{1'b0}};
+      compare_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
       match_q <= slot_match;
       compare_valid_q <= snoop_valid_q;
       compare_line_q <= snoop_line_q;
+      sender_cmp_valid_q <= sender_valid_q;
+      sender_cmp_walk_q <= sender_walk_q;
+      compare_counts_q <= snoop_counts_q;
     end
   end
   // Match the allocation and the start of the compare cycle from their registers
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
   assign ctx_hit = compare_valid_q && ctx_valid_q && (ctx_line_q == compare_line_q);
 
-  // Reduce the matches to the earliest restart point of each walk
-  always @(*) begin
-    walk_point_hit = {(ALB_WALK_N * POINT_N) {1'b0}};
-    for (s = 0; s < SLOT_N; s = s + 1) begin
-      if (match_q[s] && slot_valid[s]) begin
-        walk_point_hit[slot_walk[s]*POINT_N+slot_point[s]] = 1'b1;
+  // Reduce the matches of each walk to its earliest point by a tree of pairs
+  generate
+    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(SLOT_W+1)*SLOT_P*HIT_W-1:0] min_tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+      for (n = 0; n < SLOT_P; n = n + 1) begin : gen_leaf
+        if (n < SLOT_N) begin : gen_slot
+          assign min_tree[n*HIT_W+:HIT_W] =
+              (match_q[n] && slot_valid[n] && (slot_walk[n] == v)) ? {1'b0, slot_point[n]} : HIT_NONE;
+        end else begin : gen_pad
+          assign min_tree[n*HIT_W+:HIT_W] = HIT_NONE;
+        end
       end
+      for (g = 1; g <= SLOT_W; g = g + 1) begin : gen_level
+        for (n = 0; n < SLOT_P; n = n + 1) begin : gen_node
+          if (n < (SLOT_P >> g)) begin : gen_pair
+            assign min_tree[(g*SLOT_P+n)*HIT_W+:HIT_W] =
+                (min_tree[((g-1)*SLOT_P+2*n)*HIT_W+:HIT_W] <= min_tree[((g-1)*SLOT_P+2*n+1)*HIT_W+:HIT_W]) ?
+                min_tree[((g-1)*SLOT_P+2*n)*HIT_W+:HIT_W] : min_tree[((g-1)*SLOT_P+2*n+1)*HIT_W+:HIT_W];
+          end else begin : gen_empty
+            assign min_tree[(g*SLOT_P+n)*HIT_W+:HIT_W] = HIT_NONE;
+          end
+        end
+      end
+      assign walk_min[v*HIT_W+:HIT_W] = min_tree[SLOT_W*SLOT_P*HIT_W+:HIT_W];
     end
-    if (early_hit_q) begin
-      walk_point_hit[early_walk_q*POINT_N+early_point_q] = 1'b1;
-    end
-    if (last_hit) begin
-      walk_point_hit[last_walk_q*POINT_N+last_point_q] = 1'b1;
-    end
-    if (ctx_early_hit_q) begin
-      walk_point_hit[ctx_early_walk_q*POINT_N+ALB_RP_CTX] = 1'b1;
-    end
-    if (ctx_hit) begin
-      walk_point_hit[ctx_walk_q*POINT_N+ALB_RP_CTX] = 1'b1;
-    end
-  end
+  endgenerate
 
+  // Add the allocation and the context line that the slots do not hold yet
   always @(*) begin
     rec_hit_walks  = {ALB_WALK_N{1'b0}};
     rec_hit_points = {(ALB_WALK_N * ALB_RP_W) {1'b0}};
     for (w = 0; w < ALB_WALK_N; w = w + 1) begin
-      for (p = POINT_N - 1; p >= 0; p = p - 1) begin
-        if (walk_point_hit[w*POINT_N+p]) begin
-          rec_hit_walks[w] = 1'b1;
-          rec_hit_points[w*ALB_RP_W+:ALB_RP_W] = p[ALB_RP_W-1:0];
-        end
+      walk_best = walk_min[w*HIT_W+:HIT_W];
+      if (early_hit_q && (early_walk_q == w[ALB_WALK_W-1:0]) && ({1'b0, early_point_q} < walk_best)) begin
+        walk_best = {1'b0, early_point_q};
       end
+      if (last_hit && (last_walk_q == w[ALB_WALK_W-1:0]) && ({1'b0, last_point_q} < walk_best)) begin
+        walk_best = {1'b0, last_point_q};
+      end
+      if ((ctx_early_hit_q && (ctx_early_walk_q == w[ALB_WALK_W-1:0])) ||
+          (ctx_hit && (ctx_walk_q == w[ALB_WALK_W-1:0]))) begin
+        walk_best = {1'b0, ALB_RP_CTX};
+      end
+      rec_hit_walks[w] = !walk_best[ALB_RP_W];
+      rec_hit_points[w*ALB_RP_W+:ALB_RP_W] = walk_best[ALB_RP_W-1:0];
+    end
+    if (sender_cmp_valid_q) begin
+      rec_hit_walks[sender_cmp_walk_q] = 1'b0;
     end
   end
-  assign rec_hit_line = compare_line_q;
+  assign rec_hit_line   = compare_line_q;
+  assign rec_hit_counts = compare_counts_q;
 
   // Report the walks that hold pooled slots
   always @(*) begin

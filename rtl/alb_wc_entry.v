@@ -11,7 +11,6 @@ module alb_wc_entry (
     lk_s2root,
     lk_vpn,
     lk_match,
-    fill_part,
     fill_depth3,
     fill_mode,
     fill_s2mode,
@@ -20,7 +19,6 @@ module alb_wc_entry (
     fill_root,
     fill_s2root,
     fill_vpn,
-    fill_match,
     wr_en,
     wr_line,
     wr_parent_v,
@@ -46,7 +44,8 @@ module alb_wc_entry (
     ent_parent_v,
     ent_parent,
     ent_gt_v,
-    ent_gt
+    ent_gt,
+    ent_tag
 );
 
   // The shared include files define more than this unit uses.
@@ -80,6 +79,7 @@ module alb_wc_entry (
       (PART == ALB_WCP_S2_L1) ? ALB_WCP_S2_L32 :
       (PART == ALB_WCP_S2_L0) ? ALB_WCP_S2_L1 : ALB_WCP_S2_L32;
   localparam LINK_LO_W = ALB_WC_W - ALB_WC_PART_W;
+  localparam TAG_W = ALB_S1MODE_W + ALB_S2MODE_W + ALB_ASID_W + ALB_VMID_W + 2 * ALB_PPN_W + ALB_VPN_W;
 
   // Field masks
   localparam [ALB_S1MODE_W-1:0] MODE_MASK = STAGE2 ? 3'b011 : 3'b111;
@@ -96,7 +96,6 @@ module alb_wc_entry (
   input wire [ALB_PPN_W-1:0] lk_s2root;
   input wire [ALB_VPN_W-1:0] lk_vpn;
   output wire lk_match;
-  input wire [ALB_WC_PART_W-1:0] fill_part;
   input wire fill_depth3;
   input wire [ALB_S1MODE_W-1:0] fill_mode;
   input wire [ALB_S2MODE_W-1:0] fill_s2mode;
@@ -105,7 +104,6 @@ module alb_wc_entry (
   input wire [ALB_PPN_W-1:0] fill_root;
   input wire [ALB_PPN_W-1:0] fill_s2root;
   input wire [ALB_VPN_W-1:0] fill_vpn;
-  output wire fill_match;
   input wire wr_en;
   input wire [ALB_LINE_W-1:0] wr_line;
   input wire wr_parent_v;
@@ -132,6 +130,7 @@ module alb_wc_entry (
   output wire [ALB_WC_W-1:0] ent_parent;
   output wire ent_gt_v;
   output wire [ALB_WC_W-1:0] ent_gt;
+  output wire [TAG_W-1:0] ent_tag;
 
   reg ent_valid_q;
   reg ent_depth3_q;
@@ -156,10 +155,10 @@ module alb_wc_entry (
   wire [ALB_PPN_W-1:0] fill_root_m;
   wire [ALB_VPN_W-1:0] fill_vpn_m;
   wire tag_lk_eq;
-  wire tag_fill_eq;
   wire inv_scope_hit;
   wire [ALB_WC_W-1:0] parent_idx;
   wire [ALB_WC_W-1:0] gt_idx;
+  wire parent_dead;
 
   // Prefix width, from the depth for the shared stage-2 partition
   assign ent_vpn_mask = (IS_L32 && ent_depth3_q) ? VPN_MASK_D3 : VPN_MASK;
@@ -182,16 +181,10 @@ module alb_wc_entry (
       (ent_vpn_q == (lk_vpn & ent_vpn_mask));
   assign lk_match = ent_valid_q && tag_lk_eq;
 
-  // Fill compare, same partition and depth
-  assign tag_fill_eq = (ent_mode_q == fill_mode_m) &&
-      (ent_s2mode_q == fill_s2mode_m) &&
-      (ent_asid_q == fill_asid_m) &&
-      (ent_vmid_q == fill_vmid) &&
-      (ent_root_q == fill_root_m) &&
-      (ent_s2root_q == fill_s2root) &&
-      (ent_vpn_q == fill_vpn_m);
-  assign fill_match = ent_valid_q && (fill_part == PART) &&
-      (!IS_L32 || (fill_depth3 == ent_depth3_q)) && tag_fill_eq;
+  // Tag for the fill's search of its set
+  assign ent_tag = {
+    ent_mode_q, ent_s2mode_q, ent_asid_q, ent_vmid_q, ent_root_q, ent_s2root_q, ent_vpn_q
+  };
 
   // Invalidation match, INVAL scope or source line
   assign inv_scope_hit = inv_all ||
@@ -205,9 +198,26 @@ module alb_wc_entry (
   assign parent_idx = PARENT_ANY ? ent_parent_q : {PARENT_PART, ent_parent_q[LINK_LO_W-1:0]};
   assign gt_idx = {ALB_WCP_S2_GT, ent_gt_q};
 
+  // Select the parent's dead bit; a guest-table entry's parent is in one of three partitions
+  generate
+    if (PARENT_ANY) begin : g_parent_any
+      wire dead_l32;
+      wire dead_l1;
+      wire dead_l0;
+
+      assign dead_l32 = dead[{ALB_WCP_S2_L32, ent_parent_q[LINK_LO_W-1:0]}];
+      assign dead_l1 = dead[{ALB_WCP_S2_L1, ent_parent_q[LINK_LO_W-1:0]}];
+      assign dead_l0 = dead[{ALB_WCP_S2_L0, ent_parent_q[LINK_LO_W-1:0]}];
+      assign parent_dead =
+          (ent_parent_q[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L32) ? dead_l32 :
+          (ent_parent_q[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L1) ? dead_l1 : dead_l0;
+    end else begin : g_parent_fixed
+      assign parent_dead = dead[parent_idx];
+    end
+  endgenerate
+
   // Cascade from a parent that died last cycle
-  assign cascade = ent_valid_q &&
-      ((ent_parent_v_q && dead[parent_idx]) || (ent_gt_v_q && dead[gt_idx]));
+  assign cascade = ent_valid_q && ((ent_parent_v_q && parent_dead) || (ent_gt_v_q && dead[gt_idx]));
 
   assign ent_valid = ent_valid_q;
   assign ent_depth3 = ent_depth3_q;
@@ -227,24 +237,22 @@ module alb_wc_entry (
     end
   end
 
-  // Tag, source line and links
+  // Depth and link valid bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_depth3_q <= 1'b0;
-      ent_mode_q <= {ALB_S1MODE_W{1'b0}};
-      ent_s2mode_q <= {ALB_S2MODE_W{1'b0}};
-      ent_asid_q <= {ALB_ASID_W{1'b0}};
-      ent_vmid_q <= {ALB_VMID_W{1'b0}};
-      ent_root_q <= {ALB_PPN_W{1'b0}};
-      ent_s2root_q <= {ALB_PPN_W{1'b0}};
-      ent_vpn_q <= {ALB_VPN_W{1'b0}};
-      ent_line_q <= {ALB_LINE_W{1'b0}};
       ent_parent_v_q <= 1'b0;
-      ent_parent_q <= {ALB_WC_W{1'b0}};
       ent_gt_v_q <= 1'b0;
-      ent_gt_q <= {LINK_LO_W{1'b0}};
     end else if (wr_en) begin
       ent_depth3_q <= IS_L32 && fill_depth3;
+      ent_parent_v_q <= HAS_PARENT && wr_parent_v;
+      ent_gt_v_q <= !STAGE2 && wr_gt_v;
+    end
+  end
+
+  // Tag, source line and links, which the valid bit qualifies, so they are not reset
+  always @(posedge clk) begin
+    if (wr_en) begin
       ent_mode_q <= fill_mode_m;
       ent_s2mode_q <= fill_s2mode_m;
       ent_asid_q <= fill_asid_m;
@@ -253,9 +261,7 @@ module alb_wc_entry (
       ent_s2root_q <= fill_s2root;
       ent_vpn_q <= fill_vpn_m;
       ent_line_q <= wr_line;
-      ent_parent_v_q <= HAS_PARENT && wr_parent_v;
       ent_parent_q <= PARENT_ANY ? wr_parent : {{ALB_WC_PART_W{1'b0}}, wr_parent[LINK_LO_W-1:0]};
-      ent_gt_v_q <= !STAGE2 && wr_gt_v;
       ent_gt_q <= wr_gt;
     end
   end

@@ -45,11 +45,16 @@ module alb_wc_pins (
   output wire [ALB_WC_N*ALB_WALK_N-1:0] pins;
   output wire [ALB_WC_N-1:0] pinned;
   output reg [ALB_WC_N-1:0] prot;
-  output reg [ALB_WALK_N-1:0] replaying;
-  reg [ALB_WALK_N-1:0] replay_new;
+  output wire [ALB_WALK_N-1:0] replaying;
   output reg [ALB_WALK_N-1:0] replay;
 
+  // Pins of the entries that a walk used, and of the entries that it filled
   reg [ALB_WALK_N-1:0] pin_q[0:ALB_WC_N-1];
+  reg [ALB_WALK_N-1:0] fill_pin_q[0:ALB_WC_N-1];
+  reg [ALB_WALK_N-1:0] replay_q;
+  reg [ALB_WALK_N-1:0] lost_q;
+  reg [ALB_WALK_N-1:0] replay_new;
+  reg [ALB_WALK_N-1:0] lost_hit;
   reg [ALB_WALK_N-1:0] rel_mask;
   reg [ALB_WALK_N-1:0] lk_mask;
   reg [ALB_WALK_N-1:0] fill_mask;
@@ -63,8 +68,8 @@ module alb_wc_pins (
 
   generate
     for (e = 0; e < ALB_WC_N; e = e + 1) begin : g_pin
-      assign pins[e*ALB_WALK_N+:ALB_WALK_N] = pin_q[e];
-      assign pinned[e] = (pin_q[e] != {ALB_WALK_N{1'b0}});
+      assign pins[e*ALB_WALK_N+:ALB_WALK_N] = pin_q[e] | fill_pin_q[e];
+      assign pinned[e] = ((pin_q[e] | fill_pin_q[e]) != {ALB_WALK_N{1'b0}});
     end
   endgenerate
 
@@ -78,44 +83,55 @@ module alb_wc_pins (
     fill_mask[fill_walk] = 1'b1;
   end
 
-  // Collect the walks that pinned a dying entry, including a pin taken in this cycle
+  // Collect the walks that used a dying entry, including a pin taken in this cycle, and the
+  // walks that filled one
   always @(*) begin
     replay_hit = {ALB_WALK_N{1'b0}};
+    lost_hit   = {ALB_WALK_N{1'b0}};
     for (i = 0; i < ALB_WC_N; i = i + 1) begin
       if (kill[i]) begin
         replay_hit = replay_hit | pin_q[i] | (lk_pin[i] ? lk_mask : {ALB_WALK_N{1'b0}});
+        lost_hit   = lost_hit | fill_pin_q[i];
       end
     end
   end
 
   // Pulse each walk once until its release
   always @(*) begin
-    replay_new = replay_hit & ~replaying & ~rel_mask;
+    replay_new = replay_hit & ~replay_q & ~rel_mask;
   end
 
+  // Refuse the fills of a walk that is replayed or lost an entry that it filled, until its release
+  // A filled entry dies only with a line that the walk read, so the record replays the walk from
+  // that line, but the walk's links may still name the dead entry's index.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay <= {ALB_WALK_N{1'b0}};
-      replaying <= {ALB_WALK_N{1'b0}};
+      replay   <= {ALB_WALK_N{1'b0}};
+      replay_q <= {ALB_WALK_N{1'b0}};
+      lost_q   <= {ALB_WALK_N{1'b0}};
     end else begin
-      replay <= replay_new;
-      replaying <= (replaying | replay_new) & ~rel_mask;
+      replay   <= replay_new;
+      replay_q <= (replay_q | replay_new) & ~rel_mask;
+      lost_q   <= (lost_q | lost_hit) & ~rel_mask;
     end
   end
+  assign replaying = replay_q | lost_q;
 
   // Update the pins; a release wins over a pin taken in the same cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < ALB_WC_N; i = i + 1) begin
         pin_q[i] <= {ALB_WALK_N{1'b0}};
+        fill_pin_q[i] <= {ALB_WALK_N{1'b0}};
       end
     end else begin
       for (i = 0; i < ALB_WC_N; i = i + 1) begin
         if (kill[i]) begin
           pin_q[i] <= {ALB_WALK_N{1'b0}};
+          fill_pin_q[i] <= {ALB_WALK_N{1'b0}};
         end else begin
-          pin_q[i] <= (pin_q[i] | (lk_pin[i] ? lk_mask : {ALB_WALK_N{1'b0}}) |
-                       (wr_en[i] ? fill_mask : {ALB_WALK_N{1'b0}})) & ~rel_mask;
+          pin_q[i] <= (pin_q[i] | (lk_pin[i] ? lk_mask : {ALB_WALK_N{1'b0}})) & ~rel_mask;
+          fill_pin_q[i] <= (fill_pin_q[i] | (wr_en[i] ? fill_mask : {ALB_WALK_N{1'b0}})) & ~rel_mask;
         end
       end
     end

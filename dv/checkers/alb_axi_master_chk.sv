@@ -64,6 +64,7 @@ module alb_axi_master_chk #(
     input logic [WALK_W-1:0] ax_we_amo_done_walk,
     input logic ax_lb_inv_valid,
     input logic [LINE_W-1:0] ax_lb_inv_line,
+    input logic sn_ax_ac_inv,
     input logic [WIN_N-1:0] sn_ax_win_valid,
     input logic [WIN_N*LINE_W-1:0] sn_ax_win_line,
     input logic cq_ax_wr_valid,
@@ -185,6 +186,27 @@ module alb_axi_master_chk #(
     end
   end
 
+  // Invalidate the line of every AtomicCompare in the cycle after its issue, and only then
+  logic amo_issue_q;
+  logic [LINE_W-1:0] amo_issue_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_issue_q <= 1'b0;
+      amo_issue_line_q <= '0;
+    end else begin
+      a_issue_inv :
+      assert (ax_lb_inv_valid == amo_issue_q && (!amo_issue_q || (ax_lb_inv_line == amo_issue_line_q)))
+      else $error("line invalidation does not follow the AtomicCompare issued");
+      amo_issue_q <= we_ax_amo_valid && ax_we_amo_ready;
+      amo_issue_line_q <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
+    end
+  end
+
+  // Issue no AtomicCompare in the cycle of an invalidating snoop's AC handshake
+  a_amo_not_at_ac :
+  assert property (@(posedge clk) disable iff (!rst_n) sn_ax_ac_inv |-> !ax_we_amo_ready);
+
   // Track AtomicCompares from acceptance to completion
   bit amo_busy[WALK_N];
   logic [LINE_W-1:0] amo_line[WALK_N];
@@ -200,12 +222,12 @@ module alb_axi_master_chk #(
         a_done_busy :
         assert (amo_busy[ax_we_amo_done_walk])
         else $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
-        a_done_inv :
-        assert (ax_lb_inv_valid && (ax_lb_inv_line == amo_line[ax_we_amo_done_walk]))
-        else $error("AtomicCompare done without its line invalidation");
         amo_busy[ax_we_amo_done_walk] <= 1'b0;
       end
       if (we_ax_amo_valid && ax_we_amo_ready) begin
+        a_amo_one :
+        assert (!amo_busy[we_ax_amo_walk])
+        else $error("second AtomicCompare issued for walk %0d", we_ax_amo_walk);
         amo_busy[we_ax_amo_walk] <= 1'b1;
         amo_line[we_ax_amo_walk] <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
       end

@@ -33,8 +33,8 @@ module alb_cmdq_chk #(
     input logic cq_ax_wr_beats,
     input logic [2*STRB_W-1:0] cq_ax_wr_strb,
     input logic ax_cq_wr_done,
-    input logic ax_cq_amo_issue,
-    input logic [WALK_W-1:0] ax_cq_amo_issue_walk,
+    input logic we_cq_amo_new,
+    input logic [WALK_W-1:0] we_cq_amo_new_walk,
     input logic ax_cq_amo_done,
     input logic [WALK_W-1:0] ax_cq_amo_done_walk,
     input logic cq_inv_valid,
@@ -126,7 +126,7 @@ module alb_cmdq_chk #(
     end
   end
 
-  // Collect the AtomicCompares issued before each INVAL was applied
+  // Collect the AtomicCompares created before each INVAL was applied
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_amo_out  <= '0;
@@ -135,7 +135,7 @@ module alb_cmdq_chk #(
     end else begin
       logic [WALK_N-1:0] set;
       logic [WALK_N-1:0] clr;
-      set = ax_cq_amo_issue ? (WALK_N'(1) << ax_cq_amo_issue_walk) : '0;
+      set = we_cq_amo_new ? (WALK_N'(1) << we_cq_amo_new_walk) : '0;
       clr = ax_cq_amo_done ? (WALK_N'(1) << ax_cq_amo_done_walk) : '0;
       chk_amo_out <= (chk_amo_out & ~clr) | set;
       chk_amo_owed <= (chk_amo_owed & ~clr) | ((cq_inv_valid || chk_applying) ? set : '0) |
@@ -207,6 +207,15 @@ module alb_cmdq_chk #(
   // Complete a SYNC only after every ack and every owed AtomicCompare
   a_sync_acks :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle));
+  // One AtomicCompare per walk, from its creation to its response
+  a_amo_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      we_cq_amo_new |-> !chk_amo_out[we_cq_amo_new_walk] ||
+      (ax_cq_amo_done && (ax_cq_amo_done_walk == we_cq_amo_new_walk)));
+  a_amo_done_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_cq_amo_done |-> chk_amo_out[ax_cq_amo_done_walk]);
+
   a_sync_amo :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> chk_amo_owed == '0);
   a_sync_order :

@@ -5,6 +5,7 @@ bind alb_regs alb_regs_chk u_chk (
     .rst_n      (rst_n),
     .apb_psel   (apb_psel),
     .apb_penable(apb_penable),
+    .apb_pwrite (apb_pwrite),
     .apb_paddr  (apb_paddr),
     .apb_pready (apb_pready),
     .apb_pslverr(apb_pslverr),

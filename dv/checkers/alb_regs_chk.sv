@@ -8,6 +8,7 @@ module alb_regs_chk #(
     input logic rst_n,
     input logic apb_psel,
     input logic apb_penable,
+    input logic apb_pwrite,
     input logic [ADDR_W-1:0] apb_paddr,
     input logic apb_pready,
     input logic apb_pslverr,
@@ -33,6 +34,19 @@ module alb_regs_chk #(
       default: mapped = (offset >= 12'h080) && (offset < 12'h080 + 12'(4 * NCLI));
     endcase
   end
+
+  // Every access phase follows a setup phase with the same offset and direction, which the
+  // register file decodes from flops
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (access && $past(
+      rst_n
+  )) |-> ($past(
+      apb_psel && !apb_penable
+  ) && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  )));
 
   // No wait states, for every transfer whose setup phase was out of reset
   a_ready :

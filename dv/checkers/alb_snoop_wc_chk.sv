@@ -7,9 +7,7 @@ module alb_snoop_wc_chk #(
     parameter int LINE_W = 50,
     // A unit testbench may fill from a snooped line after the snoop, as from a read after the
     // write, so only fills requested up to the snoop's cycle count there
-    parameter bit FRESH_AFTER_SNOOP = 1'b0,
-    // Make the CR checks in every run, not only in those that give +WC_DESCENT
-    parameter bit CR_CHECKS_ON = 1'b0
+    parameter bit FRESH_AFTER_SNOOP = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +29,6 @@ module alb_snoop_wc_chk #(
     input logic [WC_N*WALK_N-1:0] wc_pins
 );
 
-
   typedef struct {
     bit inv;
     logic [LINE_W-1:0] line;
@@ -49,6 +46,7 @@ module alb_snoop_wc_chk #(
 
   // Each entry as the fills built it: its line, the cycle of its fill request and its links
   fill_t entry[WC_N];
+  longint unsigned write_cycle[WC_N];
   bit entry_v[WC_N];
   fill_t fill_pipe[2];
   bit fill_pipe_v[2];
@@ -58,10 +56,16 @@ module alb_snoop_wc_chk #(
   int unsigned crs_checked;
   int unsigned entries_checked;
 
-  // Make the CR checks only in the runs that ask for them. They fail on this release in runs whose
-  // timing varies with every change of the design, so those runs are listed as known failures.
-  bit descent_off;
-  initial descent_off = !CR_CHECKS_ON && !$test$plusargs("WC_DESCENT");
+  // Show the path of an entry through its links, for the messages
+  function automatic string path(int e, int depth);
+    string text;
+    if (depth > 12) return " ...";
+    text = $sformatf(" %0d (valid %0b, line %h, written in cycle %0d)", e, wc_valid[e], entry[e].line,
+                     write_cycle[e]);
+    if (entry[e].parent_v) text = {text, ", parent", path(int'(entry[e].parent), depth + 1)};
+    if (entry[e].gt_v) text = {text, ", guest table", path(int'(entry[e].gt), depth + 1)};
+    return text;
+  endfunction
 
   // Find whether an entry was built from a line through its links, to the deepest cascade
   function automatic bit descends(int e, logic [LINE_W-1:0] line, longint unsigned snoop_cycle, int depth);
@@ -83,6 +87,17 @@ module alb_snoop_wc_chk #(
     end else begin
       cycle++;
 
+      // Note replays
+      for (int w = 0; w < WALK_N; w++) if (replay[w]) replay_cycle[w] = cycle;
+
+      // Record a fill in the cycle after its entry was written, before the CR check of this cycle
+      // reads wc_valid, which already shows the new entry
+      if (fill_done && fill_ok && fill_pipe_v[1]) begin
+        entry[fill_index] = fill_pipe[1];
+        entry_v[fill_index] = 1'b1;
+        write_cycle[fill_index] = cycle;
+      end
+
       // Check the descendants of the snoop answered now
       if (cr_fire) begin
         a_cr_owed :
@@ -91,14 +106,15 @@ module alb_snoop_wc_chk #(
         if (snoop_q.size() != 0) begin
           snoop_t s;
           s = snoop_q.pop_front();
-          if (s.inv && !descent_off) begin
+          if (s.inv) begin
             crs_checked++;
             for (int e = 0; e < WC_N; e++) begin
               if (descends(e, s.line, s.ac_cycle, 0)) begin
                 entries_checked++;
                 a_cr_no_valid_descendant :
                 assert (!wc_valid[e])
-                else $error("CR of line %h with walk-cache entry %0d still valid, built from that line", s.line, e);
+                else $error("CR of line %h (AC in cycle %0d) with walk-cache entry %0d still valid, built from that line:%s",
+                            s.line, s.ac_cycle, e, path(e, 0));
                 for (int w = 0; w < WALK_N; w++) begin
                   a_cr_pins_replayed :
                   assert (!wc_pins[e*WALK_N+w] || (replay_cycle[w] >= s.ac_cycle))
@@ -114,14 +130,6 @@ module alb_snoop_wc_chk #(
       // Take new snoops in order, invalidating or not
       if (snoop_valid) snoop_q.push_back('{inv: snoop_inv, line: snoop_line, ac_cycle: cycle});
 
-      // Note replays
-      for (int w = 0; w < WALK_N; w++) if (replay[w]) replay_cycle[w] = cycle;
-
-      // Record a fill when its entry is written, two cycles after the request
-      if (fill_done && fill_ok && fill_pipe_v[1]) begin
-        entry[fill_index] = fill_pipe[1];
-        entry_v[fill_index] = 1'b1;
-      end
       a_fill_answer :
       assert (!fill_done || fill_pipe_v[1])
       else $error("walk-cache fill answered with no fill two cycles earlier");
@@ -134,7 +142,6 @@ module alb_snoop_wc_chk #(
   end
 
   final begin
-    if (descent_off) $display("alb_snoop_wc_chk: CR checks left out, +WC_DESCENT not given");
     $display("alb_snoop_wc_chk: %0d CRs of invalidating snoops checked against %0d walk-cache entries built from their lines",
              crs_checked, entries_checked);
   end

@@ -1,8 +1,7 @@
 // Bind of the snoop descent checker in the walk-cache unit test, whose testbench answers each snoop
 
 bind tb_walk_cache alb_snoop_wc_chk #(
-    .FRESH_AFTER_SNOOP(1'b1),
-    .CR_CHECKS_ON(1'b1)
+    .FRESH_AFTER_SNOOP(1'b1)
 ) u_snoop_wc_chk (
     .clk          (clk),
     .rst_n        (rst_n),

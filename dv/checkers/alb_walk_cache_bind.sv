@@ -34,5 +34,6 @@ bind alb_walk_cache alb_walk_cache_chk u_chk (
     .wc_parent(wc_parent),
     .wc_gt(wc_gt),
     .wc_kill(wc_kill),
-    .wc_pins(wc_pins)
+    .wc_pins(wc_pins),
+    .wc_tag(wc_tag)
 );

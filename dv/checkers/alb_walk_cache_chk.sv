@@ -6,7 +6,10 @@ module alb_walk_cache_chk #(
     parameter int WALK_N = 16,
     parameter int WALK_W = 4,
     parameter int PART_W = 3,
-    parameter int LEVEL_W = 3
+    parameter int LEVEL_W = 3,
+    parameter int TAG_W = 175,
+    parameter int SET_W = 2,
+    parameter int WAY_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,7 +44,8 @@ module alb_walk_cache_chk #(
     input logic [WC_N*WC_W-1:0] wc_parent,
     input logic [WC_N*WC_W-1:0] wc_gt,
     input logic [WC_N-1:0] wc_kill,
-    input logic [WC_N*WALK_N-1:0] wc_pins
+    input logic [WC_N*WALK_N-1:0] wc_pins,
+    input logic [WC_N*TAG_W-1:0] wc_tag
 );
 
   localparam int PART_SIZE = WC_N >> PART_W;
@@ -55,6 +59,33 @@ module alb_walk_cache_chk #(
   logic chk_links_ok;
   logic chk_lk_unique;
   logic chk_fill_level_ok;
+  logic chk_set_ok;
+
+  // Every valid entry sits in the set that its own prefix maps to, which lets a fill look for an
+  // identical entry in that set only
+  always_comb begin
+    chk_set_ok = 1'b1;
+    for (int e = 0; e < WC_N; e++) begin
+      int shift;
+      logic [TAG_W-1:0] tag;
+      tag = wc_tag[e*TAG_W+:TAG_W];
+      case (e / PART_SIZE)
+        0: shift = 36;
+        1: shift = 27;
+        2: shift = 18;
+        3: shift = 9;
+        4: shift = wc_depth3[e] ? 36 : 27;
+        5: shift = 18;
+        6: shift = 9;
+        default: shift = 0;
+      endcase
+      if (wc_valid[e] && (((tag >> shift) & ((1 << SET_W) - 1)) != ((e >> WAY_W) & ((1 << SET_W) - 1))))
+        chk_set_ok = 1'b0;
+    end
+  end
+
+  a_set_of_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_set_ok);
 
   // Walks that held a pin on a dying entry
   always_comb begin

@@ -63,5 +63,6 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .rec_hit_walks(rec_hit_walks),
     .rec_hit_points(rec_hit_points),
     .wk_addr(wk_addr),
-    .rsp_amo_busy(rsp_amo_busy)
+    .we_cq_amo_new(we_cq_amo_new),
+    .we_cq_amo_new_walk(we_cq_amo_new_walk)
 );

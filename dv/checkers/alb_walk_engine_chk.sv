@@ -61,9 +61,10 @@ module alb_walk_engine_chk #(
     input logic ax_we_amo_done_ok,
     input logic ax_we_amo_done_err,
     input logic [WALK_N-1:0] rec_hit_walks,
-    input logic [WALK_N*3-1:0] rec_hit_points,
+    input logic [WALK_N*7-1:0] rec_hit_points,
     input logic [55:0] wk_addr[WALK_N],
-    input logic rsp_amo_busy
+    input logic we_cq_amo_new,
+    input logic [WALK_W-1:0] we_cq_amo_new_walk
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -88,7 +89,8 @@ module alb_walk_engine_chk #(
   logic [WALK_N-1:0] idle_q;
   logic [WALK_N-1:0] beat_ok;
   logic [WALK_N-1:0] slot_owner;
-  logic amo_busy_now;
+  logic [WALK_N-1:0] amo_out;
+  logic [WALK_N-1:0] amo_left;
 
   // Track each walk from start to result to free
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,18 +163,6 @@ module alb_walk_engine_chk #(
   a_lb_rsp_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT);
-  // The registered AtomicCompare line match equals a compare made at the answer
-  always_comb begin
-    amo_busy_now = 1'b0;
-    for (int a = 0; a < WALK_N; a++) begin
-      if (wk_state[a] == ST_AMO_WAIT && wk_addr[a][55:6] == wk_addr[lb_we_rsp_walk][55:6]) begin
-        amo_busy_now = 1'b1;
-      end
-    end
-  end
-  a_amo_line_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lb_we_rsp_valid |-> rsp_amo_busy == amo_busy_now);
   a_lb_beat_wait :
   assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
   a_wc_lk_wait :
@@ -186,9 +176,42 @@ module alb_walk_engine_chk #(
   a_wc_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0);
+  // Track each walk's AtomicCompare from its creation, and whether the walk has left its wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_out  <= '0;
+      amo_left <= '0;
+    end else begin
+      for (int a = 0; a < WALK_N; a++) begin
+        if (we_cq_amo_new && (we_cq_amo_new_walk == a)) begin
+          amo_out[a]  <= 1'b1;
+          amo_left[a] <= 1'b0;
+        end else if (ax_we_amo_done && (ax_we_amo_done_walk == a)) begin
+          amo_out[a]  <= 1'b0;
+          amo_left[a] <= 1'b0;
+        end else if (amo_out[a] && (wk_state[a] != ST_AMO_WAIT)) begin
+          amo_left[a] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Never two AtomicCompares outstanding for one walk
+  a_amo_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_cq_amo_new |-> !amo_out[we_cq_amo_new_walk]);
+
+  // A response names a walk with one outstanding
   a_amo_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ax_we_amo_done |-> wk_state[ax_we_amo_done_walk] == ST_AMO_WAIT);
+    ax_we_amo_done |-> amo_out[ax_we_amo_done_walk]);
+
+  // A replayed walk waits again only after the old response
+  for (genvar a = 0; a < WALK_N; a++) begin : g_amo_back
+    a_amo_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(amo_left[a] && wk_state[a] == ST_AMO_WAIT));
+  end
 
   // AtomicCompare request held until taken
   a_amo_hold :
@@ -250,12 +273,22 @@ module alb_walk_engine_chk #(
   c_join_nested_sv57x4 :
   cover property (@(posedge clk) disable iff (!rst_n) we_pb_join_ok && join_s2mode == S2_SV57X4);
 
-  // Snoops that replay a walk, one cover per restart point
-  logic [7:0] snoop_point_hit;
+  // Snoops that replay a walk, one cover per kind of restart point: the context lookup, the walk
+  // start, the sub-walk of a first-stage table, each first-stage level, a hashed bucket and the
+  // final sub-walk
+  logic [9:0] snoop_point_hit;
   always_comb begin
     snoop_point_hit = '0;
     for (int w = 0; w < WALK_N; w++) begin
-      if (rec_hit_walks[w]) snoop_point_hit[rec_hit_points[w*3+:3]] = 1'b1;
+      if (rec_hit_walks[w]) begin
+        logic [6:0] point;
+        point = rec_hit_points[w*7+:7];
+        if (point == 7'd127) snoop_point_hit[9] = 1'b1;
+        else if (point >= 7'd12) snoop_point_hit[8] = 1'b1;
+        else if (point >= 7'd2 && !point[0]) snoop_point_hit[7] = 1'b1;
+        else if (point >= 7'd3) snoop_point_hit[2 + (point - 7'd3) / 2] = 1'b1;
+        else snoop_point_hit[point[0]] = 1'b1;
+      end
     end
   end
 
@@ -273,8 +306,12 @@ module alb_walk_engine_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[5]);
   c_snoop_replay_l0 :
   cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[6]);
-  c_snoop_replay_s2 :
+  c_snoop_replay_sub :
   cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[7]);
+  c_snoop_replay_bucket :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[8]);
+  c_snoop_replay_final :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_point_hit[9]);
 
   // Replay of the youngest walk when the record pool is empty
   c_pool_empty_replay :

@@ -5,7 +5,8 @@ bind alb_walk_record alb_walk_record_chk #(
     .WALK_W(ALB_WALK_W),
     .LINE_W(ALB_LINE_W),
     .RP_W(ALB_RP_W),
-    .RP_CTX(ALB_RP_CTX)
+    .RP_CTX(ALB_RP_CTX),
+    .RC_W(ALB_RC_W)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -19,10 +20,16 @@ bind alb_walk_record alb_walk_record_chk #(
     .rec_alloc_ready(rec_alloc_ready),
     .rec_free_walks (rec_free_walks),
     .rec_free_points(rec_free_points),
+    .rec_walk_counts(rec_walk_counts),
     .rec_snoop_valid(rec_snoop_valid),
     .rec_snoop_line (rec_snoop_line),
+    .rec_amo_valid  (rec_amo_valid),
+    .rec_amo_line   (rec_amo_line),
+    .rec_amo_walk   (rec_amo_walk),
+    .rec_amo_skip   (rec_amo_skip),
     .rec_hit_walks  (rec_hit_walks),
     .rec_hit_points (rec_hit_points),
+    .rec_hit_counts (rec_hit_counts),
     .rec_hit_line   (rec_hit_line),
     .rec_holds      (rec_holds)
 );

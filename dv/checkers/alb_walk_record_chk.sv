@@ -6,6 +6,7 @@ module alb_walk_record_chk #(
     parameter int LINE_W = 50,
     parameter int RP_W = 3,
     parameter logic [RP_W-1:0] RP_CTX = '0,
+    parameter int RC_W = 2,
     parameter int REC_MAX = 320
 ) (
     input logic clk,
@@ -20,10 +21,16 @@ module alb_walk_record_chk #(
     input logic rec_alloc_ready,
     input logic [WALK_N-1:0] rec_free_walks,
     input logic [WALK_N*RP_W-1:0] rec_free_points,
+    input logic [WALK_N*RC_W-1:0] rec_walk_counts,
     input logic rec_snoop_valid,
     input logic [LINE_W-1:0] rec_snoop_line,
+    input logic rec_amo_valid,
+    input logic [LINE_W-1:0] rec_amo_line,
+    input logic [WALK_W-1:0] rec_amo_walk,
+    input logic rec_amo_skip,
     input logic [WALK_N-1:0] rec_hit_walks,
     input logic [WALK_N*RP_W-1:0] rec_hit_points,
+    input logic [WALK_N*RC_W-1:0] rec_hit_counts,
     input logic [LINE_W-1:0] rec_hit_line,
     input logic [WALK_N-1:0] rec_holds
 );
@@ -44,13 +51,22 @@ module alb_walk_record_chk #(
   logic [1:0] snoop_q;
   logic [LINE_W-1:0] snoop_line_q[2];
   logic [WALK_N-1:0] pool_live_q;
+  logic [1:0] sender_q;
+  logic [WALK_W-1:0] sender_walk_q[2];
 
   // Results of the checks, taken at each edge from the values before it
   logic [WALK_N-1:0] bad_replay_q;
   logic [WALK_N-1:0] bad_held_q;
   logic [WALK_N-1:0] bad_holds_q;
   logic [WALK_N-1:0] bad_holds_held_q;
+  logic [WALK_N-1:0] bad_fresh_q;
+  logic [WALK_N-1:0] bad_count_q;
+  logic [WALK_N-1:0] bad_step_q;
   logic bad_line_q;
+
+  // Carry the restart counts of the snoop to its answer
+  logic [WALK_N*RC_W-1:0] counts_q[2];
+  logic [WALK_N-1:0] free_walks_q;
 
   function automatic logic released(input logic [WALK_W-1:0] walk, input logic [RP_W-1:0] point);
     released = rec_free_walks[walk] && rec_free_points[walk*RP_W+:RP_W] <= point;
@@ -64,12 +80,19 @@ module alb_walk_record_chk #(
       rec_pool <= '0;
       rec_full <= 1'b0;
       snoop_q <= '0;
+      sender_q <= '0;
       pool_live_q <= '0;
       bad_replay_q <= '0;
       bad_held_q <= '0;
       bad_holds_q <= '0;
       bad_holds_held_q <= '0;
+      bad_fresh_q <= '0;
+      bad_count_q <= '0;
+      bad_step_q <= '0;
       bad_line_q <= 1'b0;
+      counts_q[0] <= '0;
+      counts_q[1] <= '0;
+      free_walks_q <= '0;
     end else begin
       logic take;
       int free_slot[2];
@@ -79,6 +102,7 @@ module alb_walk_record_chk #(
       logic [WALK_N-1:0] line_live;
       logic [RP_W-1:0] line_first[WALK_N];
       logic [(1<<RP_W)-1:0] line_held[WALK_N];
+      logic [(1<<RP_W)-1:0] line_at[WALK_N];
 
       take = rec_alloc_valid && rec_alloc_ready;
       free_slot[0] = -1;
@@ -89,6 +113,7 @@ module alb_walk_record_chk #(
       for (int w = 0; w < WALK_N; w++) begin
         line_first[w] = '1;
         line_held[w] = '0;
+        line_at[w] = '0;
       end
 
       // Find two free records, the walks holding pooled lines and the holders of the snooped
@@ -106,6 +131,7 @@ module alb_walk_record_chk #(
             line_held[rec_walk[r]][rec_point[r]] = 1'b1;
             if (rec_live[r]) begin
               line_live[rec_walk[r]] = 1'b1;
+              line_at[rec_walk[r]][rec_point[r]] = 1'b1;
               if (rec_point[r] < line_first[rec_walk[r]]) line_first[rec_walk[r]] = rec_point[r];
             end
           end
@@ -123,15 +149,29 @@ module alb_walk_record_chk #(
       for (int w = 0; w < WALK_N; w++) begin
         logic [RP_W-1:0] point;
         point = rec_hit_points[w*RP_W+:RP_W];
-        bad_replay_q[w] <= snoop_q[1] && line_live[w] && !(rec_hit_walks[w] && point <= line_first[w]);
+        if (sender_q[1] && (sender_walk_q[1] == w))
+          bad_replay_q[w] <= rec_hit_walks[w];
+        else
+          bad_replay_q[w] <= snoop_q[1] && line_live[w] && !(rec_hit_walks[w] && point <= line_first[w]);
         bad_held_q[w] <= rec_hit_walks[w] && !line_held[w][point];
         bad_holds_q[w] <= pool_live_q[w] && !rec_holds[w];
         bad_holds_held_q[w] <= rec_holds[w] && !pool_held[w];
+        bad_fresh_q[w] <= rec_hit_walks[w] && point != RP_CTX &&
+                          rec_hit_counts[w*RC_W+:RC_W] == rec_walk_counts[w*RC_W+:RC_W] &&
+                          !line_at[w][point];
+        bad_count_q[w] <= snoop_q[1] && rec_hit_counts[w*RC_W+:RC_W] != counts_q[1][w*RC_W+:RC_W];
+        bad_step_q[w] <= counts_q[0][w*RC_W+:RC_W] + free_walks_q[w] != rec_walk_counts[w*RC_W+:RC_W];
       end
+      counts_q[1] <= counts_q[0];
+      counts_q[0] <= rec_walk_counts;
+      free_walks_q <= rec_free_walks;
       pool_live_q <= pool_live;
-      snoop_q <= {snoop_q[0], rec_snoop_valid};
+      snoop_q <= {snoop_q[0], rec_snoop_valid || rec_amo_valid};
       snoop_line_q[1] <= snoop_line_q[0];
-      snoop_line_q[0] <= rec_snoop_line;
+      snoop_line_q[0] <= rec_snoop_valid ? rec_snoop_line : rec_amo_line;
+      sender_q <= {sender_q[0], rec_amo_valid && rec_amo_skip};
+      sender_walk_q[1] <= sender_walk_q[0];
+      sender_walk_q[0] <= rec_amo_walk;
 
       // Add the line of a start and the line of an allocation
       slot = rec_ctx_valid ? free_slot[1] : free_slot[0];
@@ -163,6 +203,10 @@ module alb_walk_record_chk #(
   a_hit_line :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_line_q);
 
+  // Take an AtomicCompare's line only in a cycle without a snoop line
+  a_amo_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_snoop_valid && rec_amo_valid));
+
   for (genvar w = 0; w < WALK_N; w++) begin : g_walk
     // Replay a walk that holds the snooped line, from its earliest point or before
     a_replay :
@@ -177,6 +221,20 @@ module alb_walk_record_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_q[w]);
     a_holds_held :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_held_q[w]);
+
+    // Carry with each answer the restart count that the walk had when the snoop arrived
+    a_hit_count :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_count_q[w]);
+
+    // Name a pooled line that the walk still holds at that point when it has not restarted since
+    a_hit_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_fresh_q[w]);
+  end
+
+  // Count every release, one step each
+  for (genvar w = 0; w < WALK_N; w++) begin : g_count
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_step_q[w]);
   end
 
 endmodule

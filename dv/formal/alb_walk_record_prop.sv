@@ -5,7 +5,8 @@ module alb_walk_record_prop #(
     parameter int WALK_W = 4,
     parameter int LINE_W = 50,
     parameter int RP_W = 3,
-    parameter logic [RP_W-1:0] RP_CTX = '0
+    parameter logic [RP_W-1:0] RP_CTX = '0,
+    parameter int RC_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,12 @@ module alb_walk_record_prop #(
     input logic rec_alloc_ready,
     input logic [WALK_N-1:0] rec_free_walks,
     input logic [WALK_N*RP_W-1:0] rec_free_points,
+    input logic [WALK_N*RC_W-1:0] rec_walk_counts,
     input logic rec_snoop_valid,
     input logic [LINE_W-1:0] rec_snoop_line,
     input logic [WALK_N-1:0] rec_hit_walks,
     input logic [WALK_N*RP_W-1:0] rec_hit_points,
+    input logic [WALK_N*RC_W-1:0] rec_hit_counts,
     input logic [LINE_W-1:0] rec_hit_line,
     input logic [WALK_N-1:0] rec_holds
 );
@@ -41,6 +44,23 @@ module alb_walk_record_prop #(
   // Record a table line at a point after the context, as the walk engine does
   always @(*) begin
     if (rec_alloc_valid) assume (rec_alloc_point != RP_CTX);
+  end
+
+  // Step each walk's restart count at each of its releases, as the walks do
+  logic [WALK_N*RC_W-1:0] f_counts_q;
+  logic [WALK_N-1:0] f_frees_q;
+
+  always @(posedge clk) begin
+    f_counts_q <= rec_walk_counts;
+    f_frees_q <= rec_free_walks;
+  end
+
+  always @(*) begin
+    if (!f_init_q && rst_n) begin
+      for (int w = 0; w < WALK_N; w++) begin
+        assume (rec_walk_counts[w*RC_W+:RC_W] == f_counts_q[w*RC_W+:RC_W] + f_frees_q[w]);
+      end
+    end
   end
 
   // Track one walk and one line, whichever they are
@@ -121,15 +141,18 @@ module alb_walk_record_prop #(
   // Delay the snoop to its answer, and the pooled lines to their slot write
   logic [1:0] f_snoop_q;
   logic [2*LINE_W-1:0] f_snoop_line_q;
+  logic [2*RC_W-1:0] f_snoop_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_snoop_q <= '0;
       f_snoop_line_q <= '0;
+      f_snoop_count_q <= '0;
       f_pool_q <= '0;
     end else begin
       f_snoop_q <= {f_snoop_q[0], rec_snoop_valid};
       f_snoop_line_q <= {f_snoop_line_q[LINE_W-1:0], rec_snoop_line};
+      f_snoop_count_q <= {f_snoop_count_q[RC_W-1:0], rec_walk_counts[f_walk_q*RC_W+:RC_W]};
       f_pool_q <= f_pool_live_q;
     end
   end
@@ -159,6 +182,18 @@ module alb_walk_record_prop #(
   assert property (@(posedge clk) !rst_n || !rec_hit_walks[f_walk_q] || rec_hit_line != f_line_q ||
       f_held_q[f_hit_point]);
 
+  // Carry with each answer the restart count that the walk had when the snoop arrived
+  a_hit_count :
+  assert property (@(posedge clk) !rst_n || !f_snoop_q[1] ||
+      rec_hit_counts[f_walk_q*RC_W+:RC_W] == f_snoop_count_q[2*RC_W-1:RC_W]);
+
+  // Name a pooled line that the walk still holds at that point when it has not restarted since
+  a_hit_fresh :
+  assert property (@(posedge clk) !rst_n || !rec_hit_walks[f_walk_q] || rec_hit_line != f_line_q ||
+      f_hit_point == RP_CTX ||
+      rec_hit_counts[f_walk_q*RC_W+:RC_W] != rec_walk_counts[f_walk_q*RC_W+:RC_W] ||
+      f_live_q[f_hit_point]);
+
   // Report exactly the walks that hold pooled slots, allowing for the two cycles of the release
   a_holds :
   assert property (@(posedge clk) !rst_n || f_pool_q == '0 || rec_holds[f_walk_q]);
@@ -172,7 +207,8 @@ bind alb_walk_record alb_walk_record_prop #(
     .WALK_W(ALB_WALK_W),
     .LINE_W(ALB_LINE_W),
     .RP_W(ALB_RP_W),
-    .RP_CTX(ALB_RP_CTX)
+    .RP_CTX(ALB_RP_CTX),
+    .RC_W(ALB_RC_W)
 ) u_prop (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -186,10 +222,12 @@ bind alb_walk_record alb_walk_record_prop #(
     .rec_alloc_ready(rec_alloc_ready),
     .rec_free_walks (rec_free_walks),
     .rec_free_points(rec_free_points),
+    .rec_walk_counts(rec_walk_counts),
     .rec_snoop_valid(rec_snoop_valid),
     .rec_snoop_line (rec_snoop_line),
     .rec_hit_walks  (rec_hit_walks),
     .rec_hit_points (rec_hit_points),
+    .rec_hit_counts (rec_hit_counts),
     .rec_hit_line   (rec_hit_line),
     .rec_holds      (rec_holds)
 );

@@ -207,15 +207,20 @@ localparam ALB_LB_WAIT = 2'd1;
 localparam ALB_LB_RETRY = 2'd2;
 
 // Walk engine restart points, earliest first (alb_walk_engine)
-localparam ALB_RP_W = 3;
-localparam ALB_RP_CTX = 3'd0;
-localparam ALB_RP_START = 3'd1;
-localparam ALB_RP_L4 = 3'd2;
-localparam ALB_RP_L3 = 3'd3;
-localparam ALB_RP_L2 = 3'd4;
-localparam ALB_RP_L1 = 3'd5;
-localparam ALB_RP_L0 = 3'd6;
-localparam ALB_RP_S2 = 3'd7;
+// A radix level L has the sub-walk of its table at 10 - 2L and its read at 11 - 2L. Bucket k of
+// a hashed walk (probe * 8 + place in the chain) has the sub-walk of its page at 2 + 2k and its
+// read at 3 + 2k.
+localparam ALB_RP_W = 7;
+localparam [ALB_RP_W-1:0] ALB_RP_CTX = 0;
+localparam [ALB_RP_W-1:0] ALB_RP_START = 1;
+localparam [ALB_RP_W-1:0] ALB_RP_FIRST = 2;
+localparam [ALB_RP_W-1:0] ALB_RP_FINAL = {ALB_RP_W{1'b1}};
+
+// Bucket of a hashed walk: probe, then place in the chain
+localparam ALB_HPOS_W = 6;
+
+// Walk restart count, wide enough for the restarts of one snoop compare
+localparam ALB_RC_W = 2;
 
 // Specification: fixed AXI attributes of every transaction
 localparam ALB_AXI_CACHE = 4'b0011;

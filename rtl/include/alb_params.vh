@@ -61,9 +61,10 @@ localparam ALB_CC_N = 64;
 localparam ALB_CC_W = 6;
 localparam ALB_CC_FETCH_N = 4;
 
-// Record of consumed lines
-localparam ALB_REC_N = 256;
-localparam ALB_REC_W = 8;
+// Record of consumed lines: one context slot per walk beside a pool of 256
+localparam ALB_REC_POOL_N = 256;
+localparam ALB_REC_N = 272;
+localparam ALB_REC_W = 9;
 
 // AXI master
 localparam ALB_AXI_ID_W = 6;

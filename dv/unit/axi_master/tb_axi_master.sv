@@ -66,7 +66,7 @@ module tb_axi_master;
   logic ax_we_amo_done_err;
   logic ax_lb_inv_valid;
   logic [ALB_LINE_W-1:0] ax_lb_inv_line;
-  logic [ALB_WALK_W:0] ax_cq_amo_count;
+  logic sn_ax_ac_inv = 1'b0;
   logic cq_ax_wr_valid;
   logic ax_cq_wr_ready;
   logic [ALB_PA_W-1:0] cq_ax_wr_addr;
@@ -165,7 +165,7 @@ module tb_axi_master;
       .ax_we_amo_done_err(ax_we_amo_done_err),
       .ax_lb_inv_valid(ax_lb_inv_valid),
       .ax_lb_inv_line(ax_lb_inv_line),
-      .ax_cq_amo_count(ax_cq_amo_count),
+      .sn_ax_ac_inv(sn_ax_ac_inv),
       .cq_ax_wr_valid(cq_ax_wr_valid),
       .ax_cq_wr_ready(ax_cq_wr_ready),
       .cq_ax_wr_addr(cq_ax_wr_addr),
@@ -320,6 +320,10 @@ module tb_axi_master;
   int amo_order[$];
   int amo_done_count = 0;
   int amo_ok_count = 0;
+  bit inv_due;
+  longint inv_due_line;
+  int ac_inv_pct = 10;
+  int ac_inv_blocks = 0;
 
   // Write address and data seen by the memory
   typedef struct {
@@ -423,12 +427,10 @@ module tb_axi_master;
   // Sample the design and drive the next cycle
   always @(posedge clk) begin
     if (rst_n) begin
-      // Count of AtomicCompares in flight, less one finishing now
-      begin
-        int n;
-        n = 0;
-        for (int w = 0; w < NW; w++) if (amo_out[w]) n++;
-        check(ax_cq_amo_count == n - int'(ax_we_amo_done), "AtomicCompare count");
+      // No AtomicCompare leaves in the cycle of an invalidating snoop's AC handshake
+      if (sn_ax_ac_inv) begin
+        check(!ax_we_amo_ready, "AtomicCompare issued in the cycle of an invalidating AC");
+        if (we_ax_amo_valid) ac_inv_blocks++;
       end
 
       // AtomicCompare completion
@@ -440,15 +442,20 @@ module tb_axi_master;
         check(
             ax_we_amo_done_ok == (amo_equal[w] && !amo_err[w]) && ax_we_amo_done_err == amo_err[w],
             "AtomicCompare result");
-        check(ax_lb_inv_valid && ax_lb_inv_line == (amo_addr[w] >> ALB_LINE_SHIFT),
-              "AtomicCompare invalidates its line");
         check(amo_last_cyc[w] < cyc, "AtomicCompare done after its last response");
         amo_out[w] = 0;
         amo_done_count++;
         if (ax_we_amo_done_ok) amo_ok_count++;
-      end else begin
-        check(!ax_lb_inv_valid, "line invalidation without an AtomicCompare");
       end
+
+      // Line invalidation in the cycle after each AtomicCompare is issued, and never at its response
+      if (inv_due) begin
+        check(ax_lb_inv_valid && ax_lb_inv_line == inv_due_line, "AtomicCompare invalidates its line at issue");
+      end else begin
+        check(!ax_lb_inv_valid, "line invalidation without an AtomicCompare issued");
+      end
+      inv_due = we_ax_amo_valid && ax_we_amo_ready;
+      inv_due_line = we_ax_amo_addr >> ALB_LINE_SHIFT;
 
       // Port read handshakes
       for (int p = 0; p < 3; p++) begin
@@ -776,6 +783,9 @@ module tb_axi_master;
   endtask
 
   task automatic drive();
+    // Invalidating snoop handshakes
+    sn_ax_ac_inv <= (rnd_range(99) < ac_inv_pct);
+
     // Memory ready signals
     m_axi_arready <= (rnd_range(99) < ar_ready_pct);
     m_axi_awready <= (rnd_range(99) < aw_ready_pct);
@@ -1255,6 +1265,8 @@ module tb_axi_master;
     drain("mixed");
     $display("[%0d] mixed: reads %0d, AtomicCompares %0d (%0d ok), writes %0d", cyc, reads_done,
              amo_done_count, amo_ok_count, pw_count);
+    $display("[%0d] mixed: %0d AtomicCompares kept back by an invalidating AC handshake", cyc, ac_inv_blocks);
+    check(ac_inv_blocks > 0, "an AtomicCompare met an invalidating AC handshake");
 
     $display("[%0d] test: ID pool limit under slow memory", cyc);
     lat_min = 300;

@@ -71,9 +71,8 @@ module tb_cmdq;
   logic [ALB_WR_BEATS_MAX*ALB_AXI_STRB_W-1:0] cq_ax_wr_strb;
   logic ax_cq_wr_done = 1'b0;
   logic ax_cq_wr_err = 1'b0;
-  logic [ALB_AMO_CNT_W-1:0] ax_cq_amo_count;
-  logic ax_cq_amo_issue = 1'b0;
-  logic [ALB_WALK_W-1:0] ax_cq_amo_issue_walk = '0;
+  logic we_cq_amo_new = 1'b0;
+  logic [ALB_WALK_W-1:0] we_cq_amo_new_walk = '0;
   logic ax_cq_amo_done = 1'b0;
   logic [ALB_WALK_W-1:0] ax_cq_amo_done_walk = '0;
 
@@ -172,9 +171,8 @@ module tb_cmdq;
       .cq_ax_wr_strb(cq_ax_wr_strb),
       .ax_cq_wr_done(ax_cq_wr_done),
       .ax_cq_wr_err(ax_cq_wr_err),
-      .ax_cq_amo_count(ax_cq_amo_count),
-      .ax_cq_amo_issue(ax_cq_amo_issue),
-      .ax_cq_amo_issue_walk(ax_cq_amo_issue_walk),
+      .we_cq_amo_new(we_cq_amo_new),
+      .we_cq_amo_new_walk(we_cq_amo_new_walk),
       .ax_cq_amo_done(ax_cq_amo_done),
       .ax_cq_amo_done_walk(ax_cq_amo_done_walk),
       .cq_inv_valid(cq_inv_valid),
@@ -325,38 +323,41 @@ module tb_cmdq;
     end
   end
 
-  // AtomicCompares: one per walk, finishing in any order
+  // AtomicCompares: one per walk from its creation, finishing in any order
+  // A directed test creates one on amo_force_walk and keeps its response back while amo_block
+  // is set, as for an AtomicCompare that waits for an AXI ID.
   int amo_due[ALB_WALK_N];
   logic [ALB_WALK_N-1:0] amo_out = '0;
-
-  assign ax_cq_amo_count = ALB_AMO_CNT_W'($countones(amo_out)) - ALB_AMO_CNT_W'(ax_cq_amo_done);
+  int amo_force_walk = -1;
+  bit amo_block = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_out <= '0;
-      ax_cq_amo_issue <= 1'b0;
+      we_cq_amo_new <= 1'b0;
       ax_cq_amo_done <= 1'b0;
     end else begin
       logic [ALB_WALK_N-1:0] next;
       int w;
       next = amo_out;
       if (ax_cq_amo_done) next[ax_cq_amo_done_walk] = 1'b0;
-      if (ax_cq_amo_issue) begin
-        next[ax_cq_amo_issue_walk] = 1'b1;
-        amo_due[ax_cq_amo_issue_walk] = cycle + $urandom_range(3, amo_lat_max);
+      if (we_cq_amo_new) begin
+        next[we_cq_amo_new_walk] = 1'b1;
+        amo_due[we_cq_amo_new_walk] = cycle + $urandom_range(3, amo_lat_max);
       end
       amo_out <= next;
-      ax_cq_amo_issue <= 1'b0;
+      we_cq_amo_new <= 1'b0;
       ax_cq_amo_done <= 1'b0;
-      w = $urandom_range(0, ALB_WALK_N - 1);
-      if ($urandom_range(
-              0, 99
-          ) < amo_pct && !next[w] && !(ax_cq_amo_issue && ax_cq_amo_issue_walk == w)) begin
-        ax_cq_amo_issue <= 1'b1;
-        ax_cq_amo_issue_walk <= ALB_WALK_W'(w);
+      w = (amo_force_walk >= 0) ? amo_force_walk : $urandom_range(0, ALB_WALK_N - 1);
+      if (((amo_force_walk >= 0) || ($urandom_range(0, 99) < amo_pct)) && !next[w] &&
+          !(we_cq_amo_new && we_cq_amo_new_walk == w)) begin
+        we_cq_amo_new <= 1'b1;
+        we_cq_amo_new_walk <= ALB_WALK_W'(w);
+        amo_force_walk = -1;
       end
       for (int k = 0; k < ALB_WALK_N; k++) begin
-        if (amo_out[k] && next[k] && amo_due[k] <= cycle && !(ax_cq_amo_done && ax_cq_amo_done_walk == k)) begin
+        if (amo_out[k] && next[k] && amo_due[k] <= cycle && !amo_block &&
+            !(ax_cq_amo_done && ax_cq_amo_done_walk == k)) begin
           ax_cq_amo_done <= 1'b1;
           ax_cq_amo_done_walk <= ALB_WALK_W'(k);
           break;
@@ -851,6 +852,30 @@ module tb_cmdq;
     apb_read(ALB_REG_CMDQ_HEAD, head);
   endtask
 
+  // An AtomicCompare created before an INVAL holds the SYNC behind it until its response
+  // The walk engine reports it at creation, which may be long before it has an AXI ID.
+  task automatic sync_waits_for_created_amo();
+    int w;
+    bit early;
+    setup_ring(64'h300_0000, 3);
+    amo_pct = 0;
+    while (amo_out != '0) @(posedge clk);
+    w = $urandom_range(0, ALB_WALK_N - 1);
+    amo_block = 1'b1;
+    amo_force_walk = w;
+    while (!amo_out[w]) @(posedge clk);
+    put_cmd(make_inval($urandom_range(0, 4)));
+    put_cmd(make_sync(1'b0, 1'b0));
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    wait_cycles(400);
+    early = (exp_q.size() == 0);
+    check(!early, $sformatf("SYNC waits for the AtomicCompare created on walk %0d", w));
+    amo_block = 1'b0;
+    while (exp_q.size() > 0) @(posedge clk);
+    check(amo_out == '0, "SYNC completes after the response");
+    $display("cmdq: SYNC held behind an AtomicCompare of walk %0d from its creation", w);
+  endtask
+
   // Disable a client that owes acks, enable it again, and ack the old shootdowns late
   // The client owes an ack for every shootdown it took, so its first three acks after it is
   // enabled again pay for the old ones, and the SYNC waits for the fourth.
@@ -1060,6 +1085,9 @@ module tb_cmdq;
     run_traffic(150, 0, 0);
     amo_pct = 0;
     $display("cmdq: traffic after reset done");
+
+    // SYNC behind an AtomicCompare that has no ID yet
+    sync_waits_for_created_amo();
 
     // Late acks across a disable
     reenable_late_acks($urandom_range(0, NCLI - 1));

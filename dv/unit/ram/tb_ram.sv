@@ -11,12 +11,14 @@ module tb_ram;
 
   always #5 clk = ~clk;
 
-  // One-read one-write shapes: the walk-cache and context-cache payloads, the line-buffer bank,
-  // a depth that is no power of two and a word narrower than one macro
-  localparam int R_N = 5;
-  localparam int R_DEPTH[R_N] = '{256, 64, 32, 100, 200};
-  localparam int R_ADDR_W[R_N] = '{8, 6, 5, 7, 8};
-  localparam int R_WIDTH[R_N] = '{55, 199, 128, 50, 30};
+  // One-read one-write shapes: the walk-cache and context-cache payloads, a 4,096-bit array in
+  // flops, the line-buffer bank as one of four in a 16 Kbit array, a depth that is no power of
+  // two and a word narrower than one macro
+  localparam int R_N = 6;
+  localparam int R_DEPTH[R_N] = '{256, 64, 32, 32, 100, 200};
+  localparam int R_ADDR_W[R_N] = '{8, 6, 5, 5, 7, 8};
+  localparam int R_WIDTH[R_N] = '{55, 199, 128, 128, 50, 30};
+  localparam int R_ARRAY_BITS[R_N] = '{256 * 55, 64 * 199, 32 * 128, 4 * 32 * 128, 100 * 50, 200 * 30};
 
   // One-port shapes
   localparam int S_N = 5;
@@ -55,9 +57,10 @@ module tb_ram;
     bit want_known = 1'b0;
 
     alb_ram_1r1w #(
-        .DEPTH (DEPTH),
-        .ADDR_W(ADDR_W),
-        .WIDTH (WIDTH)
+        .DEPTH     (DEPTH),
+        .ADDR_W    (ADDR_W),
+        .WIDTH     (WIDTH),
+        .ARRAY_BITS(R_ARRAY_BITS[g])
     ) u_ram (
         .clk    (clk),
         .wr_en  (wr_en),
@@ -84,7 +87,9 @@ module tb_ram;
 
     // Update the reference and compare, the read seeing the old word
     always @(posedge clk) begin
-      if (want_known) check($sformatf("1r1w %0dx%0d", DEPTH, WIDTH), $time / 10, 256'(rd_data), 256'(want));
+      if (want_known)
+        check($sformatf("1r1w %0dx%0d of %0d bits", DEPTH, WIDTH, R_ARRAY_BITS[g]), $time / 10,
+              256'(rd_data), 256'(want));
       if (rd_en) begin
         want = ref_mem[rd_addr];
         want_known = ref_known[rd_addr];

@@ -196,6 +196,8 @@ module tb_walk_cache;
   bit m_gv[N];
   bit [7:0] m_gt[N];
   bit [15:0] m_pin[N];
+  bit [15:0] m_fill_pin[N];
+  bit [15:0] m_lost;
   bit [2:0] m_rr[32];
   bit [15:0] m_replaying;
   bit [15:0] m_replay_exp;
@@ -314,7 +316,7 @@ module tb_walk_cache;
   // An entry is held when a walk pins it or anything linked below it
   function automatic bit m_held(int e);
     if (!m_valid[e]) return 0;
-    if (m_pin[e] != 0) return 1;
+    if ((m_pin[e] | m_fill_pin[e]) != 0) return 1;
     for (int c = 0; c < N; c++) begin
       if (m_valid[c] && ((m_pv[c] && m_par[c] == e) || (m_gv[c] && m_gt[c] == e)))
         if (m_held(c)) return 1;
@@ -328,7 +330,9 @@ module tb_walk_cache;
     m_valid[e] = 0;
     m_replay_exp |= m_pin[e] & ~m_replaying;
     m_replaying |= m_pin[e];
+    m_lost |= m_fill_pin[e];
     m_pin[e] = 0;
+    m_fill_pin[e] = 0;
     for (int c = 0; c < N; c++) begin
       if (m_valid[c] && ((m_pv[c] && m_par[c] == e) || (m_gv[c] && m_gt[c] == e))) m_kill(c);
     end
@@ -381,7 +385,7 @@ module tb_walk_cache;
     r.ok = 0;
     r.index = 0;
     r.walk = f.walk;
-    if (m_replaying[f.walk]) return r;
+    if (m_replaying[f.walk] || m_lost[f.walk]) return r;
     if (f.key.stage != is_s2(f.part)) return r;
     if (f.parent_v && (!m_valid[f.parent] || !parent_part_ok(f))) return r;
     if (!f.parent_v && f.part == 4 && f.level == 2 && 0) return r;
@@ -407,6 +411,7 @@ module tb_walk_cache;
         m_rr[s] = 3'((idx - base) + 1);
         m_kill_children(idx);
         m_pin[idx] = 0;
+        m_fill_pin[idx] = 0;
       end
     end
     m_valid[idx] = 1;
@@ -420,7 +425,7 @@ module tb_walk_cache;
     m_par[idx] = f.parent;
     m_gv[idx] = f.gt_v;
     m_gt[idx] = f.gt;
-    m_pin[idx][f.walk] = 1;
+    m_fill_pin[idx][f.walk] = 1;
     r.ok = 1;
     r.index = idx[7:0];
     return r;
@@ -454,8 +459,12 @@ module tb_walk_cache;
   endfunction
 
   function automatic void m_release(int walk);
-    for (int e = 0; e < N; e++) m_pin[e][walk] = 0;
+    for (int e = 0; e < N; e++) begin
+      m_pin[e][walk] = 0;
+      m_fill_pin[e][walk] = 0;
+    end
     m_replaying[walk] = 0;
+    m_lost[walk] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -745,9 +754,11 @@ module tb_walk_cache;
     foreach (m_valid[e]) begin
       m_valid[e] = 0;
       m_pin[e]   = 0;
+      m_fill_pin[e] = 0;
     end
     foreach (m_rr[s]) m_rr[s] = 0;
     m_replaying = 0;
+    m_lost = 0;
     m_replay_exp = 0;
     obs_replay = 0;
     obs_replay_dup = 0;

@@ -8,5 +8,7 @@ rtl/alb_walk_links.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 dv/checkers/alb_walk_engine_chk.sv
+dv/checkers/alb_walk_record_chk.sv
 dv/unit/walk_engine/tb_walk_engine.sv
 dv/checkers/alb_walk_engine_bind.sv
+dv/checkers/alb_walk_record_bind.sv

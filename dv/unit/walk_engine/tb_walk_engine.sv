@@ -172,6 +172,8 @@ module walk_env #(
   logic [3:0] ax_we_amo_done_walk;
   logic ax_we_amo_done_ok;
   logic ax_we_amo_done_err;
+  logic we_cq_amo_new;
+  logic [3:0] we_cq_amo_new_walk;
   logic cq_inv_valid;
   logic [2:0] cq_inv_scope;
   logic [15:0] cq_inv_ctxid;
@@ -288,6 +290,8 @@ module walk_env #(
       .ax_we_amo_done_walk(ax_we_amo_done_walk),
       .ax_we_amo_done_ok(ax_we_amo_done_ok),
       .ax_we_amo_done_err(ax_we_amo_done_err),
+      .we_cq_amo_new(we_cq_amo_new),
+      .we_cq_amo_new_walk(we_cq_amo_new_walk),
       .cq_inv_valid(cq_inv_valid),
       .cq_inv_scope(cq_inv_scope),
       .cq_inv_ctxid(cq_inv_ctxid),
@@ -315,6 +319,7 @@ module walk_env #(
   bit amo_err_addr[longint unsigned];
   logic [63:0] amo_mutate[longint unsigned];
   bit hold_addr[longint unsigned];
+  bit retry_addr[longint unsigned];
   longint cyc;
 
   function automatic logic [63:0] mem_rd(input logic [55:0] addr);
@@ -732,7 +737,11 @@ module walk_env #(
       if (rq1_valid) begin
         automatic int pick = $urandom_range(99);
         automatic longint unsigned key = longint'(rq1_addr);
-        if (err_addr.exists(
+        if (retry_addr.exists(key)) begin
+          // Keep the walk in the retry wait, where a restart applies at once
+          lb_we_rsp_status <= 2'd2;
+          wakes.push_back(cyc + 40);
+        end else if (err_addr.exists(
                 key
             ) || hold_addr.exists(
                 key
@@ -943,8 +952,17 @@ module walk_env #(
     end
   end
 
-  // AtomicCompare model
+  // AtomicCompare model; amo_block keeps every response back
+  // snoop_hold stops the issue in the cycle before a snoop, as the memory master does in the
+  // cycle of an invalidating AC handshake
+  bit snoop_hold;
   amo_t amos[$];
+  bit amo_block;
+  int amo_new_count[WALK_N];
+
+  always @(posedge clk) begin
+    if (rst_n && we_cq_amo_new) amo_new_count[we_cq_amo_new_walk]++;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -970,9 +988,9 @@ module walk_env #(
                        due: cyc + 3 + $urandom_range(12)});
         w_amos[w]++;
       end
-      ax_we_amo_ready <= ($urandom_range(99) < amo_ready_pct);
+      ax_we_amo_ready <= ($urandom_range(99) < amo_ready_pct) && !snoop_hold;
       ax_we_amo_done  <= 1'b0;
-      if (amos.size() > 0 && amos[0].due <= cyc) begin
+      if (amos.size() > 0 && amos[0].due <= cyc && !amo_block) begin
         automatic longint unsigned key = longint'(amos[0].addr);
         ax_we_amo_done <= 1'b1;
         ax_we_amo_done_walk <= 4'(amos[0].walk);
@@ -1193,11 +1211,39 @@ module walk_env #(
 
   task automatic snoop(input logic [49:0] line);
     @(negedge clk);
+    snoop_hold = 1'b1;
+    repeat (2) @(negedge clk);
     sn_we_inv_valid = 1'b1;
     sn_we_inv_line  = line;
     @(negedge clk);
     sn_we_inv_valid = 1'b0;
+    snoop_hold = 1'b0;
   endtask
+
+  // Snoop two lines in consecutive cycles
+  task automatic snoop_pair(input logic [49:0] first, input logic [49:0] second);
+    @(negedge clk);
+    snoop_hold = 1'b1;
+    repeat (2) @(negedge clk);
+    sn_we_inv_valid = 1'b1;
+    sn_we_inv_line  = first;
+    @(negedge clk);
+    sn_we_inv_line = second;
+    @(negedge clk);
+    sn_we_inv_valid = 1'b0;
+    snoop_hold = 1'b0;
+  endtask
+
+  // Second-stage PTE address of a GPA at a level
+  function automatic logic [55:0] s2_path_addr(input ctx_t c, input logic [63:0] gpa, input int level);
+    logic [43:0] table_ppn = c.s2root;
+    logic [63:0] pte;
+    for (int l = s2_top(c.s2mode); l > level; l--) begin
+      pte = mem_rd(s2_pte_addr(table_ppn, gpa, l, l == s2_top(c.s2mode)));
+      table_ppn = pte[53:10];
+    end
+    return s2_pte_addr(table_ppn, gpa, level, level == s2_top(c.s2mode));
+  endfunction
 
   function automatic ctx_t new_ctx(input logic [15:0] ctxid, input logic [2:0] mode, input bit adue,
                                    input bit umode);
@@ -1393,6 +1439,79 @@ module walk_env #(
     check(w_amos.sum() == amos_before, "no AtomicCompare with ADUE clear");
   endtask
 
+  // AtomicCompare rules: other walks replay at its issue, one per walk, stale responses
+  task automatic test_amo_rules();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] va2;
+    logic [55:0] a1;
+    logic [55:0] a0;
+    logic [55:0] a2;
+    logic [55:0] leaf;
+    logic [55:0] leaf2;
+    int wa;
+    int wb;
+    int count;
+    int amos_before;
+    int snap[WALK_N];
+    $display("[%0t] test: AtomicCompare rules", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    amo_ready_pct = 100;
+
+    // A walk that consumed a line replays when another walk's AtomicCompare to it is issued, and
+    // the sender does not. Walk A reads a pointer in the line of walk B's 2 MiB leaf.
+    c = new_ctx(16'(720), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    va2 = va ^ (64'd1 << 21);
+    leaf = map(c, va2, 1, leaf_pte(1, F_V | F_R | F_W));
+    a1 = path_addr(c, va, 1);
+    a0 = path_addr(c, va, 0);
+    check(a1[55:6] == leaf[55:6], "pointer and leaf share a line");
+    hold_addr[longint'(a0)] = 1;
+    start_walk(c, va, 2'd0, -1, wa);
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a1)>>6];
+    amo_block = 1'b1;
+    snap = amo_new_count;
+    start_walk(c, va2, 2'd1, -1, wb);
+    while (amo_new_count[wb] == snap[wb]) @(negedge clk);
+    repeat (20) @(negedge clk);
+    hold_addr.delete(longint'(a0));
+    repeat (100) @(negedge clk);
+    amo_block = 1'b0;
+    wait_idle(2000, "AtomicCompare snoops another walk");
+    check(lb_count[longint'(a1)>>6] == count + 2,
+          $sformatf("walk %0d alone reads the line again after the AtomicCompare of walk %0d (%0d reads)",
+                    wa, wb, lb_count[longint'(a1)>>6] - count));
+
+    // A walk replayed while its AtomicCompare is outstanding does not wait for it, sends no
+    // second one before the response, and the old response does not end it
+    c = new_ctx(16'(721), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W));
+    a2 = path_addr(c, va, 2);
+    amo_block = 1'b1;
+    snap = amo_new_count;
+    start_walk(c, va, 2'd1, -1, wa);
+    while (amo_new_count[wa] == snap[wa]) @(negedge clk);
+    amos_before = amo_new_count[wa];
+    count = lb_count[longint'(a2)>>6];
+    mem_wr(a2, make_pte(new_page(), F_V));
+    leaf2 = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W));
+    snoop(a2[55:6]);
+    repeat (60) @(negedge clk);
+    check(lb_count[longint'(a2)>>6] == count + 1, "walk replays while its AtomicCompare is outstanding");
+    check(amo_new_count[wa] == amos_before, "no second AtomicCompare before the first answers");
+    check(w_active[wa] && w_results[wa] >= 0, "walk still in flight behind the old AtomicCompare");
+    amo_block = 1'b0;
+    wait_idle(2000, "stale AtomicCompare response");
+    check(amo_new_count[wa] == amos_before + 1, "one more AtomicCompare after the old response");
+    check((mem_rd(leaf2) & 64'(F_A | F_D)) == 64'(F_A | F_D), "the new leaf has A and D set");
+    amo_ready_pct = 70;
+  endtask
+
   // INVAL turns walks in scope into REDO
   task automatic test_inval();
     ctx_t c[6];
@@ -1548,12 +1667,78 @@ module walk_env #(
     check(w_last_kind[w] == 1'b1, "context-line snoop answers REDO");
   endtask
 
+  // Restart counts and the pins kept across a replay
+  task automatic test_replay_points();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] pte;
+    logic [63:0] gpa;
+    logic [55:0] a2;
+    logic [55:0] a1;
+    logic [55:0] a0;
+    int w;
+    int replays;
+    int count;
+    $display("[%0t] test: restart counts and pins across a replay", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+
+    // Two snoops in consecutive cycles leave the walk at the earlier point. The walk waits in the
+    // retry state, so the first restart applies before the match of the second arrives, and that
+    // match, made against the old level-1 line, must be dropped.
+    for (int k = 0; k < 4; k++) begin
+      c  = new_ctx(16'(510 + k), SV48, 1'b0, 1'b0);
+      va = canon(SV48, {$urandom(), $urandom()});
+      void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+      a2 = path_addr(c, va, 2);
+      a1 = path_addr(c, va, 1);
+      a0 = path_addr(c, va, 0);
+      retry_addr[longint'(a0)] = 1;
+      start_walk(c, va, 2'd0, -1, w);
+      for (int t = 0; t < 400 && dut.wk_state[w] != 4'd6; t++) @(negedge clk);
+      check(dut.wk_state[w] == 4'd6, "walk waits in the retry state");
+      repeat (k) @(negedge clk);
+      count = lb_count[longint'(a1)>>6];
+      mem_wr(a2, make_pte(new_page(), F_V));
+      void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+      snoop_pair(a2[55:6], a1[55:6]);
+      retry_addr.delete(longint'(a0));
+      wait_idle(2000, "snoops of two levels in consecutive cycles");
+      check(lb_count[longint'(a1)>>6] == count, $sformatf(
+            "no read of the old level-1 line after two snoops %0d cycles into the retry wait", k));
+    end
+
+    // A replay from the final sub-walk keeps the pins and releases nothing before the result
+    c  = new_nested_ctx(16'(520), SV39, 2'd3, 1'b1);
+    va = canon(SV39, {$urandom(), $urandom()});
+    a0 = nmap(c, va, 0, leaf_pte(0, F_RWX | F_U));
+    pte = mem_rd(a0);
+    gpa = {8'h00, pte[53:10], 12'h000};
+    void'(s2_map(c, gpa, 0, make_pte(44'h32_0000, F_RWX | F_U)));
+    a1 = s2_path_addr(c, gpa, 1);
+    a0 = s2_path_addr(c, gpa, 0);
+    hold_addr[longint'(a0)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    for (int t = 0; t < 2000 && !lb_count.exists(longint'(a0)>>6); t++) @(negedge clk);
+    check(lb_count.exists(longint'(a0)>>6), "walk reaches the last level of its final sub-walk");
+    replays = w_replays[w];
+    count = lb_count[longint'(a1)>>6];
+    snoop(a1[55:6]);
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a0));
+    wait_idle(3000, "snoop of the final sub-walk");
+    check(lb_count[longint'(a1)>>6] == count + 1, "replay from the final sub-walk reads its line again");
+    check(w_replays[w] == replays, "replay from the final sub-walk releases no walk-cache pins");
+  endtask
+
   // Snoop recently read lines and replay walks while random walks run
   task automatic disturb();
     while (disturb_en) begin
       repeat ($urandom_range(40, 10)) @(negedge clk);
       if (!disturb_en) break;
       if ($urandom_range(1) && recent_lines.size() > 0) begin
+        snoop_hold = 1'b1;
+        repeat (2) @(negedge clk);
         sn_we_inv_valid = 1'b1;
         sn_we_inv_line  = recent_lines[$urandom_range(recent_lines.size()-1)];
       end else begin
@@ -1562,6 +1747,7 @@ module walk_env #(
       disturbs++;
       @(negedge clk);
       sn_we_inv_valid = 1'b0;
+      snoop_hold = 1'b0;
       wc_we_replay = '0;
     end
   endtask
@@ -1841,6 +2027,8 @@ module walk_env #(
       test_inval();
       test_inval_timing();
       test_replay_snoop();
+      test_amo_rules();
+      test_replay_points();
       test_random(600);
       test_nested();
       test_nested_inval();
