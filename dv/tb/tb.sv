@@ -450,6 +450,10 @@ module tb;
 `include "tb_tests_xcheck.svh"
 `include "tb_tests_replay.svh"
 `include "tb_tests_snoop_pairs.svh"
+`include "tb_tests_amo_races.svh"
+`include "tb_tests_replay_races.svh"
+`include "tb_tests_stale_sender.svh"
+`include "tb_tests_amo.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

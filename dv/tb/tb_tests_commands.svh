@@ -339,12 +339,12 @@
   endfunction
 
   // Oldest SYNC not completed, with the silent ones ahead of it taken as done
-  // For a completion write, a SYNC with only IRQ ahead of it has completed as well, its edge
-  // lost while IRQ_STATUS.CMD was still set
+  // For a completion write, a SYNC with only IRQ ahead of it has completed as well, also when its
+  // edge was lost while IRQ_STATUS.CMD was set and the status was cleared before the write
   function automatic int oldest_sync(bit for_write = 0);
     foreach (cmds[k]) begin
       if (cmds[k].is_sync && !cmds[k].done) begin
-        if (cmds[k].published && !cmds[k].wr && (!cmds[k].irq || (for_write && irq_cmd))) begin
+        if (cmds[k].published && !cmds[k].wr && (!cmds[k].irq || for_write)) begin
           sync_complete_seq(cmds[k].seq, "a later completion");
           continue;
         end
