@@ -16,11 +16,17 @@ const
   STALL_HI : 1;
   A_LO   : 0;   -- leaf A bit choices at reset, 0 clear, 1 set
   A_HI   : 1;
+  WRITE_HI : 0; -- request kinds, 0 reads only, 1 reads and writes
   HOLD_READS   : true;   -- memory master holds reads to a held line
-  AMO_INVAL    : true;   -- AtomicCompare response invalidates or poisons its line
+  AMO_INVAL    : true;   -- AtomicCompare invalidates or poisons its line
+  AMO_AT_ISSUE : true;   -- ... when issued, not at its response
+  AMO_REPLAY   : true;   -- AtomicCompare issue replays other walks that consumed its line
+  STALE_DROP   : true;   -- a response after its walk replayed neither commits nor replays it
+  TRACK_AT_CREATE : true; -- SYNC tracks an AtomicCompare from its creation, not its issue
+  AMO_ISSUE_WAIT : true;  -- an AtomicCompare can wait after its creation with an ID free
   WC_CASCADE   : true;   -- replacement and invalidation take linked children
   INVAL_DONE   : true;   -- INVAL turns done entries back into requests
-  SYNC_WAIT_AMO : true;  -- SYNC waits for AtomicCompares issued before the INVAL
+  SYNC_WAIT_AMO : true;  -- SYNC waits for AtomicCompares existing at the INVAL
   SYNC_NO_DRAIN : true;  -- SYNC does not wait for unsent responses
   PATH_CHECK   : true;   -- a walk-cache hit needs every ancestor valid
   WC_REPLACE   : true;   -- walk-cache entries may be replaced by other fills
@@ -33,7 +39,7 @@ type
   Req     : 0..NREQ-1;
   Snoop   : 0..NSNOOP-1;
   Ver     : 0..1;
-  Result  : 0..7;        -- versions of lines 0, 1 and 2 on the walk's path
+  Result  : 0..15;       -- versions of lines 0, 1 and 2 on the walk's path, and the leaf's D
   IdCount : 0..NID;
   Count   : 0..7;
   ValSet  : array [Result] of boolean;
@@ -44,7 +50,8 @@ type
     issued  : boolean;   -- fill read is on AXI
     sampled : boolean;   -- memory has read the line for this fill
     ver     : Ver;
-    a       : boolean;   -- A bit of the leaf PTE
+    a       : boolean;   -- A and D bits of the leaf PTE
+    d       : boolean;
   end;
 
   EntryRec : record
@@ -52,27 +59,36 @@ type
     ver   : array [Line] of Ver;   -- path versions, lines 0..entry
   end;
 
-  WalkState : enum { W_IDLE, W_LOOKUP, W_STEP, W_AMO_ISSUE, W_AMO_WAIT };
+  WalkState : enum { W_IDLE, W_LOOKUP, W_STEP, W_CHECK, W_AMO_NEED, W_AMO_WAIT };
   WalkRec : record
     state : WalkState;
     next  : Line;                    -- line read by the next step
     ver   : array [Line] of Ver;     -- versions consumed or taken from the cache
     used  : array [Entry] of boolean; -- walk-cache entries used or filled, pinned
     cons  : array [Line] of boolean; -- record of consumed lines
+    a     : boolean;                 -- leaf A and D as consumed
+    d     : boolean;
   end;
 
+  -- An AtomicCompare waits for an ID after its creation
+  AmoState : enum { A_IDLE, A_CREATED, A_ISSUED, A_PERFORMED };
   AmoRec : record
-    busy      : boolean;
-    performed : boolean;
+    state     : AmoState;
     ok        : boolean;
-    orphan    : boolean;  -- its walk replayed while it was outstanding
-    beforeInval : boolean;
-    ver       : Ver;
+    orphan    : boolean;  -- its walk replayed or restarted since its creation
+    tracked   : boolean;  -- a SYNC waits for it
+    beforeInval : boolean; -- it existed when the INVAL was applied
+    ver       : Ver;      -- compare value of the leaf's version, A and D
+    a         : boolean;
+    d         : boolean;
+    setD      : boolean;  -- a write is attached
+    path      : Result;   -- result it was made for, kept only for a stale commit
   end;
 
   ReqState : enum { R_FREE, R_QUEUED, R_WALKING, R_DONE };
   ReqRec : record
     state  : ReqState;
+    write  : boolean;
     walk   : Walk;
     result : Result;
     seen   : ValSet;   -- memory results since acceptance
@@ -98,6 +114,7 @@ type
 var
   memVer   : array [Line] of Ver;
   memA     : boolean;
+  memD     : boolean;
   lb       : array [Line] of LineRec;
   wc       : array [Entry] of EntryRec;
   walks    : array [Walk] of WalkRec;
@@ -122,12 +139,27 @@ var
 -- Helpers
 function memResult() : Result;
 begin
-  return memVer[0] * 4 + memVer[1] * 2 + memVer[2];
+  return memVer[0] * 8 + memVer[1] * 4 + memVer[2] * 2 + (memD ? 1 : 0);
 end;
 
 function walkResult(w : Walk) : Result;
 begin
-  return walks[w].ver[0] * 4 + walks[w].ver[1] * 2 + walks[w].ver[2];
+  return walks[w].ver[0] * 8 + walks[w].ver[1] * 4 + walks[w].ver[2] * 2 + (walks[w].d ? 1 : 0);
+end;
+
+function amoOut(w : Walk) : boolean;
+begin
+  return amo[w].state = A_ISSUED | amo[w].state = A_PERFORMED;
+end;
+
+function writeAttached(w : Walk) : boolean;
+begin
+  return exists q : Req do pend[q].state = R_WALKING & pend[q].walk = w & pend[q].write endexists;
+end;
+
+function joinable(w : Walk) : boolean;
+begin
+  return walks[w].state = W_LOOKUP | walks[w].state = W_STEP | walks[w].state = W_CHECK;
 end;
 
 function lbCount() : Count;
@@ -148,7 +180,7 @@ begin
     if lb[l].state = LB_FILLING | lb[l].state = LB_POISONED then n := n + 1; endif;
   endfor;
   for w : Walk do
-    if amo[w].busy then n := n + 1; endif;
+    if amoOut(w) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -172,7 +204,7 @@ begin
   endif;
   if l = LEAF then
     for w : Walk do
-      if amo[w].busy then return true; endif;
+      if amoOut(w) then return true; endif;
     endfor;
   endif;
   return false;
@@ -208,13 +240,15 @@ begin
     walks[w].cons[l] := false;
     undefine walks[w].ver[l];
   endfor;
+  undefine walks[w].a;
+  undefine walks[w].d;
   undefine walks[w].next;
 end;
 
 -- Replay a walk from its walk-cache lookup
 procedure restartWalk(w : Walk);
 begin
-  if amo[w].busy then amo[w].orphan := true; endif;
+  if amo[w].state != A_IDLE then amo[w].orphan := true; endif;
   clearWalkRecord(w);
   walks[w].state := W_LOOKUP;
 end;
@@ -222,13 +256,15 @@ end;
 -- Replay a walk from the step that reads line l, freeing later records
 procedure replayFrom(w : Walk; l : Line);
 begin
-  if amo[w].busy then amo[w].orphan := true; endif;
+  if amo[w].state != A_IDLE then amo[w].orphan := true; endif;
   for k : Line do
     if k >= l then
       walks[w].cons[k] := false;
       undefine walks[w].ver[k];
     endif;
   endfor;
+  undefine walks[w].a;
+  undefine walks[w].d;
   -- drop entries filled from the replayed lines
   for e : Entry do
     if e >= l then walks[w].used[e] := false; endif;
@@ -262,7 +298,7 @@ begin
   walks[w].state := W_IDLE;
 end;
 
-procedure commitWalk(w : Walk);
+procedure commitWalk(w : Walk; r : Result);
 begin
   if !exists q : Req do pend[q].state = R_WALKING & pend[q].walk = w endexists then
     error "walk committed with no request attached";
@@ -270,11 +306,53 @@ begin
   for q : Req do
     if pend[q].state = R_WALKING & pend[q].walk = w then
       pend[q].state := R_DONE;
-      pend[q].result := walkResult(w);
+      pend[q].result := r;
       undefine pend[q].walk;
     endif;
   endfor;
   freeWalk(w);
+end;
+
+-- Invalidate a valid copy of a line, poison an issued fill
+procedure dropLine(l : Line);
+begin
+  switch lb[l].state
+  case LB_VALID:
+    lb[l].state := LB_INVALID;
+    undefine lb[l].ver;
+    undefine lb[l].a;
+    undefine lb[l].d;
+  case LB_FILLING:
+    if lb[l].issued then lb[l].state := LB_POISONED; endif;
+  else
+  endswitch;
+end;
+
+procedure checkLeaf(w : Walk);
+begin
+  if walks[w].a & (walks[w].d | !writeAttached(w)) then
+    commitWalk(w, walkResult(w));
+  else
+    walks[w].state := W_AMO_NEED;
+  endif;
+end;
+
+-- In its issue cycle the AtomicCompare acts as an invalidating snoop of its
+-- line on the line buffer and on the walks other than its sender
+procedure issueAmo(w : Walk);
+begin
+  amo[w].state := A_ISSUED;
+  idFree := idFree - 1;
+  if AMO_AT_ISSUE then
+    if AMO_INVAL then dropLine(LEAF); endif;
+    if AMO_REPLAY then
+      for v : Walk do
+        if v != w & walks[v].state != W_IDLE & walks[v].cons[LEAF] then
+          replayFrom(v, LEAF);
+        endif;
+      endfor;
+    endif;
+  endif;
 end;
 
 -- Software and the other agent
@@ -322,6 +400,7 @@ ruleset s : Snoop do
       lb[l].state := LB_INVALID;
       undefine lb[l].ver;
       undefine lb[l].a;
+      undefine lb[l].d;
       lb[l].issued := false;
       lb[l].sampled := false;
     case LB_FILLING:
@@ -363,7 +442,10 @@ ruleset s : Snoop do
   begin
     l := snoops[s].line;
     memVer[l] := 1 - memVer[l];
-    if l = LEAF then memA := false; endif;
+    if l = LEAF then
+      memA := false;
+      memD := false;
+    endif;
     noteMemory();
     snoops[s].stage := S_FREE;
     undefine snoops[s].line;
@@ -394,6 +476,7 @@ ruleset l : Line do
     lb[l].sampled := true;
     lb[l].ver := memVer[l];
     lb[l].a := (l = LEAF) & memA;
+    lb[l].d := (l = LEAF) & memD;
   end;
 
   rule "fill returns"
@@ -410,6 +493,7 @@ ruleset l : Line do
       lb[l].state := LB_FILLING;
       undefine lb[l].ver;
       undefine lb[l].a;
+      undefine lb[l].d;
     endif;
     lb[l].issued := false;
     lb[l].sampled := false;
@@ -439,25 +523,26 @@ endruleset;
 -- Client requests and dispatch
 
 ruleset q : Req do
-  rule "client request accepted"
-    reqsLeft > 0 & pend[q].state = R_FREE
-  ==>
-  begin
-    pend[q].state := R_QUEUED;
+  ruleset kind : 0..WRITE_HI do
+    rule "client request accepted"
+      reqsLeft > 0 & pend[q].state = R_FREE
+    ==>
+    begin
+      pend[q].write := kind = 1;
+      pend[q].state := R_QUEUED;
     for r : Result do
       pend[q].seen[r] := false;
       pend[q].seenInval[r] := false;
     endfor;
-    pend[q].seen[memResult()] := true;
-    pend[q].seenInval[memResult()] := true;
-    reqsLeft := reqsLeft - 1;
-  end;
+      pend[q].seen[memResult()] := true;
+      pend[q].seenInval[memResult()] := true;
+      reqsLeft := reqsLeft - 1;
+    end;
+  endruleset;
 
   ruleset w : Walk do
     rule "dispatch joins a walk before its leaf check"
-      pend[q].state = R_QUEUED
-      & (walks[w].state = W_LOOKUP | walks[w].state = W_STEP)
-      & !walks[w].cons[LEAF]
+      pend[q].state = R_QUEUED & joinable(w)
     ==>
     begin
       pend[q].state := R_WALKING;
@@ -466,10 +551,7 @@ ruleset q : Req do
 
     rule "dispatch starts a walk"
       pend[q].state = R_QUEUED & walks[w].state = W_IDLE
-      & !exists v : Walk do
-           (walks[v].state = W_LOOKUP | walks[v].state = W_STEP)
-           & !walks[v].cons[LEAF]
-         endexists
+      & !exists v : Walk do joinable(v) endexists
     ==>
     begin
       pend[q].state := R_WALKING;
@@ -501,6 +583,7 @@ ruleset q : Req do
     undefine pend[q].walk;
     undefine pend[q].seen;
     undefine pend[q].seenInval;
+    undefine pend[q].write;
     answered := answered + 1;
   end;
 endruleset;
@@ -550,12 +633,20 @@ ruleset w : Walk do
       endif;
       walks[w].next := l + 1;
     else
-      if lb[l].a then
-        commitWalk(w);
-      else
-        walks[w].state := W_AMO_ISSUE;
-      endif;
+      -- the PTE waits for its check, and requests can still join. With reads
+      -- only a join changes nothing, so the check is made at once.
+      walks[w].a := lb[l].a;
+      walks[w].d := lb[l].d;
+      walks[w].state := W_CHECK;
+      if WRITE_HI = 0 then checkLeaf(w); endif;
     endif;
+  end;
+
+  rule "leaf checked"
+    walks[w].state = W_CHECK
+  ==>
+  begin
+    checkLeaf(w);
   end;
 
   rule "step misses and allocates a free slot"
@@ -577,64 +668,83 @@ ruleset w : Walk do
       lb[v].state := LB_INVALID;
       undefine lb[v].ver;
       undefine lb[v].a;
+      undefine lb[v].d;
       allocateLine(walks[w].next);
     end;
   endruleset;
 
-  rule "AtomicCompare issued"
-    walks[w].state = W_AMO_ISSUE & idFree > 0 & !amo[w].busy
+  -- One AtomicCompare per walk, so a walk that replayed waits for the old one
+  -- to answer. It is created by the walk and issued later, when it has an ID.
+  -- Without AMO_ISSUE_WAIT it is issued at once when an ID is free.
+  rule "AtomicCompare created"
+    walks[w].state = W_AMO_NEED & amo[w].state = A_IDLE
   ==>
   begin
-    amo[w].busy := true;
-    amo[w].performed := false;
+    amo[w].state := A_CREATED;
     amo[w].orphan := false;
+    amo[w].tracked := false;
     amo[w].beforeInval := false;
     amo[w].ver := walks[w].ver[LEAF];
-    idFree := idFree - 1;
+    amo[w].a := walks[w].a;
+    amo[w].d := walks[w].d;
+    amo[w].setD := writeAttached(w);
+    if !STALE_DROP then
+      amo[w].path := (walkResult(w) / 2) * 2 + ((walks[w].d | amo[w].setD) ? 1 : 0);
+    endif;
     walks[w].state := W_AMO_WAIT;
+    if !AMO_ISSUE_WAIT & idFree > 0 then issueAmo(w); endif;
+  end;
+
+  rule "AtomicCompare issued"
+    amo[w].state = A_CREATED & idFree > 0
+  ==>
+  begin
+    issueAmo(w);
   end;
 
   rule "memory performs the AtomicCompare"
-    amo[w].busy & !amo[w].performed
+    amo[w].state = A_ISSUED
   ==>
   begin
-    amo[w].performed := true;
-    amo[w].ok := memVer[LEAF] = amo[w].ver & !memA;
-    if amo[w].ok then memA := true; endif;
+    amo[w].state := A_PERFORMED;
+    amo[w].ok := memVer[LEAF] = amo[w].ver & memA = amo[w].a & memD = amo[w].d;
+    if amo[w].ok then
+      memA := true;
+      if amo[w].setD then memD := true; endif;
+      noteMemory();
+    endif;
   end;
 
   rule "AtomicCompare response"
-    amo[w].busy & amo[w].performed
+    amo[w].state = A_PERFORMED
   ==>
   begin
-    if AMO_INVAL then
-      switch lb[LEAF].state
-      case LB_VALID:
-        lb[LEAF].state := LB_INVALID;
-        undefine lb[LEAF].ver;
-        undefine lb[LEAF].a;
-      case LB_FILLING:
-        if lb[LEAF].issued then lb[LEAF].state := LB_POISONED; endif;
-      else
-      endswitch;
-    endif;
+    if AMO_INVAL & !AMO_AT_ISSUE then dropLine(LEAF); endif;
     idFree := idFree + 1;
     if !amo[w].orphan & walks[w].state != W_AMO_WAIT then
       error "AtomicCompare response to a walk that is not waiting for it";
     endif;
     if !amo[w].orphan then
       if amo[w].ok then
-        commitWalk(w);
+        walks[w].d := amo[w].d | amo[w].setD;
+        commitWalk(w, walkResult(w));
       else
         replayFrom(w, LEAF);
       endif;
+    elsif !STALE_DROP & amo[w].ok & walks[w].state != W_IDLE
+          & exists q : Req do pend[q].state = R_WALKING & pend[q].walk = w endexists then
+      commitWalk(w, amo[w].path);
     endif;
-    amo[w].busy := false;
-    undefine amo[w].performed;
+    amo[w].state := A_IDLE;
     undefine amo[w].ok;
     undefine amo[w].orphan;
+    undefine amo[w].tracked;
     undefine amo[w].beforeInval;
     undefine amo[w].ver;
+    undefine amo[w].path;
+    undefine amo[w].a;
+    undefine amo[w].d;
+    undefine amo[w].setD;
   end;
 endruleset;
 
@@ -649,7 +759,10 @@ begin
   endfor;
   for w : Walk do
     if walks[w].state != W_IDLE then restartWalk(w); endif;
-    if amo[w].busy then amo[w].beforeInval := true; endif;
+    if amo[w].state != A_IDLE then
+      amo[w].beforeInval := true;
+      if TRACK_AT_CREATE | amo[w].state != A_CREATED then amo[w].tracked := true; endif;
+    endif;
   endfor;
   if INVAL_DONE then
     for q : Req do
@@ -665,7 +778,7 @@ end;
 
 rule "SYNC completes"
   cmd = C_SHOOTDOWN & shoot = SD_ACKED
-  & (SYNC_WAIT_AMO -> forall w : Walk do !(amo[w].busy & amo[w].beforeInval) endforall)
+  & (SYNC_WAIT_AMO -> forall w : Walk do amo[w].state = A_IDLE | !amo[w].tracked endforall)
   & (SYNC_NO_DRAIN | forall q : Req do pend[q].state != R_DONE endforall)
 ==>
 begin
@@ -715,7 +828,7 @@ end;
 -- Quiescence, so that a finished run is not a deadlock
 rule "quiescent"
   reqsLeft = 0 & writesLeft = 0 & (cmd = C_DONE | NINVAL = 0) & !snoopBusy()
-  & forall w : Walk do walks[w].state = W_IDLE & !amo[w].busy endforall
+  & forall w : Walk do walks[w].state = W_IDLE & amo[w].state = A_IDLE endforall
   & forall l : Line do lb[l].state = LB_INVALID | lb[l].state = LB_VALID endforall
   & forall q : Req do
       pend[q].state = R_FREE | pend[q].state = R_DONE & credit = 0 & stall
@@ -738,8 +851,10 @@ ruleset stalled : STALL_LO..STALL_HI do
         lb[l].sampled := false;
         undefine lb[l].ver;
         undefine lb[l].a;
+        undefine lb[l].d;
       endfor;
       memA := memLeafA = 1;
+      memD := false;
       for e : Entry do
         wc[e].valid := false;
         undefine wc[e].ver;
@@ -747,12 +862,16 @@ ruleset stalled : STALL_LO..STALL_HI do
       for w : Walk do
         walks[w].state := W_IDLE;
         clearWalkRecord(w);
-        amo[w].busy := false;
-        undefine amo[w].performed;
+        amo[w].state := A_IDLE;
         undefine amo[w].ok;
         undefine amo[w].orphan;
+        undefine amo[w].tracked;
         undefine amo[w].beforeInval;
         undefine amo[w].ver;
+        undefine amo[w].path;
+        undefine amo[w].a;
+        undefine amo[w].d;
+        undefine amo[w].setD;
       endfor;
       for q : Req do
         pend[q].state := R_FREE;
@@ -760,6 +879,7 @@ ruleset stalled : STALL_LO..STALL_HI do
         undefine pend[q].result;
         undefine pend[q].seen;
         undefine pend[q].seenInval;
+        undefine pend[q].write;
       endfor;
       for s : Snoop do
         snoops[s].stage := S_FREE;
@@ -805,8 +925,8 @@ invariant "a valid line equals memory"
   forall l : Line do
     lb[l].state = LB_VALID
     -> lb[l].ver = memVer[l]
-       & (l = LEAF -> (lb[l].a = memA
-                       | exists w : Walk do amo[w].busy endexists))
+       & (l = LEAF -> (lb[l].a = memA & lb[l].d = memD
+                       | !AMO_AT_ISSUE & exists w : Walk do amoOut(w) endexists))
   endforall;
 
 invariant "a valid walk-cache entry equals memory along its path"
@@ -819,7 +939,7 @@ invariant "walk-cache child has its parent"
   | exists s : Snoop do snoops[s].stage = S_CASCADE endexists;
 
 invariant "no AtomicCompare from before the INVAL outlives the SYNC"
-  cmd = C_DONE -> forall w : Walk do !(amo[w].busy & amo[w].beforeInval) endforall;
+  cmd = C_DONE -> forall w : Walk do amo[w].state = A_IDLE | !amo[w].beforeInval endforall;
 
 invariant "after SYNC the client holds nothing from before the INVAL"
   cmd = C_DONE -> (tlb.valid -> tlb.fresh) & (rspBuf.valid -> rspBuf.fresh);

@@ -9,6 +9,7 @@ const
   NREQ   : 3;     -- requests the client makes, one at a time
   NINVAL : 2;
   NAMO   : 0;     -- AtomicCompares to the leaf by another walk
+  NSNOOP : 1;     -- snoops held from AC to CR
   CRIT_BEAT : false; -- the beat with the PTE can arrive ahead of the last beat
   APPLY_CURRENT : true;  -- snoop apply compares holders as they are in the apply cycle
   DROP_STEP     : true;  -- snoop apply drops step-pipeline registers of its line
@@ -19,6 +20,7 @@ const
   INVAL_RESULT  : true;  -- INVAL drops the result path and turns done entries back
   AMO_INV_AT_ISSUE : true; -- an AtomicCompare invalidates its line when issued, not at its response
   RETRY_AMO_HIT : true;  -- a hit on the line of an AtomicCompare in flight is answered RETRY
+  RESTART_COUNT : true;  -- a walk match made before a restart at or before its point is dropped
 
 type
   Line   : 0..NLINE-1;
@@ -28,6 +30,8 @@ type
   Image  : 0..15;        -- line versions and the leaf's D bit
   Epoch  : 0..NINVAL;
   LineOpt : 0..NLINE;   -- NLINE is none
+  Point  : 0..NLINE+1;  -- restart point: 0 the lookup, l+1 the step of line l, NLINE+1 none
+  Slot   : 0..NSNOOP-1; -- snoop slot 0 is the oldest
 
   LineState : enum { LB_INVALID, LB_VALID, LB_FILLING, LB_POISONED };
   LineRec : record
@@ -54,6 +58,7 @@ type
     cons  : array [Line] of boolean;
     used  : array [Entry] of boolean;
     epoch : Epoch;
+    restart : Point;    -- lowest restart point of this cycle, read by matches made in it
   end;
 
   StepReg : record
@@ -114,7 +119,7 @@ type
     fill   : FillReg;
     r1     : ResultReg;    -- final step to pending buffer
     pend   : ReqRec;
-    snoop  : SnoopRec;
+    snoop  : array [Slot] of SnoopRec;
     amo    : AmoRec;
     epoch  : Epoch;
     writesLeft : 0..NWRITE;
@@ -175,16 +180,20 @@ begin
   undefine t.p2.d;
 end;
 
--- Replay the walk from the step that reads line l
+-- Replay the walk from the step that reads line l. Restarts of one cycle merge
+-- into the lowest point. Without the restart count the table pointers of the
+-- levels above the point stay in their registers, where a late match finds them.
 procedure replayFrom(var t : State; l : Line);
 begin
+  if t.walk.restart <= l + 1 then return; endif;
+  t.walk.restart := l + 1;
   for k : Line do
     if k >= l then
       t.walk.cons[k] := false;
-      undefine t.walk.ver[k];
+      if RESTART_COUNT then undefine t.walk.ver[k]; endif;
     endif;
   endfor;
-  undefine t.walk.d;
+  if RESTART_COUNT then undefine t.walk.d; endif;
   dropStep(t);
   t.walk.next := l;
   t.walk.state := W_ISSUE;
@@ -192,9 +201,28 @@ end;
 
 procedure restartWalk(var t : State);
 begin
-  clearWalk(t.walk);
+  t.walk.restart := 0;
+  for l : Line do
+    t.walk.cons[l] := false;
+    if RESTART_COUNT then undefine t.walk.ver[l]; endif;
+  endfor;
+  if RESTART_COUNT then undefine t.walk.d; endif;
+  for e : Entry do t.walk.used[e] := false; endfor;
+  undefine t.walk.next;
   dropStep(t);
   t.walk.state := W_LOOKUP;
+end;
+
+procedure clearSnoop(var r : SnoopRec);
+begin
+  r.stage := S_IDLE;
+  undefine r.line;
+  undefine r.hitLine;
+  undefine r.hitWalk;
+  undefine r.hitStep;
+  undefine r.hitFill;
+  undefine r.hitEntry;
+  undefine r.cascade;
 end;
 
 procedure killEntry(var t : State; e : Entry);
@@ -204,6 +232,85 @@ begin
   if t.walk.state != W_IDLE & t.walk.used[e] then
     restartWalk(t);
   endif;
+end;
+
+-- One cycle of the snoop in slot i. Slot 0 is the oldest and the only one to respond.
+procedure snoopCycle(o : State; var n : State; i : Slot; crReady : boolean);
+var l : Line;
+var hitWalk : boolean;
+begin
+  switch o.snoop[i].stage
+  case S_MATCH:
+    l := o.snoop[i].line;
+    n.snoop[i].hitLine := o.lb[l].state != LB_INVALID;
+    n.snoop[i].hitWalk := o.walk.state != W_IDLE & o.walk.cons[l];
+    n.snoop[i].hitStep := o.p1.valid & o.p1.line = l | o.p2.valid & o.p2.line = l;
+    n.snoop[i].hitFill := o.fill.valid & o.fill.entry = l;
+    for e : Entry do n.snoop[i].hitEntry[e] := o.wc[e].valid & e = l; endfor;
+    n.snoop[i].stage := S_APPLY;
+  case S_APPLY:
+    l := o.snoop[i].line;
+    -- the record match was made in the match cycle, so drop it if the walk
+    -- restarted at or before the line's point since
+    hitWalk := o.snoop[i].hitWalk & n.walk.state != W_IDLE
+               & (!RESTART_COUNT | o.walk.restart > l + 1);
+    if APPLY_CURRENT then
+      -- compare again on the holders as they are now, and on lines recorded since the match
+      hitWalk := hitWalk | n.walk.state != W_IDLE & n.walk.cons[l] & !o.snoop[i].hitWalk;
+      n.snoop[i].hitLine := o.lb[l].state != LB_INVALID | n.lb[l].state != LB_INVALID;
+      n.snoop[i].hitStep := n.p1.valid & n.p1.line = l | n.p2.valid & n.p2.line = l;
+      n.snoop[i].hitFill := n.fill.valid & n.fill.entry = l;
+      for e : Entry do n.snoop[i].hitEntry[e] := (o.wc[e].valid | n.wc[e].valid) & e = l; endfor;
+    endif;
+    if n.snoop[i].hitLine then
+      switch n.lb[l].state
+      case LB_VALID:
+        n.lb[l].state := LB_INVALID;
+      case LB_FILLING:
+        if n.lb[l].issued then n.lb[l].state := LB_POISONED; endif;
+      else
+      endswitch;
+    endif;
+    if hitWalk then replayFrom(n, l); endif;
+    if DROP_STEP & n.snoop[i].hitStep & n.walk.state = W_INFLIGHT then
+      replayFrom(n, l);
+    endif;
+    if DROP_FILL & n.snoop[i].hitFill then
+      n.fill.valid := false;
+      undefine n.fill.entry;
+      undefine n.fill.ver;
+    endif;
+    for e : Entry do
+      n.snoop[i].cascade[e] := false;
+    endfor;
+    for e : Entry do
+      if n.snoop[i].hitEntry[e] then
+        killEntry(n, e);
+        for c : Entry do
+          if c > e & (CASCADE_LIVE | o.wc[c].valid) then n.snoop[i].cascade[c] := true; endif;
+        endfor;
+      endif;
+    endfor;
+    undefine n.snoop[i].hitLine;
+    undefine n.snoop[i].hitWalk;
+    undefine n.snoop[i].hitStep;
+    undefine n.snoop[i].hitFill;
+    undefine n.snoop[i].hitEntry;
+    n.snoop[i].stage := S_CASCADE;
+  case S_CASCADE:
+    for c : Entry do
+      if o.snoop[i].cascade[c] & (n.wc[c].valid | o.wc[c].valid) then killEntry(n, c); endif;
+    endfor;
+    undefine n.snoop[i].cascade;
+    n.snoop[i].stage := S_RESPOND;
+  case S_RESPOND:
+    if i = 0 & crReady then
+      -- the other agent's write completes with the CR handshake
+      n.mem[o.snoop[i].line] := 1 - o.mem[o.snoop[i].line];
+      clearSnoop(n.snoop[i]);
+    endif;
+  else
+  endswitch;
 end;
 
 -- One clock cycle of the whole block. Every register is computed from the
@@ -217,14 +324,16 @@ var l : Line;
 var hit : boolean;
 var bver : Ver;
 var bd : boolean;
+var placed : boolean;
 begin
   o := s;
   n := s;
+  n.walk.restart := NLINE + 1;
 
   -- memory master: issue reads to lines not held by a snoop or an AtomicCompare
   for k : Line do
     if o.lb[k].state = LB_FILLING & !o.lb[k].issued
-       & !(o.snoop.stage != S_IDLE & o.snoop.line = k)
+       & !(exists i : Slot do o.snoop[i].stage != S_IDLE & o.snoop[i].line = k endexists)
        & !(k = LEAF & o.amo.state != A_IDLE) then
       n.lb[k].issued := true;
       n.lb[k].pte := false;
@@ -313,6 +422,7 @@ begin
       n.r1.epoch := o.walk.epoch;
       clearWalk(n.walk);
       n.walk.state := W_IDLE;
+      n.walk.restart := 0;
     endif;
   endif;
   if o.p1.valid then
@@ -420,79 +530,27 @@ begin
     endif;
   endif;
 
-  -- snoop pipeline
-  switch o.snoop.stage
-  case S_MATCH:
-    l := o.snoop.line;
-    n.snoop.hitLine := o.lb[l].state != LB_INVALID;
-    n.snoop.hitWalk := o.walk.state != W_IDLE & o.walk.cons[l];
-    n.snoop.hitStep := o.p1.valid & o.p1.line = l | o.p2.valid & o.p2.line = l;
-    n.snoop.hitFill := o.fill.valid & o.fill.entry = l;
-    for e : Entry do n.snoop.hitEntry[e] := o.wc[e].valid & e = l; endfor;
-    n.snoop.stage := S_APPLY;
-  case S_APPLY:
-    l := o.snoop.line;
-    if APPLY_CURRENT then
-      -- compare again on the holders as they are now
-      n.snoop.hitLine := o.lb[l].state != LB_INVALID | n.lb[l].state != LB_INVALID;
-      n.snoop.hitWalk := n.walk.state != W_IDLE & n.walk.cons[l];
-      n.snoop.hitStep := n.p1.valid & n.p1.line = l | n.p2.valid & n.p2.line = l;
-      n.snoop.hitFill := n.fill.valid & n.fill.entry = l;
-      for e : Entry do n.snoop.hitEntry[e] := (o.wc[e].valid | n.wc[e].valid) & e = l; endfor;
+  -- snoop pipeline, oldest first, then the AC handshake into the first free slot
+  for i : Slot do
+    snoopCycle(o, n, i, crReady);
+  endfor;
+  for i : Slot do
+    if i > 0 then
+      if n.snoop[i - 1].stage = S_IDLE & n.snoop[i].stage != S_IDLE then
+        n.snoop[i - 1] := n.snoop[i];
+        clearSnoop(n.snoop[i]);
+      endif;
     endif;
-    if n.snoop.hitLine then
-      switch n.lb[l].state
-      case LB_VALID:
-        n.lb[l].state := LB_INVALID;
-      case LB_FILLING:
-        if n.lb[l].issued then n.lb[l].state := LB_POISONED; endif;
-      else
-      endswitch;
-    endif;
-    if n.snoop.hitWalk then replayFrom(n, l); endif;
-    if DROP_STEP & n.snoop.hitStep & n.walk.state = W_INFLIGHT then
-      replayFrom(n, l);
-    endif;
-    if DROP_FILL & n.snoop.hitFill then
-      n.fill.valid := false;
-      undefine n.fill.entry;
-      undefine n.fill.ver;
-    endif;
-    for e : Entry do
-      n.snoop.cascade[e] := false;
-    endfor;
-    for e : Entry do
-      if n.snoop.hitEntry[e] then
-        killEntry(n, e);
-        for c : Entry do
-          if c > e & (CASCADE_LIVE | o.wc[c].valid) then n.snoop.cascade[c] := true; endif;
-        endfor;
+  endfor;
+  if ac != NLINE & o.writesLeft > 0 & exists i : Slot do o.snoop[i].stage = S_IDLE endexists then
+    placed := false;
+    for i : Slot do
+      if !placed & n.snoop[i].stage = S_IDLE then
+        n.snoop[i].stage := S_MATCH;
+        n.snoop[i].line := ac;
+        placed := true;
       endif;
     endfor;
-    n.snoop.stage := S_CASCADE;
-  case S_CASCADE:
-    for c : Entry do
-      if o.snoop.cascade[c] & (n.wc[c].valid | o.wc[c].valid) then killEntry(n, c); endif;
-    endfor;
-    n.snoop.stage := S_RESPOND;
-  case S_RESPOND:
-    if crReady then
-      -- the other agent's write completes with the CR handshake
-      n.mem[o.snoop.line] := 1 - o.mem[o.snoop.line];
-      n.snoop.stage := S_IDLE;
-      undefine n.snoop.line;
-      undefine n.snoop.hitLine;
-      undefine n.snoop.hitWalk;
-      undefine n.snoop.hitStep;
-      undefine n.snoop.hitFill;
-      undefine n.snoop.hitEntry;
-      undefine n.snoop.cascade;
-    endif;
-  else
-  endswitch;
-  if ac != NLINE & o.snoop.stage = S_IDLE & o.writesLeft > 0 then
-    n.snoop.stage := S_MATCH;
-    n.snoop.line := ac;
     n.writesLeft := o.writesLeft - 1;
   endif;
 
@@ -500,6 +558,11 @@ begin
   -- response after that. Its line invalidation is registered and applied a cycle later.
   if o.amo.inv then
     invalidateLine(n, LEAF);
+    -- drop the leaf's PTE on its way to the walk, which looks the line up again
+    if n.walk.state = W_INFLIGHT
+       & (n.p1.valid & n.p1.line = LEAF | n.p2.valid & n.p2.line = LEAF) then
+      replayFrom(n, LEAF);
+    endif;
     n.amo.inv := false;
   endif;
   if amoIssue & o.amo.state = A_IDLE & o.amosLeft > 0 then
@@ -552,36 +615,36 @@ begin
   s := n;
 end;
 
+-- Inputs that exclude each other share a parameter: the client makes a
+-- request or returns a credit, and the AtomicCompare takes its next step
 ruleset ac : LineOpt do
 ruleset ret : LineOpt do
 ruleset early : boolean do
 ruleset late : boolean do
 ruleset crReady : boolean do
 ruleset inval : boolean do
-ruleset request : boolean do
-ruleset credit : boolean do
-ruleset amoIssue : boolean do
-ruleset amoPerform : boolean do
-ruleset amoResp : boolean do
+ruleset client : boolean do
+ruleset amoStep : boolean do
   rule "clock"
     -- keep only inputs that can matter this cycle
-    (ac = NLINE | s.snoop.stage = S_IDLE & s.writesLeft > 0)
+    (ac = NLINE | s.writesLeft > 0 & exists i : Slot do s.snoop[i].stage = S_IDLE endexists)
     & (ret = NLINE | s.lb[ret].issued)
     & (!early | CRIT_BEAT & ret != NLINE & s.lb[ret].state = LB_FILLING & !s.lb[ret].pte)
     & (!late | ret != NLINE)
-    & (!crReady | s.snoop.stage = S_RESPOND)
+    & (!crReady | s.snoop[0].stage = S_RESPOND)
     & (!inval | s.invalsLeft > 0)
-    & (!request | s.pend.state = R_FREE & s.reqsLeft > 0)
-    & (!credit | s.pend.state = R_DONE)
-    & (!amoIssue | s.amo.state = A_IDLE & s.amosLeft > 0 & !s.memD)
-    & (!amoPerform | s.amo.state = A_ISSUED)
-    & (!amoResp | s.amo.state = A_PERFORMED)
+    & (!client | s.pend.state = R_FREE & s.reqsLeft > 0 | s.pend.state = R_DONE)
+    & (!amoStep | s.amo.state = A_IDLE & s.amosLeft > 0 & !s.memD
+                | s.amo.state = A_ISSUED | s.amo.state = A_PERFORMED)
   ==>
   begin
-    cycle(ac, ret, early, late, crReady, inval, request, credit, amoIssue, amoPerform, amoResp);
+    cycle(ac, ret, early, late, crReady, inval,
+          client & s.pend.state = R_FREE, client & s.pend.state = R_DONE,
+          amoStep & s.amo.state = A_IDLE, amoStep & s.amo.state = A_ISSUED,
+          amoStep & s.amo.state = A_PERFORMED);
   end;
 endruleset; endruleset; endruleset; endruleset; endruleset; endruleset; endruleset;
-endruleset; endruleset; endruleset; endruleset;
+endruleset;
 
 startstate "reset"
 begin
@@ -607,12 +670,13 @@ begin
   s.walk.state := W_IDLE;
   clearWalk(s.walk);
   s.walk.epoch := 0;
+  s.walk.restart := NLINE + 1;
   s.p1.valid := false;
   s.p2.valid := false;
   s.fill.valid := false;
   s.r1.valid := false;
   s.pend.state := R_FREE;
-  s.snoop.stage := S_IDLE;
+  for i : Slot do clearSnoop(s.snoop[i]); endfor;
   s.epoch := 0;
   s.writesLeft := NWRITE;
   s.reqsLeft := NREQ;
@@ -638,14 +702,20 @@ invariant "no stale PTE in the step pipeline survives a CR"
 invariant "no consumed PTE of a walk differs from memory"
   forall l : Line do s.walk.cons[l] -> s.walk.ver[l] = s.mem[l] endforall;
 
+invariant "no walk reads a table that memory no longer points to"
+  s.walk.state != W_IDLE & s.walk.state != W_LOOKUP
+  -> forall k : Line do
+       k < s.walk.next -> !isundefined(s.walk.ver[k]) & s.walk.ver[k] = s.mem[k]
+     endforall;
+
 invariant "no copy of the leaf older than an AtomicCompare's response"
   s.amo.state = A_IDLE & !s.amo.inv & s.lb[LEAF].state = LB_VALID -> s.lb[LEAF].d = s.memD;
 
 invariant "walk-cache child has its parent outside a cascade"
-  s.wc[1].valid -> s.wc[0].valid | s.snoop.stage = S_CASCADE;
+  s.wc[1].valid -> s.wc[0].valid | exists i : Slot do s.snoop[i].stage = S_CASCADE endexists;
 
 liveness "every request is answered"
   s.pend.state = R_FREE;
 
 liveness "every snoop gets its CR"
-  s.snoop.stage = S_IDLE;
+  forall i : Slot do s.snoop[i].stage = S_IDLE endforall;
