@@ -125,7 +125,7 @@ else
 endif
 
 # Lay out each unit of PNR_UNITS, prove it and check its reports (make -j2 pnr runs two at once)
-PNR_UNITS ?= intake snoop regs faultq cmdq axi_master ctx_cache
+PNR_UNITS ?= intake snoop regs faultq cmdq axi_master ctx_cache line_buf pending
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-check
 

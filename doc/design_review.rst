@@ -5,9 +5,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had not
 written it. They worked concrete cases through it and reported only faults
 that they could show. Rows DR-15 to DR-19 come from the same kind of review of
-later changes. Row DR-20 was found by the pipeline model, and rows DR-21 to
-DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, neither
-of which is in this release. The rows without a fix are in the
+later changes. Row DR-20 was found by the pipeline model, rows DR-21 to
+DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
+DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
+record's size under the replay rule, row DR-28 by the pipeline model with
+restart counts, and rows DR-30 to DR-32 by a review of the merged rules. The rows without a fix are in the
 README's known issues. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -36,9 +38,9 @@ message model and the pipeline model run by ``make model``.
        The fill is read before the atomic but returns after it, so the line
        stays valid with A clear and every later compare fails.
      - high
-     - Every AtomicCompare response invalidates a valid copy and poisons a
-       filling copy of its line, and no read of the line is issued while the
-       atomic is outstanding.
+     - Every AtomicCompare invalidates a valid copy and poisons a filling
+       copy of its line when it is issued, and no read of the line is issued
+       until its R and B have arrived.
      - top-level tests ``amo_fill_race`` (memory reorders the fill around
        the atomic) and ``amo_hit_window``; both protocol models
    * - DR-3
@@ -141,8 +143,9 @@ message model and the pipeline model run by ``make model``.
        and a mapped VA faults.
      - medium
      - A pool of 256 record slots shared by the walks, enough for the worst
-       walk (246). When it is empty, the youngest walk holding slots replays
-       from its start, so the oldest always completes.
+       walk (245 beside its context slot, see DR-29). When it is empty, the
+       youngest walk holding slots replays from its start, so the oldest
+       always completes.
      - top-level tests ``hash_compact_snooped`` (five sizes, chains of 8,
        entries moved through the snoop port while walks run) and
        ``record_pool_full`` (radix walks)
@@ -186,8 +189,8 @@ message model and the pipeline model run by ``make model``.
        an earlier INVAL was still outstanding, so the A/D write reached
        memory after software had reused the page.
      - medium
-     - A SYNC also waits for every AtomicCompare issued before its INVALs
-       were applied.
+     - A SYNC also waits for every AtomicCompare created before its INVALs
+       were applied (see DR-27).
      - top-level test ``sync_amo_in_flight``
    * - DR-19
      - A first-stage A/D update through a guest-table page whose
@@ -206,13 +209,17 @@ message model and the pipeline model run by ``make model``.
        old PTE, and a request accepted after the update was answered with
        ``D`` clear.
      - high
-     - None in this release. Invalidating the line when the AtomicCompare
-       is issued removes the case in the pipeline model and in
-       ``amo_filling_line``, but the version built made the run
-       ``nested_snoop 4`` return a page fault for a mapped page, so it is not
-       taken.
-     - top-level test ``amo_filling_line`` (a listed known failure);
-       pipeline model, configuration ``amo``
+     - The AtomicCompare acts as an invalidating snoop of its line in the
+       cycle after its issue: a valid copy is dropped and a filling one
+       poisoned, and its reads are held until R and B. A first version made
+       ``nested_snoop 4`` answer a page fault for a mapped page. The cause was
+       in the record of consumed lines: a walk that read after a restart was
+       requested and before it was applied kept the slots of that read, and
+       a later snoop of one restarted the walk's final second-stage walk with
+       a guest-physical address from the abandoned pass. Slots are now
+       released again when a restart is applied.
+     - top-level runs ``amo_filling_line`` and ``nested_snoop 4``; memory
+       master unit test; pipeline model, configuration ``amo``
    * - DR-21
      - A walk takes its leaf from a beat that arrived before another walk's
        AtomicCompare to the same PTE, and waits for the check stage. Memory
@@ -221,10 +228,14 @@ message model and the pipeline model run by ``make model``.
        ``A`` or ``D`` clear, or with a page fault where update is off,
        although memory held the bit for its whole window.
      - medium
-     - None in this release. Closing joins from the cycle a PTE reaches a
-       walk until its check, or replaying the walks that hold the
-       AtomicCompare's line, would remove it.
-     - none yet
+     - At its issue the AtomicCompare's line goes to the record of consumed
+       lines, and every walk other than the sender that consumed it replays
+       from that level, a walk whose PTE waits for its check included. The
+       RETRY of line-buffer hits on the line is removed.
+     - walk-engine unit test (a walk that read a pointer in the line of
+       another walk's leaf reads it again after that walk's AtomicCompare,
+       and the sender does not); top-level test ``amo_join_window``, which
+       has not been shown to reach the window
    * - DR-22
      - A walk's AtomicCompare is outstanding when a snoop replays the walk,
        which reads a new leaf and sends a second AtomicCompare. An INVAL and
@@ -232,10 +243,12 @@ message model and the pipeline model run by ``make model``.
        response of the second clears the bit and the SYNC completes while
        the first can still write memory that software has reused.
      - medium
-     - None in this release. Tracking AtomicCompares by AXI ID, or holding a
-       walk's next AtomicCompare until the previous one has answered, would
-       remove it.
-     - none yet
+     - A walk has at most one AtomicCompare from its creation to its
+       response, so a replayed walk sends its next one only after the old
+       one has answered, and one bit per walk is exact.
+     - walk-engine unit test (no second AtomicCompare before the first
+       answers); bound assertions that a walk never has two; top-level test
+       ``amo_replay_stale``
    * - DR-23
      - A walk has consumed the lines of its level-2 and level-1 PTEs. Two
        invalidating snoops of those lines arrive in consecutive cycles. The
@@ -244,13 +257,15 @@ message model and the pipeline model run by ``make model``.
        the walk again at level 1 in the table that the new level-2 PTE no
        longer points to. The response mixes the two tables.
      - high
-     - The case was found in the changed replay rule, which is not taken.
-       On this release the runs of ``top_snoop_pairs`` returned no mixed
-       translation. They have not been run against a design known to have
-       the fault, so the case is not closed. A restart count per walk,
-       carried with the slots and the compare pipeline so that matches made
-       before the last applied restart are dropped, would remove it.
-     - top-level runs of the list ``top_snoop_pairs``
+     - Each walk counts its restarts and keeps the points of the last two.
+       The record carries every walk's count from the snoop to its answer,
+       and a walk drops a match when a restart at or before the matched
+       point came since.
+     - walk-engine unit test (two snoops of levels 2 and 1 in consecutive
+       cycles of a walk waiting in RETRY, which applies the first restart at
+       once), planted fault ``m48``, record checker and proof
+       (``a_hit_count``, ``a_hit_fresh``), top-level runs of
+       ``top_snoop_pairs``
    * - DR-24
      - A nested walk replays from its final second-stage sub-walk, which
        releases every walk-cache pin that it holds. The entry that the walk
@@ -258,6 +273,114 @@ message model and the pipeline model run by ``make model``.
        never read itself, and the walk does not replay. The response mixes
        the old first-stage path with the new final page.
      - high
-     - None in this release. Releasing at a replay only the pins taken at or
-       after its restart point would remove it.
-     - none yet
+     - Only a replay from the walk start or the context lookup passes the
+       result stage and releases the walk's pins. A later replay keeps them
+       all, and the walk cache replays a walk only for entries that it used,
+       not for entries that it filled, whose lines its record holds.
+     - walk-engine unit test (a replay from the final sub-walk releases no
+       pins), planted fault ``m49``, top-level runs ``replay_nested`` with
+       ``+KIND=2``
+   * - DR-25
+     - A walk sends its AtomicCompare, a snoop of its level-2 line replays
+       it, a new request joins it, and the old response (success) commits it
+       with the leaf reached through the rewritten PTE. With an INVAL in
+       place of the snoop, the commit leaves after the SYNC.
+     - high
+     - A walk that leaves its AtomicCompare wait before the response marks
+       the AtomicCompare stale. A stale response only frees its ID and its
+       SYNC bit, and reaches no walk.
+     - walk-engine unit test (the old response does not end the replayed
+       walk); top-level test ``amo_replay_stale`` (each answer finds its own
+       update in memory); planted fault in the one-per-walk mask
+   * - DR-26
+     - A nested walk holds guest-table translations built from second-stage
+       PTEs of a line whose own AtomicCompare invalidated them without
+       replaying the walk, so a later snoop of that line found nothing and
+       the walk answered through a page that no longer maps.
+     - high
+     - The AtomicCompare's invalidation at issue covers the line buffer, the
+       walks other than the sender and the step pipeline, never the walk
+       cache. No pointer entry is built from the leaf PTE that it changes.
+     - no directed test. The walk cache has no input from the
+       AtomicCompare, and ``nested_ad_guest_table`` makes second-stage
+       AtomicCompares on guest-table lines.
+   * - DR-27
+     - Every walk ID is taken by fills. A walk's AtomicCompare waits in the
+       memory master when an INVAL is applied, the set of outstanding
+       AtomicCompares is empty, and the SYNC completes before the
+       AtomicCompare writes memory.
+     - medium
+     - The command queue sets a walk's bit when the walk engine creates the
+       AtomicCompare, not when the memory master accepts it, and clears it
+       at the response.
+     - command-queue unit test (SYNC held behind an AtomicCompare reported
+       at its creation); top-level test ``amo_sync_unissued`` (the
+       AtomicCompare waits for the write channel across the INVAL)
+   * - DR-28
+     - A snoop's match against the record is made in the cycle in which its
+       walk takes its last step, and an INVAL in that cycle drops the result
+       and sends the request back to dispatch. Dispatch starts a new walk in
+       the same context in the application cycle, and the match, made
+       against the old walk, replays the new one from the snooped level.
+       The new walk reads that table through a pointer it never read.
+     - high
+     - The end of a walk counts as a restart of its context, so a match made
+       before it is dropped by the restart count. The count of a context is
+       not cleared when a new walk takes it.
+     - pipeline model, configuration ``restart``; top-level test
+       ``walk_end_restart``, not shown by a planted fault
+   * - DR-29
+     - A pool victim replays from its start and, with the slots before the
+       restart point kept, keeps its context slot. The record had 16 context
+       slots and a pool of 240, short of the 245 pooled slots of the worst
+       walk, so with 16 walks the oldest could run out of slots and never
+       finish.
+     - high
+     - Each walk's context line has a slot outside the pool, a pool victim
+       frees every pooled slot that it holds, and the pool holds 256 slots.
+     - walk-engine unit test (pool exhaustion with 22 slots), top-level tests
+       ``record_pool_full`` (radix walks) and ``record_pool_exhaust`` (16
+       cold nested and hashed walks over Sv57x4), record proof at 2 walks and
+       2 pooled slots
+   * - DR-30
+     - A write's AtomicCompare waits for an ID when an INVAL sends the walk
+       back to dispatch, so the AtomicCompare is stale. A read of another
+       page in the same 2 MiB leaf starts in the same walk context and takes
+       the leaf with ``D`` clear. When the stale AtomicCompare is issued, the
+       record leaves out its sender, that walk context, so the read's walk
+       is not replayed, and a read that joins it after the update is
+       answered with ``D`` clear.
+     - high
+     - The sender is left out of its AtomicCompare's action only while it
+       still waits for that AtomicCompare. A stale AtomicCompare acts on
+       every walk.
+     - top-level test ``amo_stale_sender``, which reaches the window at the
+       ports but does not kill the planted fault ``m57`` (waived)
+   * - DR-31
+     - Four statements of the changed rules could be read two ways: the
+       hashed restart point (first probe or snooped bucket), the cycle in
+       which a walk that consumed an AtomicCompare's line replays (the
+       record answers three cycles after the issue, so a walk that commits
+       before then is not replayed), the cycle that counts as the issue, and
+       the worst walk's pooled slots (250 with a second-stage ``D`` update of
+       the hit bucket's page, not 245).
+     - low
+     - The specification now restarts a hashed walk from the snooped bucket,
+       bounds the replay at three cycles after the issue or AC handshake,
+       defines the issue as the rise of ``m_axi_awvalid`` for the
+       AtomicCompare, and gives 250 slots, which the pool of 256 holds.
+     - none, a change of text only
+   * - DR-32
+     - The command queue's bit for a walk's AtomicCompare can be set by a new
+       AtomicCompare and cleared by the old one's response in one cycle, and
+       an INVAL can add a bit to the owed set in the cycle of that bit's
+       response. If the clear won the first, a SYNC could complete early. If
+       the add won the second, a SYNC could wait for an AtomicCompare that
+       never comes.
+     - medium
+     - None needed. A walk creates its next AtomicCompare no earlier than the
+       cycle after the response, and the owed set applies the response's
+       clear after the INVAL's add, which the command queue's RTL was read to
+       confirm.
+     - command-queue unit test (SYNC held behind an AtomicCompare reported
+       at its creation)

@@ -1076,16 +1076,30 @@ For an 8-byte compare at an 8-byte aligned address ``P`` the transaction is:
 The block waits for both R and B. The update succeeded when neither response
 is an error and the old value equals the compare value. If the old value
 differs, the walk restarts from the level of that PTE and reads it again. If R
-or B is an error, the walk ends with an access fault. Every AtomicCompare
-response, success or failure, invalidates a valid line-buffer copy of its line
-and poisons a filling one, because the block's own writes are not snooped
-back to it. No read of the line is issued while the AtomicCompare is
-outstanding. A fill of the line whose read was issued before the
-AtomicCompare can be read by memory before the update and still hand the old
-PTE to a waiting walk after memory has made it, so a request accepted after
-the update can be answered with ``A`` or ``D`` clear. This departs from the
-first rule of `Invariants`_ and is a known fault of this release (run
-``amo_filling_line``).
+or B is an error, the walk ends with an access fault.
+
+The block's own writes are not snooped back to it, so an AtomicCompare acts as
+an invalidating snoop of its line in the cycle in which ``m_axi_awvalid``
+rises for it, success or failure. This is its issue. A valid line-buffer copy is invalidated and a filling one
+is poisoned. Every walk other than the sender that consumed the line replays
+from the level at which it consumed it, including a walk whose PTE from the
+line still waits for its check, so no request accepted after memory made the
+update can join a walk that holds the old PTE. A PTE of the line held in the
+step pipeline is dropped and its walk retried. The walk cache is not
+invalidated, because an AtomicCompare changes only ``A`` and ``D`` of one leaf
+PTE, from which no pointer entry is built. No read of the line is issued from
+the issue until both R and B have arrived. An AtomicCompare is never issued in
+the cycle after an invalidating snoop's AC handshake.
+
+A walk has at most one AtomicCompare outstanding, from the cycle the block
+creates it (before it has an AXI ID or the write channel) until both of its
+responses have arrived. A walk that replays or restarts meanwhile does not
+wait for it. The response then only frees its ID and counts for `SYNC`_, and
+the walk neither finishes nor restarts on it. A walk that reaches a leaf
+needing an update again sends its next AtomicCompare only after that response.
+The sender is left out of its own AtomicCompare's action only while it still
+waits for that AtomicCompare. A stale AtomicCompare acts on every walk,
+because its walk context may by then hold another walk that read the line.
 
 A hashed entry is updated the same way, on its low 8 bytes.
 
@@ -1200,7 +1214,8 @@ fault. Then come the privilege, permission and A/D checks of a leaf, with the
 update made on the entry's low 8 bytes. The request's page is the ``PPN``
 with the VA bits below the size added, as for a radix leaf, and ``span`` is
 the entry's size. A hashed walk that must restart (a snoop, or a failed
-AtomicCompare) starts again from its first probe.
+AtomicCompare) replays from the bucket whose line was hit, as `Holders`_
+gives.
 
 Command ring
 ============
@@ -1355,8 +1370,9 @@ A SYNC completes when:
 * every INVAL ahead of it has been applied inside the block,
 * every client that is enabled has acked the shootdown of each of those
   INVALs, and
-* every AtomicCompare issued before those INVALs were applied has had its R
-  and B responses.
+* every AtomicCompare that the block had created when those INVALs were
+  applied has had its R and B responses, including one still waiting for an
+  AXI ID or for the write channel.
 
 A client that is disabled in ``CLIENT_EN`` receives no new shootdowns and is
 not waited for. When you clear its bit, the block drops the shootdowns queued
@@ -1632,9 +1648,28 @@ Holders
      - Invalidated when its PTE came from the snooped line, and then every
        entry reached through it.
    * - Walk in flight
-     - Replays from the earliest point at which it consumed the line, or used
-       an invalidated walk-cache entry. A hashed walk replays from its first
-       probe.
+     - Replays from the earliest restart point at which it consumed the line.
+       The restart points are the context lookup, the walk start, each
+       first-stage level, each second-stage sub-walk that translates the table
+       of a first-stage level, and the final sub-walk. A hashed walk has one
+       for each bucket that it read (its probe and place in the chain), and it
+       replays from a bucket with the chain's visited buckets and bound count
+       as they were there. Under a second stage it replays from the sub-walk of
+       that bucket's page. Two snoops of one walk's lines in consecutive cycles
+       leave it at the earlier of the two points. A walk that used an
+       invalidated walk-cache entry replays from its start. A replay keeps the
+       lines recorded and the walk-cache entries used before its point, so an
+       invalidation of the entry that the walk started from still replays it.
+       Entries used at or after the point may be kept until the walk ends,
+       which can only add a replay. The block records each walk's context line
+       in a slot of its own and every other line in a pool of 256 slots shared
+       by the walks. The worst walk, hashed over a second stage with 5 probes,
+       chains of 8 and every bucket page translated by an uncached Sv57x4
+       sub-walk, needs 245 pooled slots, and 250 when the hit bucket's page
+       is walked again as a write to set its second-stage ``D``. When the pool is empty and a walk
+       needs a slot, the youngest walk that holds pooled slots replays from its
+       start and frees every pooled slot that it holds, so the oldest walk
+       always finishes.
    * - Command fetch in flight, fetched commands
      - Not affected. Commands are read only after the tail write that covers
        them.
@@ -2073,10 +2108,21 @@ correct.
        last beat. No walk uses its data.
    * - Invalidating snoop against an AtomicCompare in flight to the same
        line
-     - The walk that consumed the line replays from that level whatever the
-       atomic's outcome, and the atomic's response still invalidates the
-       line. Whether the other agent's write or the atomic came first in
-       memory is free.
+     - Before its commit point, the sender replays from the level that
+       consumed the line whatever the atomic's outcome. The replay takes
+       effect within three cycles of the AC handshake, so an AtomicCompare
+       that answers before then can still commit the walk, which is correct
+       because the other agent's write completes only at the CR. Whether the
+       other agent's write or the atomic came first in memory is free.
+   * - AtomicCompare against another walk that consumed its line
+     - The other walk replays from that level within three cycles of the
+       issue, also when its PTE waits for the check, unless it has reached
+       its commit point by then (every request attached to it was then
+       accepted before the issue). The sender does not replay while it waits for this
+       AtomicCompare.
+   * - AtomicCompare against a fill of its line in flight
+     - The fill is poisoned at the issue and read again after the responses,
+       so no walk takes a PTE that memory may already have updated.
    * - Invalidating snoop against a walk that consumed the line
      - Before the walk's commit point, the walk replays from the level at
        which it consumed the line. After it, the result stands.
@@ -2104,8 +2150,9 @@ correct.
      - It pays for the oldest shootdown owed, never for a new one. A SYNC
        completes only after the ack of each new shootdown ahead of it.
    * - SYNC against AtomicCompares in flight
-     - The SYNC completes only after every AtomicCompare issued before the
-       INVALs ahead of it were applied has had its responses.
+     - The SYNC completes only after every AtomicCompare created before the
+       INVALs ahead of it were applied has had its responses, whether or not
+       it had been issued.
    * - SYNC against responses waiting for credits
      - Independent. The SYNC never waits for a response.
    * - Two fills of one walk-cache set
@@ -2263,17 +2310,64 @@ Snoop application in the pipelines
 AtomicCompare, INVAL and SYNC
 -----------------------------
 
-10. A walk that replays while its AtomicCompare is outstanding does not
-    wait for it. The AtomicCompare completes on its own: its response still
-    invalidates a valid copy of its line or poisons a filling one, frees its
-    ID, and counts toward any SYNC that waits for it. The replayed walk's
-    read of the line is held until that response.
+10. A walk that replays or restarts while its AtomicCompare exists does not
+    wait for it. The AtomicCompare is not withdrawn. It is issued when it
+    has an ID, acts on its line at its issue (rule 13), and its response
+    only frees its ID and its SYNC tracking. The walk neither commits nor
+    replays on that response, which counts as stale. The walk creates no
+    second AtomicCompare until the first has had its R and B, so a walk
+    that reaches its check again before then waits there, and no request
+    joins it. The replayed walk's read of the line is held until the
+    response (tests ``amo_replay_stale`` and ``amo_stale_response``).
 #. An INVAL applied in a cycle drops a result that leaves the final step in
    the same cycle, as well as the results already in the result path, and
    their requests go back to dispatch. A response sent in the INVAL's
    application cycle counts as sent before the INVAL.
 #. Requests attached to a walk stay attached when it replays or restarts,
    and all get the result of its final pass.
+#. In its issue cycle (``m_axi_awvalid`` rising) an AtomicCompare acts as an
+   invalidating snoop of its line. The line buffer drops a valid copy and poisons a filling one. Every
+   walk other than its sender that consumed the line replays from the point
+   at which it did, a walk whose leaf waits for its check included, and the
+   step registers that hold a PTE of the line are dropped. The walk cache is
+   not touched. No read of the line is issued until the AtomicCompare's R
+   and B, and the sender keeps its record. Without the replay, a walk that
+   took the leaf before the update and waits for its check can take a read
+   request that joins after the update and answer it with ``D`` clear
+   (pipeline model configuration ``amo``, test
+   ``amo_join_after_update``).
+#. A SYNC waits for every AtomicCompare that exists when its INVALs are
+   applied. An AtomicCompare exists from the cycle in which its walk creates
+   it, before it has an AXI ID, until its R and B. Tracking it only from its
+   issue lets a SYNC complete while an AtomicCompare that waits for an ID is
+   still to write memory (tests ``amo_sync_no_id`` and
+   ``amo_sync_unissued``).
+
+Restart counts
+--------------
+
+15. The match of a snoop against the record of consumed lines can be made
+    in an earlier cycle than its application. Each walk counts its
+    restarts, and a match carries the count against which it was made. At
+    the application the match is applied when the walk has made no restart
+    at or before the matched point since, and is dropped otherwise, because
+    that restart reads the line again after the snoop's CR. A walk whose
+    lines are snooped in consecutive cycles therefore ends at the earlier
+    of the two points. Without the count, the later match moves the walk
+    forward to its own point with the table pointer from before the first
+    snoop, and the walk reads a table that the new PTE no longer points to
+    (test ``replay_snoop_pair``).
+#. Restarts of one walk in one cycle merge into the lowest point, and a
+   restart to the lookup overrides every replay of that cycle. The end of a
+   walk counts as a restart, and the count of a walk context is not cleared
+   when a new walk takes it. Otherwise a match made in the cycle in which a
+   walk ends, with an INVAL that sends its request back to dispatch, replays
+   the next walk of the context from a level that it has not reached, with
+   no pointer to the table of that level (DR-28, pipeline model configuration
+   ``restart``).
+#. A record slot written after a snoop's match is compared with the
+   snoop's line when it is written, as long as the line is held (rule 4,
+   pipeline model configuration ``restart``).
 
 Abstractions of the models
 --------------------------
@@ -2286,7 +2380,12 @@ should produce at least the behavior they allow:
 * Reads return in any order, and a read is sampled by the memory at any
   instant between its AR and its last beat.
 * A PTE is reduced to a version per line, so a walk's result is the list of
-  versions on its path. Second stages, hashed tables, superpages, faults,
+  versions on its path, and the leaf's ``D``. Memory performs an
+  AtomicCompare at any instant between its issue and its response.
+* A match against the record is made one cycle before its application, and
+  the restart count is reduced to the lowest point of the restarts made in
+  that cycle. A longer compare pipeline needs a count that is wide enough
+  for the restarts that can happen while a match is in it. Second stages, hashed tables, superpages, faults,
   context fetches and INVAL scopes narrower than the page are not in the
   models, and the tag and span matching of `INVAL scopes`_ is covered by
   directed tests only.

@@ -242,8 +242,8 @@ port (address and a local tag) and receive their beats with the beat index,
 ``last`` and ``err``. Line reads are 4-beat WRAP bursts from the beat holding
 the PTE. Context and command fetches are INCR bursts from the start of the
 line. The walk engine has an AtomicCompare port and the command and fault
-queues have plain write ports. Every AtomicCompare response also invalidates
-the line in the line buffer (``ax_lb_inv_*``).
+queues have plain write ports. Every AtomicCompare also invalidates its line in
+the line buffer (``ax_lb_inv_*``) in the cycle after its issue.
 
 Pipelines
 =========
@@ -308,6 +308,17 @@ entry, checks its links, the walk's replaying flag and any invalidation in
 flight, and writes the chosen way in its second cycle. Replacement takes the
 lowest free way, else a round-robin way that no walk pins or protects.
 
+An identical entry has the same prefix as the fill, so it can only sit in the
+set that the fill maps to. The fill therefore compares its tag, masked as an
+entry of its partition and depth stores it, with the eight ways of that set
+only, which are gathered from the entries by a one-hot select. Every entry
+still compares the lookup, the INVAL and the snoop line itself. The tag,
+line and link fields of an entry are not reset, because its valid bit and
+its link valid bits, which are reset, qualify them. A guest-table entry
+selects its parent's dead bit from the three partitions that can hold the
+parent (the second-stage level-3/2, level-1 and level-0 partitions), not
+from all 256 entries.
+
 An INVAL or snoop is registered, matched against all 256 entries in the next
 cycle and applied in the one after. An entry that dies sets a dead bit, and
 in every later cycle each valid entry whose parent or guest-table link names
@@ -323,8 +334,14 @@ A start writes the walk context, fills the walk's first slot of the record
 with the context entry's line, checks the canonical VA and sends the
 walk-cache lookup in the same cycle. Two cycles later the walk takes the
 deepest hit or the root. One line-buffer request leaves per cycle: the step
-just checked goes first, then a round-robin over waiting walks, and each
-request takes a record slot in its cycle. A HIT answer goes straight to the
+just checked goes first, then the oldest walk in flight, then a round-robin
+over waiting walks, and each request takes a record slot in its cycle. A
+redirected walk that reads with a restart pending takes no slot, because it
+never checks that read and a slot taken after the restart's release would
+stay to replay it later from a point it has not reached again. The
+oldest walk is registered from the walks' start order. It goes ahead because
+snoops that replay every walk would otherwise keep them all at the same pace,
+so that none reaches its end between two writes of lines they share. A HIT answer goes straight to the
 check stage, a WAIT parks the walk until a beat names it, and a RETRY parks
 it until the retry wake.
 
@@ -338,26 +355,53 @@ result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
 
-The line buffer drops its copy of a line only at the AtomicCompare response,
-but memory can hold the update well before that. The walk engine therefore
-turns a line-buffer hit on the line of any AtomicCompare still in flight into
-a RETRY, and the walk steps again at the next AtomicCompare response. Without
-this, a request accepted after the update could take the old ``A`` or ``D``
-from a walk that joined or started late. The line compare is made one cycle
-ahead of the answer. The line of each request is registered and compared
-with the PTE line of every walk in the next cycle, and the answer then only
-combines the registered matches with the walks that are waiting on an
-AtomicCompare. The match is exact, because the answer comes exactly two
-cycles after its request and a walk keeps its PTE address both while it waits
-for the answer and while it waits for its AtomicCompare.
+An AtomicCompare is snooped for the other walks in the cycle after the
+memory master issues it. The walk engine registers its line and its sender and
+sends them to the record of consumed lines through the snoop input, where they
+take the snoop compare port. The memory master issues no AtomicCompare in the
+cycle of an invalidating AC handshake, so a snoop and an AtomicCompare never
+reach the record in the same cycle, and an AtomicCompare loses at most one
+cycle for each such snoop. The record leaves the sender out of its answer, so
+every other walk that consumed the line replays from its level, including a
+walk whose PTE from the line waits for the check. The walk cache is not told,
+because no pointer entry is built from the leaf that the AtomicCompare changes.
+A second compare port in the record would avoid the lost cycle but doubles its
+256 line comparators.
 
-Each walk keeps one pending restart, and the earliest point wins. An INVAL
-restarts from the context lookup (a REDO result), a walk-cache replay and a
-pool victim restart from the walk start, and a snoop restarts from its
-earliest matching point. The record holds 256 slots: 16 fixed slots for the
-context lines, one per walk, and a shared pool of 240. A snoop line is
-registered, compared with every slot in the next cycle and reduced per walk
-to its earliest restart point in the cycle after.
+Each walk has at most one AtomicCompare, from its creation (the load of the
+AtomicCompare stage, ``we_cq_amo_new``) to its response. A walk with one
+outstanding takes no AtomicCompare grant. The walk engine marks an outstanding
+AtomicCompare stale when its walk leaves the AtomicCompare wait before the
+response, which happens only by a restart, since a walk now restarts from that
+wait without waiting. The response of a stale AtomicCompare reaches no walk.
+
+Each walk keeps one pending restart, and the earliest point wins. The
+restart points, earliest first, are the context lookup, the walk start, then
+for each first-stage level the sub-walk that translates its table and the
+read of its PTE, and last the final sub-walk. A hashed walk has a sub-walk
+point and a read point for each bucket in place of the levels (see `Hashed
+walks`_). An INVAL restarts from the context lookup (a REDO result), a
+walk-cache replay and a pool victim restart from the walk start, and a snoop
+restarts from its earliest matching point. Only a restart from the context
+lookup or the walk start passes the result stage, which releases the walk's
+walk-cache pins. Any later restart keeps every pin, those taken before its
+point included, so an invalidation of the entry that the walk started from
+still replays it.
+
+The record holds 272 slots: 16 fixed slots for the context lines, one per
+walk, and a shared pool of 256. A snoop line is registered, compared with
+every slot in the next cycle and reduced per walk to its earliest restart
+point in the cycle after, by a tree of pairs over the slots of each walk.
+
+The compare reads the slots two cycles after the snoop arrives, so a walk can
+restart between the compare and its answer. Each walk therefore counts its
+restarts and its end (``wk_count``, 2 bits) and keeps the points of the last
+two. The record registers every walk's count with the snoop line and returns
+it with the answer. A walk drops a match whose count is one or two behind its
+own when a restart since then lies at or before the matched point, because
+that restart freed the matched slot and reads the line again after the
+snoop's CR. Two snoops of one walk's lines in consecutive cycles therefore
+leave it at the earlier point, in the table that the new PTE points to.
 
 The step that issues a request in the cycle of an R beat loads only a
 register with the request's line, walk and restart point, and the slot is
@@ -370,7 +414,15 @@ walk ends are registered and applied one cycle later, and they also drop a
 registered request of a walk that restarted at or before its point. A slot
 that stays valid for that cycle can only add a replay. The youngest walk
 that holds pooled slots replays from its start only when every pooled slot is
-in use.
+in use, and frees every pooled slot that it holds. Its context slot stays.
+
+A replay from a first-stage level reads the PTE again in the table page of
+the snooped line, with the PTE's GPA and the second-stage leaf bits of that
+page kept per level.
+A replay from a sub-walk translates the table of its level again, from the
+table's GPA kept per level. A replay from the final sub-walk translates the
+final page again. Each drops the walk's guest-table link, so that a fill it
+can no longer link is dropped.
 
 Hashed walks
 ------------
@@ -382,19 +434,20 @@ is registered with the bundle's beat 1, and in the next cycle
 The fold is built as one fixed XOR network per table width (1 to 24), with
 the context ID folded into the same key because the fold is linear, and the
 table width selects one of them, so no divide or variable loop is needed. The
-walk-cache lookup still runs, which returns every restart of the walk to its
-first bucket: the lookup answer rewinds the probe, and the walk cache never
-holds a hashed entry, so the lookup always misses.
+walk-cache lookup still runs, which returns a restart from the walk start to
+its first bucket: the lookup answer rewinds the probe, and the walk cache
+never holds a hashed entry, so the lookup always misses.
 
 A bucket request takes one line-buffer request slot and one record slot at
-restart point ``START``. The line answer is compared at once by
+the read point of its bucket, ``3 + 2k`` for bucket ``k`` (the probe times 8
+plus its place in the chain). The line answer is compared at once by
 ``alb_hash_step``: the four entries' ``V``, ``CTXID``, ``SIZE`` and ``TAG``
 against the probe, the lowest hit taken, and the overflow pointer gathered
 from the ``NEXT`` bytes. The outcome (hit, entry index, the entry's low 8
 bytes, a flag for bits 127:125, the pointer) is stored for the walk. One
-waiting hashed walk at a time holds the turn, a registered walk index chosen
-round-robin from registered state, and only that walk asks for the check
-stage. The hashed checks read the walk's state through this index, which
+waiting hashed walk at a time holds the turn, a registered index of the
+oldest waiting walk, chosen from registered state, and only that walk asks
+for the check stage. The hashed checks read the walk's state through this index, which
 keeps them off the path from an R beat to the check stage. The check stage
 takes one walk per cycle and selects the hashed or the radix outcome by the
 walk's mode. For a hashed walk it runs, in one cycle, one of the steps below.
@@ -418,13 +471,18 @@ walk's mode. For a hashed walk it runs, in one cycle, one of the steps below.
 The indexes read in the probe are kept per walk (7 of them, because the
 eighth read ends the chain). A step to another bucket writes the new index
 and its address, ``HBASE * 4096 + 64 * index``, into the walk's state, and
-the walk issues it from the step arbiter in a later cycle. A hashed walk
+the walk issues it from the step arbiter in a later cycle. The step also
+writes the index that it leaves into the walk's chain history, one index for
+each probe and place (40 per walk). A hashed walk
 therefore holds the check stage for one cycle per bucket and never uses the
 same-cycle issue of the radix path. A hashed walk refuses joins from the
 check of a bucket that holds a hit or failed to read. An AtomicCompare of a
 hashed entry uses the line of the bucket read, the entry index and the
-entry's low 8 bytes. A compare failure, like a snoop of any line the walk
-read, restarts the walk from its first probe.
+entry's low 8 bytes. A compare failure, like a snoop of a bucket line,
+restarts the walk from that bucket. The restart sets the probe and the place
+in the chain, which is the bound count, takes the bucket's index from the
+chain history (or the current index for the current bucket) and the probe's
+visited indexes before that place, and reads the bucket again.
 
 The fault fields of a hashed walk carry level 0. A miss on every size carries
 no address, a chain fault carries the address of the last bucket read, and a
@@ -454,8 +512,12 @@ table page of a radix walk (see `Nested walks`_):
    ``D`` is clear and ``S2ADUE`` is set. The entry is then updated at its
    host-physical address, and the final sub-walk follows.
 
-Every read of such a walk, sub-walk reads included, is recorded, and a snoop
-of any of them restarts the walk from its first probe. A second-stage
+Every read of such a walk, sub-walk reads included, is recorded. A sub-walk
+of a bucket page records at the sub-walk point of its bucket, ``2 + 2k``, and
+a snoop of that sub-walk's lines or of the bucket line itself restarts the
+walk from that sub-walk, with the bucket's GPA formed from the restored
+index. The walk keeps the host page of only its current bucket, and the
+sub-walk gives the second-stage leaf bits that an A/D update needs. A second-stage
 sub-walk of a hashed walk takes the radix checks and the radix same-cycle
 issue, and only a first-stage bucket step takes the hashed turn.
 
@@ -527,13 +589,22 @@ answered in the cycle of the check or of the fill, and without it the fill is
 dropped. ``alb_walk_links`` keeps the links of both stages and clears the
 second-stage links at each sub-walk.
 
-Reads of a table fetch are recorded at the restart point of the first-stage
-level they serve, and reads of the final sub-walk at the second-stage point.
-Because a record names lines and not guest tables, a snoop that matches a
-first-stage point of a nested walk restarts the walk from its start, and one
-that matches the second-stage point repeats the final sub-walk. A compare
-failure of a second-stage AtomicCompare restarts a table fetch from the walk
-start and a final sub-walk from its own start.
+Reads of a table fetch are recorded at the sub-walk point of the first-stage
+level whose table they translate, the first-stage PTE at the read point of
+its level, and reads of the final sub-walk at the final point. The walk of a
+table page again as a write records at the sub-walk point of that table. A
+snoop restarts the walk from the matching point, as in `Walk engine`_. A
+compare failure of a second-stage AtomicCompare restarts a table fetch from
+its sub-walk and a final sub-walk from its own start.
+
+The walk cache replays a walk only for an entry that the walk used, its
+starting entry and the hits of its second-stage lookups. An entry that the
+walk filled is pinned too, so that it stays while the walk links below it,
+but its death does not replay the walk. It dies only with a line that the
+walk read (its record replays the walk from that line) or with an entry that
+the walk used. The walk cache then refuses the walk's fills until the walk
+releases its pins, because the walk's links may still name the dead entry's
+index.
 
 Context cache
 -------------
@@ -556,7 +627,7 @@ Table-line buffer
 
 In the request cycle the PTE's line is compared with the 32 tags, and with
 the line of any invalidation arriving in the same cycle, which withholds a
-hit. An invalidation (AtomicCompare response, snoop or INVAL ALL) is compared
+hit. An invalidation (AtomicCompare issue, snoop or INVAL ALL) is compared
 with the tags on arrival and applied to the line state one cycle later, so a
 beat that arrives in the invalidation's own cycle still reaches its waiting
 walks. A filling line counts as a hit when the beat holding the PTE is
@@ -569,7 +640,8 @@ hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a
 filling line only when its read has been accepted by the memory master. A
 read still queued is held there by the snoop or AtomicCompare hold and
-returns the new data.
+returns the new data. An AtomicCompare's invalidation arrives in the cycle
+after its issue, when its hold has started.
 
 The request cycle ends a path that starts at the R beat, so it only
 reduces the tag matches and chooses the victim, and the answer and the
@@ -604,14 +676,20 @@ together hold at most 28), and the three read ports are arbitrated
 round-robin. An R beat is routed through the ID table to its owner in the
 next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
 time. An AtomicCompare finishes when both its R beat and its B response are
-in.
+in, and its line is held from the cycle after its issue until then. An
+AtomicCompare is not issued in the cycle of an invalidating AC handshake
+(``sn_ax_ac_inv``), which is the one path from the snoop port into the write
+issue.
 
 Plain writes from the command queue and the fault queue share ID 32, so the
-memory returns their B responses in issue order. The master keeps up to 16 of
-them outstanding. A 16-entry FIFO of one bit per write, pushed when a port's
-write is taken, records which port each write came from. A B response with ID
-32 pops the FIFO and reaches that port as its done pulse (with the error bit)
-in the next cycle. While the FIFO is full, neither plain write port is ready.
+memory returns their B responses in issue order. The master keeps up to 16
+fault-record writes and one SYNC completion write outstanding. A waiting
+completion write takes the next turn of the write stage, ahead of an
+AtomicCompare and of a fault record, so it never waits for fault records. A
+17-entry FIFO of one bit per write, pushed when a port's write is taken,
+records which port each write came from. A B response with ID 32 pops the
+FIFO and reaches that port as its done pulse (with the error bit) in the next
+cycle. While the FIFO is full, neither plain write port is ready.
 
 Fault queue
 -----------
@@ -694,8 +772,14 @@ stopped by its pending restart.
 Register file
 -------------
 
-The APB access is decoded combinationally and a write takes effect at the end
-of the access phase. ``pready`` comes from a flop, so it is low in reset.
+The offset of an APB access is registered in its setup phase, and the access
+phase decodes it from that register. APB4 holds the address and direction from
+the setup phase through the access phase, so the decode sees the same offset
+as the bus. A write takes effect at the end of the access phase. The ring
+clears of a ``CMDQ_LOG2`` or ``FQ_LOG2`` write (``rg_cq_ring_clr`` and
+``rg_fq_ring_clr``) are flops set by the setup phase of that write. They pulse
+in its access phase, and no APB input reaches the pointers of the command
+queue or the fault queue. ``pready`` comes from a flop, so it is low in reset.
 Status bits are set by event pulses from the units, and an event wins over a
 write-one-to-clear in the same cycle. ``IRQ_STATUS.ERROR`` is a bit of its
 own, set by every error pulse from the command queue or the fault queue, so
@@ -740,12 +824,13 @@ survives a disable, the acks that a client sends after it is enabled again
 pay for its old shootdowns first. A client enabled again with 4 owed acks
 stalls the ring like any other full client.
 
-The queue keeps one bit per walk for an AtomicCompare in flight, set by the
-issue and cleared by the done pulse of the memory master. From the broadcast
-to the end of its application an INVAL adds every set bit to the owed set, and
-each done pulse clears its bit. The owed set is also cleared whenever
-``ax_cq_amo_count`` is zero. A SYNC completes once every enabled client has no
-shootdown queued, on its port or owing an ack, and the owed set is empty. With
+The queue keeps one bit per walk for an AtomicCompare, set when the walk
+engine creates it (``we_cq_amo_new``), before it has an AXI ID, and cleared by
+the done pulse of the memory master. A walk has at most one, so the bit is
+exact. From the broadcast to the end of its application an INVAL adds every
+set bit to the owed set, and each done pulse clears its bit. A SYNC completes
+once every enabled client has no shootdown queued, on its port or owing an
+ack, and the owed set is empty. With
 ``WR`` set it then presents the completion write, one beat with the four
 strobes of the completion word, and waits for its B. ``IRQ_STATUS.CMD`` is set
 by a pulse at completion, after the B when both flags are set.
@@ -807,9 +892,11 @@ lines, parent links, the record of consumed lines and the pending buffer's
 entries, are flops in their units. A wrapper of 4,096 bits or less is built
 from flops. A larger one is built from the PDK's RAM macros, tiled in depth and
 width, and the wrapper picks at elaboration the macro whose tiling takes the
-least area, counting a 2 um halo around each macro. Both builds give the unit
-the same cycle behaviour, so you can change an array's size without touching
-the unit's control.
+least area, counting a 2 um halo around each macro. Where a unit splits one
+array over several wrappers, each wrapper is given the size of the whole array
+(``ARRAY_BITS``), so the split does not move the array into flops. Both builds
+give the unit the same cycle behaviour, so you can change an array's size
+without touching the unit's control.
 
 .. list-table::
    :header-rows: 1
@@ -854,9 +941,9 @@ The table gives the arrays of the block and how they are built.
      - 64 x 199
      - 4 ``fakeregfile_64x64`` side by side
    * - Line-buffer data
-     - ``alb_ram_1r1w``, one per beat
+     - ``alb_ram_1r1w``, one per beat, sized as the whole array
      - 4 x (32 x 128)
-     - flops, because each bank holds 4,096 bits
+     - 12 ``fakeregfile_32x46``, three side by side in each bank
 
 The register-file macros have one read and one write port on separate
 clocks, both tied to ``clk``, and a bit write mask that the wrapper holds at
@@ -871,6 +958,16 @@ previous cycle held no read. The macro build thus adds one word of flops
 (one-port) or two (one-read one-write), an address compare and a 2:1 select
 after the macro's output, which is well inside the cycle because the
 macros' clock-to-output delay is 218 ps.
+
+The line buffer keeps its cycle budget with its banks in macros. A bank is
+read in the answer's decision cycle and its word leaves in the next, so a hit
+reaches the step 2 cycles after its request. Every arriving beat is written
+to its bank, and the beat broadcast to waiting walks is taken from the
+memory master's R beat, not from the bank. A bucket request or a delivery
+reads the four banks in one cycle, each through its own read port. The
+longest path from a bank's macro runs through the walk engine's check stage
+to the line buffer's next request decision and meets the clock in the
+netlist of ``make synth``.
 
 Synthesis reads the macros' slow-corner Liberty and keeps them as black
 boxes, so their models are not in ``rtl/alb.f``. The simulation models in

@@ -22,13 +22,15 @@ bodies, so no parameter override reaches them. Every unit is laid out from
 the same config (``syn/pnr/config.mk``) and the same constraints
 (``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
 
-A unit enters the layout when it has under 40,000 cells and meets the clock
-in synthesis. The units below 40,000 cells all do. ``alb_ctx_cache`` is also
-laid out, although its flop array puts it above 40,000 cells, because it
-meets the clock and its layout and proof finish in well under an hour. The
-other units above 40,000 cells are left out. Their cell counts come from the
-same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the
-layout.
+A unit enters the layout when its layout and the proof of its routed netlist
+finish in well under an hour. Every unit below 40,000 cells does, and so do
+``alb_ctx_cache`` and ``alb_pending``, although their flop arrays put them
+above 40,000 cells. Synthesis times ideal clocks before any repair, so a
+small miss there can be met after layout. The line buffer misses by 59 ps
+and the pending buffer by 191 ps in synthesis, and both meet the clock after
+layout. The walk cache and the walk engine are left out. Their cell counts
+come from the same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT``
+runs ahead of the layout.
 
 .. list-table::
    :header-rows: 1
@@ -61,12 +63,19 @@ layout.
        registers), and the unit will fall below 40,000 cells once the array
        is a macro.
    * - ``alb_line_buf``
-     - 79,360
-     - Left out. The four 32 by 128 bit data banks are built from flops.
+     - 24,478
+     - Laid out. The four 32 by 128 bit data banks are in 12
+       ``fakeregfile_32x46`` macros. Synthesis reports a worst slack of
+       -59 ps on the input path from ``ax_lb_r_tag`` to
+       ``lb_we_beat_valid``, with ideal clocks and before any repair, and
+       the routed layout meets the clock with 299 ps to spare.
    * - ``alb_pending``
      - 106,228
-     - Left out. 64 entries with their per-request state are held in
-       flops, and the unit has no array that a macro can take.
+     - Laid out. 64 entries with their per-request state are held in
+       flops (22,647 registers), and the unit has no array that a macro can
+       take. Synthesis reports a worst slack of -191 ps on the path from
+       ``rg_pb_ctx_base`` to ``pb_fq_rec_addr``, and the routed layout
+       meets the clock with 175 ps to spare.
    * - ``alb_walk_cache``
      - 369,171
      - Left out. The 256 by 55 bit payload array is built from flops.
@@ -191,7 +200,13 @@ in picoseconds. Cells count every instance but fillers, taps and decaps, and
 area is their area in um². Every layout has every net routed and no DRC
 violation in the router's report, and every routed netlist was proved equal
 to its RTL, except the memory master. The context cache was laid out with
-its payload in four ``fakeregfile_64x64`` macros. The memory master was laid
+its payload in four ``fakeregfile_64x64`` macros, and the line buffer with
+its data banks in 12 ``fakeregfile_32x46`` macros (``make pnr-line_buf
+PNR_UNITS=line_buf PNR_CORES=4``). The pending buffer was laid out by
+``make pnr-pending PNR_UNITS=pending PNR_CORES=4``. Its hold repair adds
+27,700 delay buffers, most of them on paths that start at a register. The
+repair after clock tree synthesis stops at its buffer limit, and the repair
+after global routing clears the rest. The memory master was laid
 out again after its AtomicCompare invalidation moved to the issue and its
 SYNC write slot was added. Its layout is clean, but the equivalence proof of
 that routed netlist ended undecided (exit 2), so it is not proved. The
@@ -257,6 +272,20 @@ earlier version of the unit was proved.
      - 1,187.2
      - 68.5
      - 13.6
+   * - ``alb_line_buf``
+     - 29,521
+     - 4,995.9
+     - 299.3
+     - 720.6
+     - 45.1
+     - 9.7
+   * - ``alb_pending``
+     - 144,977
+     - 18,717.1
+     - 175.3
+     - 651.6
+     - 45.2
+     - 5.8
 
 On the synthesized netlist of the whole block (827,997 cells with 6
 register-file macros, run with the macro models), ``make

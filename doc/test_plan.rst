@@ -23,12 +23,17 @@ counts as a read of the new line. With the CR sent one cycle after the AC
 handshake, or with the cascade that no longer follows parent links, it
 fails in ``snoop_same_line_pair``.
 
-On this release the checker's CR assertions fail in many top-level runs on
-the block itself, and which runs fail changes with every change of the
-design's timing. At the top they are therefore made only in the runs of
-``dv/tests/cases/top_wc_descent.txt``, which give ``+WC_DESCENT`` and are
-listed as known failures. Its other assertions are on in every run, and in
-the ``walk_cache`` unit test the CR assertions are always on.
+The checker records a fill in the cycle after the walk cache wrote its
+entry, from the fill answer, and it does so before it makes the CR check of
+that cycle. The walk cache's valid bits already show the new entry in that
+cycle, so a check made first would judge the new entry by the line of the
+entry it replaced. A CR in the cycle after a fill had rewritten the entry of
+a descendant of the snooped line then failed, in runs that changed with
+every change of the design's timing. With that order the CR assertions are
+made in every run, at the top and in the ``walk_cache`` unit test, with no
+plusarg. If you change the CR rule so that the CR no longer waits for
+``wc_busy`` (the CR at age 3 in every case), ``nested_snoop 1`` fails with
+about 2,000 such errors.
 
 You run everything with ``make test``, which prints one line per test and
 closes with ``N passed, M failed``. A unit test runs with ``make unit
@@ -86,7 +91,8 @@ Unit tests
        disabled with acks owed that acks them late after it is enabled
        again, a client that clears what it owes with 4 acks while disabled,
        SYNC waiting
-       for AtomicCompares, backpressure on every port, each command error
+       for AtomicCompares, a SYNC held behind an AtomicCompare from the
+       cycle it is created, backpressure on every port, each command error
        with recovery, ``CMDQ_CTRL.EN`` cleared in mid-traffic, reset in
        mid-traffic, a tail write in the first access after reset, and SYNC
        latency with a 100-cycle memory
@@ -97,12 +103,19 @@ Unit tests
        alias, replacement of a parent removing its children, snoop in the
        middle of a chain, every INVAL scope, pins, duplicate-free fill,
        cascade through a guest-table link, replay pulses, random operations
-       against a model
+       against a model. The checker also asserts that every valid entry sits
+       in the set of its own prefix, which the fill's search of one set for
+       an identical entry relies on
    * - ``walk_engine``
      - Every page size and PTE fault, misaligned superpages reached by a
        skip, A/D update with compare failure, ADUE clear, access fault,
-       INVAL REDO, walk-cache replay, snoop of a consumed line, pool
-       exhaustion, 16 walks in flight, nested walks under every pair of
+       INVAL REDO, walk-cache replay, snoop of a consumed line, a walk that
+       replays at another walk's AtomicCompare to its line (the sender does
+       not), a walk replayed while its AtomicCompare is outstanding that sends
+       no second one before the response and ignores that response, pool
+       exhaustion, two snoops of one walk in consecutive cycles, the pins
+       kept across a replay from the final sub-walk, 16 walks in flight,
+       nested walks under every pair of
        stage modes with second-stage faults and the GPA width, a first-stage
        update through a table page with second-stage D clear, INVAL by VMID
        and VA against nested walks
@@ -123,7 +136,9 @@ Unit tests
    * - ``axi_master``
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
        lanes, burst type and result, the line invalidation in the cycle
-       after each AtomicCompare is taken, the hazard hold, plain writes,
+       after each AtomicCompare is taken and never at its response, no
+       AtomicCompare in the cycle of an invalidating AC handshake, the
+       hazard hold, plain writes,
        random latency, reordering, interleaving and backpressure, 16 record
        writes and one SYNC write outstanding with every B held, a SYNC write
        taken within 3 cycles while 16 records hold every record slot, a
@@ -208,6 +223,20 @@ It is run and reported, and it does not fail the suite.
        once memory holds ``D`` waits on the fill and must answer with ``D``
        set. The rounds take the read at its AR or at its beats, and the
        beat with the PTE before or after the AtomicCompare's responses
+   * - ``amo_replay_stale``
+     - A walk's level-1 PTE rewritten while its AtomicCompare is outstanding,
+       and a read of the page after the rewrite. The walk does not wait for
+       the old AtomicCompare, sends none on the new leaf before the old one
+       answers, and each answer finds its own update in memory at the
+       response (list ``top_amo.txt``)
+   * - ``amo_sync_unissued``
+     - An INVAL and a SYNC while an AtomicCompare waits for the write channel
+       behind another one, with its responses held back once it leaves. The
+       SYNC completion write must follow both responses
+   * - ``amo_join_window``
+     - Reads from two contexts over the same leaf line, some joining, around
+       the AtomicCompare of a write that sets D, with reads sampled at their
+       AR or their beats
    * - ``snoop_unrelated_stream``, ``replay_count``
      - A steady stream of snoops to lines no walk uses. Every walk
        completes, and cold walks make as many reads as without the stream
@@ -580,6 +609,194 @@ the line the walk was held at, and the response.
 A nested case builds each context with a second stage of its own, so every
 table it writes before the request is in lines that the block has not read.
 
+AtomicCompare race tests
+------------------------
+
+These runs are listed in ``dv/tests/cases/top_amo_races.txt``. They drive
+A/D updates against other walks, snoops, INVAL and SYNC, and check every
+response with the model over the image between acceptance and response, the
+block's own AtomicCompares included. The testbench follows each
+AtomicCompare at the AXI ports from the rise of its AW valid to its R and B,
+and each SYNC completion at the rise of the completion write's AW valid or
+of ``irq_cmd``. A case that depends on a timing window prints how often the
+window was met and fails when it never was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``amo_join_after_update``
+     - A write W1 over a leaf with ``D`` clear, a read W2 of the page
+       accepted after W1's AtomicCompare was raised (in odd rounds it is
+       held on AW for a few cycles) or a few cycles after W1's leaf beat,
+       and a read R3 accepted once memory holds ``D``, which may join W2.
+       R3 must answer with ``D`` set (DR-21). The rounds sweep the read and
+       AtomicCompare latencies, the hold and the gap before R3, and the
+       window counts R3 accepted after the update while W2 is outstanding
+   * - ``amo_stale_response``
+     - A walk's AtomicCompare is accepted, and the other agent then moves
+       the page by rewriting its level 1 PTE to a fresh leaf table. A
+       request accepted after the CR, which may join the replayed walk,
+       must get the new leaf, also when the old AtomicCompare answers
+       success later. The run counts the rounds in which the request came
+       before that response
+   * - ``amo_sync_no_id``
+     - Every table ID held by line reads whose beats after the first come
+       ``+TAIL`` cycles late (1,200 by default), so that a write's
+       AtomicCompare cannot get an ID. An INVAL that leaves the write's walk
+       alone and a SYNC are then published, and the SYNC must complete only
+       after that AtomicCompare's R and B. ``+MODE=1`` also holds AW for
+       ``+AWHOLD`` cycles once the AtomicCompare can be raised, and
+       ``+MODE=2`` only holds AW. The run fails when no AtomicCompare waited
+       for an ID, shown by 28 line reads outstanding from its leaf beat
+       until its AW valid
+   * - ``amo_replay_second``
+     - A walk replayed by a rewrite of its level 1 line that leaves the PTE
+       unchanged while its AtomicCompare is outstanding, with an INVAL of
+       the page and a SYNC published before the AtomicCompare, before the
+       rewrite, after its CR or after the AtomicCompare's responses. The
+       SYNC must complete after every AtomicCompare accepted before the tail
+       write, no two AtomicCompares to one word may be outstanding, and a
+       read after the SYNC sees the update
+   * - ``amo_vs_snoop_same_line``
+     - The other agent rewrites the leaf (a new page, ``A`` and ``D`` set or
+       ``V`` cleared) or another PTE of its line at swept delays around the
+       walk's AtomicCompare, and in every fourth round holds the
+       AtomicCompare on AW until the rewrite is in memory. Reads of both
+       pages afterwards must see the image as it stands. The run fails
+       unless the rewrite came before the AtomicCompare in memory, around
+       its AW and while it was outstanding
+
+Replay race tests
+-----------------
+
+These runs are listed in ``dv/tests/cases/top_replay_races.txt``. They test
+the replay point of a walk against races: two snoops of one walk's lines a
+few cycles apart, a snoop of a line from which the walk's starting
+walk-cache entry was built while the walk replays from a later point, and
+more consumed lines than the record can hold. Every response is checked by
+the model over the images between acceptance and response. Under a second
+stage, each guest table page and each final page lies in a 4 TiB
+guest-physical region of its own, so every sub-walk reads second-stage lines
+that no other sub-walk reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``replay_snoop_pair``
+     - Cases of Sv48, Sv48 over Sv48x4, hashed and hashed over Sv48x4
+       walks (``+MODES`` selects them by bit, ``+CASES`` gives the cases of
+       each, 24 by default). In each, the agent makes two rewrites whose
+       snoops are accepted 1 to 3 cycles apart, the first a random number of
+       cycles after a random read of the walk. The upper rewrite moves the
+       path to fresh tables that map the page to B (the PTE of level 3 or
+       2, the 2 MiB probe's entry, or the chain pointer of a bucket of the
+       4 KiB probe). The lower one makes the old path below it map to C (the
+       level 1 PTE, the leaf, the second-stage leaf of the leaf table page
+       or of the final page, or the hit entry of the chain). Memory holds A
+       until the first CR and B after it, so a walk that acts on the later
+       snoop after restarting at the earlier point returns C. The case
+       fails on any page but A or B, when the model does not give A before
+       and B after, or when the snoops are not accepted the given number of
+       cycles apart. The run prints, for each kind, how many cases had their
+       snoops land while the walk was in flight, and fails when none did
+   * - ``replay_pins_final``
+     - An Sv48 over Sv48x4 walk that starts from the walk-cache entry of its
+       leaf table, built by a walk of another page in the same leaf table.
+       While the walk waits ``+SLOW`` cycles (1,500 by default) for the
+       leaf line of its final sub-walk, the agent rewrites a line of that
+       sub-walk without changing it, which replays the final sub-walk. Up to
+       23 cycles after that CR it rewrites the first-stage level 1 PTE to a
+       fresh leaf table that maps the page to B. Its CR comes before the
+       final leaf line's data, so the walk's commit point follows the
+       rewrite and the response must carry B. The run fails when no walk
+       started from the walk cache or no rewrite came before that data
+   * - ``record_pool_exhaust``
+     - Rounds of 16 cold walks at once: 12 hashed walks over Sv57x4, each
+       with five probed sizes down chains of eight buckets whose overflow
+       buckets lie in guest pages of their own, and 4 Sv57 over Sv57x4
+       walks, under a stream of snoops to lines that no walk reads
+       (``+STREAM`` percent of cycles, 40 by default). Together the walks
+       consume at least 568 table lines, more than twice the record's pool
+       of 256. The oldest walk is accepted alone, one cycle before the
+       others, and is hashed and nested in turn. Every request must get
+       exactly one response, with no fault. The run prints the oldest
+       walk's time and the round's, and ends on the watchdog, which is 200
+       times the read latency unless ``+WDOG`` is given
+   * - ``replay_level_reads``
+     - One walk at a time, held at a line with a latency of ``+SLOW``
+       cycles (18,000 by default), while clients 1 to 15 make
+       up to ``+FLOOD`` walks (320 by default) over fresh leaf tables 2 MiB
+       apart, for at most two thirds of that time, to push its lines out of
+       the line buffer and the walk cache. The
+       agent then rewrites a line that the walk consumed with its own
+       value, and the reads per line after the AC are counted. ``+KIND=0``
+       holds an Sv48 walk at its level 0 PTE and snoops its level 1 line,
+       so the root and level 2 lines must not be read again. ``+KIND=1``
+       does the same over Sv48x4, where the sub-walks of the root, level 2
+       and level 1 table pages must not run again either. ``+KIND=2``
+       holds a hashed walk at the last bucket of a chain of four in its
+       second probe and snoops the third, so neither the first two buckets
+       nor the first probe's buckets may be read again. Each case also
+       fails when the snooped line is not read again
+
+Stale sender tests
+------------------
+
+These runs are listed in ``dv/tests/cases/top_stale_sender.txt``. They test
+two rules about what a walk context carries over from one walk to the next:
+a stale AtomicCompare acts on every walk, its sender's walk context included,
+and the end of a walk counts as a restart for a snoop match made in that
+cycle. In both, context 1 makes up to 16 filler walks per round (``+FILL``)
+whose leaf lines answer after ``+SLOW`` extra cycles, so that they hold most
+walk contexts and the walks of context 0 tend to reuse the few that are left.
+Every response is checked by the model over the images between acceptance
+and response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``amo_stale_sender``
+     - Rounds (``+ROUNDS``, 24 by default) over an Sv39 context with ADUE
+       set and a 2 MiB leaf with ``A`` set and ``D`` clear that covers pages
+       X and Y. A write of another context makes an AtomicCompare that is
+       held on AW, so the write Rw to X reaches the leaf and its
+       AtomicCompare waits for the write channel. An INVAL of context 0, by
+       ASID or by context in turn, then restarts Rw's walk, so the
+       AtomicCompare is stale while it waits. A read Rr to Y and up to two
+       other reads of the leaf start walks, and AW is released up to
+       ``+HOLD`` cycles later (16 by default). Once memory holds ``D``, a
+       read Rn of Y's page is made, and it must see ``D`` set. Memory makes
+       the update ``+AMOLAT`` cycles after AW (2 to 31 by default). The run
+       prints, per round, the INVAL's shootdown, the AtomicCompare's AW and
+       update and the acceptance and response of Rr and Rn, with the ``D``
+       bit of Rr's response, and it counts the rounds in which Rr was
+       answered with ``D`` clear after Rn's acceptance. It fails when
+       no AtomicCompare was raised after the INVAL, or when no round had Rn
+       accepted after the update while Rr was outstanding
+   * - ``walk_end_restart``
+     - Rounds (``+ROUNDS``, 48 by default) of one Sv39 read of a page in a
+       leaf table of its own. The test measures, from a walk alone, the
+       cycles from the request to the first beat of its leaf read, from a
+       rewrite to its AC and from a tail write to the first shootdown, and
+       then places a rewrite and an INVAL tail write so that the AC and the
+       shootdown fall within ``+SPREAD`` cycles (4 by default) of the
+       expected leaf beat. The rewrite keeps the level 1 PTE, moves the page
+       to a fresh leaf table, or keeps the root PTE (``+KIND`` picks one).
+       The INVAL is by ASID or by VA in turn, so the request goes back to
+       dispatch and its next walk starts in the same context. Every request
+       must be answered once, with a response that the model accepts. The
+       run prints how many rounds had the AC, the leaf beat and the first
+       shootdown within 3 cycles of each other, and fails when none did
+
 Cross-check on QEMU
 ===================
 
@@ -679,8 +896,9 @@ report as ``checker.label``.
        ``c_join_nested_sv48x4``, ``c_join_nested_sv57x4``
      - A request joins a walk over each second-stage mode
    * - ``alb_walk_engine_chk.c_snoop_replay_ctx``, ``_start``, ``_l4`` to
-       ``_l0``, ``_s2``
-     - A snoop hits a line that a walk consumed, at each restart point
+       ``_l0``, ``_sub``, ``_bucket``, ``_final``
+     - A snoop hits a line that a walk consumed, at each kind of restart
+       point
    * - ``alb_walk_engine_chk.c_pool_empty_replay``
      - The record pool is empty and the youngest walk that holds slots
        replays
