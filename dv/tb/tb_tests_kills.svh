@@ -52,6 +52,7 @@
     longint unsigned c_host;
     longint unsigned start;
     longint unsigned beat;
+    longint unsigned due;
     longint unsigned exp_ppn[2];
     int unsigned exp_fault[2];
     int unsigned size;
@@ -160,6 +161,273 @@
     if (test_name == "kill_pair_retry") begin
       test_found = 1'b1;
       t_kill_pair_retry();
+      test_done = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses per client, and a blocker whose AtomicCompare holds the write channel
+
+  localparam int unsigned KA_CTX = 0;
+  localparam int unsigned KA_BLOCK_CTX = 1;
+
+  bit ka_armed;
+  longint unsigned ka_rsp[ALB_NCLI][$];
+  longint unsigned ka_ppn[ALB_NCLI][$];
+
+  always @(posedge clk)
+    if (ka_armed)
+      for (int i = 0; i < ALB_NCLI; i++)
+        if (cl_rsp_valid[i]) begin
+          ka_rsp[i].push_back(cycle_now);
+          ka_ppn[i].push_back(64'(cl_rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W]));
+        end
+
+  function automatic longint unsigned ka_block_va(int unsigned round);
+    return slot_va(ALB_S1_SV39, 6) + 64'(round) * 64'h20_0000;
+  endfunction
+
+  // Hold the write channel with the blocker's AtomicCompare
+  task automatic ka_block(int unsigned round, longint unsigned since, string what);
+    int k;
+    u_mem.aw_stall_pct = 100;
+    race_present(0, race_req(KA_BLOCK_CTX, ka_block_va(round), ALB_ACC_WRITE, 0));
+    race_wait_amo_valid(s1_slot(cctx[KA_BLOCK_CTX], ka_block_va(round), 0), since, 5000, what, k);
+  endtask
+
+  function automatic void ka_arm();
+    for (int i = 0; i < ALB_NCLI; i++) begin
+      ka_rsp[i].delete();
+      ka_ppn[i].delete();
+    end
+    ka_armed = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // A walk that took a pointer from the line of another walk's 2 MiB leaf, held at its slow level 0
+  // read while that walk's AtomicCompare is issued. The AtomicCompare acts as an invalidating snoop
+  // of its line on every walk but its sender, so the held walk replays from level 1 and reads the
+  // line again after the AtomicCompare's responses.
+
+  int unsigned kq_cases;
+  int unsigned kq_reread;
+
+  function automatic longint unsigned kq_leaf_va(int unsigned round);
+    return slot_va(ALB_S1_SV39, 3) + 64'(round) * 8 * 64'h20_0000;
+  endfunction
+
+  function automatic longint unsigned kq_page_va(int unsigned round);
+    return kq_leaf_va(round) + 64'h20_0000 + 64'h1000 * 64'(1 + round % 500);
+  endfunction
+
+  // Reads of a line after a cycle and before another
+  function automatic int unsigned kq_reads(longint unsigned line, longint unsigned from, longint unsigned to);
+    int unsigned n;
+    n = 0;
+    foreach (rr_ar_line[k]) if (rr_ar_line[k] == line && rr_ar_cycle[k] > from && rr_ar_cycle[k] < to) n++;
+    return n;
+  endfunction
+
+  // Leaves of the pointer tests: per round a 2 MiB leaf with A set and D clear and, beside it in
+  // the same level 1 line, a pointer to a level 0 table of its own
+  task automatic kq_build(int unsigned ctx, int unsigned rounds);
+    for (int unsigned r = 0; r < rounds; r++) begin
+      map_page(cctx[ctx], kq_leaf_va(r), ALB_SIZE_2M, 64'h8_0000 + 64'(r) * 64'h200, PTE_V | PTE_R | PTE_W | PTE_A);
+      map_page(cctx[ctx], kq_page_va(r), ALB_SIZE_4K, 64'h9_0000 + 64'(r), PTE_V | PTE_RWX | PTE_AD);
+    end
+    map_page(cctx[ctx], slot_va(ALB_S1_SV39, 3) + 64'h3FE0_0000, ALB_SIZE_2M, 64'h7_2000, PTE_V | PTE_RWX | PTE_AD);
+    send_now(0, ctx, slot_va(ALB_S1_SV39, 3) + 64'h3FE0_0000, ALB_ACC_READ);
+    wait_idle("pointer test warm-up");
+  endtask
+
+  // Check that the held walk, answered on its client with its page, read the shared line again after
+  // the AtomicCompare
+  function automatic void kq_judge(string what, int unsigned client, longint unsigned ppn, longint unsigned line,
+                                   longint unsigned issue);
+    longint unsigned answer;
+    answer = 0;
+    foreach (ka_ppn[client][n]) if (ka_ppn[client][n] == ppn) answer = ka_rsp[client][n];
+    kq_cases++;
+    if (answer == 0) begin
+      tb_fail($sformatf("%s: the held walk was not answered", what));
+    end else if (answer < issue) begin
+      tb_fail($sformatf("%s: the held walk was answered at %0d, before the AtomicCompare at %0d", what, answer, issue));
+    end else if (kq_reads(line, issue, answer) == 0) begin
+      tb_fail($sformatf("%s: no read of line %h between the AtomicCompare at %0d and the held walk's response at %0d, so the walk that consumed the line did not replay",
+                        what, line << 6, issue, answer));
+    end else begin
+      kq_reread++;
+    end
+    $display("[%0d] %s: AtomicCompare raised at %0d, held walk answered at %0d, %0d reads of line %h in between",
+             cycle_now, what, issue, answer, kq_reads(line, issue, answer != 0 ? answer : cycle_now), line << 6);
+  endfunction
+
+  task automatic kq_round(int unsigned round);
+    string what;
+    longint unsigned leaf;
+    longint unsigned slow;
+    longint unsigned start;
+    int k;
+    what = $sformatf("kill_amo_pointer round %0d", round);
+    leaf = s1_slot(cctx[KA_CTX], kq_leaf_va(round), 1);
+    slow = s1_slot(cctx[KA_CTX], kq_page_va(round), 0) >> 6;
+    if (s1_slot(cctx[KA_CTX], kq_page_va(round), 1) >> 6 != leaf >> 6)
+      tb_fail($sformatf("%s: the pointer and the leaf are in different lines", what));
+    ka_arm();
+    start = cycle_now;
+
+    // The reader takes the pointer and waits at its level 0 line
+    u_mem.line_latency[slow] = knob("SLOW", 600);
+    send(2, KA_CTX, kq_page_va(round), ALB_ACC_READ);
+    while (kq_reads(slow, start, cycle_now + 1) == 0 && cycle_now - start < 5000) @(posedge clk);
+    wait_cycles(knob("KQ_WAIT", 10));
+
+    // The write takes the leaf from the same line and updates it
+    race_present(1, race_req(KA_CTX, kq_leaf_va(round) + 64'h1000 * (1 + brand(200)), ALB_ACC_WRITE, 0));
+    race_wait_amo_valid(leaf, start, 5000, what, k);
+    if (k < 0) return;
+    wait_idle(what);
+    ka_armed = 0;
+    u_mem.line_latency.delete(slow);
+    kq_judge(what, 2, 64'h9_0000 + 64'(round), leaf >> 6, race_amos[k].valid_cycle);
+  endtask
+
+  task automatic t_kill_amo_pointer();
+    coh_bring_up(knob("LAT", 40), 1, 0, 0, 0);
+    race_watch = 1;
+    cctx[KA_CTX] = new_radix_ctx(KA_CTX, ALB_S1_SV39, 0, 1, 0);
+    kq_build(KA_CTX, knob("ROUNDS", 8));
+    rr_armed = 1;
+    for (int unsigned r = 0; r < knob("ROUNDS", 8); r++) kq_round(r);
+    rr_armed = 0;
+    $display("kill_amo_pointer: %0d rounds, %0d with the line read again", kq_cases, kq_reread);
+  endtask
+
+  initial begin : run_kill_amo_pointer
+    wait (test_go);
+    if (test_name == "kill_amo_pointer") begin
+      test_found = 1'b1;
+      t_kill_amo_pointer();
+      test_done = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // The same replay against a walk that starts in the walk context of a write whose AtomicCompare
+  // an INVAL has made stale. Walk contexts are taken lowest free first, so the blocker takes
+  // context 0, the write context 1 and the fillers the rest. The INVAL frees context 1 alone, and
+  // the reader, a context with its own ASID over the same tables, is dispatched into it.
+
+  localparam int unsigned KS_READ_CTX = 2;
+  localparam int unsigned KS_FILL_CTX = 3;
+  localparam int unsigned KS_FILLERS = ALB_NCLI - 2;
+
+  int unsigned ks_held;
+
+  function automatic longint unsigned ks_fill_va(int unsigned round, int unsigned k);
+    return slot_va(ALB_S1_SV39, 5) + 64'(round) * 64'h20_0000 + 64'(k) * 64'h8000;
+  endfunction
+
+  // One round. The reader is presented before the INVAL's tail write when early is set, so that it
+  // waits at dispatch for a free walk context, and otherwise delay cycles after the first
+  // shootdown of the INVAL.
+  task automatic ks_round(int unsigned round, bit early, int unsigned delay);
+    string what;
+    longint unsigned leaf;
+    longint unsigned slow;
+    longint unsigned start;
+    longint unsigned issue;
+    longint unsigned published;
+    int k;
+    what = $sformatf("kill_amo_stale_sender round %0d, reader %s", round,
+                     early ? "waiting before the INVAL" : $sformatf("presented %0d cycles after the shootdown", delay));
+    leaf = s1_slot(cctx[KA_CTX], kq_leaf_va(round), 1);
+    slow = s1_slot(cctx[KA_CTX], kq_page_va(round), 0) >> 6;
+    ka_arm();
+    start = cycle_now;
+
+    // The blocker holds the write channel, then the write reaches the leaf behind it
+    ka_block(round, start, what);
+    race_present(1, race_req(KA_CTX, kq_leaf_va(round) + 64'h1000 * (1 + brand(200)), ALB_ACC_WRITE, 0));
+    while ((!race_first_beat.exists(leaf >> 6) || race_first_beat[leaf >> 6] <= start) && cycle_now - start < 8000)
+      @(posedge clk);
+    wait_cycles(20);
+
+    // Fillers take every other walk context
+    for (int unsigned k = 0; k < KS_FILLERS; k++) begin
+      u_mem.line_latency[s1_slot(cctx[KS_FILL_CTX], ks_fill_va(round, k), 0) >> 6] = knob("FILL_SLOW", 5000);
+      send(2 + k, KS_FILL_CTX, ks_fill_va(round, k), ALB_ACC_READ);
+    end
+    wait_cycles(60);
+
+    // The INVAL of the write's context frees its walk context, and the reader takes it
+    u_mem.line_latency[slow] = knob("SLOW", 1000);
+    if (early) begin
+      send(0, KS_READ_CTX, kq_page_va(round), ALB_ACC_READ);
+      wait_cycles(20);
+    end
+    cmd_inval(ALB_SCOPE_CTX, KA_CTX, cctx[KA_CTX].asid, 0, 0);
+    published = cycle_now;
+    cmd_publish();
+    ss_wait_shootdown(published, 5000, what);
+    if (!early) begin
+      wait_cycles(delay);
+      send(0, KS_READ_CTX, kq_page_va(round), ALB_ACC_READ);
+    end
+
+    // Release the stale AtomicCompare once the reader waits at its level 0 line
+    while (kq_reads(slow, start, cycle_now + 1) == 0 && cycle_now - start < 5000) @(posedge clk);
+    wait_cycles(10);
+    u_mem.aw_stall_pct = 0;
+    race_wait_amo_valid(leaf, start, 5000, what, k);
+    if (k < 0) return;
+    issue = race_amos[k].valid_cycle;
+    if (kq_reads(slow, start, issue) != 0) ks_held++;
+    wait_idle(what);
+    cmd_wait(what);
+    ka_armed = 0;
+    u_mem.line_latency.delete();
+    kq_judge(what, 0, 64'h9_0000 + 64'(round), leaf >> 6, issue);
+  endtask
+
+  task automatic t_kill_amo_stale_sender();
+    int unsigned round;
+    cmd_bring_up(knob("LAT", 40), 4);
+    race_watch = 1;
+    watchdog_cycles = 64'(knob("WDOG", 40000));
+    cctx[KA_CTX] = new_radix_ctx(KA_CTX, ALB_S1_SV39, 0, 1, 0);
+    cctx[KA_BLOCK_CTX] = new_radix_ctx(KA_BLOCK_CTX, ALB_S1_SV39, 0, 1, 0);
+    cctx[KS_READ_CTX] = amo_twin_ctx(KS_READ_CTX, cctx[KA_CTX]);
+    cctx[KS_FILL_CTX] = new_radix_ctx(KS_FILL_CTX, ALB_S1_SV39, 0, 1, 0);
+    kq_build(KA_CTX, 16);
+    for (int unsigned r = 0; r < 16; r++) begin
+      map_page(cctx[KA_BLOCK_CTX], ka_block_va(r), ALB_SIZE_4K, 64'h6_0000 + 64'(r), PTE_V | PTE_RWX | PTE_A);
+      for (int unsigned k = 0; k < KS_FILLERS; k++)
+        map_page(cctx[KS_FILL_CTX], ks_fill_va(r, k), ALB_SIZE_4K, 64'h5_0000 + 64'(r * 32 + k), PTE_V | PTE_RWX | PTE_AD);
+    end
+    // Hold the B responses of the AtomicCompares, so that the blocker keeps its walk context until
+    // after the reader's response unless the reader replays and waits for the B of the write's
+    // AtomicCompare to read the line again
+    u_mem.amo_b_extra = knob("AMOB_HOLD", 3000);
+    rr_armed = 1;
+    round = 0;
+    for (int d = -1; d <= knob("KS_DELAY_HI", 6); d++) begin
+      if (knob("KS_DELAY", -2) != -2 && d != knob("KS_DELAY", -2)) continue;
+      ks_round(round, d < 0, d < 0 ? 0 : d);
+      round++;
+    end
+    rr_armed = 0;
+    u_mem.aw_stall_pct = 0;
+    $display("kill_amo_stale_sender: %0d rounds, %0d with the reader held at its level 0 line at the issue, %0d with the line read again",
+             round, ks_held, kq_reread);
+    if (ks_held == 0) tb_fail("kill_amo_stale_sender: no reader waited at its level 0 line when the AtomicCompare was issued");
+  endtask
+
+  initial begin : run_kill_amo_stale_sender
+    wait (test_go);
+    if (test_name == "kill_amo_stale_sender") begin
+      test_found = 1'b1;
+      t_kill_amo_stale_sender();
       test_done = 1'b1;
     end
   end
