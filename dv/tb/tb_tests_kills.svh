@@ -431,3 +431,148 @@
       test_done = 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // A nested walk started from a walk-cache entry and replayed from its final sub-walk while it
+  // waits in the retry state, where the replay applies at once. The rewrite of the level 1 PTE
+  // that the entry came from must still replay it, because the replay keeps its pins.
+
+  localparam int unsigned KN_CTX = 1500;
+  localparam int unsigned KN_FLOOD_CTX = 1700;
+
+  int unsigned kn_cases;
+  int unsigned kn_failed;
+  int unsigned kn_retry;
+
+  task automatic kn_case(int unsigned n, int s2_level, int unsigned offset, int unsigned gap);
+    ctx_t c;
+    string what;
+    longint unsigned va;
+    longint unsigned va_warm;
+    longint unsigned flood_va[KP_FLOOD];
+    longint unsigned host_ppn[3];
+    longint unsigned final_ppn[3];
+    longint unsigned old_host[5];
+    longint unsigned upper_addr;
+    longint unsigned upper_data;
+    longint unsigned snoop_addr;
+    longint unsigned slow_line;
+    longint unsigned leaf_line;
+    longint unsigned start;
+    longint unsigned beat;
+    longint unsigned exp_ppn[2];
+    int unsigned exp_fault[2];
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    int unsigned crs;
+    int errors_before;
+    bit retry;
+    errors_before = errors;
+    what = $sformatf("kill_pins_retry case %0d, final sub-walk level %0d snooped %0d cycles after the level 1 beat, level 1 PTE %0d cycles later",
+                     n, s2_level, offset, gap);
+
+    // Path to A and a warm page in another line of the same leaf table
+    c = rr_radix_ctx(KN_CTX + n, ALB_S1_SV48, 1);
+    va = canon(brand64() & 64'h0000_FFFF_FFFF_F000, ALB_S1_SV48) & ~64'h8000;
+    va_warm = va | 64'h8000;
+    for (int k = 0; k < 3; k++) begin
+      host_ppn[k] = 64'hE_0000 + 64'(n) * 4 + 64'(k);
+      final_ppn[k] = rr_page(c, 1, host_ppn[k]);
+    end
+    rr_path_below(c, 1, va, 3, 3, final_ppn[0], 1);
+    mem_write(rr_slot(rr_host[0], va_warm, 0, 3), make_pte(final_ppn[2], RR_LEAF));
+    old_host = rr_host;
+
+    // A fresh leaf table that maps the page to B, reached once the level 1 PTE is rewritten
+    rr_path_below(c, 1, va, 1, 3, final_ppn[1], 0);
+    upper_addr = rr_slot(old_host[1], va, 1, 3);
+    upper_data = make_pte(rr_tbl[0] >> 12, PTE_V);
+    snoop_addr = s2_slot(c, final_ppn[0] << 12, s2_level);
+    slow_line = s2_slot(c, final_ppn[0] << 12, 1) >> 6;
+    leaf_line = s2_slot(c, final_ppn[0] << 12, 0) >> 6;
+    kp_flood_build(KN_FLOOD_CTX + n, flood_va);
+    void'(alb_model_expect(KN_CTX + n, va, ALB_ACC_READ, cycle_now, exp_fault[0], exp_ppn[0], size, span, perm));
+
+    // Warm the walk cache down to the leaf table
+    send(0, KN_CTX + n, va_warm, ALB_ACC_READ);
+    wait_idle({what, " warm-up"});
+
+    // The walk waits at the level 1 line of its final sub-walk while the flood fills the buffer, so
+    // that its level 0 request finds no line
+    rr_arm();
+    u_mem.line_latency[slow_line] = knob("SLOW", 500);
+    send(0, KN_CTX + n, va, ALB_ACC_READ);
+    start = cycle_now;
+    while (kp_ar(slow_line) == 0 && cycle_now - start < 5000) @(posedge clk);
+    for (int unsigned k = 0; k < KP_FLOOD; k++) send(1 + k, KN_FLOOD_CTX + n, flood_va[k], ALB_ACC_READ);
+    while (kp_beat(slow_line) == 0 && cycle_now - start < 10000) @(posedge clk);
+    beat = kp_beat(slow_line);
+    if (beat == 0) tb_fail($sformatf("%s: no beat of the final sub-walk's level 1 line", what));
+
+    // A rewrite of the final sub-walk's line that keeps its word, then the rewrite of the level 1 PTE
+    while (cycle_now < beat + 64'(offset)) @(posedge clk);
+    retry = kp_ar(leaf_line) == 0;
+    crs = u_snp.cr_count;
+    @(negedge clk);
+    agent_write(snoop_addr, mem_read(snoop_addr));
+    repeat (gap) @(negedge clk);
+    agent_write(upper_addr, upper_data);
+    wait_cr(crs + 1, what);
+    wait_idle(what);
+    agent_idle(what);
+    rr_armed = 0;
+    u_mem.line_latency.delete(slow_line);
+    u_mem.tail_delay_line.delete();
+    void'(alb_model_expect(KN_CTX + n, va, ALB_ACC_READ, cycle_now, exp_fault[1], exp_ppn[1], size, span, perm));
+
+    // The walk reads its final leaf line only after both CRs, so its result must be B
+    if (exp_fault[0] != 0 || exp_ppn[0] != host_ppn[0] || exp_fault[1] != 0 || exp_ppn[1] != host_ppn[1])
+      tb_fail($sformatf("%s: the model gives %h (fault %0d) before and %h (fault %0d) after, the case was built for %h and %h",
+                        what, exp_ppn[0], exp_fault[0], exp_ppn[1], exp_fault[1], host_ppn[0], host_ppn[1]));
+    if (rr_ac_cycle.size() != 2 || rr_ac_cycle[1] - rr_ac_cycle[0] != 64'(gap))
+      tb_fail($sformatf("%s: %0d snoops accepted, not two %0d cycles apart", what, rr_ac_cycle.size(), gap));
+    if (rr_rsp_cycle == 0) begin
+      tb_fail($sformatf("%s: no response seen", what));
+    end else if (retry && kp_ar(leaf_line) > rr_ac_cycle[1] && (rr_rsp_fault != 0 || rr_rsp_ppn != host_ppn[1])) begin
+      tb_fail($sformatf("%s: response fault %0d ppn %h, expected B %h: the final leaf line was first read at %0d, after the level 1 rewrite's snoop at %0d (A is %h)",
+                        what, rr_rsp_fault, rr_rsp_ppn, host_ppn[1], kp_ar(leaf_line), rr_ac_cycle[1], host_ppn[0]));
+    end
+    if (retry) kn_retry++;
+    $display("[%0d] %s: level 1 beat at %0d, snoops at %0d and %0d, final leaf line read at %0d, response at %0d ppn %h (%s)",
+             cycle_now, what, beat, rr_ac_cycle.size() > 0 ? rr_ac_cycle[0] : 0,
+             rr_ac_cycle.size() > 1 ? rr_ac_cycle[1] : 0, kp_ar(leaf_line), rr_rsp_cycle, rr_rsp_ppn,
+             rr_rsp_ppn == host_ppn[1] ? "B" : rr_rsp_ppn == host_ppn[0] ? "A" : "other");
+    kn_cases++;
+    if (errors != errors_before) kn_failed++;
+  endtask
+
+  // As kill_pair_retry, with +KN_LEVEL the final sub-walk level snooped (0 takes 1 to 3 in turn)
+  task automatic t_kill_pins_retry();
+    int unsigned n;
+    coh_bring_up(knob("LAT", 60), 1, 1, 0, 0);
+    u_snp.snoop_always = 1;
+    u_mem.tail_delay = knob("TAIL", 1500);
+    apb_write(ALB_REG_CTX_NUM, 2048);
+    n = 0;
+    for (int offset = knob("OFF_LO", 0); offset <= knob("OFF_HI", 6); offset += knob("OFF_STEP", 1))
+      for (int gap = 1; gap <= 3; gap++) begin
+        if (knob("OFFSET", -1) >= 0 && offset != knob("OFFSET", -1)) continue;
+        if (knob("SNPGAP", 0) != 0 && gap != knob("SNPGAP", 0)) continue;
+        kn_case(n, knob("KN_LEVEL", 3) != 0 ? knob("KN_LEVEL", 3) : 1 + int'(n % 3), offset, gap);
+        n++;
+      end
+    $display("kill_pins_retry: %0d cases, %0d failed, %0d with the final leaf read not issued at the snoops", kn_cases,
+             kn_failed, kn_retry);
+    if (kn_retry == 0) tb_fail("kill_pins_retry: no case found the walk without a line for its final leaf read");
+    agent_report("kill_pins_retry");
+  endtask
+
+  initial begin : run_kill_pins_retry
+    wait (test_go);
+    if (test_name == "kill_pins_retry") begin
+      test_found = 1'b1;
+      t_kill_pins_retry();
+      test_done = 1'b1;
+    end
+  end
