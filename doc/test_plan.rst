@@ -797,6 +797,71 @@ and response.
        run prints how many rounds had the AC, the leaf beat and the first
        shootdown within 3 cycles of each other, and fails when none did
 
+Replay window tests
+-------------------
+
+These runs are listed in ``dv/tests/cases/top_kills.txt``. Each one places a
+walk at the exact state that a replay rule is about and then checks the
+rule at the ports. A walk that waits for a read beat keeps one pending
+restart, and the earliest point wins, so two snoops of its lines both land
+in that one restart. A walk that waits in the line buffer's retry state
+applies a restart at once. To reach the second case, the replay pair and pin
+tests hold the walk's level 1 line ``+SLOW`` extra cycles while 15 walks of
+a fresh Sv39 context fill the line buffer. Each of those reads three lines
+whose beats after the first come ``+TAIL`` cycles late, so every line of the
+buffer is filling when the held walk asks for its next line. The
+AtomicCompare tests judge a replay by the read that it must make, because a
+join accepted after the update was not seen to reach a walk that holds the
+old leaf (joins closed about five cycles before the leaf beat reached the
+AXI port, however many walks took that beat).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``kill_pair_retry``
+     - An Sv48 walk whose level 1 line is held while the line buffer fills,
+       so that its leaf request finds no line. From ``+OFF_LO`` to
+       ``+OFF_HI`` cycles after the level 1 beat (0 to 8 by default), the
+       agent moves the level 2 PTE to a fresh path to B and, 1 to 3 cycles
+       later, points the old level 1 PTE at a leaf table for C. Memory never
+       holds C, so a walk that restarts at level 2 and then applies the stale
+       match of level 1 fails. The run fails when no case found the leaf
+       read not yet issued at the pair
+   * - ``kill_amo_pointer``
+     - Rounds (``+ROUNDS``, 8 by default) over an Sv39 context with ADUE set
+       whose level 1 line holds a 2 MiB leaf with ``A`` set and ``D`` clear
+       next to a pointer. A read through the pointer waits ``+SLOW`` cycles
+       (600 by default) at its level 0 line, and a write to the 2 MiB page
+       then updates the leaf. The read must read the level 1 line again
+       between the AtomicCompare's issue and its own response
+   * - ``kill_amo_stale_sender``
+     - The same read, started in the walk context of a write whose
+       AtomicCompare is stale. Walk contexts are taken lowest free first, so
+       a blocker whose AtomicCompare holds the write channel takes context 0,
+       the write takes context 1 and 14 slow fillers take the rest. An INVAL
+       of the write's context frees context 1 alone, and the read, from a
+       context with its own ASID over the same tables, is presented before
+       the INVAL or 0 to ``+KS_DELAY_HI`` cycles after its first shootdown.
+       The blocker is released once the read waits at its level 0 line, and
+       the B responses of AtomicCompares are held ``+AMOB_HOLD`` cycles
+       (3,000 by default), so that no other walk reads the line before the
+       read's response. The read must read the level 1 line again after the
+       stale AtomicCompare's issue. The run fails when no read waited at its
+       level 0 line at the issue
+   * - ``kill_pins_retry``
+     - An Sv48 over Sv48x4 walk that starts from the walk-cache entry of its
+       leaf table and waits at the level 1 line of its final sub-walk while
+       the line buffer fills. From ``+OFF_LO`` to ``+OFF_HI`` cycles after
+       the level 1 beat (0 to 6 by default), the agent rewrites a line of
+       that sub-walk without changing it (level ``+KN_LEVEL``, 3 by
+       default, or 1 to 3 in turn with 0), which replays the walk from its
+       final sub-walk at once, and 1 to 3 cycles later it moves the level 1
+       PTE to a fresh leaf table that maps B. When the final leaf line is
+       read after that rewrite's snoop, the response must carry B
+
 Cross-check on QEMU
 ===================
 
