@@ -234,8 +234,10 @@ message model and the pipeline model run by ``make model``.
        RETRY of line-buffer hits on the line is removed.
      - walk-engine unit test (a walk that read a pointer in the line of
        another walk's leaf reads it again after that walk's AtomicCompare,
-       and the sender does not); top-level test ``amo_join_window``, which
-       has not been shown to reach the window
+       and the sender does not); top-level test ``kill_amo_pointer``, which
+       shows the same re-read at the ports and kills the planted fault
+       ``m49``; ``amo_join_window``, which has not been shown to reach the
+       join window itself
    * - DR-22
      - A walk's AtomicCompare is outstanding when a snoop replays the walk,
        which reads a new leaf and sends a second AtomicCompare. An INVAL and
@@ -263,9 +265,9 @@ message model and the pipeline model run by ``make model``.
        point came since.
      - walk-engine unit test (two snoops of levels 2 and 1 in consecutive
        cycles of a walk waiting in RETRY, which applies the first restart at
-       once), planted fault ``m48``, record checker and proof
-       (``a_hit_count``, ``a_hit_fresh``), top-level runs of
-       ``top_snoop_pairs``
+       once), planted fault ``m52``, killed at the top level by
+       ``kill_pair_retry``, record checker and proof (``a_hit_count``,
+       ``a_hit_fresh``), top-level runs of ``top_snoop_pairs``
    * - DR-24
      - A nested walk replays from its final second-stage sub-walk, which
        releases every walk-cache pin that it holds. The entry that the walk
@@ -278,7 +280,8 @@ message model and the pipeline model run by ``make model``.
        all, and the walk cache replays a walk only for entries that it used,
        not for entries that it filled, whose lines its record holds.
      - walk-engine unit test (a replay from the final sub-walk releases no
-       pins), planted fault ``m49``, top-level runs ``replay_nested`` with
+       pins), planted fault ``m53``, killed at the top level by
+       ``kill_pins_retry``, top-level runs ``replay_nested`` with
        ``+KIND=2``
    * - DR-25
      - A walk sends its AtomicCompare, a snoop of its level-2 line replays
@@ -354,8 +357,9 @@ message model and the pipeline model run by ``make model``.
      - The sender is left out of its AtomicCompare's action only while it
        still waits for that AtomicCompare. A stale AtomicCompare acts on
        every walk.
-     - top-level test ``amo_stale_sender``, which reaches the window at the
-       ports but does not kill the planted fault ``m57`` (waived)
+     - top-level tests ``amo_stale_sender`` and ``kill_amo_stale_sender``;
+       the second places the reader in the stale sender's walk context (the
+       lowest free context) and kills the planted fault ``m57``
    * - DR-31
      - Four statements of the changed rules could be read two ways: the
        hashed restart point (first probe or snooped bucket), the cycle in
