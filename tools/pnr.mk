@@ -33,9 +33,13 @@ endef
 define pnr_equal
 	rm -rf $(PNR_BUILD)/eq/alb_$(1) && mkdir -p $(PNR_BUILD)/eq/alb_$(1)/in
 	$(GATESYN) ref --top alb_$(1) $(addprefix --lib ,$(PNR_STD_LIBS) $(PNR_MACRO_LIBS)) --ignore-assertions \
-	  -I rtl/include -f rtl/alb.f -o $(PNR_BUILD)/eq/alb_$(1)/in/ref.v > $(PNR_BUILD)/logs/alb_$(1)_ref.log 2>&1
+	  -I rtl/include -f rtl/alb.f --findings $(PNR_BUILD)/logs/alb_$(1)_ref_findings.txt \
+	  -o $(PNR_BUILD)/eq/alb_$(1)/in/ref.v > $(PNR_BUILD)/logs/alb_$(1)_ref.log 2>&1
 	cp $(call PNR_RESULTS,$(1))/6_final.v $(PNR_BUILD)/eq/alb_$(1)/in/net.v
 	cp -r $(PNR_BUILD)/synth/alb_$(1)_stages $(PNR_BUILD)/eq/alb_$(1)/in/stages
+	undefined=$$(grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_BUILD)/logs/alb_$(1)_ref_findings.txt | paste -sd ';'); \
+	  if [ -n "$$undefined" ]; then golden_x=dont_care; echo "pnr: alb_$(1) reference leaves values open ($$undefined), proved with golden_x: dont_care"; \
+	  else golden_x=free; fi; \
 	printf '%s\n' "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
@@ -43,7 +47,7 @@ define pnr_equal
 	  "verilog_design2_top: 'alb_$(1)'" \
 	  "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_STD_LIBS) $(PNR_MACRO_LIBS)))]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $$golden_x" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
