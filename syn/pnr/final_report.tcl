@@ -47,4 +47,22 @@ foreach corner $::env(CORNERS) {
     puts $report "== $check slack $corner\n$worst"
   }
 }
+
+# List the failing setup endpoints of each corner, worst first
+foreach corner $::env(CORNERS) {
+  set failing [find_timing_paths -path_delay max -corner $corner -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  set total 0.0
+  foreach path_end $failing {
+    set total [expr {$total + [get_property $path_end slack]}]
+  }
+  puts $report "== failing setup endpoints $corner\n[llength $failing]"
+  puts $report "== total negative setup slack $corner\n[format %.1f $total]"
+  puts $report "== worst setup paths $corner"
+  foreach path_end [lrange $failing 0 19] {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts $report "[format %9.1f [get_property $path_end slack]]  $start -> $end"
+  }
+}
 close $report
