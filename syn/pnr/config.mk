@@ -28,6 +28,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Pack the walk engine tighter, to shorten the wires of its failing paths
+# Its clock is missed by over a nanosecond, so the repair in global routing is
+# skipped, because detailed routing is known to stop after it on a design
+# that misses this far.
+ifeq ($(PNR_UNIT),walk_engine)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # Put pins on every track, because several units have more port bits than cells
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
