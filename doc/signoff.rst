@@ -23,14 +23,15 @@ the same config (``syn/pnr/config.mk``) and the same constraints
 (``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
 
 A unit enters the layout when its layout and the proof of its routed netlist
-finish in well under an hour. Every unit below 40,000 cells does, and so do
-``alb_ctx_cache`` and ``alb_pending``, although their flop arrays put them
-above 40,000 cells. Synthesis times ideal clocks before any repair, so a
+finish in well under an hour. Every unit below 40,000 cells does, and so does
+``alb_pending``, although its flop arrays put it above 40,000 cells. Synthesis times ideal clocks before any repair, so a
 small miss there can be met after layout. The line buffer misses by 59 ps
 and the pending buffer by 191 ps in synthesis, and both meet the clock after
-layout. The walk cache and the walk engine are left out. Their cell counts
-come from the same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT``
-runs ahead of the layout.
+layout. The walk cache and the walk engine are laid out by ``make pnr-UNIT
+PNR_UNITS=UNIT`` but are not in ``PNR_UNITS``, because neither layout is
+clean yet (see the known issues of the README). The cell counts come from the
+same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the
+layout.
 
 .. list-table::
    :header-rows: 1
@@ -46,22 +47,21 @@ runs ahead of the layout.
      - 1,337
      - Laid out.
    * - ``alb_regs``
-     - 1,616
+     - 1,654
      - Laid out.
    * - ``alb_faultq``
      - 13,597
      - Laid out.
    * - ``alb_cmdq``
-     - 14,458
+     - 14,410
      - Laid out.
    * - ``alb_axi_master``
-     - 15,966
+     - 15,721
      - Laid out.
    * - ``alb_ctx_cache``
-     - 70,440
-     - Laid out. The 64 by 199 bit context array is built from flops (18,361
-       registers), and the unit will fall below 40,000 cells once the array
-       is a macro.
+     - 26,971
+     - Laid out. The 64 by 199 bit context array is in four
+       ``fakeregfile_64x64`` macros.
    * - ``alb_line_buf``
      - 24,478
      - Laid out. The four 32 by 128 bit data banks are in 12
@@ -77,12 +77,15 @@ runs ahead of the layout.
        ``rg_pb_ctx_base`` to ``pb_fq_rec_addr``, and the routed layout
        meets the clock with 175 ps to spare.
    * - ``alb_walk_cache``
-     - 369,171
-     - Left out. The 256 by 55 bit payload array is built from flops.
+     - 311,192
+     - Laid out with 25 router violations left. The 256 by 55 bit payload
+       is in two ``fakeregfile_128x64`` macros, and the 256 entries' tags,
+       compares and links are flops and gates.
    * - ``alb_walk_engine``
-     - about 240,000 (the block's total less the other units)
-     - Left out. It misses 3.0 ns by 649 ps in synthesis, and the record of
-       consumed lines (256 slots of a 50-bit line address) is held in flops.
+     - 446,335
+     - Laid out up to clock tree synthesis. It misses 3.0 ns by 1,432 ps in
+       synthesis, and the record of consumed lines (272 slots of a 50-bit
+       line address) is held in flops.
 
 Constraints
 ===========
@@ -194,98 +197,29 @@ is ``syn/gate/alb_xstart_tb.sv``.
 Results
 =======
 
-The figures below were printed by ``make pnr-check`` after ``make pnr``.
-Slacks are the worst at each corner after detailed routing and extraction,
-in picoseconds. Cells count every instance but fillers, taps and decaps, and
-area is their area in um². Every layout has every net routed and no DRC
-violation in the router's report, and every routed netlist was proved equal
-to its RTL, except the memory master. The context cache was laid out with
-its payload in four ``fakeregfile_64x64`` macros, and the line buffer with
-its data banks in 12 ``fakeregfile_32x46`` macros (``make pnr-line_buf
-PNR_UNITS=line_buf PNR_CORES=4``). The pending buffer was laid out by
-``make pnr-pending PNR_UNITS=pending PNR_CORES=4``. Its hold repair adds
-27,700 delay buffers, most of them on paths that start at a register. The
-repair after clock tree synthesis stops at its buffer limit, and the repair
-after global routing clears the rest. The memory master was laid
-out again after its AtomicCompare invalidation moved to the issue and its
-SYNC write slot was added. Its layout is clean, but the equivalence proof of
-that routed netlist ended undecided (exit 2), so it is not proved. The
-earlier version of the unit was proved.
+The cells, area and slack of each layout are in the results of the README.
+``make pnr-check`` prints them from each unit's ``6_signoff.rpt``, which also
+counts the failing setup endpoints of each corner, their total slack and the
+worst 20 paths. The context cache holds its payload in four
+``fakeregfile_64x64`` macros, and the line buffer its data banks in 12
+``fakeregfile_32x46`` macros. The hold repair of the pending buffer adds
+about 27,700 delay buffers, most of them on paths that start at a register.
+The repair after clock tree synthesis stops at its buffer limit, and the
+repair after global routing clears the rest.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 12 13 13 14 14
+Each routed netlist is proved equal to its RTL with free registers, the
+reference powering up in whatever state serves. The proof first requires
+the netlist to agree with every value that the RTL leaves open. Where that
+proof stays undecided and the reference leaves values open, it is run again
+with those values as don't-care, and the make output says so. Of the nine
+units of ``PNR_UNITS`` only the memory master needs this, because of the
+read past the end of its 17-entry B-response FIFO.
 
-   * - Unit
-     - Cells
-     - Area
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-   * - ``alb_intake``
-     - 3,384
-     - 359.7
-     - 338.3
-     - 732.4
-     - 29.8
-     - 23.7
-   * - ``alb_snoop``
-     - 1,828
-     - 222.6
-     - 1,063.3
-     - 1,545.1
-     - 18.6
-     - 17.1
-   * - ``alb_regs``
-     - 2,222
-     - 298.6
-     - 498.9
-     - 813.0
-     - 21.6
-     - 17.3
-   * - ``alb_faultq``
-     - 16,208
-     - 2,235.4
-     - 228.1
-     - 1,131.9
-     - 43.0
-     - 15.9
-   * - ``alb_cmdq``
-     - 19,715
-     - 2,822.4
-     - 356.4
-     - 759.4
-     - 44.3
-     - 19.1
-   * - ``alb_axi_master``
-     - 21,999
-     - 2,890.9
-     - 264.6
-     - 701.2
-     - 33.3
-     - 16.2
-   * - ``alb_ctx_cache``
-     - 33,079
-     - 5,621.1
-     - 315.7
-     - 1,187.2
-     - 68.5
-     - 13.6
-   * - ``alb_line_buf``
-     - 29,521
-     - 4,995.9
-     - 299.3
-     - 720.6
-     - 45.1
-     - 9.7
-   * - ``alb_pending``
-     - 144,977
-     - 18,717.1
-     - 175.3
-     - 651.6
-     - 45.2
-     - 5.8
+The walk cache is laid out from the same config as the nine units. A run
+with a lower placement density and a wider macro halo left more router
+violations, not fewer. The walk engine is laid out at 50% utilization and a
+placement density of 0.65, to shorten the wires of its failing paths, and
+without the repair during global routing.
 
 On the synthesized netlist of the whole block (827,997 cells with 6
 register-file macros, run with the macro models), ``make
