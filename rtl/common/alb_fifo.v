@@ -36,8 +36,18 @@ module alb_fifo (
 
   assign push_ready = (fifo_count != DEPTH[DEPTH_W:0]);
   assign pop_valid = (fifo_count != {(DEPTH_W + 1) {1'b0}});
-  assign pop_data = fifo_mem[fifo_rd_ptr];
   assign count = fifo_count;
+
+  // Read the head entry. Past the last entry of a depth that is not a power of two the read
+  // gives zero, so the value there is defined, although the pointers never reach it.
+  generate
+    if (DEPTH == (1 << DEPTH_W)) begin : g_read_full
+      assign pop_data = fifo_mem[fifo_rd_ptr];
+    end else begin : g_read_guarded
+      assign pop_data = ({{(32 - DEPTH_W) {1'b0}}, fifo_rd_ptr} < DEPTH) ? fifo_mem[fifo_rd_ptr] :
+                        {WIDTH{1'b0}};
+    end
+  endgenerate
 
   assign fifo_push = push_valid && push_ready;
   assign fifo_pop = pop_valid && pop_ready;
