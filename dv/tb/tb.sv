@@ -454,6 +454,7 @@ module tb;
 `include "tb_tests_replay_races.svh"
 `include "tb_tests_stale_sender.svh"
 `include "tb_tests_amo.svh"
+`include "tb_tests_stress.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
