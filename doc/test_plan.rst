@@ -797,6 +797,97 @@ and response.
        run prints how many rounds had the AC, the leaf beat and the first
        shootdown within 3 cycles of each other, and fails when none did
 
+Stress test
+-----------
+
+The runs of ``stress`` are listed in ``dv/tests/cases/top_stress.txt``. One
+seed builds nine contexts: Sv39, Sv48 and Sv57 alone, each of them over a
+second stage of Sv39x4, Sv48x4 or Sv57x4, a bare first stage over a second
+stage, and hashed tables with and without a second stage. The second-stage
+modes, the ADUE bit of each stage, ``UMODE``, the hashed probe order and the
+bucket counts (2 to 8 buckets, so that chains form) are drawn from the seed.
+The pages mix every size of the mode, Svnapot, ``A`` and ``D`` clear, and
+permissions that fail some of the access types. The clients draw requests
+over these pages, with a few unmapped and non-canonical VAs, and a tenth of
+the requests are copied to up to three other clients with other access types,
+so that they join one walk.
+
+While the traffic runs, four things happen at random times:
+
+* The second agent rewrites words through the snoop port, as the system
+  rules of the specification require: leaves and pointers of both stages,
+  the second-stage leaves of guest table pages and bucket pages, hashed
+  entries, their tags and the valid bit of a chain, and the ADUE and
+  ``UMODE`` fields of the context entries. Some changes last (``A`` or ``D``
+  cleared, a pointer switched to a copy of its table whose leaves map other
+  pages), and the others break a word (``V`` cleared, another PPN or
+  permission) until a later pick puts it back. No line is rewritten twice
+  within ``+LINEGAP`` cycles, so that every walk makes progress.
+* INVALs of every scope, on the contexts' own ASIDs and VMIDs and on VAs of
+  their pages, and SYNCs of every kind are written to the ring and made
+  visible by tail writes, sometimes without waiting for the earlier ones.
+* Clients hold their response credits for up to ``+HOLD`` cycles.
+* The clients' credit buffers (1 to 15 slots), request limits, weights,
+  drain rates and shootdown ack delays, the memory latency, reordering,
+  interleaving, backpressure and sampling at AR, the AtomicCompare latency,
+  CR backpressure, observe snoops and snoops to unused lines are drawn per
+  seed.
+
+Every response is checked by the model over the images between acceptance
+and response, and from the tail write of every INVAL in its scope whose
+shootdown the client took or whose SYNC completed before the response. At
+each SYNC the testbench checks the acks, the AtomicCompares issued before
+its INVALs and the clients' held results, as in the command tests. The run
+stops the rewrites once the last request is accepted, ends with a SYNC and
+then waits for every response. It prints what reads of the pages give before
+any rewrite, and counts of responses by cause and size, rewrites by class,
+INVALs by scope and SYNCs. ``+TRACE=1`` prints every rewrite, snoop write and
+shootdown with its cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+N``
+     - 1500
+     - Requests, before the copies
+   * - ``+PAGES``
+     - 10
+     - Pages per context
+   * - ``+DUP``
+     - 10
+     - Percentage of requests copied to other clients
+   * - ``+RWGAP``
+     - 40
+     - Most cycles between two rewrites
+   * - ``+LINEGAP``
+     - 400
+     - Fewest cycles between two rewrites of one line
+   * - ``+CMDGAP``
+     - 600
+     - Most cycles between two groups of commands
+   * - ``+SYNCPCT``
+     - 70
+     - Percentage of groups that end with a SYNC
+   * - ``+HOLD``
+     - 1500
+     - Most cycles for which a client holds its response credits
+   * - ``+SDMAX``
+     - 200
+     - Most cycles before a shootdown ack, four times more for a quarter of
+       the clients
+   * - ``+LAT``, ``+BP``, ``+RGAP``, ``+SAMPLE``, ``+AMOLAT``, ``+AMOB``
+     - drawn
+     - Memory latency, backpressure, read gaps, sampling at AR and
+       AtomicCompare latencies
+   * - ``+CRRDY``, ``+CRSTALL``, ``+OBSERVE``, ``+STREAM``, ``+ALWAYS``
+     - drawn
+     - CR backpressure, observe snoops, snoops to unused lines, and a snoop
+       for every rewrite
+
 Cross-check on QEMU
 ===================
 

@@ -33,6 +33,7 @@
 
   bit st_done;
   bit st_trace;
+  bit st_keep_writable;
   int unsigned st_rewrites[ST_CLASSES];
   int unsigned st_restores;
   int unsigned st_skipped;
@@ -341,6 +342,7 @@
           breaks = 1;
         end
       end
+      // With +GTW the guest table and bucket pages keep W and D, so that no first-stage update faults
       ST_S2TBL: begin
         case (brand(6))
           0: begin
@@ -348,14 +350,14 @@
             breaks = 1;
           end
           1: begin
-            bad = good & ~64'(PTE_W);
+            bad = st_keep_writable ? good : good & ~64'(PTE_W);
             breaks = 1;
           end
           2: begin
             bad = good & ~64'(PTE_A);
             breaks = 1;
           end
-          3: good &= ~64'(PTE_D);
+          3: if (!st_keep_writable) good &= ~64'(PTE_D);
           4: good |= 64'(PTE_AD);
           default: good = st_tgt[k].orig;
         endcase
@@ -561,6 +563,80 @@
     cmd_wait("stress final SYNC", 400000);
   endtask
 
+  // Print the words of one walk as the image stands now, for a failure's report
+  function automatic void st_s2_path(ctx_t c, longint unsigned gpa, string what);
+    longint unsigned tbl;
+    longint unsigned slot;
+    longint unsigned pte;
+    int top;
+    if (c.s2mode == ALB_S2_BARE) return;
+    top = top_level(c.s2mode);
+    tbl = c.s2root << 12;
+    for (int l = top; l >= 0; l--) begin
+      slot = tbl + 8 * table_index(gpa, l, top, 1);
+      pte = mem_read(slot);
+      $display("stress probe: %s gpa %h s2 level %0d at %h holds %h", what, gpa, l, slot, pte);
+      if (!pte[0] || pte[3:1] != 0) return;
+      tbl = ((pte >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+    end
+  endfunction
+
+  function automatic void st_probe(int unsigned id, longint unsigned va);
+    ctx_t c;
+    longint unsigned tbl;
+    longint unsigned slot;
+    longint unsigned pte;
+    int top;
+    c = st_ctx[id];
+    if (c.s1mode == ALB_S1_HASHED) begin
+      for (int p = 0; p < 2; p++) st_s2_path(c, (c.hbase + 64'(p)) << 12, "bucket page");
+      return;
+    end
+    if (c.s1mode == ALB_S1_BARE) begin
+      st_s2_path(c, va & ~64'hFFF, "page");
+      return;
+    end
+    top = top_level(c.s1mode);
+    tbl = c.s1root << 12;
+    for (int l = top; l >= 0; l--) begin
+      slot = tbl + 8 * table_index(va, l, top, 0);
+      st_s2_path(c, slot & ~64'hFFF, $sformatf("table of s1 level %0d", l));
+      pte = mem_read(space_pa(slot, c.s2mode != 0));
+      $display("stress probe: ctx %0d va %h s1 level %0d at %h holds %h", id, va, l, space_pa(slot, c.s2mode != 0), pte);
+      if (!pte[0] || pte[3:1] != 0) begin
+        st_s2_path(c, page_ppn((pte >> 10) & 64'hFFF_FFFF_FFFF, l == 0 ? (pte[63] ? 1 : 0) : l + 1, va) << 12, "page");
+        return;
+      end
+      tbl = ((pte >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+    end
+  endfunction
+
+  // Show the requests and responses of the probed page
+  bit st_probe_on;
+  int unsigned st_probe_ctx;
+  longint unsigned st_probe_page;
+  bit st_probe_tag[ALB_NCLI][256];
+
+  always @(posedge clk) begin
+    if (rst_n && st_probe_on) begin
+      for (int i = 0; i < ALB_NCLI; i++) begin
+        if (cl_rsp_valid[i] && st_probe_tag[i][cl_rsp_tag[i*ALB_TAG_W+:ALB_TAG_W]]) begin
+          st_probe_tag[i][cl_rsp_tag[i*ALB_TAG_W+:ALB_TAG_W]] = 0;
+          $display("[%0d] stress probe: client %0d tag %0d answered fault %0d ppn %h size %0d span %0d perm %h", cycle_now, i,
+                   cl_rsp_tag[i*ALB_TAG_W+:ALB_TAG_W], cl_rsp_fault[i*ALB_FAULT_W+:ALB_FAULT_W],
+                   cl_rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W], cl_rsp_size[i*ALB_SIZE_W+:ALB_SIZE_W],
+                   cl_rsp_span[i*ALB_SIZE_W+:ALB_SIZE_W], cl_rsp_perm[i*ALB_PERM_W+:ALB_PERM_W]);
+        end
+        if (cl_req_valid[i] && cl_req_ready[i] && cl_req_ctxid[i*ALB_CTXID_W+:ALB_CTXID_W] == st_probe_ctx &&
+            (cl_req_va[i*ALB_VA_W+:ALB_VA_W] >> 12) == st_probe_page) begin
+          st_probe_tag[i][cl_req_tag[i*ALB_TAG_W+:ALB_TAG_W]] = 1;
+          $display("[%0d] stress probe: client %0d tag %0d accepted va %h acc %0d", cycle_now, i,
+                   cl_req_tag[i*ALB_TAG_W+:ALB_TAG_W], cl_req_va[i*ALB_VA_W+:ALB_VA_W], cl_req_acc[i*ALB_ACC_W+:ALB_ACC_W]);
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // The test
 
@@ -570,6 +646,7 @@
     int unsigned lat;
     cmd_bring_up(30, 6);
     st_trace = knob("TRACE", 0) != 0;
+    st_keep_writable = knob("GTW", 0) != 0;
     u_cli.quiet = !st_trace;
     watchdog_cycles = 64'(knob("WDOG", 60000));
 
@@ -644,6 +721,16 @@
         end
       $display("stress: context %0d, reads of its pages give %0d translations, %0d page, %0d guest-page, %0d chain faults",
                id, predicted[0], predicted[1], predicted[2], predicted[5]);
+    end
+
+    begin
+      longint unsigned probe_va;
+      if ($value$plusargs("PROBE_VA=%h", probe_va)) begin
+        st_probe(knob("PROBE_CTX", 0), probe_va);
+        st_probe_ctx = knob("PROBE_CTX", 0);
+        st_probe_page = probe_va >> 12;
+        st_probe_on = 1;
+      end
     end
 
     // Traffic, rewrites, commands and credit stalls together
