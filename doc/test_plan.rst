@@ -842,7 +842,16 @@ stops the rewrites once the last request is accepted, ends with a SYNC and
 then waits for every response. It prints what reads of the pages give before
 any rewrite, and counts of responses by cause and size, rewrites by class,
 INVALs by scope and SYNCs. ``+TRACE=1`` prints every rewrite, snoop write and
-shootdown with its cycle.
+shootdown with its cycle, and ``+PROBE_CTX`` with ``+PROBE_VA`` (hex) prints
+the words on the walk of one page and every request and response for it.
+
+The run marked ``expect-fail`` shows a read that joined the walk of a write
+answered with the write's guest-page fault. The write's first-stage ``D``
+update is refused because the second-stage leaf of the guest table page has
+lost ``W``, while the read needs no update. The same happens when that leaf
+has ``D`` clear with ``S2ADUE`` clear, and for the update of a hashed entry
+through its bucket page. With ``+GTW=1`` the guest table and bucket pages
+keep ``W`` and ``D``, and the failing seeds pass.
 
 .. list-table::
    :header-rows: 1
