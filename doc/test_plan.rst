@@ -848,9 +848,9 @@ the words on the walk of one page and every request and response for it.
 The run marked ``expect-fail`` shows a read that joined the walk of a write
 answered with the write's guest-page fault. The write's first-stage ``D``
 update is refused because the second-stage leaf of the guest table page has
-lost ``W``, while the read needs no update. The same happens when that leaf
-has ``D`` clear with ``S2ADUE`` clear, and for the update of a hashed entry
-through its bucket page. With ``+GTW=1`` the guest table and bucket pages
+lost ``W``, while the read needs no update. The same happens to the update
+of a hashed entry when the second-stage leaf of its bucket page has ``D``
+clear with ``S2ADUE`` clear. With ``+GTW=1`` the guest table and bucket pages
 keep ``W`` and ``D``, and the failing seeds pass.
 
 .. list-table::
