@@ -455,6 +455,7 @@ module tb;
 `include "tb_tests_stale_sender.svh"
 `include "tb_tests_amo.svh"
 `include "tb_tests_kills.svh"
+`include "tb_tests_stress.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
