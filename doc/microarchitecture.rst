@@ -389,9 +389,18 @@ point included, so an invalidation of the entry that the walk started from
 still replays it.
 
 The record holds 272 slots: 16 fixed slots for the context lines, one per
-walk, and a shared pool of 256. A snoop line is registered, compared with
-every slot in the next cycle and reduced per walk to its earliest restart
-point in the cycle after, by a tree of pairs over the slots of each walk.
+walk, and a shared pool of 256. A snoop line is registered and compared with
+every slot in the next cycle. In the same cycle the hits of each walk are
+reduced to their earliest restart point within each group of 32 pooled
+slots, by a tree of pairs, and the 8 group minima of every walk are
+registered (1,024 flops). In the cycle after, the 8 minima of each walk are
+reduced to its earliest point, and the context slot and the allocations not
+yet written to their slots are added. A context slot always holds its own
+walk at the context point, so its hit needs no tree. The compare leaves out
+a slot that its registered release frees in the compare cycle, because the
+reduction can no longer read the slot flops a cycle later. The answer and
+its cycle are the same as with the whole tree in the second cycle, which
+missed the clock by more than 500 ps.
 
 The compare reads the slots two cycles after the snoop arrives, so a walk can
 restart between the compare and its answer. Each walk therefore counts its

@@ -409,6 +409,7 @@ module alb_walk_ctx (
   wire apply;
   wire rq_accept;
   wire rq_new;
+  wire rq_below;
   reg [ALB_RP_W:0] rq_best;
   reg [ALB_PPN_W-1:0] rq_table;
   wire [ALB_RP_W-1:0] snoop_eff;
@@ -571,7 +572,8 @@ module alb_walk_ctx (
   // the walk no longer holds once it has moved on
   assign hash_read_point = ALB_RP_FIRST + {hash_pos, 1'b1};
   assign snoop_eff = (wk_hashed && nested && (snoop_point != ALB_RP_FINAL) &&
-                      (snoop_point >= ALB_RP_FIRST) && snoop_point[0]) ? (snoop_point - 1'b1) : snoop_point;
+                      (snoop_point >= ALB_RP_FIRST) && snoop_point[0]) ?
+                     {snoop_point[ALB_RP_W-1:1], 1'b0} : snoop_point;
   assign amo_point = (wk_s2 && wk_final) ? ALB_RP_FINAL :
                      wk_hashed ? (wk_s2 ? (hash_read_point - 1'b1) : hash_read_point) :
                      wk_s2 ? sub_point(wk_s1_level) : read_point(wk_level);
@@ -599,12 +601,19 @@ module alb_walk_ctx (
     end
   end
 
+  // Compare each new request with the applied point on its own
+  // The snoop and the victim arrive late, and a compare of the merged point would follow theirs.
+  assign rq_below = (amo_fail && (amo_point < wk_rs_point)) ||
+                    (snoop_take && (snoop_eff < wk_rs_point)) ||
+                    ((replay || victim) && (ALB_RP_START < wk_rs_point)) ||
+                    (inv_hit && (ALB_RP_CTX < wk_rs_point));
+
   // Release record slots at a restart request, again when it is applied, and at the end
   // A walk can still read between the request and the application, and the slots of those reads
   // belong to the pass that the restart abandons.
   assign wk_free_slots = wk_ending || rq_new || apply;
   assign wk_free_point = wk_ending ? ALB_RP_CTX :
-                         (apply && !(rq_new && (rq_best[ALB_RP_W-1:0] < wk_rs_point))) ? wk_rs_point :
+                         (apply && !(rq_accept && rq_below)) ? wk_rs_point :
                          rq_best[ALB_RP_W-1:0];
 
   // Drop a snoop match made before a restart at or before its point

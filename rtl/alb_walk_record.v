@@ -69,6 +69,14 @@ module alb_walk_record (
 
   localparam SLOT_P = 1 << SLOT_W;
 
+  // Pooled slots, reduced per walk in groups in the compare cycle and over the groups in the next
+  localparam POOL_N = SLOT_N - ALB_WALK_N;
+  localparam POOL_W = $clog2(POOL_N);
+  localparam TOP_W = (POOL_W < 3) ? POOL_W : 3;
+  localparam GROUP_W = POOL_W - TOP_W;
+  localparam GROUP_N = 1 << GROUP_W;
+  localparam GROUPS = 1 << TOP_W;
+
   // Slots below ALB_WALK_N hold each walk's context line, outside the pool of the rest
   reg [SLOT_N-1:0] slot_valid;
   reg [ALB_LINE_W-1:0] slot_line[0:SLOT_N-1];
@@ -109,8 +117,11 @@ module alb_walk_record (
   wire ctx_hit;
   reg ctx_early_hit_q;
   reg [ALB_WALK_W-1:0] ctx_early_walk_q;
-  reg [SLOT_N-1:0] slot_match;
-  reg [SLOT_N-1:0] match_q;
+  reg [SLOT_N-1:0] slot_next;
+  reg [SLOT_N-1:0] slot_hit;
+  wire [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min;
+  reg [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min_q;
+  reg [ALB_WALK_N-1:0] ctx_slot_hit_q;
   reg snoop_valid_q;
   reg [ALB_LINE_W-1:0] snoop_line_q;
   reg [ALB_WALK_N*ALB_RC_W-1:0] snoop_counts_q;
@@ -122,12 +133,17 @@ module alb_walk_record (
   reg [ALB_LINE_W-1:0] compare_line_q;
   reg [ALB_WALK_N*ALB_RC_W-1:0] compare_counts_q;
   wire [ALB_WALK_N*HIT_W-1:0] walk_min;
-  reg [HIT_W-1:0] walk_best;
+  wire [ALB_WALK_N*GROUPS-1:0] group_none;
+  wire [ALB_WALK_N-1:0] walk_any;
+  reg ctx_any;
+  reg [HIT_W-1:0] side_best;
+  reg [ALB_RP_W-1:0] walk_best;
   integer s;
   integer w;
   genvar g;
   genvar n;
   genvar v;
+  genvar j;
 
   // Find a free pooled slot one cycle ahead, passing over the one offered now
   // The search reads only flops, so the late allocation and release decisions stay off it. A
@@ -251,14 +267,18 @@ module alb_walk_record (
   end
 
   // Update the slots
+  always @(*) begin
+    for (s = 0; s < SLOT_N; s = s + 1) begin
+      slot_next[s] = (slot_valid[s] && !slot_free[s]) || (last_write && last_onehot_q[s]) ||
+                     (ctx_valid_q && (ctx_slot == s[SLOT_W-1:0]));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= {SLOT_N{1'b0}};
     end else begin
-      for (s = 0; s < SLOT_N; s = s + 1) begin
-        slot_valid[s] <= (slot_valid[s] && !slot_free[s]) || (last_write && last_onehot_q[s]) ||
-                         (ctx_valid_q && (ctx_slot == s[SLOT_W-1:0]));
-      end
+      slot_valid <= slot_next;
     end
   end
 
@@ -300,10 +320,13 @@ module alb_walk_record (
     end
   end
 
-  // Compare every slot
+  // Compare every slot that stays valid into the next cycle
+  // Leave out a slot that its release frees in the compare cycle, because the reduction starts
+  // here. A slot that stays valid keeps its walk and point, so the answer is the same.
   always @(*) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      slot_match[s] = snoop_valid_q && slot_valid[s] && (slot_line[s] == snoop_line_q);
+      slot_hit[s] = snoop_valid_q && slot_valid[s] && slot_next[s] &&
+                    (slot_line[s] == snoop_line_q);
     end
   end
 
@@ -326,14 +349,12 @@ module alb_walk_record (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      match_q <= {SLOT_N{1'b0}};
       compare_valid_q <= 1'b0;
       sender_cmp_valid_q <= 1'b0;
       sender_cmp_walk_q <= {ALB_WALK_W{1'b0}};
       compare_line_q <= {ALB_LINE_W{1'b0}};
       compare_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
-      match_q <= slot_match;
       compare_valid_q <= snoop_valid_q;
       compare_line_q <= snoop_line_q;
       sender_cmp_valid_q <= sender_valid_q;
@@ -345,53 +366,105 @@ module alb_walk_record (
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
   assign ctx_hit = compare_valid_q && ctx_valid_q && (ctx_line_q == compare_line_q);
 
-  // Reduce the matches of each walk to its earliest point by a tree of pairs
+  // Reduce the hits of each walk within each group of pooled slots by a tree of pairs
   generate
     for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(SLOT_W+1)*SLOT_P*HIT_W-1:0] min_tree;
-      /* verilator lint_on UNUSEDSIGNAL */
-      for (n = 0; n < SLOT_P; n = n + 1) begin : gen_leaf
-        if (n < SLOT_N) begin : gen_slot
-          assign min_tree[n*HIT_W+:HIT_W] =
-              (match_q[n] && slot_valid[n] && (slot_walk[n] == v)) ? {1'b0, slot_point[n]} : HIT_NONE;
-        end else begin : gen_pad
-          assign min_tree[n*HIT_W+:HIT_W] = HIT_NONE;
+      for (j = 0; j < GROUPS; j = j + 1) begin : gen_group
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [(GROUP_W+1)*GROUP_N*HIT_W-1:0] min_tree;
+        /* verilator lint_on UNUSEDSIGNAL */
+        for (n = 0; n < GROUP_N; n = n + 1) begin : gen_leaf
+          localparam SLOT = ALB_WALK_N + j * GROUP_N + n;
+          if (SLOT < SLOT_N) begin : gen_slot
+            assign min_tree[n*HIT_W+:HIT_W] =
+                (slot_hit[SLOT] && (slot_walk[SLOT] == v)) ? {1'b0, slot_point[SLOT]} : HIT_NONE;
+          end else begin : gen_pad
+            assign min_tree[n*HIT_W+:HIT_W] = HIT_NONE;
+          end
         end
+        for (g = 1; g <= GROUP_W; g = g + 1) begin : gen_level
+          for (n = 0; n < GROUP_N; n = n + 1) begin : gen_node
+            if (n < (GROUP_N >> g)) begin : gen_pair
+              assign min_tree[(g*GROUP_N+n)*HIT_W+:HIT_W] =
+                  (min_tree[((g-1)*GROUP_N+2*n)*HIT_W+:HIT_W] <=
+                   min_tree[((g-1)*GROUP_N+2*n+1)*HIT_W+:HIT_W]) ?
+                  min_tree[((g-1)*GROUP_N+2*n)*HIT_W+:HIT_W] :
+                  min_tree[((g-1)*GROUP_N+2*n+1)*HIT_W+:HIT_W];
+            end else begin : gen_empty
+              assign min_tree[(g*GROUP_N+n)*HIT_W+:HIT_W] = HIT_NONE;
+            end
+          end
+        end
+        assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] = min_tree[GROUP_W*GROUP_N*HIT_W+:HIT_W];
       end
-      for (g = 1; g <= SLOT_W; g = g + 1) begin : gen_level
-        for (n = 0; n < SLOT_P; n = n + 1) begin : gen_node
-          if (n < (SLOT_P >> g)) begin : gen_pair
-            assign min_tree[(g*SLOT_P+n)*HIT_W+:HIT_W] =
-                (min_tree[((g-1)*SLOT_P+2*n)*HIT_W+:HIT_W] <= min_tree[((g-1)*SLOT_P+2*n+1)*HIT_W+:HIT_W]) ?
-                min_tree[((g-1)*SLOT_P+2*n)*HIT_W+:HIT_W] : min_tree[((g-1)*SLOT_P+2*n+1)*HIT_W+:HIT_W];
+    end
+  endgenerate
+
+  // Register the group minima, and the hit of each walk's own context slot
+  // A context slot always holds its own walk at the context point, so it needs no tree.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_min_q    <= {(ALB_WALK_N * GROUPS) {HIT_NONE}};
+      ctx_slot_hit_q <= {ALB_WALK_N{1'b0}};
+    end else begin
+      group_min_q    <= group_min;
+      ctx_slot_hit_q <= slot_hit[ALB_WALK_N-1:0];
+    end
+  end
+
+  // Reduce the group minima of each walk to its earliest point
+  generate
+    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_top
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [(TOP_W+1)*GROUPS*HIT_W-1:0] min_tree;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign min_tree[GROUPS*HIT_W-1:0] = group_min_q[v*GROUPS*HIT_W+:GROUPS*HIT_W];
+      for (g = 1; g <= TOP_W; g = g + 1) begin : gen_level
+        for (n = 0; n < GROUPS; n = n + 1) begin : gen_node
+          if (n < (GROUPS >> g)) begin : gen_pair
+            assign min_tree[(g*GROUPS+n)*HIT_W+:HIT_W] =
+                (min_tree[((g-1)*GROUPS+2*n)*HIT_W+:HIT_W] <=
+                 min_tree[((g-1)*GROUPS+2*n+1)*HIT_W+:HIT_W]) ?
+                min_tree[((g-1)*GROUPS+2*n)*HIT_W+:HIT_W] :
+                min_tree[((g-1)*GROUPS+2*n+1)*HIT_W+:HIT_W];
           end else begin : gen_empty
-            assign min_tree[(g*SLOT_P+n)*HIT_W+:HIT_W] = HIT_NONE;
+            assign min_tree[(g*GROUPS+n)*HIT_W+:HIT_W] = HIT_NONE;
           end
         end
       end
-      assign walk_min[v*HIT_W+:HIT_W] = min_tree[SLOT_W*SLOT_P*HIT_W+:HIT_W];
+      assign walk_min[v*HIT_W+:HIT_W] = min_tree[TOP_W*GROUPS*HIT_W+:HIT_W];
+
+      // Tell a hit from the group flops alone, ahead of the tree
+      for (j = 0; j < GROUPS; j = j + 1) begin : gen_none
+        assign group_none[v*GROUPS+j] = group_min_q[(v*GROUPS+j)*HIT_W+ALB_RP_W];
+      end
+      assign walk_any[v] = !(&group_none[v*GROUPS+:GROUPS]);
     end
   endgenerate
 
   // Add the allocation and the context line that the slots do not hold yet
+  // The two allocations are merged first, off the tree, so the tree meets a single compare.
   always @(*) begin
     rec_hit_walks  = {ALB_WALK_N{1'b0}};
     rec_hit_points = {(ALB_WALK_N * ALB_RP_W) {1'b0}};
     for (w = 0; w < ALB_WALK_N; w = w + 1) begin
-      walk_best = walk_min[w*HIT_W+:HIT_W];
-      if (early_hit_q && (early_walk_q == w[ALB_WALK_W-1:0]) && ({1'b0, early_point_q} < walk_best)) begin
-        walk_best = {1'b0, early_point_q};
+      side_best = HIT_NONE;
+      if (early_hit_q && (early_walk_q == w[ALB_WALK_W-1:0])) begin
+        side_best = {1'b0, early_point_q};
       end
-      if (last_hit && (last_walk_q == w[ALB_WALK_W-1:0]) && ({1'b0, last_point_q} < walk_best)) begin
-        walk_best = {1'b0, last_point_q};
+      if (last_hit && (last_walk_q == w[ALB_WALK_W-1:0]) &&
+          ({1'b0, last_point_q} < side_best)) begin
+        side_best = {1'b0, last_point_q};
       end
-      if ((ctx_early_hit_q && (ctx_early_walk_q == w[ALB_WALK_W-1:0])) ||
-          (ctx_hit && (ctx_walk_q == w[ALB_WALK_W-1:0]))) begin
-        walk_best = {1'b0, ALB_RP_CTX};
+      walk_best = (walk_min[w*HIT_W+:HIT_W] <= side_best) ? walk_min[w*HIT_W+:ALB_RP_W] :
+                                                             side_best[ALB_RP_W-1:0];
+      ctx_any = ctx_slot_hit_q[w] || (ctx_early_hit_q && (ctx_early_walk_q == w[ALB_WALK_W-1:0])) ||
+                (ctx_hit && (ctx_walk_q == w[ALB_WALK_W-1:0]));
+      if (ctx_any) begin
+        walk_best = ALB_RP_CTX;
       end
-      rec_hit_walks[w] = !walk_best[ALB_RP_W];
-      rec_hit_points[w*ALB_RP_W+:ALB_RP_W] = walk_best[ALB_RP_W-1:0];
+      rec_hit_walks[w] = walk_any[w] || !side_best[ALB_RP_W] || ctx_any;
+      rec_hit_points[w*ALB_RP_W+:ALB_RP_W] = walk_best;
     end
     if (sender_cmp_valid_q) begin
       rec_hit_walks[sender_cmp_walk_q] = 1'b0;
