@@ -41,9 +41,10 @@ Units
      - 256 entries in 8 partitions of 4 sets by 8 ways, parallel lookup of
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
-     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_links``,
-       ``alb_radix_step``, ``alb_walk_record``, ``alb_hash_ctx``,
-       ``alb_hash_step``, ``alb_hash_fold``
+     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_state``,
+       ``alb_walk_restart``, ``alb_walk_links``, ``alb_radix_step``,
+       ``alb_walk_record``, ``alb_hash_ctx``, ``alb_hash_step``,
+       ``alb_hash_fold``
      - 16 walk contexts with second-stage sub-walks, one shared step
        pipeline, PTE checks of both stages, hashed bucket compare and probes,
        walk-cache fills and links, A/D update, record of consumed lines and
@@ -329,6 +330,13 @@ OR of the pins of dying entries.
 
 Walk engine
 -----------
+
+Each of the 16 walk contexts (``alb_walk_ctx``) holds its walk's request
+fields, decodes the answers that reach the walk and keeps the PTE that
+arrived. The walk state and the result registers are in ``alb_walk_state``.
+The pending restart, the restart count and the table GPA and second-stage
+leaf bits kept per level for a replay are in ``alb_walk_restart``, and the
+walk-cache links are in ``alb_walk_links``.
 
 A start writes the walk context, fills the walk's first slot of the record
 with the context entry's line, checks the canonical VA and sends the

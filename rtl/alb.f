@@ -22,6 +22,8 @@ rtl/alb_hash_step.v
 rtl/alb_hash_ctx.v
 rtl/alb_walk_record.v
 rtl/alb_walk_links.v
+rtl/alb_walk_restart.v
+rtl/alb_walk_state.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v

@@ -163,34 +163,12 @@ module alb_walk_ctx (
   /* verilator lint_off UNUSEDPARAM */
   `include "alb_params.vh"
   `include "alb_fields.vh"
+  `include "alb_walk_states.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // Walk states
-  localparam ST_W = 4;
-  localparam ST_FREE = 4'd0;
-  localparam ST_LOOKUP = 4'd1;
-  localparam ST_LK_WAIT = 4'd2;
-  localparam ST_STEP = 4'd3;
-  localparam ST_LB_WAIT = 4'd4;
-  localparam ST_BEAT = 4'd5;
-  localparam ST_RETRY = 4'd6;
-  localparam ST_CHECK = 4'd7;
-  localparam ST_AMO = 4'd8;
-  localparam ST_AMO_WAIT = 4'd9;
-  localparam ST_RESULT = 4'd10;
-
-  // Result kinds
-  localparam KIND_DONE = 1'b0;
-  localparam KIND_REDO = 1'b1;
 
   localparam ACC_N = 3;
   localparam LEVEL_N = 5;
-  localparam [ALB_RP_W:0] POINT_NONE = {1'b1, {ALB_RP_W{1'b0}}};
   localparam HALF_SEL = 3;
-  localparam VPN_PART_W = 9;
-
-  // Bare first-stage leaf bits, U taken from the context
-  localparam [ALB_PERM_W-1:0] BARE_PERM = 8'b1100_1111;
 
   input wire clk;
   input wire rst_n;
@@ -297,14 +275,14 @@ module alb_walk_ctx (
   input wire victim;
 
   // Walk status
-  output reg [ST_W-1:0] wk_state;
+  output wire [ST_W-1:0] wk_state;
   output reg wk_free;
   output reg wk_open;
   output wire wk_closing;
   output wire wk_rsp;
   output wire wk_free_slots;
   output wire [ALB_RP_W-1:0] wk_free_point;
-  output reg [ALB_RC_W-1:0] wk_count;
+  output wire [ALB_RC_W-1:0] wk_count;
   output wire wk_hrestore;
   output wire [ALB_HPOS_W-1:0] wk_hrestore_pos;
   output wire wk_chk_req;
@@ -328,42 +306,42 @@ module alb_walk_ctx (
   output reg wk_umode;
 
   // Sub-walk of the second stage
-  output reg wk_s2;
-  output reg wk_final;
-  output reg [ALB_VA_W-1:0] wk_gpa;
-  output reg [ALB_LEVEL_W-1:0] wk_s1_level;
-  output reg [ALB_PERM_W-1:0] wk_s1_perm;
-  output reg [ALB_SIZE_W-1:0] wk_s1_size;
+  output wire wk_s2;
+  output wire wk_final;
+  output wire [ALB_VA_W-1:0] wk_gpa;
+  output wire [ALB_LEVEL_W-1:0] wk_s1_level;
+  output wire [ALB_PERM_W-1:0] wk_s1_perm;
+  output wire [ALB_SIZE_W-1:0] wk_s1_size;
   output wire wk_s1_bare;
   output reg wk_s2lk_pend;
-  output reg [ALB_PERM_W-1:0] wk_upd_perm;
-  output reg [ALB_PERM_W-1:0] wk_tbl_perm2;
+  output wire [ALB_PERM_W-1:0] wk_upd_perm;
+  output wire [ALB_PERM_W-1:0] wk_tbl_perm2;
   output reg wk_dr19;
 
   // Walk progress
-  output reg [ALB_LEVEL_W-1:0] wk_level;
-  output reg [ALB_PPN_W-1:0] wk_table;
-  output reg [ALB_PA_W-1:0] wk_addr;
+  output wire [ALB_LEVEL_W-1:0] wk_level;
+  output wire [ALB_PPN_W-1:0] wk_table;
+  output wire [ALB_PA_W-1:0] wk_addr;
   output reg [ALB_PTE_W-1:0] wk_pte;
   output wire [ALB_PTE_W-1:0] wk_arrive_pte;
   output wire wk_arrive_err;
 
   // Walk result
-  output reg wk_send;
-  output reg wk_kind;
-  output reg [ALB_FAULT_W-1:0] wk_res_fault;
-  output reg [ALB_PPN_W-1:0] wk_res_ppn;
-  output reg [ALB_SIZE_W-1:0] wk_res_size;
-  output reg [ALB_PERM_W-1:0] wk_res_perm;
-  output reg [ALB_LEVEL_W-1:0] wk_res_level;
-  output reg [ALB_SIZE_W-1:0] wk_res_span;
-  output reg [ALB_PERM_W-1:0] wk_res_perm2;
-  output reg wk_res_s2;
-  output reg [ALB_GPA_W-1:0] wk_res_gpa;
-  output reg [ALB_PA_W-1:0] wk_res_addr;
+  output wire wk_send;
+  output wire wk_kind;
+  output wire [ALB_FAULT_W-1:0] wk_res_fault;
+  output wire [ALB_PPN_W-1:0] wk_res_ppn;
+  output wire [ALB_SIZE_W-1:0] wk_res_size;
+  output wire [ALB_PERM_W-1:0] wk_res_perm;
+  output wire [ALB_LEVEL_W-1:0] wk_res_level;
+  output wire [ALB_SIZE_W-1:0] wk_res_span;
+  output wire [ALB_PERM_W-1:0] wk_res_perm2;
+  output wire wk_res_s2;
+  output wire [ALB_GPA_W-1:0] wk_res_gpa;
+  output wire [ALB_PA_W-1:0] wk_res_addr;
   output reg [ALB_LEVEL_W-1:0] wk_leaf_level;
   output reg [ALB_PA_W-1:0] wk_leaf_addr;
-  output reg wk_rs_valid;
+  output wire wk_rs_valid;
 
   // Walk-cache links and age
   output wire [LEVEL_N-1:0] wk_par_valid;
@@ -386,14 +364,6 @@ module alb_walk_ctx (
   wire dr19_done;
   reg wk_noncanon;
   reg wk_redir;
-  reg [ALB_RP_W-1:0] wk_rs_point;
-  reg [ALB_RP_W-1:0] rc_last_point;
-  reg [ALB_RP_W-1:0] rc_prev_point;
-  wire [ALB_RC_W-1:0] rc_age;
-  wire snoop_fresh;
-  wire snoop_take;
-  reg [ALB_PPN_W-1:0] wk_rs_table;
-  wire wk_ending;
   wire st_free;
   wire st_check;
   wire st_result;
@@ -405,109 +375,32 @@ module alb_walk_ctx (
   wire ev_beat;
   wire ev_amo_done;
   wire amo_fail;
-  wire quiet;
-  wire apply;
-  wire rq_accept;
-  wire rq_new;
-  wire rq_below;
-  reg [ALB_RP_W:0] rq_best;
-  reg [ALB_PPN_W-1:0] rq_table;
-  wire [ALB_RP_W-1:0] snoop_eff;
-  wire [ALB_RP_W-1:0] amo_point;
-  wire [ALB_RP_W-1:0] hash_read_point;
-  wire [ALB_RP_W-1:0] rs_step;
-  wire rs_bucket;
-  wire rs_read;
-  wire [ALB_LEVEL_W-1:0] rs_level;
-  wire restart_any;
-
-  // Table of each first-stage level, as a GPA, and its second-stage leaf bits
-  reg [ALB_PA_W-1:0] lv_gpa[0:LEVEL_N-1];
-  reg [ALB_PERM_W-1:0] lv_perm2[0:LEVEL_N-1];
-  integer lv;
+  wire ev_line;
   wire [ALB_PTE_W-1:0] beat_half;
-  wire [ALB_LEVEL_W-1:0] top;
-  wire [ALB_LEVEL_W-1:0] s2top;
-  wire [ALB_LEVEL_W-1:0] start_top;
-  wire [ALB_LEVEL_W-1:0] lk_start_level;
-  wire [ALB_PPN_W-1:0] lk_start_table;
-  wire [ALB_VA_W-1:0] lk_start_gpa;
-  wire [ALB_VA_W-1:0] amo_gpa;
-  wire sub_start;
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;
-  wire ev_line;
+  wire sub_start;
 
-  // Functions take whole fields and use the bits they need
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Pending restart
+  wire apply;
+  wire wk_ending;
+  wire rq_ctx;
+  wire [ALB_RP_W-1:0] wk_rs_point;
+  wire [ALB_PPN_W-1:0] wk_rs_table;
+  wire rs_bucket;
+  wire rs_read;
+  wire [ALB_LEVEL_W-1:0] rs_level;
+  wire [ALB_PA_W-1:0] rs_gpa;
 
-  // Top table level of a first-stage or second-stage mode
-  function [ALB_LEVEL_W-1:0] s1_top_of;
-    input [ALB_S1MODE_W-1:0] mode;
-    begin
-      s1_top_of = (mode == ALB_S1_SV39) ? 3'd2 : ((mode == ALB_S1_SV48) ? 3'd3 : 3'd4);
-    end
-  endfunction
+  // Top table levels and the start of a sub-walk after the first-stage lookup
+  wire [ALB_LEVEL_W-1:0] top;
+  wire [ALB_LEVEL_W-1:0] s2top;
+  wire [ALB_LEVEL_W-1:0] lk_start_level;
+  wire [ALB_PA_W-1:0] lk_table_gpa;
 
-  function [ALB_LEVEL_W-1:0] s2_top_of;
-    input [ALB_S2MODE_W-1:0] mode;
-    begin
-      s2_top_of = (mode == ALB_S2_SV39X4) ? 3'd2 : ((mode == ALB_S2_SV48X4) ? 3'd3 : 3'd4);
-    end
-  endfunction
-
-  // VPN slice of a level
-  function [VPN_PART_W-1:0] vpn_at;
-    input [ALB_VA_W-1:0] va;
-    input [ALB_LEVEL_W-1:0] level;
-    begin
-      case (level)
-        3'd0: vpn_at = va[ALB_PAGE_SHIFT+:VPN_PART_W];
-        3'd1: vpn_at = va[ALB_PAGE_SHIFT+VPN_PART_W+:VPN_PART_W];
-        3'd2: vpn_at = va[ALB_PAGE_SHIFT+2*VPN_PART_W+:VPN_PART_W];
-        3'd3: vpn_at = va[ALB_PAGE_SHIFT+3*VPN_PART_W+:VPN_PART_W];
-        default: vpn_at = va[ALB_PAGE_SHIFT+4*VPN_PART_W+:VPN_PART_W];
-      endcase
-    end
-  endfunction
-
-  // GPA within the second-stage width
-  function gpa_fits;
-    input [ALB_VA_W-1:0] gpa;
-    input [ALB_S2MODE_W-1:0] mode;
-    begin
-      case (mode)
-        ALB_S2_SV39X4: gpa_fits = (gpa[ALB_VA_W-1:41] == 0);
-        ALB_S2_SV48X4: gpa_fits = (gpa[ALB_VA_W-1:50] == 0);
-        default: gpa_fits = (gpa[ALB_VA_W-1:59] == 0);
-      endcase
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Restart points of the sub-walk that translates a first-stage table, and of its read
-  function [ALB_RP_W-1:0] sub_point;
-    input [ALB_LEVEL_W-1:0] level;
-    begin
-      sub_point = ALB_RP_FIRST + {{(ALB_RP_W - ALB_LEVEL_W - 1) {1'b0}}, 3'd4 - level, 1'b0};
-    end
-  endfunction
-
-  function [ALB_RP_W-1:0] read_point;
-    input [ALB_LEVEL_W-1:0] level;
-    begin
-      read_point = sub_point(level) + 1'b1;
-    end
-  endfunction
-
-  // Top table levels
-  assign top = s1_top_of(wk_mode);
-  assign s2top = s2_top_of(wk_s2mode);
-  assign start_top = s1_top_of(start_mode);
+  // Second stage of the walk
   assign nested = (wk_s2mode != ALB_S2_BARE);
-  assign wk_s1_bare = (wk_mode == ALB_S1_BARE);
 
   // Qualify answers by state
   assign st_free = (wk_state == ST_FREE);
@@ -554,100 +447,6 @@ module alb_walk_ctx (
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
 
-  // Restart only with no answer or fill outstanding; an AtomicCompare is not waited for
-  assign quiet = ((wk_state == ST_LOOKUP) || (wk_state == ST_STEP) || (wk_state == ST_RETRY) ||
-                  st_check || (wk_state == ST_AMO) || (wk_state == ST_AMO_WAIT) || st_result) &&
-                 (wk_fill_count == 2'd0) && !fill_pending && !wk_s2lk_pend && !wk_redir;
-  assign apply = wk_rs_valid && quiet;
-  assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
-
-  // A REDO waiting to leave takes no further restart, nor does a walk in the cycle that its
-  // restart from the context lookup is applied, because a later point would win and keep the
-  // old context
-  assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO)) &&
-                     !(apply && (wk_rs_point == ALB_RP_CTX));
-  assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail);
-
-  // Replay a hashed bucket under a second stage from the sub-walk of its page, whose translation
-  // the walk no longer holds once it has moved on
-  assign hash_read_point = ALB_RP_FIRST + {hash_pos, 1'b1};
-  assign snoop_eff = (wk_hashed && nested && (snoop_point != ALB_RP_FINAL) &&
-                      (snoop_point >= ALB_RP_FIRST) && snoop_point[0]) ?
-                     {snoop_point[ALB_RP_W-1:1], 1'b0} : snoop_point;
-  assign amo_point = (wk_s2 && wk_final) ? ALB_RP_FINAL :
-                     wk_hashed ? (wk_s2 ? (hash_read_point - 1'b1) : hash_read_point) :
-                     wk_s2 ? sub_point(wk_s1_level) : read_point(wk_level);
-
-  // Merge restart requests, earliest point first
-  always @(*) begin
-    rq_best  = POINT_NONE;
-    rq_table = wk_rs_table;
-    if (wk_rs_valid && !apply) begin
-      rq_best = {1'b0, wk_rs_point};
-    end
-    if (amo_fail && ({1'b0, amo_point} < rq_best)) begin
-      rq_best  = {1'b0, amo_point};
-      rq_table = wk_table;
-    end
-    if (snoop_take && ({1'b0, snoop_eff} < rq_best)) begin
-      rq_best  = {1'b0, snoop_eff};
-      rq_table = snoop_table;
-    end
-    if ((replay || victim) && ({1'b0, ALB_RP_START} < rq_best)) begin
-      rq_best = {1'b0, ALB_RP_START};
-    end
-    if (inv_hit) begin
-      rq_best = {1'b0, ALB_RP_CTX};
-    end
-  end
-
-  // Compare each new request with the applied point on its own
-  // The snoop and the victim arrive late, and a compare of the merged point would follow theirs.
-  assign rq_below = (amo_fail && (amo_point < wk_rs_point)) ||
-                    (snoop_take && (snoop_eff < wk_rs_point)) ||
-                    ((replay || victim) && (ALB_RP_START < wk_rs_point)) ||
-                    (inv_hit && (ALB_RP_CTX < wk_rs_point));
-
-  // Release record slots at a restart request, again when it is applied, and at the end
-  // A walk can still read between the request and the application, and the slots of those reads
-  // belong to the pass that the restart abandons.
-  assign wk_free_slots = wk_ending || rq_new || apply;
-  assign wk_free_point = wk_ending ? ALB_RP_CTX :
-                         (apply && !(rq_accept && rq_below)) ? wk_rs_point :
-                         rq_best[ALB_RP_W-1:0];
-
-  // Drop a snoop match made before a restart at or before its point
-  // The compare reads the slots two cycles after the count it carries, so up to two restarts can
-  // come between. Such a restart frees the matched slot and reads the line again after the CR.
-  assign rc_age = wk_count - snoop_count;
-  assign snoop_fresh = (rc_age == 2'd0) ||
-                       ((rc_age == 2'd1) && (snoop_point < rc_last_point)) ||
-                       ((rc_age == 2'd2) && (snoop_point < rc_last_point) &&
-                        (snoop_point < rc_prev_point));
-  assign snoop_take = snoop_hit && snoop_fresh;
-
-  // Decode the pending restart point into a level, or a hashed bucket, and a read or a sub-walk
-  assign rs_step = wk_rs_point - ALB_RP_FIRST;
-  assign rs_bucket = wk_hashed && (wk_rs_point >= ALB_RP_FIRST) && (wk_rs_point != ALB_RP_FINAL);
-  assign rs_read = rs_step[0];
-  assign rs_level = 3'd4 - rs_step[ALB_LEVEL_W:1];
-  assign wk_hrestore = apply && rs_bucket;
-  assign wk_hrestore_pos = rs_step[ALB_HPOS_W:1];
-  assign restart_any = apply && (wk_rs_point != ALB_RP_CTX) && (wk_rs_point != ALB_RP_START);
-
-  // Count restarts and the end, keeping the points of the last two
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_count <= {ALB_RC_W{1'b0}};
-      rc_last_point <= ALB_RP_CTX;
-      rc_prev_point <= ALB_RP_CTX;
-    end else if (wk_free_slots) begin
-      wk_count <= wk_count + 1'b1;
-      rc_last_point <= wk_free_point;
-      rc_prev_point <= rc_last_point;
-    end
-  end
-
   // Free and open flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -657,7 +456,7 @@ module alb_walk_ctx (
       wk_free <= !start_valid && st_free;
       if (start_valid) begin
         wk_open <= 1'b1;
-      end else if (wk_closing || wk_ending || (rq_new && (rq_best == {1'b0, ALB_RP_CTX}))) begin
+      end else if (wk_closing || wk_ending || rq_ctx) begin
         wk_open <= 1'b0;
       end
     end
@@ -702,22 +501,6 @@ module alb_walk_ctx (
       if (start_any) begin
         wk_older[start_walk] <= 1'b1;
       end
-    end
-  end
-
-  // Pending restart
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_rs_valid <= 1'b0;
-      wk_rs_point <= ALB_RP_CTX;
-      wk_rs_table <= {ALB_PPN_W{1'b0}};
-    end else if (start_valid) begin
-      wk_rs_valid <= start_inv;
-      wk_rs_point <= ALB_RP_CTX;
-    end else begin
-      wk_rs_valid <= rq_accept && (rq_new || (wk_rs_valid && !apply));
-      wk_rs_point <= rq_best[ALB_RP_W-1:0];
-      wk_rs_table <= rq_table;
     end
   end
 
@@ -796,52 +579,7 @@ module alb_walk_ctx (
     end
   end
 
-  // Keep the second-stage leaf bits of the current first-stage table page
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};
-    end else if (restart_any && rs_read && !rs_bucket && (wk_rs_point != ALB_RP_FINAL)) begin
-      wk_tbl_perm2 <= lv_perm2[rs_level];
-    end else if (redirect && lk_gt) begin
-      wk_tbl_perm2 <= lk_perm;
-    end else if (chk_grant && chk_resume) begin
-      wk_tbl_perm2 <= chk_perm;
-    end else if (ev_amo_done && wk_s2 && !wk_final) begin
-      wk_tbl_perm2 <= wk_upd_perm;
-    end
-  end
-
-  // Keep the table GPA and the second-stage leaf bits of each first-stage level for a replay
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (lv = 0; lv < LEVEL_N; lv = lv + 1) begin
-        lv_gpa[lv]   <= {ALB_PA_W{1'b0}};
-        lv_perm2[lv] <= {ALB_PERM_W{1'b0}};
-      end
-    end else begin
-      if (ev_lookup && nested) begin
-        lv_gpa[lk_start_level] <= lk_start_gpa[ALB_PA_W-1:0];
-      end else if (chk_grant && !chk_direct && !chk_dr19 && chk_sub && chk_next) begin
-        lv_gpa[chk_next_level] <= chk_gpa[ALB_PA_W-1:0];
-      end
-      if (redirect && lk_gt) begin
-        lv_perm2[wk_s1_level] <= lk_perm;
-      end else if (chk_grant && chk_resume) begin
-        lv_perm2[wk_s1_level] <= chk_perm;
-      end else if (ev_amo_done && wk_s2 && !wk_final) begin
-        lv_perm2[wk_s1_level] <= wk_upd_perm;
-      end
-    end
-  end
-
-  // Start table and GPA of a sub-walk after the first-stage lookup
-  assign lk_start_level = lk_hit ? lk_level : top;
-  assign lk_start_table = lk_hit ? lk_ppn : wk_root;
-  // A hashed walk translates its first bucket
-  assign lk_start_gpa = wk_hashed ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_gpa} :
-                                    {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lk_start_table,
-                                     vpn_at(wk_va, lk_start_level), 3'b000};
-  assign amo_gpa = {{(ALB_VA_W - ALB_PA_W) {1'b0}}, wk_res_ppn, {ALB_PAGE_SHIFT{1'b0}}};
+  // Start a sub-walk
   assign sub_start = (chk_grant && (chk_sub || chk_dr19)) || (lk_grant && wk_s2);
 
   // Walk-cache links
@@ -881,335 +619,174 @@ module alb_walk_ctx (
       .wk_fill_count  (wk_fill_count)
   );
 
-  // Walk state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_state <= ST_FREE;
-      wk_level <= {ALB_LEVEL_W{1'b0}};
-      wk_table <= {ALB_PPN_W{1'b0}};
-      wk_addr <= {ALB_PA_W{1'b0}};
-      wk_s2 <= 1'b0;
-      wk_final <= 1'b0;
-      wk_gpa <= {ALB_VA_W{1'b0}};
-      wk_s1_level <= {ALB_LEVEL_W{1'b0}};
-      wk_s1_perm <= {ALB_PERM_W{1'b0}};
-      wk_s1_size <= ALB_SIZE_4K;
-      wk_upd_perm <= {ALB_PERM_W{1'b0}};
-      wk_send <= 1'b0;
-      wk_kind <= KIND_DONE;
-      wk_res_fault <= ALB_FAULT_NONE;
-      wk_res_ppn <= {ALB_PPN_W{1'b0}};
-      wk_res_size <= ALB_SIZE_4K;
-      wk_res_perm <= {ALB_PERM_W{1'b0}};
-      wk_res_level <= {ALB_LEVEL_W{1'b0}};
-      wk_res_span <= ALB_SIZE_4K;
-      wk_res_perm2 <= {ALB_PERM_W{1'b1}};
-      wk_res_s2 <= 1'b0;
-      wk_res_gpa <= {ALB_GPA_W{1'b0}};
-      wk_res_addr <= {ALB_PA_W{1'b0}};
-    end else if (start_valid) begin
-      // A bare first stage starts with the final sub-walk, the VA being the GPA
-      wk_level <= (start_mode == ALB_S1_BARE) ? s2_top_of(start_s2mode) : start_top;
-      wk_table <= (start_mode == ALB_S1_BARE) ? start_s2root : start_root;
-      wk_s2 <= (start_mode == ALB_S1_BARE);
-      wk_final <= (start_mode == ALB_S1_BARE);
-      wk_gpa <= {start_va[ALB_VA_W-1:ALB_PAGE_SHIFT], {ALB_PAGE_SHIFT{1'b0}}};
-      wk_s1_perm <= BARE_PERM | ({{(ALB_PERM_W - 1) {1'b0}}, start_umode} << ALB_PTE_U);
-      wk_s1_size <= ALB_SIZE_512G;
-      wk_send <= 1'b1;
-      wk_kind <= KIND_DONE;
-      wk_res_ppn <= {ALB_PPN_W{1'b0}};
-      wk_res_size <= ALB_SIZE_4K;
-      wk_res_span <= ALB_SIZE_4K;
-      wk_res_perm <= {ALB_PERM_W{1'b0}};
-      wk_res_perm2 <= {ALB_PERM_W{1'b1}};
-      wk_res_addr <= {ALB_PA_W{1'b0}};
-      wk_res_s2 <= 1'b0;
-      wk_res_gpa <= {ALB_GPA_W{1'b0}};
-      wk_res_level <= start_canon ? start_top : {ALB_LEVEL_W{1'b0}};
-      if (!start_canon) begin
-        wk_state <= ST_RESULT;
-        wk_res_fault <= ALB_FAULT_PAGE;
-      end else if ((start_mode == ALB_S1_BARE) && !gpa_fits(start_va, start_s2mode)) begin
-        wk_state <= ST_RESULT;
-        wk_res_fault <= ALB_FAULT_GUEST_PAGE;
-        wk_res_s2 <= 1'b1;
-        wk_res_gpa <= {start_va[ALB_GPA_W-1:ALB_PAGE_SHIFT], {ALB_PAGE_SHIFT{1'b0}}};
-        wk_res_level <= {ALB_LEVEL_W{1'b0}};
-      end else begin
-        wk_state <= start_lk ? ST_LK_WAIT : ST_LOOKUP;
-        wk_res_fault <= ALB_FAULT_NONE;
-      end
-    end else if (apply) begin
-      // Restart from the context lookup, the walk start, a level or the final sub-walk
-      if (wk_rs_point == ALB_RP_CTX) begin
-        wk_state <= ST_RESULT;
-        wk_send <= 1'b1;
-        wk_kind <= KIND_REDO;
-        wk_res_fault <= ALB_FAULT_NONE;
-      end else if (wk_rs_point == ALB_RP_START) begin
-        wk_state <= ST_RESULT;
-        wk_send  <= 1'b0;
-        wk_s2 <= wk_s1_bare;
-        wk_final <= wk_s1_bare;
-      end else if ((wk_rs_point == ALB_RP_FINAL) || !rs_read) begin
-        // Translate the final page, a first-stage table or a bucket page again
-        wk_state <= ST_LOOKUP;
-        wk_s2 <= 1'b1;
-        wk_final <= (wk_rs_point == ALB_RP_FINAL);
-        wk_level <= s2top;
-        wk_table <= wk_s2root;
-        if (rs_bucket) begin
-          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, hash_restore_addr};
-        end else if (wk_rs_point != ALB_RP_FINAL) begin
-          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lv_gpa[rs_level]};
-          wk_s1_level <= rs_level;
-        end
-      end else begin
-        // Read the first-stage PTE or the bucket again, in the table of the snooped line
-        wk_state <= ST_STEP;
-        wk_table <= wk_rs_table;
-        wk_s2 <= 1'b0;
-        wk_final <= 1'b0;
-        // The GPA of the PTE is kept too, because a walk of its table page again as a write
-        // translates it
-        if (!rs_bucket) begin
-          wk_level <= rs_level;
-          wk_gpa <= {{(ALB_VA_W - ALB_PA_W) {1'b0}}, lv_gpa[rs_level]};
-        end
-      end
-    end else if (chk_grant) begin
-      // Take the outcome of the check stage
-      wk_res_fault <= chk_fault;
-      wk_res_level <= chk_rec_level;
-      wk_res_addr  <= chk_rec_addr;
-      if (chk_direct) begin
-        wk_state <= ST_FREE;
-      end else if (chk_dr19) begin
-        // Walk the table page again as a write to set its second-stage D
-        wk_state <= chk_fast ? ST_LB_WAIT : ST_LOOKUP;
-        wk_s2 <= 1'b1;
-        wk_final <= 1'b0;
-        wk_s1_level <= wk_level;
-        wk_s1_perm <= chk_perm;
-        wk_s1_size <= chk_size;
-        wk_level <= s2top;
-        wk_table <= wk_s2root;
-        if (chk_fast) begin
-          wk_addr <= chk_issue_addr;
-        end
-      end else if (chk_resume && wk_dr19) begin
-        // Make the first-stage update through the refreshed table page
-        wk_state <= ST_AMO;
-        wk_s2 <= 1'b0;
-        wk_level <= wk_s1_level;
-        wk_table <= chk_ppn;
-        wk_addr <= wk_s1_addr;
-        wk_upd_perm <= wk_s1_upd;
-        wk_res_ppn <= wk_s1_gppn;
-        wk_res_s2 <= 1'b0;
-        wk_res_perm <= wk_s1_perm;
-      end else if (chk_leaf && chk_update) begin
-        wk_state <= ST_AMO;
-        wk_upd_perm <= chk_perm;
-        wk_res_ppn <= chk_ppn;
-        wk_res_s2 <= wk_s2;
-        wk_res_gpa <= wk_gpa[ALB_GPA_W-1:0];
-        if (!wk_s2) begin
-          wk_s1_perm  <= chk_perm;
-          wk_s1_size  <= chk_size;
-          wk_res_size <= chk_size;
-          wk_res_span <= chk_size;
-          wk_res_perm <= chk_perm;
-        end else if (wk_final) begin
-          wk_res_size <= (wk_s1_bare || (chk_size < wk_s1_size)) ? chk_size : wk_s1_size;
-          wk_res_span <= wk_s1_bare ? chk_size : wk_s1_size;
-          wk_res_perm <= wk_s1_perm;
-          wk_res_perm2 <= chk_perm;
-        end else begin
-          wk_res_perm <= {ALB_PERM_W{1'b0}};
-        end
-      end else if (chk_sub) begin
-        // Translate the next table or the final page through the second stage
-        wk_state <= chk_fast ? ST_LB_WAIT : ST_LOOKUP;
-        wk_s2 <= 1'b1;
-        wk_final <= !chk_next;
-        wk_gpa <= chk_gpa;
-        wk_level <= s2top;
-        wk_table <= wk_s2root;
-        if (chk_fast) begin
-          wk_addr <= chk_issue_addr;
-        end
-        if (chk_next) begin
-          wk_s1_level <= chk_next_level;
-        end else begin
-          wk_s1_perm <= chk_perm;
-          wk_s1_size <= chk_size;
-        end
-      end else if (chk_resume) begin
-        // Read the first-stage PTE through the translated table page
-        wk_state <= chk_fast ? ST_LB_WAIT : ST_STEP;
-        wk_s2 <= 1'b0;
-        wk_level <= wk_s1_level;
-        wk_table <= chk_ppn;
-        if (chk_fast) begin
-          wk_addr <= chk_issue_addr;
-        end
-      end else if (chk_next) begin
-        wk_state <= chk_fast ? ST_LB_WAIT : ST_STEP;
-        wk_level <= chk_next_level;
-        wk_table <= chk_table;
-        if (chk_fast) begin
-          wk_addr <= chk_next_addr;
-        end
-      end
-    end else if (redirect) begin
-      // Continue the sub-walk below the deepest hit, or read the first-stage PTE at once
-      wk_level <= lk_gt ? wk_s1_level : lk_level;
-      wk_table <= lk_ppn;
-      wk_s2 <= !lk_gt;
-      if ((wk_state == ST_LB_WAIT) && wk_rsp && (rsp_status == ALB_LB_WAIT)) begin
-        wk_state <= ST_BEAT;
-      end else if ((wk_state != ST_LB_WAIT) && (wk_state != ST_BEAT)) begin
-        wk_state <= ST_STEP;
-      end else if (wk_rsp) begin
-        wk_state <= ST_STEP;
-      end
-    end else begin
-      case (wk_state)
-        ST_LOOKUP: begin
-          if (wk_noncanon) begin
-            wk_state <= ST_RESULT;
-            wk_send  <= 1'b1;
-          end else if (lk_grant && wk_s2 && step_grant) begin
-            wk_state <= ST_LB_WAIT;
-            wk_addr  <= step_addr;
-          end else if (lk_grant && wk_s2) begin
-            wk_state <= ST_STEP;
-          end else if (lk_grant) begin
-            wk_state <= ST_LK_WAIT;
-          end
-        end
-        ST_LK_WAIT: begin
-          if (ev_lookup && nested) begin
-            wk_s2 <= 1'b1;
-            wk_final <= 1'b0;
-            wk_s1_level <= lk_start_level;
-            wk_gpa <= lk_start_gpa;
-            wk_level <= s2top;
-            wk_table <= wk_s2root;
-            if (gpa_fits(lk_start_gpa, wk_s2mode)) begin
-              wk_state <= ST_LOOKUP;
-            end else begin
-              wk_state <= ST_RESULT;
-              wk_send <= 1'b1;
-              wk_res_fault <= ALB_FAULT_GUEST_PAGE;
-              wk_res_s2 <= 1'b1;
-              wk_res_gpa <= lk_start_gpa[ALB_GPA_W-1:0];
-              wk_res_level <= {ALB_LEVEL_W{1'b0}};
-              wk_res_addr <= {ALB_PA_W{1'b0}};
-            end
-          end else if (ev_lookup) begin
-            wk_state <= ST_STEP;
-            wk_level <= lk_start_level;
-            wk_table <= lk_start_table;
-          end
-        end
-        ST_STEP: begin
-          if (step_grant) begin
-            wk_state <= ST_LB_WAIT;
-            wk_addr  <= step_addr;
-          end
-        end
-        ST_LB_WAIT: begin
-          if (ev_hit || ev_beat) begin
-            wk_state <= ST_CHECK;
-          end else if (wk_rsp && (rsp_status == ALB_LB_WAIT)) begin
-            wk_state <= ST_BEAT;
-          end else if (wk_rsp && wk_redir) begin
-            wk_state <= ST_STEP;
-          end else if (wk_rsp) begin
-            wk_state <= retry_wake ? ST_STEP : ST_RETRY;
-          end
-        end
-        ST_BEAT: begin
-          if (ev_beat || ev_line) begin
-            wk_state <= ST_CHECK;
-          end else if (wk_redir && step_grant) begin
-            wk_state <= ST_LB_WAIT;
-            wk_addr  <= step_addr;
-          end
-        end
-        ST_RETRY: begin
-          if (retry_wake) begin
-            wk_state <= ST_STEP;
-          end
-        end
-        ST_AMO: begin
-          if (amo_grant) begin
-            wk_state <= ST_AMO_WAIT;
-          end
-        end
-        ST_AMO_WAIT: begin
-          if (ev_amo_done && amo_ok && wk_s2 && wk_dr19) begin
-            // Second-stage D is set; make the first-stage update
-            wk_state <= ST_AMO;
-            wk_s2 <= 1'b0;
-            wk_level <= wk_s1_level;
-            wk_table <= wk_res_ppn;
-            wk_addr <= wk_s1_addr;
-            wk_upd_perm <= wk_s1_upd;
-            wk_res_ppn <= wk_s1_gppn;
-            wk_res_s2 <= 1'b0;
-            wk_res_perm <= wk_s1_perm;
-          end else if (ev_amo_done && amo_ok && wk_s2 && !wk_final) begin
-            // Read the first-stage PTE through the updated table page
-            wk_state <= ST_STEP;
-            wk_s2 <= 1'b0;
-            wk_level <= wk_s1_level;
-            wk_table <= wk_res_ppn;
-          end else if (ev_amo_done && amo_ok && !wk_s2 && nested) begin
-            // Translate the final page after the first-stage update
-            wk_s2 <= 1'b1;
-            wk_final <= 1'b1;
-            wk_gpa <= amo_gpa;
-            wk_level <= s2top;
-            wk_table <= wk_s2root;
-            if (gpa_fits(amo_gpa, wk_s2mode)) begin
-              wk_state <= ST_LOOKUP;
-            end else begin
-              wk_state <= ST_RESULT;
-              wk_send <= 1'b1;
-              wk_res_fault <= ALB_FAULT_GUEST_PAGE;
-              wk_res_s2 <= 1'b1;
-              wk_res_gpa <= amo_gpa[ALB_GPA_W-1:0];
-              wk_res_level <= {ALB_LEVEL_W{1'b0}};
-              wk_res_addr <= {ALB_PA_W{1'b0}};
-              wk_res_ppn <= {ALB_PPN_W{1'b0}};
-            end
-          end else if (ev_amo_done) begin
-            wk_state <= ST_RESULT;
-            wk_send  <= 1'b1;
-            if (amo_err) begin
-              wk_res_fault <= ALB_FAULT_ACCESS;
-              wk_res_ppn   <= {ALB_PPN_W{1'b0}};
-              wk_res_size  <= ALB_SIZE_4K;
-            end
-          end
-        end
-        ST_RESULT: begin
-          if (out_grant) begin
-            wk_state <= wk_send ? ST_FREE : ST_LOOKUP;
-            if (wk_s2) begin
-              wk_level <= s2top;
-              wk_table <= wk_s2root;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  // Restart and replay control
+  alb_walk_restart u_restart (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_inv      (start_inv),
+      .wk_state       (wk_state),
+      .wk_send        (wk_send),
+      .wk_kind        (wk_kind),
+      .wk_fill_count  (wk_fill_count),
+      .fill_pending   (fill_pending),
+      .wk_s2lk_pend   (wk_s2lk_pend),
+      .wk_redir       (wk_redir),
+      .wk_hashed      (wk_hashed),
+      .nested         (nested),
+      .wk_s2          (wk_s2),
+      .wk_final       (wk_final),
+      .wk_s1_level    (wk_s1_level),
+      .wk_level       (wk_level),
+      .wk_table       (wk_table),
+      .wk_upd_perm    (wk_upd_perm),
+      .hash_pos       (hash_pos),
+      .chk_grant      (chk_grant),
+      .chk_direct     (chk_direct),
+      .chk_dr19       (chk_dr19),
+      .chk_sub        (chk_sub),
+      .chk_next       (chk_next),
+      .chk_resume     (chk_resume),
+      .chk_perm       (chk_perm),
+      .chk_next_level (chk_next_level),
+      .chk_gpa        (chk_gpa[ALB_PA_W-1:0]),
+      .out_grant      (out_grant),
+      .ev_lookup      (ev_lookup),
+      .lk_start_level (lk_start_level),
+      .lk_table_gpa   (lk_table_gpa),
+      .redirect       (redirect),
+      .lk_gt          (lk_gt),
+      .lk_perm        (lk_perm),
+      .ev_amo_done    (ev_amo_done),
+      .inv_hit        (inv_hit),
+      .snoop_hit      (snoop_hit),
+      .snoop_point    (snoop_point),
+      .snoop_count    (snoop_count),
+      .snoop_table    (snoop_table),
+      .replay         (replay),
+      .victim         (victim),
+      .amo_fail       (amo_fail),
+      .apply          (apply),
+      .wk_ending      (wk_ending),
+      .rq_ctx         (rq_ctx),
+      .wk_rs_valid    (wk_rs_valid),
+      .wk_rs_point    (wk_rs_point),
+      .wk_rs_table    (wk_rs_table),
+      .rs_bucket      (rs_bucket),
+      .rs_read        (rs_read),
+      .rs_level       (rs_level),
+      .rs_gpa         (rs_gpa),
+      .wk_hrestore    (wk_hrestore),
+      .wk_hrestore_pos(wk_hrestore_pos),
+      .wk_tbl_perm2   (wk_tbl_perm2),
+      .wk_free_slots  (wk_free_slots),
+      .wk_free_point  (wk_free_point),
+      .wk_count       (wk_count)
+  );
+
+  // Walk state and result
+  alb_walk_state u_state (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .start_va         (start_va),
+      .start_mode       (start_mode),
+      .start_root       (start_root),
+      .start_s2mode     (start_s2mode),
+      .start_s2root     (start_s2root),
+      .start_umode      (start_umode),
+      .start_lk         (start_lk),
+      .start_canon      (start_canon),
+      .lk_grant         (lk_grant),
+      .lk_hit           (lk_hit),
+      .lk_level         (lk_level),
+      .lk_ppn           (lk_ppn),
+      .lk_gt            (lk_gt),
+      .step_grant       (step_grant),
+      .step_addr        (step_addr),
+      .rsp_status       (rsp_status),
+      .retry_wake       (retry_wake),
+      .chk_grant        (chk_grant),
+      .chk_next         (chk_next),
+      .chk_leaf         (chk_leaf),
+      .chk_update       (chk_update),
+      .chk_fast         (chk_fast),
+      .chk_direct       (chk_direct),
+      .chk_fault        (chk_fault),
+      .chk_ppn          (chk_ppn),
+      .chk_size         (chk_size),
+      .chk_perm         (chk_perm),
+      .chk_next_level   (chk_next_level),
+      .chk_next_addr    (chk_next_addr),
+      .chk_table        (chk_table),
+      .chk_sub          (chk_sub),
+      .chk_dr19         (chk_dr19),
+      .chk_resume       (chk_resume),
+      .chk_gpa          (chk_gpa),
+      .chk_issue_addr   (chk_issue_addr),
+      .chk_rec_level    (chk_rec_level),
+      .chk_rec_addr     (chk_rec_addr),
+      .hash_gpa         (hash_gpa),
+      .hash_restore_addr(hash_restore_addr),
+      .amo_grant        (amo_grant),
+      .amo_ok           (amo_ok),
+      .amo_err          (amo_err),
+      .out_grant        (out_grant),
+      .wk_mode          (wk_mode),
+      .wk_va            (wk_va),
+      .wk_root          (wk_root),
+      .wk_s2mode        (wk_s2mode),
+      .wk_s2root        (wk_s2root),
+      .wk_noncanon      (wk_noncanon),
+      .wk_hashed        (wk_hashed),
+      .nested           (nested),
+      .wk_dr19          (wk_dr19),
+      .wk_s1_addr       (wk_s1_addr),
+      .wk_s1_upd        (wk_s1_upd),
+      .wk_s1_gppn       (wk_s1_gppn),
+      .wk_redir         (wk_redir),
+      .wk_rsp           (wk_rsp),
+      .ev_lookup        (ev_lookup),
+      .ev_hit           (ev_hit),
+      .ev_beat          (ev_beat),
+      .ev_line          (ev_line),
+      .ev_amo_done      (ev_amo_done),
+      .redirect         (redirect),
+      .apply            (apply),
+      .wk_rs_point      (wk_rs_point),
+      .wk_rs_table      (wk_rs_table),
+      .rs_bucket        (rs_bucket),
+      .rs_read          (rs_read),
+      .rs_level         (rs_level),
+      .rs_gpa           (rs_gpa),
+      .wk_state         (wk_state),
+      .wk_level         (wk_level),
+      .wk_table         (wk_table),
+      .wk_addr          (wk_addr),
+      .wk_s2            (wk_s2),
+      .wk_final         (wk_final),
+      .wk_gpa           (wk_gpa),
+      .wk_s1_level      (wk_s1_level),
+      .wk_s1_perm       (wk_s1_perm),
+      .wk_s1_size       (wk_s1_size),
+      .wk_s1_bare       (wk_s1_bare),
+      .wk_upd_perm      (wk_upd_perm),
+      .top              (top),
+      .s2top            (s2top),
+      .lk_start_level   (lk_start_level),
+      .lk_table_gpa     (lk_table_gpa),
+      .wk_send          (wk_send),
+      .wk_kind          (wk_kind),
+      .wk_res_fault     (wk_res_fault),
+      .wk_res_ppn       (wk_res_ppn),
+      .wk_res_size      (wk_res_size),
+      .wk_res_perm      (wk_res_perm),
+      .wk_res_level     (wk_res_level),
+      .wk_res_span      (wk_res_span),
+      .wk_res_perm2     (wk_res_perm2),
+      .wk_res_s2        (wk_res_s2),
+      .wk_res_gpa       (wk_res_gpa),
+      .wk_res_addr      (wk_res_addr)
+  );
 
 endmodule

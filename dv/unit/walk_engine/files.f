@@ -5,6 +5,8 @@ rtl/alb_hash_step.v
 rtl/alb_hash_ctx.v
 rtl/alb_walk_record.v
 rtl/alb_walk_links.v
+rtl/alb_walk_restart.v
+rtl/alb_walk_state.v
 rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 dv/checkers/alb_walk_engine_chk.sv
