@@ -404,11 +404,12 @@ slots, by a tree of pairs, and the 8 group minima of every walk are
 registered (1,024 flops). In the cycle after, the 8 minima of each walk are
 reduced to its earliest point, and the context slot and the allocations not
 yet written to their slots are added. A context slot always holds its own
-walk at the context point, so its hit needs no tree. The compare leaves out
-a slot that its registered release frees in the compare cycle, because the
-reduction can no longer read the slot flops a cycle later. The answer and
-its cycle are the same as with the whole tree in the second cycle, which
-missed the clock by more than 500 ps.
+walk at the context point, so its hit needs no tree. A release applied in
+the compare cycle frees every slot of its walk at or after its point, so it
+is applied to each group minimum instead of to each slot: a minimum at or
+after the point is dropped. The answer and its cycle are the same as with
+the whole tree in the second cycle, which missed the clock by more than
+500 ps.
 
 The compare reads the slots two cycles after the snoop arrives, so a walk can
 restart between the compare and its answer. Each walk therefore counts its

@@ -76,6 +76,7 @@ module alb_walk_record (
   localparam GROUP_W = POOL_W - TOP_W;
   localparam GROUP_N = 1 << GROUP_W;
   localparam GROUPS = 1 << TOP_W;
+  localparam ROOT_L = (GROUP_W > 0) ? GROUP_W : 1;
 
   // Slots below ALB_WALK_N hold each walk's context line, outside the pool of the rest
   reg [SLOT_N-1:0] slot_valid;
@@ -320,13 +321,10 @@ module alb_walk_record (
     end
   end
 
-  // Compare every slot that stays valid into the next cycle
-  // Leave out a slot that its release frees in the compare cycle, because the reduction starts
-  // here. A slot that stays valid keeps its walk and point, so the answer is the same.
+  // Compare every slot
   always @(*) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
-      slot_hit[s] = snoop_valid_q && slot_valid[s] && slot_next[s] &&
-                    (slot_line[s] == snoop_line_q);
+      slot_hit[s] = snoop_valid_q && slot_valid[s] && (slot_line[s] == snoop_line_q);
     end
   end
 
@@ -371,7 +369,7 @@ module alb_walk_record (
     for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
       for (j = 0; j < GROUPS; j = j + 1) begin : gen_group
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [(GROUP_W+1)*GROUP_N*HIT_W-1:0] min_tree;
+        wire [ROOT_L*GROUP_N*HIT_W-1:0] min_tree;
         /* verilator lint_on UNUSEDSIGNAL */
         for (n = 0; n < GROUP_N; n = n + 1) begin : gen_leaf
           localparam SLOT = ALB_WALK_N + j * GROUP_N + n;
@@ -382,7 +380,7 @@ module alb_walk_record (
             assign min_tree[n*HIT_W+:HIT_W] = HIT_NONE;
           end
         end
-        for (g = 1; g <= GROUP_W; g = g + 1) begin : gen_level
+        for (g = 1; g < GROUP_W; g = g + 1) begin : gen_level
           for (n = 0; n < GROUP_N; n = n + 1) begin : gen_node
             if (n < (GROUP_N >> g)) begin : gen_pair
               assign min_tree[(g*GROUP_N+n)*HIT_W+:HIT_W] =
@@ -395,12 +393,35 @@ module alb_walk_record (
             end
           end
         end
-        assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] = min_tree[GROUP_W*GROUP_N*HIT_W+:HIT_W];
+
+        // Drop the group minimum when the walk's release of this cycle frees it
+        // A release frees every slot of the walk at or after its point, so the slots it spares
+        // keep the same minimum, and when it frees the minimum it frees them all. The release is
+        // compared with both inputs of the last pair, beside their own compare, to keep it off
+        // the tree.
+        if (GROUP_W == 0) begin : gen_one
+          assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] =
+              (free_walks_q[v] && (min_tree[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W])) ?
+              HIT_NONE : min_tree[HIT_W-1:0];
+        end else begin : gen_root
+          wire [HIT_W-1:0] left;
+          wire [HIT_W-1:0] right;
+          wire left_free;
+          wire right_free;
+          assign left = min_tree[(GROUP_W-1)*GROUP_N*HIT_W+:HIT_W];
+          assign right = min_tree[((GROUP_W-1)*GROUP_N+1)*HIT_W+:HIT_W];
+          assign left_free = free_walks_q[v] &&
+                             (left[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W]);
+          assign right_free = free_walks_q[v] &&
+                              (right[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W]);
+          assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] =
+              (left <= right) ? (left_free ? HIT_NONE : left) : (right_free ? HIT_NONE : right);
+        end
       end
     end
   endgenerate
 
-  // Register the group minima, and the hit of each walk's own context slot
+  // Register the group minima, and the hit of each walk's own context slot that stays valid
   // A context slot always holds its own walk at the context point, so it needs no tree.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,7 +429,7 @@ module alb_walk_record (
       ctx_slot_hit_q <= {ALB_WALK_N{1'b0}};
     end else begin
       group_min_q    <= group_min;
-      ctx_slot_hit_q <= slot_hit[ALB_WALK_N-1:0];
+      ctx_slot_hit_q <= slot_hit[ALB_WALK_N-1:0] & slot_next[ALB_WALK_N-1:0];
     end
   end
 

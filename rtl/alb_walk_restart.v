@@ -204,7 +204,13 @@ module alb_walk_restart (
   assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO)) &&
                      !(apply && (wk_rs_point == ALB_RP_CTX));
   assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail);
-  assign rq_ctx = rq_new && (rq_best == {1'b0, ALB_RP_CTX});
+
+  // Tell a new restart from the context lookup from each request on its own
+  // The context lookup is the lowest point, so the merged point is that point exactly when one
+  // of the requests names it, and the late snoop then needs no merge ahead of this.
+  assign rq_ctx = rq_new && (inv_hit || (wk_rs_valid && !apply && (wk_rs_point == ALB_RP_CTX)) ||
+                             (amo_fail && (amo_point == ALB_RP_CTX)) ||
+                             (snoop_take && (snoop_eff == ALB_RP_CTX)));
 
   // Replay a hashed bucket under a second stage from the sub-walk of its page, whose translation
   // the walk no longer holds once it has moved on
