@@ -41,9 +41,10 @@ Units
      - 256 entries in 8 partitions of 4 sets by 8 ways, parallel lookup of
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
-     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_links``,
-       ``alb_radix_step``, ``alb_walk_record``, ``alb_hash_ctx``,
-       ``alb_hash_step``, ``alb_hash_fold``
+     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_state``,
+       ``alb_walk_restart``, ``alb_walk_links``, ``alb_radix_step``,
+       ``alb_walk_record``, ``alb_hash_ctx``, ``alb_hash_step``,
+       ``alb_hash_fold``
      - 16 walk contexts with second-stage sub-walks, one shared step
        pipeline, PTE checks of both stages, hashed bucket compare and probes,
        walk-cache fills and links, A/D update, record of consumed lines and
@@ -330,6 +331,13 @@ OR of the pins of dying entries.
 Walk engine
 -----------
 
+Each of the 16 walk contexts (``alb_walk_ctx``) holds its walk's request
+fields, decodes the answers that reach the walk and keeps the PTE that
+arrived. The walk state and the result registers are in ``alb_walk_state``.
+The pending restart, the restart count and the table GPA and second-stage
+leaf bits kept per level for a replay are in ``alb_walk_restart``, and the
+walk-cache links are in ``alb_walk_links``.
+
 A start writes the walk context, fills the walk's first slot of the record
 with the context entry's line, checks the canonical VA and sends the
 walk-cache lookup in the same cycle. Two cycles later the walk takes the
@@ -389,9 +397,19 @@ point included, so an invalidation of the entry that the walk started from
 still replays it.
 
 The record holds 272 slots: 16 fixed slots for the context lines, one per
-walk, and a shared pool of 256. A snoop line is registered, compared with
-every slot in the next cycle and reduced per walk to its earliest restart
-point in the cycle after, by a tree of pairs over the slots of each walk.
+walk, and a shared pool of 256. A snoop line is registered and compared with
+every slot in the next cycle. In the same cycle the hits of each walk are
+reduced to their earliest restart point within each group of 32 pooled
+slots, by a tree of pairs, and the 8 group minima of every walk are
+registered (1,024 flops). In the cycle after, the 8 minima of each walk are
+reduced to its earliest point, and the context slot and the allocations not
+yet written to their slots are added. A context slot always holds its own
+walk at the context point, so its hit needs no tree. A release applied in
+the compare cycle frees every slot of its walk at or after its point, so it
+is applied to each group minimum instead of to each slot: a minimum at or
+after the point is dropped. The answer and its cycle are the same as with
+the whole tree in the second cycle, which missed the clock by more than
+500 ps.
 
 The compare reads the slots two cycles after the snoop arrives, so a walk can
 restart between the compare and its answer. Each walk therefore counts its
