@@ -15,6 +15,8 @@ rtl/alb_faultq.v
 rtl/alb_ctx_cache.v
 rtl/alb_wc_entry.v
 rtl/alb_wc_pins.v
+rtl/alb_wc_lookup.v
+rtl/alb_wc_fill.v
 rtl/alb_walk_cache.v
 rtl/alb_radix_step.v
 rtl/alb_hash_fold.v

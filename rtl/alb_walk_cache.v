@@ -69,8 +69,6 @@ module alb_walk_cache (
 
   // Array shape
   localparam WC_PART_SIZE_W = ALB_WC_SET_W + ALB_WC_WAY_W;
-  localparam WC_SET_N = ALB_WC_PARTS * ALB_WC_SETS;
-  localparam WC_SET_IDX_W = ALB_WC_PART_W + ALB_WC_SET_W;
   localparam WC_PAYLOAD_W = ALB_PPN_W + ALB_PERM_W + ALB_SIZE_W;
   localparam WC_TAG_W = ALB_S1MODE_W + ALB_S2MODE_W + ALB_ASID_W + ALB_VMID_W + 2 * ALB_PPN_W +
       ALB_VPN_W;
@@ -94,13 +92,13 @@ module alb_walk_cache (
   input wire [ALB_VA_W-1:0] we_wc_lk_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire we_wc_lk_gt_ok;
-  output reg wc_we_lk_valid;
-  output reg [ALB_WALK_W-1:0] wc_we_lk_walk;
-  output reg wc_we_lk_hit;
-  output reg [ALB_LEVEL_W-1:0] wc_we_lk_level;
+  output wire wc_we_lk_valid;
+  output wire [ALB_WALK_W-1:0] wc_we_lk_walk;
+  output wire wc_we_lk_hit;
+  output wire [ALB_LEVEL_W-1:0] wc_we_lk_level;
   output wire [ALB_PPN_W-1:0] wc_we_lk_ppn;
-  output reg [ALB_WC_W-1:0] wc_we_lk_index;
-  output reg wc_we_lk_gt;
+  output wire [ALB_WC_W-1:0] wc_we_lk_index;
+  output wire wc_we_lk_gt;
   output wire [ALB_PERM_W-1:0] wc_we_lk_perm;
   output wire [ALB_SIZE_W-1:0] wc_we_lk_size;
 
@@ -128,10 +126,10 @@ module alb_walk_cache (
   input wire [ALB_WC_W-1:0] we_wc_fill_parent;
   input wire we_wc_fill_gt_v;
   input wire [ALB_WC_W-1:0] we_wc_fill_gt;
-  output reg wc_we_fill_done;
-  output reg [ALB_WALK_W-1:0] wc_we_fill_walk;
-  output reg wc_we_fill_ok;
-  output reg [ALB_WC_W-1:0] wc_we_fill_index;
+  output wire wc_we_fill_done;
+  output wire [ALB_WALK_W-1:0] wc_we_fill_walk;
+  output wire wc_we_fill_ok;
+  output wire [ALB_WC_W-1:0] wc_we_fill_index;
 
   // Release and replay
   input wire we_wc_rel_valid;
@@ -209,7 +207,6 @@ module alb_walk_cache (
 
   // Entry state outside the entries
   reg [ALB_WC_N-1:0] wc_dead_q;
-  reg [ALB_WC_WAY_W-1:0] wc_rr_q[0:WC_SET_N-1];
 
   // Entry outputs
   wire [ALB_WC_N-1:0] wc_lk_match;
@@ -226,50 +223,16 @@ module alb_walk_cache (
   wire [ALB_WC_N-1:0] wc_kill;
 
   // Lookup select
-  reg [ALB_WC_PARTS-1:0] wc_lk_part_en;
-  reg [ALB_WC_PARTS-1:0] wc_lk_part_hit;
-  reg [WC_PART_SIZE_W-1:0] wc_lk_part_idx[0:ALB_WC_PARTS-1];
-  reg wc_lk_d3_hit;
-  reg [WC_PART_SIZE_W-1:0] wc_lk_d3_idx;
-  reg wc_lk_hit;
-  reg [ALB_WC_W-1:0] wc_lk_idx;
-  reg [ALB_LEVEL_W-1:0] wc_lk_level;
-  reg wc_lk_gt;
-  reg [ALB_WC_PARTS-1:0] wc_lk_sel_part;
-  reg wc_lk_sel_d3;
-  reg [ALB_WC_N-1:0] wc_lk_pin;
+  wire [ALB_WC_N-1:0] wc_lk_pin;
 
   // Fill decision
-  reg [ALB_WC_SET_W-1:0] wc_fl_set;
-  wire [WC_SET_IDX_W-1:0] wc_fl_set_idx;
-  reg [ALB_VPN_W-1:0] wc_fl_vpn_mask;
-  wire [WC_TAG_W-1:0] wc_fl_key;
-  reg [WC_SET_N-1:0] wc_fl_set_sel;
-  reg [WC_TAG_W-1:0] wc_fl_way_tag[0:ALB_WC_WAYS-1];
-  reg [ALB_WC_WAYS-1:0] wc_fl_way_dup;
-  reg [ALB_WC_WAYS-1:0] wc_fl_way_kill;
-  reg wc_fl_dup;
-  reg [ALB_WC_WAY_W-1:0] wc_fl_dup_way;
+  wire wc_fl_ok;
+  wire [ALB_WC_W-1:0] wc_fl_idx;
+  wire wc_fl_replace;
   // Only the bound checker reads the identical entry as a vector over the entries
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [ALB_WC_N-1:0] wc_fill_match;
+  wire [ALB_WC_N-1:0] wc_fill_match;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ALB_WC_WAYS-1:0] wc_fl_way_free;
-  reg [ALB_WC_WAYS-1:0] wc_fl_way_repl;
-  reg wc_fl_free_any;
-  reg [ALB_WC_WAY_W-1:0] wc_fl_free_way;
-  reg wc_fl_repl_any;
-  reg [ALB_WC_WAY_W-1:0] wc_fl_repl_way;
-  reg [ALB_WC_WAY_W-1:0] wc_fl_rr_way;
-  reg wc_fl_parent_ok;
-  reg wc_fl_gt_ok;
-  reg wc_fl_fence;
-  reg wc_fl_ok;
-  reg [ALB_WC_W-1:0] wc_fl_idx;
-  reg [ALB_WC_WAY_W-1:0] wc_fl_way;
-  wire wc_fl_replace;
-  wire [ALB_WC_W-1:0] wc_fl_parent;
-  wire [ALB_WC_W-1:0] wc_fl_gt;
 
   // Pins and replay
   // Only the bound checker reads the pin of each walk.
@@ -280,11 +243,6 @@ module alb_walk_cache (
   wire [ALB_WC_N-1:0] wc_prot;
   wire [ALB_WALK_N-1:0] wc_replaying;
 
-  // RAM ports
-  wire [WC_PAYLOAD_W-1:0] wc_ram_rd_data;
-  reg wc_lk2_hit_gt;
-
-  integer i;
   genvar e;
 
   // ---------------------------------------------------------------------------
@@ -467,346 +425,77 @@ module alb_walk_cache (
   // ---------------------------------------------------------------------------
   // Lookup
 
-  // Enable the partitions of the looked-up stage
-  always @(*) begin
-    wc_lk_part_en = {ALB_WC_PARTS{1'b0}};
-    if (wc_lk1_stage) begin
-      wc_lk_part_en[ALB_WCP_S2_L32] = 1'b1;
-      wc_lk_part_en[ALB_WCP_S2_L1]  = 1'b1;
-      wc_lk_part_en[ALB_WCP_S2_L0]  = 1'b1;
-      wc_lk_part_en[ALB_WCP_S2_GT]  = wc_lk1_gt_ok;
-    end else begin
-      wc_lk_part_en[ALB_WCP_S1_L3] = 1'b1;
-      wc_lk_part_en[ALB_WCP_S1_L2] = 1'b1;
-      wc_lk_part_en[ALB_WCP_S1_L1] = 1'b1;
-      wc_lk_part_en[ALB_WCP_S1_L0] = 1'b1;
-    end
-  end
-
-  // Encode the hit of each partition; at most one per partition and depth
-  always @(*) begin
-    for (i = 0; i < ALB_WC_PARTS; i = i + 1) begin
-      wc_lk_part_hit[i] = 1'b0;
-      wc_lk_part_idx[i] = {WC_PART_SIZE_W{1'b0}};
-    end
-    wc_lk_d3_hit = 1'b0;
-    wc_lk_d3_idx = {WC_PART_SIZE_W{1'b0}};
-    for (i = 0; i < ALB_WC_N; i = i + 1) begin
-      if (wc_lk_match[i] && (i[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L32) && wc_depth3[i]) begin
-        wc_lk_d3_hit = 1'b1;
-        wc_lk_d3_idx = wc_lk_d3_idx | i[WC_PART_SIZE_W-1:0];
-      end else if (wc_lk_match[i]) begin
-        wc_lk_part_hit[i[ALB_WC_W-1-:ALB_WC_PART_W]] = 1'b1;
-        wc_lk_part_idx[i[ALB_WC_W-1-:ALB_WC_PART_W]] = wc_lk_part_idx[i[ALB_WC_W-1-:ALB_WC_PART_W]] |
-            i[WC_PART_SIZE_W-1:0];
-      end
-    end
-  end
-
-  // Pick the deepest hit of the stage
-  always @(*) begin
-    wc_lk_hit = 1'b0;
-    wc_lk_idx = {ALB_WC_W{1'b0}};
-    wc_lk_level = {ALB_LEVEL_W{1'b0}};
-    wc_lk_gt = 1'b0;
-    wc_lk_sel_part = {ALB_WC_PARTS{1'b0}};
-    wc_lk_sel_d3 = 1'b0;
-    if (wc_lk_part_en[ALB_WCP_S2_GT] && wc_lk_part_hit[ALB_WCP_S2_GT]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S2_GT, wc_lk_part_idx[ALB_WCP_S2_GT]};
-      wc_lk_sel_part[ALB_WCP_S2_GT] = 1'b1;
-      wc_lk_gt = 1'b1;
-    end else if (wc_lk_part_en[ALB_WCP_S2_L0] && wc_lk_part_hit[ALB_WCP_S2_L0]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S2_L0, wc_lk_part_idx[ALB_WCP_S2_L0]};
-      wc_lk_sel_part[ALB_WCP_S2_L0] = 1'b1;
-      wc_lk_level = 3'd0;
-    end else if (wc_lk_part_en[ALB_WCP_S2_L1] && wc_lk_part_hit[ALB_WCP_S2_L1]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S2_L1, wc_lk_part_idx[ALB_WCP_S2_L1]};
-      wc_lk_sel_part[ALB_WCP_S2_L1] = 1'b1;
-      wc_lk_level = 3'd1;
-    end else if (wc_lk_part_en[ALB_WCP_S2_L32] && wc_lk_part_hit[ALB_WCP_S2_L32]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S2_L32, wc_lk_part_idx[ALB_WCP_S2_L32]};
-      wc_lk_sel_part[ALB_WCP_S2_L32] = 1'b1;
-      wc_lk_level = 3'd2;
-    end else if (wc_lk_part_en[ALB_WCP_S2_L32] && wc_lk_d3_hit) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S2_L32, wc_lk_d3_idx};
-      wc_lk_sel_part[ALB_WCP_S2_L32] = 1'b1;
-      wc_lk_sel_d3 = 1'b1;
-      wc_lk_level = 3'd3;
-    end else if (wc_lk_part_en[ALB_WCP_S1_L0] && wc_lk_part_hit[ALB_WCP_S1_L0]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S1_L0, wc_lk_part_idx[ALB_WCP_S1_L0]};
-      wc_lk_sel_part[ALB_WCP_S1_L0] = 1'b1;
-      wc_lk_level = 3'd0;
-    end else if (wc_lk_part_en[ALB_WCP_S1_L1] && wc_lk_part_hit[ALB_WCP_S1_L1]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S1_L1, wc_lk_part_idx[ALB_WCP_S1_L1]};
-      wc_lk_sel_part[ALB_WCP_S1_L1] = 1'b1;
-      wc_lk_level = 3'd1;
-    end else if (wc_lk_part_en[ALB_WCP_S1_L2] && wc_lk_part_hit[ALB_WCP_S1_L2]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S1_L2, wc_lk_part_idx[ALB_WCP_S1_L2]};
-      wc_lk_sel_part[ALB_WCP_S1_L2] = 1'b1;
-      wc_lk_level = 3'd2;
-    end else if (wc_lk_part_en[ALB_WCP_S1_L3] && wc_lk_part_hit[ALB_WCP_S1_L3]) begin
-      wc_lk_hit = 1'b1;
-      wc_lk_idx = {ALB_WCP_S1_L3, wc_lk_part_idx[ALB_WCP_S1_L3]};
-      wc_lk_sel_part[ALB_WCP_S1_L3] = 1'b1;
-      wc_lk_level = 3'd3;
-    end
-    wc_lk_hit = wc_lk_hit && wc_lk1_valid;
-  end
-
-  // Pin the selected match; masking the match vector avoids decoding the index
-  always @(*) begin
-    for (i = 0; i < ALB_WC_N; i = i + 1) begin
-      wc_lk_pin[i] = wc_lk1_valid && wc_lk_match[i] &&
-          wc_lk_sel_part[i[ALB_WC_W-1-:ALB_WC_PART_W]] &&
-          ((i[ALB_WC_W-1-:ALB_WC_PART_W] != ALB_WCP_S2_L32) || (wc_depth3[i] == wc_lk_sel_d3));
-    end
-  end
-
-  // Answer the lookup
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wc_we_lk_valid <= 1'b0;
-      wc_we_lk_walk <= {ALB_WALK_W{1'b0}};
-      wc_we_lk_hit <= 1'b0;
-      wc_we_lk_level <= {ALB_LEVEL_W{1'b0}};
-      wc_we_lk_index <= {ALB_WC_W{1'b0}};
-      wc_we_lk_gt <= 1'b0;
-      wc_lk2_hit_gt <= 1'b0;
-    end else begin
-      wc_we_lk_valid <= wc_lk1_valid;
-      wc_we_lk_walk <= wc_lk1_walk;
-      wc_we_lk_hit <= wc_lk_hit;
-      wc_we_lk_level <= wc_lk_level;
-      wc_we_lk_index <= wc_lk_idx;
-      wc_we_lk_gt <= wc_lk_gt;
-      wc_lk2_hit_gt <= wc_lk_gt;
-    end
-  end
-
-  // Payload comes from the RAM; perm and size only mean something for a guest-table hit.
-  assign wc_we_lk_ppn = wc_we_lk_hit ? wc_ram_rd_data[WC_PAYLOAD_W-1-:ALB_PPN_W] :
-      {ALB_PPN_W{1'b0}};
-  assign wc_we_lk_perm = wc_lk2_hit_gt ?
-      wc_ram_rd_data[ALB_SIZE_W+ALB_PERM_W-1-:ALB_PERM_W] : {ALB_PERM_W{1'b0}};
-  assign wc_we_lk_size = wc_lk2_hit_gt ? wc_ram_rd_data[ALB_SIZE_W-1:0] : {ALB_SIZE_W{1'b0}};
-
-  alb_ram_1r1w #(
-      .DEPTH (ALB_WC_N),
-      .ADDR_W(ALB_WC_W),
-      .WIDTH (WC_PAYLOAD_W)
-  ) u_payload (
+  alb_wc_lookup u_lookup (
       .clk(clk),
-      .wr_en(wc_fl_ok),
-      .wr_addr(wc_fl_idx),
-      .wr_data(wc_fl1_payload),
-      .rd_en(wc_lk_hit),
-      .rd_addr(wc_lk_idx),
-      .rd_data(wc_ram_rd_data)
+      .rst_n(rst_n),
+      .wc_lk1_valid(wc_lk1_valid),
+      .wc_lk1_walk(wc_lk1_walk),
+      .wc_lk1_stage(wc_lk1_stage),
+      .wc_lk1_gt_ok(wc_lk1_gt_ok),
+      .wc_lk_match(wc_lk_match),
+      .wc_depth3(wc_depth3),
+      .wc_fl_ok(wc_fl_ok),
+      .wc_fl_idx(wc_fl_idx),
+      .wc_fl1_payload(wc_fl1_payload),
+      .wc_lk_pin(wc_lk_pin),
+      .wc_we_lk_valid(wc_we_lk_valid),
+      .wc_we_lk_walk(wc_we_lk_walk),
+      .wc_we_lk_hit(wc_we_lk_hit),
+      .wc_we_lk_level(wc_we_lk_level),
+      .wc_we_lk_ppn(wc_we_lk_ppn),
+      .wc_we_lk_index(wc_we_lk_index),
+      .wc_we_lk_gt(wc_we_lk_gt),
+      .wc_we_lk_perm(wc_we_lk_perm),
+      .wc_we_lk_size(wc_we_lk_size)
   );
 
   // ---------------------------------------------------------------------------
   // Fill
 
-  // Pick the set from the prefix of the fill's depth
-  always @(*) begin
-    case (wc_fl1_part)
-      ALB_WCP_S1_L3: wc_fl_set = wc_fl1_vpn[36+:ALB_WC_SET_W];
-      ALB_WCP_S1_L2: wc_fl_set = wc_fl1_vpn[27+:ALB_WC_SET_W];
-      ALB_WCP_S1_L1: wc_fl_set = wc_fl1_vpn[18+:ALB_WC_SET_W];
-      ALB_WCP_S1_L0: wc_fl_set = wc_fl1_vpn[9+:ALB_WC_SET_W];
-      ALB_WCP_S2_L32:
-      wc_fl_set = wc_fl1_depth3 ? wc_fl1_vpn[36+:ALB_WC_SET_W] : wc_fl1_vpn[27+:ALB_WC_SET_W];
-      ALB_WCP_S2_L1: wc_fl_set = wc_fl1_vpn[18+:ALB_WC_SET_W];
-      ALB_WCP_S2_L0: wc_fl_set = wc_fl1_vpn[9+:ALB_WC_SET_W];
-      default: wc_fl_set = wc_fl1_vpn[0+:ALB_WC_SET_W];
-    endcase
-  end
-
-  assign wc_fl_set_idx = {wc_fl1_part, wc_fl_set};
-
-  // Mask the fill's tag as an entry of its partition and depth stores it
-  always @(*) begin
-    case (wc_fl1_part)
-      ALB_WCP_S1_L3: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 36;
-      ALB_WCP_S1_L2: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 27;
-      ALB_WCP_S1_L1: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 18;
-      ALB_WCP_S1_L0: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 9;
-      ALB_WCP_S2_L32:
-      wc_fl_vpn_mask = wc_fl1_depth3 ? ({ALB_VPN_W{1'b1}} << 36) : ({ALB_VPN_W{1'b1}} << 27);
-      ALB_WCP_S2_L1: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 18;
-      ALB_WCP_S2_L0: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}} << 9;
-      default: wc_fl_vpn_mask = {ALB_VPN_W{1'b1}};
-    endcase
-  end
-
-  assign wc_fl_key = wc_fl1_part[ALB_WC_PART_W-1] ?
-      {wc_fl1_mode & 3'b011, {ALB_S2MODE_W{1'b0}}, {ALB_ASID_W{1'b0}}, wc_fl1_vmid, {ALB_PPN_W{1'b0}},
-       wc_fl1_s2root, wc_fl1_vpn & wc_fl_vpn_mask} :
-      {wc_fl1_mode, wc_fl1_s2mode, wc_fl1_asid, wc_fl1_vmid, wc_fl1_root, wc_fl1_s2root,
-       wc_fl1_vpn & wc_fl_vpn_mask};
-
-  // Gather the tags of the fill's set, one per way
-  // An identical entry has the same prefix, so it can only sit in the set that the fill maps to,
-  // and only the eight ways of that set are compared.
-  always @(*) begin
-    wc_fl_set_sel = {WC_SET_N{1'b0}};
-    wc_fl_set_sel[wc_fl_set_idx] = 1'b1;
-    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
-      wc_fl_way_tag[i] = {WC_TAG_W{1'b0}};
-    end
-    for (i = 0; i < ALB_WC_N; i = i + 1) begin
-      wc_fl_way_tag[i%ALB_WC_WAYS] = wc_fl_way_tag[i%ALB_WC_WAYS] |
-          ({WC_TAG_W{wc_fl_set_sel[i/ALB_WC_WAYS]}} & wc_tag[i*WC_TAG_W+:WC_TAG_W]);
-    end
-  end
-
-  // Find an identical entry among the ways
-  always @(*) begin
-    wc_fl_dup = 1'b0;
-    wc_fl_dup_way = {ALB_WC_WAY_W{1'b0}};
-    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
-      wc_fl_way_dup[i] = wc_valid[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
-          ((wc_fl1_part != ALB_WCP_S2_L32) ||
-           (wc_depth3[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] == wc_fl1_depth3)) &&
-          (wc_fl_way_tag[i] == wc_fl_key);
-      wc_fl_way_kill[i] = wc_kill[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}];
-      if (wc_fl_way_dup[i]) begin
-        wc_fl_dup = 1'b1;
-        wc_fl_dup_way = wc_fl_dup_way | i[ALB_WC_WAY_W-1:0];
-      end
-    end
-  end
-
-  // Show the identical entry over the entries for the checker
-  always @(*) begin
-    wc_fill_match = {ALB_WC_N{1'b0}};
-    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
-      wc_fill_match[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] = wc_fl1_valid && wc_fl_way_dup[i];
-    end
-  end
-
-  assign wc_fl_parent = wc_fl1_parent;
-  assign wc_fl_gt = wc_fl1_gt;
-
-  // Sort the ways of the set into free and replaceable
-  always @(*) begin
-    for (i = 0; i < ALB_WC_WAYS; i = i + 1) begin
-      wc_fl_way_free[i] = !wc_valid[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}];
-      wc_fl_way_repl[i] = wc_valid[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
-          !wc_kill[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
-          !wc_pinned[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
-          !wc_prot[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}] &&
-          !(wc_lk1_valid && wc_lk_match[{wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}]) &&
-          !(wc_fl1_parent_v && (wc_fl_parent == {wc_fl_set_idx, i[ALB_WC_WAY_W-1:0]}));
-    end
-  end
-
-  // Take the lowest free way, else the next replaceable way from the round-robin pointer
-  always @(*) begin
-    wc_fl_free_any = 1'b0;
-    wc_fl_free_way = {ALB_WC_WAY_W{1'b0}};
-    for (i = ALB_WC_WAYS - 1; i >= 0; i = i - 1) begin
-      if (wc_fl_way_free[i]) begin
-        wc_fl_free_any = 1'b1;
-        wc_fl_free_way = i[ALB_WC_WAY_W-1:0];
-      end
-    end
-    wc_fl_repl_any = 1'b0;
-    wc_fl_repl_way = {ALB_WC_WAY_W{1'b0}};
-    for (i = ALB_WC_WAYS - 1; i >= 0; i = i - 1) begin
-      wc_fl_rr_way = wc_rr_q[wc_fl_set_idx] + i[ALB_WC_WAY_W-1:0];
-      if (wc_fl_way_repl[wc_fl_rr_way]) begin
-        wc_fl_repl_any = 1'b1;
-        wc_fl_repl_way = wc_fl_rr_way;
-      end
-    end
-  end
-
-  // Check the links: the parent is one depth up in the same stage and still valid
-  always @(*) begin
-    wc_fl_parent_ok = 1'b1;
-    if (wc_fl1_parent_v) begin
-      case (wc_fl1_part)
-        ALB_WCP_S1_L2: wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S1_L3);
-        ALB_WCP_S1_L1: wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S1_L2);
-        ALB_WCP_S1_L0: wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S1_L1);
-        ALB_WCP_S2_L32:
-        wc_fl_parent_ok = !wc_fl1_depth3 &&
-            (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L32) && wc_depth3[wc_fl_parent];
-        ALB_WCP_S2_L1:
-        wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L32) &&
-            !wc_depth3[wc_fl_parent];
-        ALB_WCP_S2_L0: wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L1);
-        ALB_WCP_S2_GT:
-        wc_fl_parent_ok = (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L32) ||
-            (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L1) ||
-            (wc_fl_parent[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_L0);
-        default: wc_fl_parent_ok = 1'b0;
-      endcase
-      wc_fl_parent_ok = wc_fl_parent_ok && wc_valid[wc_fl_parent] && !wc_kill[wc_fl_parent];
-    end
-    wc_fl_gt_ok = !wc_fl1_gt_v ||
-        ((wc_fl1_part[ALB_WC_PART_W-1] == 1'b0) &&
-         (wc_fl_gt[ALB_WC_W-1-:ALB_WC_PART_W] == ALB_WCP_S2_GT) &&
-         wc_valid[wc_fl_gt] && !wc_kill[wc_fl_gt]);
-  end
-
-  // Drop a fill that an INVAL or snoop in its match or apply cycle cannot see
-  always @(*) begin
-    wc_fl_fence = wc_inv1_valid || wc_inv2_valid ||
-        (wc_sn1_valid && (wc_sn1_line == wc_fl1_line)) ||
-        (wc_sn2_valid && (wc_sn2_line == wc_fl1_line));
-  end
-
-  // Decide the fill
-  always @(*) begin
-    wc_fl_ok = wc_fl1_valid && wc_fl_parent_ok && wc_fl_gt_ok && !wc_fl_fence &&
-        !wc_replaying[wc_fl1_walk] && (wc_fl1_stage == wc_fl1_part[ALB_WC_PART_W-1]);
-    wc_fl_way = wc_fl_free_any ? wc_fl_free_way : wc_fl_repl_way;
-    if (wc_fl_dup) begin
-      wc_fl_ok  = wc_fl_ok && ((wc_fl_way_dup & wc_fl_way_kill) == {ALB_WC_WAYS{1'b0}});
-      wc_fl_idx = {wc_fl_set_idx, wc_fl_dup_way};
-    end else begin
-      wc_fl_ok  = wc_fl_ok && (wc_fl_free_any || wc_fl_repl_any);
-      wc_fl_idx = {wc_fl_set_idx, wc_fl_way};
-    end
-  end
-
-  assign wc_fl_replace = wc_fl_ok && !wc_fl_dup && !wc_fl_free_any;
-
-  // Answer the fill
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wc_we_fill_done <= 1'b0;
-      wc_we_fill_walk <= {ALB_WALK_W{1'b0}};
-      wc_we_fill_ok <= 1'b0;
-      wc_we_fill_index <= {ALB_WC_W{1'b0}};
-    end else begin
-      wc_we_fill_done <= wc_fl1_valid;
-      wc_we_fill_walk <= wc_fl1_walk;
-      wc_we_fill_ok <= wc_fl_ok;
-      wc_we_fill_index <= wc_fl_idx;
-    end
-  end
-
-  // Move the set pointer past a replaced way
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < WC_SET_N; i = i + 1) begin
-        wc_rr_q[i] <= {ALB_WC_WAY_W{1'b0}};
-      end
-    end else if (wc_fl_replace) begin
-      wc_rr_q[wc_fl_set_idx] <= wc_fl_repl_way + 1'b1;
-    end
-  end
+  alb_wc_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wc_fl1_valid(wc_fl1_valid),
+      .wc_fl1_walk(wc_fl1_walk),
+      .wc_fl1_part(wc_fl1_part),
+      .wc_fl1_stage(wc_fl1_stage),
+      .wc_fl1_depth3(wc_fl1_depth3),
+      .wc_fl1_mode(wc_fl1_mode),
+      .wc_fl1_asid(wc_fl1_asid),
+      .wc_fl1_vmid(wc_fl1_vmid),
+      .wc_fl1_root(wc_fl1_root),
+      .wc_fl1_s2mode(wc_fl1_s2mode),
+      .wc_fl1_s2root(wc_fl1_s2root),
+      .wc_fl1_vpn(wc_fl1_vpn),
+      .wc_fl1_line(wc_fl1_line),
+      .wc_fl1_parent_v(wc_fl1_parent_v),
+      .wc_fl1_parent(wc_fl1_parent),
+      .wc_fl1_gt_v(wc_fl1_gt_v),
+      .wc_fl1_gt(wc_fl1_gt),
+      .wc_tag(wc_tag),
+      .wc_valid(wc_valid),
+      .wc_depth3(wc_depth3),
+      .wc_kill(wc_kill),
+      .wc_pinned(wc_pinned),
+      .wc_prot(wc_prot),
+      .wc_replaying(wc_replaying),
+      .wc_lk1_valid(wc_lk1_valid),
+      .wc_lk_match(wc_lk_match),
+      .wc_inv1_valid(wc_inv1_valid),
+      .wc_inv2_valid(wc_inv2_valid),
+      .wc_sn1_valid(wc_sn1_valid),
+      .wc_sn1_line(wc_sn1_line),
+      .wc_sn2_valid(wc_sn2_valid),
+      .wc_sn2_line(wc_sn2_line),
+      .wc_fl_ok(wc_fl_ok),
+      .wc_fl_idx(wc_fl_idx),
+      .wc_fl_replace(wc_fl_replace),
+      .wc_fill_match(wc_fill_match),
+      .wc_we_fill_done(wc_we_fill_done),
+      .wc_we_fill_walk(wc_we_fill_walk),
+      .wc_we_fill_ok(wc_we_fill_ok),
+      .wc_we_fill_index(wc_we_fill_index)
+  );
 
   // ---------------------------------------------------------------------------
   // Invalidation and cascade

@@ -7,6 +7,8 @@ rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_1r1w.v
 rtl/alb_wc_entry.v
 rtl/alb_wc_pins.v
+rtl/alb_wc_lookup.v
+rtl/alb_wc_fill.v
 rtl/alb_walk_cache.v
 dv/checkers/alb_walk_cache_chk.sv
 dv/unit/walk_cache/tb_walk_cache.sv
