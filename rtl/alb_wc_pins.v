@@ -59,6 +59,7 @@ module alb_wc_pins (
   reg [ALB_WALK_N-1:0] lk_mask;
   reg [ALB_WALK_N-1:0] fill_mask;
   reg [ALB_WALK_N-1:0] replay_hit;
+  reg lk_pin_kill;
   reg [ALB_WC_N-1:0] prot_up;
 
   localparam LINK_LO_W = ALB_WC_W - ALB_WC_PART_W;
@@ -87,12 +88,17 @@ module alb_wc_pins (
   // walks that filled one
   always @(*) begin
     replay_hit = {ALB_WALK_N{1'b0}};
-    lost_hit   = {ALB_WALK_N{1'b0}};
+    lost_hit = {ALB_WALK_N{1'b0}};
+    lk_pin_kill = 1'b0;
     for (i = 0; i < ALB_WC_N; i = i + 1) begin
       if (kill[i]) begin
-        replay_hit = replay_hit | pin_q[i] | (lk_pin[i] ? lk_mask : {ALB_WALK_N{1'b0}});
-        lost_hit   = lost_hit | fill_pin_q[i];
+        replay_hit = replay_hit | pin_q[i];
+        lost_hit = lost_hit | fill_pin_q[i];
+        lk_pin_kill = lk_pin_kill || lk_pin[i];
       end
+    end
+    if (lk_pin_kill) begin
+      replay_hit = replay_hit | lk_mask;
     end
   end
 
