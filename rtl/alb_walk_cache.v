@@ -203,7 +203,6 @@ module alb_walk_cache (
   reg wc_sn2_valid;
   reg [ALB_LINE_W-1:0] wc_sn2_line;
   reg [ALB_WC_N-1:0] wc_inv_hit_q;
-  reg [ALB_WC_N-1:0] wc_repl_q;
 
   // Entry state outside the entries
   reg [ALB_WC_N-1:0] wc_dead_q;
@@ -221,6 +220,7 @@ module alb_walk_cache (
   wire [ALB_WC_N*ALB_WC_W-1:0] wc_gt;
   wire [ALB_WC_N-1:0] wc_wr_en;
   wire [ALB_WC_N-1:0] wc_kill;
+  wire [ALB_WC_N-1:0] wc_replaced;
 
   // Lookup select
   wire [ALB_WC_N-1:0] wc_lk_pin;
@@ -415,7 +415,7 @@ module alb_walk_cache (
       );
 
       // Invalidate a matched entry or a child of a dead one
-      assign wc_kill[e]  = wc_valid[e] && ((wc_inv_hit_q[e] && !wc_repl_q[e]) || wc_cascade[e]);
+      assign wc_kill[e]  = wc_valid[e] && (wc_inv_hit_q[e] || wc_cascade[e]);
 
       // Write the identical entry, else the chosen way of the set
       assign wc_wr_en[e] = wc_fl_ok && (wc_fl_idx == ENTRY_IDX);
@@ -500,20 +500,21 @@ module alb_walk_cache (
   // ---------------------------------------------------------------------------
   // Invalidation and cascade
 
+  // Mark the ways that a fill replaces
+  assign wc_replaced = wc_wr_en & {ALB_WC_N{wc_fl_replace}};
+
   // Register the matches; a way replaced in the match cycle no longer holds the matched entry
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wc_inv2_valid <= 1'b0;
-      wc_sn2_valid <= 1'b0;
-      wc_sn2_line <= {ALB_LINE_W{1'b0}};
-      wc_inv_hit_q <= {ALB_WC_N{1'b0}};
-      wc_repl_q <= {ALB_WC_N{1'b0}};
+      wc_sn2_valid  <= 1'b0;
+      wc_sn2_line   <= {ALB_LINE_W{1'b0}};
+      wc_inv_hit_q  <= {ALB_WC_N{1'b0}};
     end else begin
       wc_inv2_valid <= wc_inv1_valid;
-      wc_sn2_valid <= wc_sn1_valid;
-      wc_sn2_line <= wc_sn1_line;
-      wc_inv_hit_q <= wc_inv_match;
-      wc_repl_q <= wc_wr_en & {ALB_WC_N{wc_fl_replace}};
+      wc_sn2_valid  <= wc_sn1_valid;
+      wc_sn2_line   <= wc_sn1_line;
+      wc_inv_hit_q  <= wc_inv_match & ~wc_replaced;
     end
   end
 
@@ -522,7 +523,7 @@ module alb_walk_cache (
     if (!rst_n) begin
       wc_dead_q <= {ALB_WC_N{1'b0}};
     end else begin
-      wc_dead_q <= wc_kill | (wc_wr_en & {ALB_WC_N{wc_fl_replace}});
+      wc_dead_q <= wc_kill | wc_replaced;
     end
   end
 
