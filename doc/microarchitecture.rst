@@ -355,6 +355,37 @@ result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
 
+The request leaves before the check is done, so that the checks stay off the
+line buffer's tag compare. Its address is formed from the raw PTE by
+concatenation alone, and the PTE's V, R, W and X bits choose among the
+forms in the table below. The check result is registered and sent as
+``we_lb_req_keep`` in the next cycle, which is the line buffer's decision
+cycle. A request that the check does not issue, or issues at another
+address, is dropped there before it allocates a line or attaches to one, so
+no read is ever made from a PTE that failed its check. The walk then takes
+its normal path (a result, an AtomicCompare or a later request from the step
+arbiter). A request sent early holds the line-buffer port and, for a
+sub-walk, the lookup port in its cycle even when it is dropped. It takes a
+record slot only when the check issues it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Walk and PTE form
+     - Early request
+   * - Any stage, pointer
+     - The next PTE of the table, or for a first-stage pointer under a
+       second stage the root PTE of its table's sub-walk
+   * - First stage under a second stage, leaf
+     - The root PTE of the final sub-walk
+   * - Sub-walk of a first-stage table, leaf
+     - The first-stage PTE in the translated page
+   * - Hashed bucket step, error, or a guest table page walked again as a
+       write
+     - None. The walk of the table page as a write takes its GPA from the
+       walk, not from the PTE, and is sent by the lookup arbiter.
+
 An AtomicCompare is snooped for the other walks in the cycle after the
 memory master issues it. The walk engine registers its line and its sender and
 sends them to the record of consumed lines through the snoop input, where they
@@ -645,7 +676,13 @@ after its issue, when its hold has started.
 
 The request cycle ends a path that starts at the R beat, so it only
 reduces the tag matches and chooses the victim, and the answer and the
-allocation are decided from registers in the next cycle. The line's state and
+allocation are decided from registers in the next cycle. A request from the
+check stage is tentative, and the decision cycle drops it unless
+``we_lb_req_keep`` is asserted. A dropped request neither answers, allocates,
+attaches nor reads a line again. Its waiter updates in the request cycle
+touch only a walk that holds its PTE and waits for nothing. The invalidation
+rules are those of a kept request, because the match, the invalidation
+compare and the decision stay in the same cycles. The line's state and
 tag are written at the end of that decision cycle and are seen through a
 bypass during it, so the victim is already filling for the next request, and
 the round-robin pointer moves past the victim at the same time. The allocation's

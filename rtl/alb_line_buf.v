@@ -7,6 +7,7 @@ module alb_line_buf (
     we_lb_req_walk,
     we_lb_req_addr,
     we_lb_req_bucket,
+    we_lb_req_keep,
     lb_we_rsp_valid,
     lb_we_rsp_walk,
     lb_we_rsp_status,
@@ -54,6 +55,7 @@ module alb_line_buf (
   input wire [ALB_WALK_W-1:0] we_lb_req_walk;
   input wire [ALB_PA_W-1:0] we_lb_req_addr;
   input wire we_lb_req_bucket;
+  input wire we_lb_req_keep;
   output reg lb_we_rsp_valid;
   output reg [ALB_WALK_W-1:0] lb_we_rsp_walk;
   output reg [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -120,7 +122,8 @@ module alb_line_buf (
   wire [ALB_WALK_N-1:0] lb_dlv_new;
 
   // Stage 1 and 2 of the answer pipeline
-  reg lb_valid_s1;
+  reg lb_req_s1;
+  wire lb_valid_s1;
   reg [ALB_WALK_W-1:0] lb_walk_s1;
   reg lb_match_valid_s1;
   reg lb_match_fill_s1;
@@ -159,6 +162,7 @@ module alb_line_buf (
 
   // Line read again one cycle after its burst
   reg lb_again_s1;
+  wire lb_again;
   reg [ALB_LB_W-1:0] lb_again_idx_s1;
   wire [ALB_LB_N-1:0] lb_again_oh;
 
@@ -422,7 +426,8 @@ module alb_line_buf (
     end
   end
 
-  assign lb_again_oh = lb_again_s1 ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
+  assign lb_again = lb_again_s1 && we_lb_req_keep;
+  assign lb_again_oh = lb_again ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
       {ALB_LB_N{1'b0}};
 
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
@@ -615,7 +620,7 @@ module alb_line_buf (
   // Carry the answer to stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_valid_s1 <= 1'b0;
+      lb_req_s1 <= 1'b0;
       lb_walk_s1 <= {ALB_WALK_W{1'b0}};
       lb_match_valid_s1 <= 1'b0;
       lb_match_fill_s1 <= 1'b0;
@@ -629,7 +634,7 @@ module alb_line_buf (
       lb_line_s1 <= {ALB_LINE_W{1'b0}};
       lb_bucket_s1 <= 1'b0;
     end else begin
-      lb_valid_s1 <= we_lb_req_valid;
+      lb_req_s1 <= we_lb_req_valid;
       lb_match_valid_s1 <= lb_match_valid_s0;
       lb_match_fill_s1 <= lb_match_fill_s0;
       lb_part_hit_s1 <= lb_part_hit_s0;
@@ -646,6 +651,12 @@ module alb_line_buf (
       end
     end
   end
+
+  // Drop a request that its walk withdraws in this cycle. The walk engine sends the next PTE's
+  // read before its check is done and keeps it only when the PTE passed, so a dropped request
+  // must neither allocate, attach nor answer. Its waiter updates of the request cycle only touch
+  // a walk that has its PTE and waits for nothing.
+  assign lb_valid_s1 = lb_req_s1 && we_lb_req_keep;
 
   // Decide the answer and the allocation. Only a filling line can be a partial hit, so the
   // arriving beat stays out of the allocation.

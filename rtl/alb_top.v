@@ -309,6 +309,7 @@ module alb_top (
   wire [ALB_WALK_W-1:0] we_ax_amo_walk;
   wire [ALB_PA_W-1:0] we_lb_req_addr;
   wire we_lb_req_bucket;
+  wire we_lb_req_keep;
   wire we_lb_req_valid;
   wire [ALB_WALK_W-1:0] we_lb_req_walk;
   wire [ALB_WALK_N-1:0] we_pb_free;
@@ -684,6 +685,7 @@ module alb_top (
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
+      .we_lb_req_keep(we_lb_req_keep),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -833,6 +835,7 @@ module alb_top (
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
+      .we_lb_req_keep(we_lb_req_keep),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),

@@ -35,6 +35,7 @@ module alb_walk_engine (
     we_lb_req_walk,
     we_lb_req_addr,
     we_lb_req_bucket,
+    we_lb_req_keep,
     lb_we_rsp_valid,
     lb_we_rsp_walk,
     lb_we_rsp_status,
@@ -181,6 +182,7 @@ module alb_walk_engine (
   output wire [ALB_WALK_W-1:0] we_lb_req_walk;
   output wire [ALB_PA_W-1:0] we_lb_req_addr;
   output wire we_lb_req_bucket;
+  output wire we_lb_req_keep;
   input wire lb_we_rsp_valid;
   input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
   input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -395,6 +397,14 @@ module alb_walk_engine (
   wire [ALB_WC_PART_W-1:0] chk_part;
   wire chk_direct;
   wire chk_fast;
+  wire chk_spec;
+  wire chk_spec_lk;
+  wire spec_pointer;
+  wire spec_leaf;
+  wire [ALB_PPN_W-1:0] spec_page;
+  wire [ALB_VA_W-1:0] spec_gpa;
+  wire [ALB_PA_W-1:0] spec_addr;
+  reg req_keep_q;
   wire chk_pass;
   wire radix_pass;
   wire hash_pass;
@@ -638,6 +648,24 @@ module alb_walk_engine (
     end
   endfunction
 
+  // Page of a leaf PTE, with the VA bits below a superpage and an Svnapot page
+  function [ALB_PPN_W-1:0] leaf_page;
+    input [ALB_PTE_W-1:0] pte;
+    input [ALB_VA_W-1:0] va;
+    input [ALB_LEVEL_W-1:0] level;
+    reg [ALB_PPN_W-1:0] ppn;
+    begin
+      ppn = pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO];
+      case (level)
+        3'd0: leaf_page = (pte[ALB_PTE_N] && (ppn[3:0] == 4'b1000)) ?
+            {ppn[ALB_PPN_W-1:4], va[ALB_PAGE_SHIFT+:4]} : ppn;
+        3'd1: leaf_page = {ppn[ALB_PPN_W-1:VPN_PART_W], va[ALB_PAGE_SHIFT+:VPN_PART_W]};
+        3'd2: leaf_page = {ppn[ALB_PPN_W-1:2*VPN_PART_W], va[ALB_PAGE_SHIFT+:2*VPN_PART_W]};
+        default: leaf_page = {ppn[ALB_PPN_W-1:3*VPN_PART_W], va[ALB_PAGE_SHIFT+:3*VPN_PART_W]};
+      endcase
+    end
+  endfunction
+
   // Second-stage PTE address; the 16 KiB root takes two more index bits
   function [ALB_PA_W-1:0] s2_pte_addr;
     input [ALB_PPN_W-1:0] table_ppn;
@@ -729,7 +757,7 @@ module alb_walk_engine (
       cq_inv_va
   );
   assign start_bare = (start_mode == ALB_S1_BARE);
-  assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_lk;
+  assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_spec_lk;
 
   // Walk contexts
   generate
@@ -1157,8 +1185,8 @@ module alb_walk_engine (
   assign chk_cont = (chk_leaf && chk_update) || (chk_issue && !chk_gpa_bad) ||
                     (chk_resume && !chk_dr19_bad);
   assign chk_direct = chk_fire && !chk_cont;
-  assign chk_fast = chk_fire && chk_issue && !radix_gpa_bad && rec_alloc_ready && !chk_hashed;
-  assign chk_lk = chk_fast && (chk_sub || chk_dr19);
+  assign chk_fast = chk_spec && chk_issue && !radix_gpa_bad && !chk_dr19;
+  assign chk_lk = chk_fast && chk_sub;
   assign chk_issue_addr = (chk_sub || chk_dr19) ? chk_s2_root_addr :
                           chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
                           chk_next_addr;
@@ -1172,6 +1200,38 @@ module alb_walk_engine (
                      chk_dr19 ? sub_point(wk_level[chk_idx]) :
                      (chk_sub && !chk_next) ? ALB_RP_FINAL :
                      chk_sub ? sub_point(chk_next_level) : read_point(chk_next_level);
+
+  // Send the read that the PTE names before its check is done, from the PTE's form alone, and
+  // keep it in the next cycle only when the check issues exactly that read. This keeps the checks
+  // off the line buffer's tag compare. A guest table page walked again as a write is never sent
+  // early, because its address comes from the table's GPA and not from the PTE.
+  assign spec_pointer = chk_pte[ALB_PTE_V] && !chk_pte[ALB_PTE_R] && !chk_pte[ALB_PTE_WRITE] &&
+                        !chk_pte[ALB_PTE_X];
+  assign spec_leaf = chk_pte[ALB_PTE_V] &&
+                     (chk_pte[ALB_PTE_R] || chk_pte[ALB_PTE_WRITE] || chk_pte[ALB_PTE_X]);
+  assign chk_spec = chk_fire && !chk_hashed && rec_alloc_ready && !chk_err &&
+                    (spec_pointer || (spec_leaf && ((!chk_s2 && chk_nested) ||
+                                                    (chk_table_read && !wk_dr19[chk_idx] &&
+                                                     !wk_hashed[chk_idx]))));
+  assign chk_spec_lk = chk_spec && !chk_s2 && chk_nested;
+
+  // Form the early address by concatenation: the next table's PTE, the root PTE of the
+  // sub-walk of the next table or the final page, or the first-stage PTE in a translated page
+  assign spec_page = leaf_page(chk_pte, chk_va, wk_level[chk_idx]);
+  assign spec_gpa = spec_pointer ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
+                                   {{(ALB_VA_W - ALB_PA_W) {1'b0}}, spec_page, {ALB_PAGE_SHIFT{1'b0}}};
+  assign spec_addr = (!chk_s2 && chk_nested) ?
+      s2_pte_addr(wk_s2root[chk_idx], spec_gpa, s2_top_of(wk_s2mode[chk_idx]), 1'b1) :
+      spec_pointer ? chk_next_addr : {spec_page, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]};
+
+  // Keep the request once the check has issued it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_keep_q <= 1'b0;
+    end else begin
+      req_keep_q <= chk_fast || step_fire;
+    end
+  end
 
   // Register the oldest walk in flight
   always @(*) begin
@@ -1210,7 +1270,7 @@ module alb_walk_engine (
   assign oldest_step = (step_req & oldest_q) != {ALB_WALK_N{1'b0}};
   assign step_grant = oldest_step ? oldest_q : rr_step_grant;
   assign step_idx = oldest_step ? oldest_idx_q : rr_step_idx;
-  assign step_fire = !chk_fast && rec_alloc_ready && (step_req != 0);
+  assign step_fire = !chk_spec && rec_alloc_ready && (step_req != 0);
   assign step_addr = wk_hstep[step_idx] ?
       ((wk_s2mode[step_idx] == ALB_S2_BARE) ? hash_step_addr :
                                               {wk_table[step_idx], hash_step_addr[ALB_PAGE_SHIFT-1:0]}) :
@@ -1222,12 +1282,13 @@ module alb_walk_engine (
   assign step_point = (wk_s2[step_idx] && wk_final[step_idx]) ? ALB_RP_FINAL :
                       wk_hashed[step_idx] ? bucket_point(step_pos, !wk_s2[step_idx]) :
                       !wk_s2[step_idx] ? read_point(wk_level[step_idx]) : sub_point(wk_s1_level[step_idx]);
-  assign issue_point = chk_fast ? chk_point : step_point;
+  assign issue_point = chk_spec ? chk_point : step_point;
 
-  assign we_lb_req_valid = chk_fast || step_fire;
-  assign we_lb_req_walk = chk_fast ? chk_idx : step_idx;
-  assign we_lb_req_addr = chk_fast ? chk_issue_addr : step_addr;
-  assign we_lb_req_bucket = !chk_fast && wk_hstep[step_idx];
+  assign we_lb_req_valid = chk_spec || step_fire;
+  assign we_lb_req_walk = chk_spec ? chk_idx : step_idx;
+  assign we_lb_req_addr = chk_spec ? spec_addr : step_addr;
+  assign we_lb_req_bucket = !chk_spec && wk_hstep[step_idx];
+  assign we_lb_req_keep = req_keep_q;
 
   // Arbitrate walk-cache lookups, a sub-walk from the check stage first, then a start
   alb_rr_arb #(
@@ -1241,7 +1302,7 @@ module alb_walk_engine (
       .grant    (lk_grant),
       .grant_idx(lk_idx)
   );
-  assign lk_fire = !chk_lk && !start_lookup && (lk_req != 0);
+  assign lk_fire = !chk_spec_lk && !start_lookup && (lk_req != 0);
 
   assign we_wc_lk_valid = chk_lk || start_lookup || lk_fire;
   assign we_wc_lk_walk = chk_lk ? chk_idx : start_lookup ? pb_we_start_walk : lk_idx;
@@ -1578,7 +1639,7 @@ module alb_walk_engine (
   // A walk redirected with a restart pending reads without a slot. It will not check that read,
   // and a slot taken after the restart's release would stay and could later replay the walk
   // from a point that it has not reached again.
-  assign rec_alloc_valid = we_lb_req_valid && !wk_rs_valid[we_lb_req_walk];
+  assign rec_alloc_valid = (chk_fast || step_fire) && !wk_rs_valid[we_lb_req_walk];
 
   alb_walk_record #(
       .SLOT_N(REC_SLOTS),

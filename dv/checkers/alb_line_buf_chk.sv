@@ -5,6 +5,7 @@ module alb_line_buf_chk (
     input logic rst_n,
     input logic we_lb_req_valid,
     input logic [3:0] we_lb_req_walk,
+    input logic we_lb_req_keep,
     input logic lb_we_rsp_valid,
     input logic [3:0] lb_we_rsp_walk,
     input logic [1:0] lb_we_rsp_status,
@@ -30,6 +31,8 @@ module alb_line_buf_chk (
     input logic [31:0] lb_dlv_pin,
     input logic lb_dlv_s1,
     input logic lb_valid_s1,
+    input logic lb_req_s1,
+    input logic lb_again,
     input logic [1:0] lb_status_s1,
     input logic lb_we_line_valid,
     input logic [3:0] lb_we_line_walk,
@@ -50,15 +53,15 @@ module alb_line_buf_chk (
 
   assign lb_alloc_oh = lb_new_valid ? lb_new_oh : 32'd0;
 
-  // Answer exactly two cycles after each request
+  // Answer exactly two cycles after each request that is kept, and drop the others whole
   property p_answer_delay;
-    @(posedge clk) disable iff (!rst_n) we_lb_req_valid |-> ##2 lb_we_rsp_valid;
+    @(posedge clk) disable iff (!rst_n) we_lb_req_valid ##1 we_lb_req_keep |=> lb_we_rsp_valid;
   endproperty
   a_answer_delay :
   assert property (p_answer_delay);
 
   property p_answer_walk;
-    @(posedge clk) disable iff (!rst_n) we_lb_req_valid |-> ##2 (lb_we_rsp_walk == $past(
+    @(posedge clk) disable iff (!rst_n) we_lb_req_valid ##1 we_lb_req_keep |=> (lb_we_rsp_walk == $past(
         we_lb_req_walk, 2
     ));
   endproperty
@@ -68,10 +71,18 @@ module alb_line_buf_chk (
   property p_no_stray_answer;
     @(posedge clk) disable iff (!rst_n) lb_we_rsp_valid |-> $past(
         we_lb_req_valid, 2
+    ) && $past(
+        we_lb_req_keep
     );
   endproperty
   a_no_stray_answer :
   assert property (p_no_stray_answer);
+
+  a_drop_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_req_s1 && !we_lb_req_keep |-> !lb_valid_s1 && !lb_new_valid && !lb_again);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_req_s1 && !we_lb_req_keep);
 
   // Never evict a filling line
   a_no_evict_fill :

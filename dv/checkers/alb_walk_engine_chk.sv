@@ -19,6 +19,8 @@ module alb_walk_engine_chk #(
     input logic [43:0] we_pb_res_ppn,
     input logic [7:0] we_pb_res_perm,
     input logic we_lb_req_valid,
+    input logic [55:0] we_lb_req_addr,
+    input logic we_lb_req_keep,
     input logic lb_we_rsp_valid,
     input logic [WALK_W-1:0] lb_we_rsp_walk,
     input logic lb_we_beat_valid,
@@ -43,6 +45,11 @@ module alb_walk_engine_chk #(
     input logic chk_issue,
     input logic chk_gpa_bad,
     input logic chk_lk,
+    input logic chk_fast,
+    input logic chk_spec,
+    input logic chk_dr19,
+    input logic [3:0] chk_fault,
+    input logic [55:0] chk_issue_addr,
     input logic chk_table_read,
     input logic [WALK_N-1:0] wk_s2lk_pend,
     input logic we_wc_lk_valid,
@@ -220,11 +227,27 @@ module alb_walk_engine_chk #(
       we_ax_amo_walk
   ));
 
-  // A checked pointer issues its next read in the same cycle when a slot is free
+  // A checked pointer issues its next read in the same cycle when a slot is free, except the
+  // walk of a guest table page again as a write
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed |->
-        we_lb_req_valid && we_lb_req_walk == chk_idx);
+    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_dr19 |->
+        chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx);
+
+  // The read sent before the check is kept only when the check issues that same read
+  a_early_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_fast |-> chk_spec && we_lb_req_valid && we_lb_req_addr == chk_issue_addr);
+  a_early_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_lb_req_valid |=> we_lb_req_keep == $past(chk_fast || !chk_spec));
+
+  // No read is kept from a PTE that failed its check
+  a_early_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_spec && chk_fault != 4'd0 |=> !we_lb_req_keep);
+  c_early_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_spec && !chk_fast);
 
   // A bucket line is delivered only to a walk waiting for it, and never with a line-buffer answer
   a_line_wait :

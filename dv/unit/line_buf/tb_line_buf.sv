@@ -30,6 +30,7 @@ module tb_line_buf;
   logic [ALB_WALK_W-1:0] we_lb_req_walk;
   logic [ALB_PA_W-1:0] we_lb_req_addr;
   logic we_lb_req_bucket;
+  logic we_lb_req_keep;
   logic lb_we_rsp_valid;
   logic [ALB_WALK_W-1:0] lb_we_rsp_walk;
   logic [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -65,6 +66,7 @@ module tb_line_buf;
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
+      .we_lb_req_keep(we_lb_req_keep),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -251,9 +253,13 @@ module tb_line_buf;
   int lines_seen[NW];
   int bucket_pct = 0;
 
-  // Requests in flight, by cycle
+  // Requests in flight, by cycle, and whether the walk may withdraw them in the next cycle
   bit hist_valid[8];
   int hist_walk[8];
+  bit hist_drop_ok[8];
+  int drop_pct = 0;
+  bit drop_next = 0;
+  int drops = 0;
 
   // Traffic controls
   bit gen_en = 0;
@@ -426,6 +432,21 @@ module tb_line_buf;
         end
       end
 
+      // Keep or withdraw the request of the previous cycle, as a walk whose PTE failed its check
+      we_lb_req_keep <= 1'b1;
+      if (hist_valid[cyc%8] && hist_drop_ok[cyc%8] &&
+          (drop_next || (drop_pct > 0 && rnd_range(99) < drop_pct))) begin
+        int w;
+        w = hist_walk[cyc%8];
+        we_lb_req_keep <= 1'b0;
+        hist_valid[cyc%8] = 0;
+        wstate[w] = W_IDLE;
+        wrepeat[w] = !drop_next;
+        drop_next = 0;
+        drops++;
+        if ($test$plusargs("trace")) $display("[%0d] drop request of walk %0d", cyc + 1, w);
+      end
+
       // Next request
       we_lb_req_valid <= 1'b0;
       hist_valid[(cyc+1)%8] = 0;
@@ -529,6 +550,7 @@ module tb_line_buf;
     we_lb_req_addr  <= waddr[w][ALB_PA_W-1:0];
     we_lb_req_bucket <= wbucket[w];
     if (ign_until[w] == 32'h7fff_ffff) ign_until[w] = cyc + 1;
+    hist_drop_ok[(cyc+1)%8] = (wstate[w] == W_IDLE) && !wbucket[w];
     wstate[w] = W_REQ;
     wreq_cyc[w] = cyc + 1;
     hist_valid[(cyc+1)%8] = 1;
@@ -620,6 +642,26 @@ module tb_line_buf;
         last_status[1] == ALB_LB_HIT && last_status[2] == ALB_LB_HIT &&
           last_status[3] == ALB_LB_HIT,
         "later accesses to a full line hit");
+  endtask
+
+  // Withdraw a request for a missing line: no line is allocated and no read leaves
+  task automatic t_drop();
+    longint line;
+    int reads_before;
+    $display("[%0d] test: request withdrawn in the cycle after it", cyc);
+    line = POOL_BASE + 1000;
+    reads_before = reads_seen;
+    drop_next = 1;
+    req(0, addr_of(line, 2));
+    tick(3);
+    check(!drop_next && drops == 1, "request withdrawn");
+    tick(20);
+    check(wstate[0] == W_IDLE, "withdrawn request gets no answer");
+    check(reads_seen == reads_before, "withdrawn request reads nothing");
+    req(0, addr_of(line, 2));
+    wait_idle(200, "request after a withdrawn one");
+    check(last_status[0] == ALB_LB_WAIT && reads_seen == reads_before + 1,
+          "request kept after a withdrawn one reads its line");
   endtask
 
   task automatic t_many_waiters();
@@ -833,6 +875,7 @@ module tb_line_buf;
     abandon_pct = 2;
     inv_pct = 20;
     inv_all_pct = 5;
+    drop_pct = 10;
     gen_en = 1;
     for (int k = 0; k < RANDOM_CYCLES / 10000; k++) begin
       tick(10000);
@@ -843,6 +886,8 @@ module tb_line_buf;
     abandon_pct = 0;
     inv_pct = 0;
     inv_all_pct = 0;
+    drop_pct = 0;
+    $display("[%0d] random: %0d requests withdrawn", cyc, drops);
     wait_idle(DRAIN_LIMIT, "random drain");
   endtask
 
@@ -906,6 +951,7 @@ module tb_line_buf;
     wreq_cyc[w0] = cyc;
     hist_valid[cyc%8] = 1;
     hist_walk[cyc%8] = w0;
+    hist_drop_ok[cyc%8] = 0;
     @(posedge clk);
     wait_idle(300, "first request after reset");
     check(last_status[w0] == ALB_LB_WAIT, "first request after reset misses");
@@ -924,6 +970,7 @@ module tb_line_buf;
     we_lb_req_walk = 0;
     we_lb_req_addr = 0;
     we_lb_req_bucket = 0;
+    we_lb_req_keep = 1;
     ax_lb_rd_ready = 0;
     ax_lb_r_valid = 0;
     ax_lb_r_tag = 0;
@@ -957,7 +1004,10 @@ module tb_line_buf;
       rd_tag_count[t] = 0;
       first_beat_cyc[t] = -1;
     end
-    for (int i = 0; i < 8; i++) hist_valid[i] = 0;
+    for (int i = 0; i < 8; i++) begin
+      hist_valid[i] = 0;
+      hist_drop_ok[i] = 0;
+    end
     for (int i = 0; i < 4; i++) rsp_count[i] = 0;
     clear_inputs();
     repeat (3) @(posedge clk);
@@ -969,6 +1019,7 @@ module tb_line_buf;
     beat_pct = 80;
     lat_min = 4;
     lat_max = 40;
+    t_drop();
     t_many_waiters();
     t_retry();
     rd_ready_pct = 80;

@@ -106,6 +106,7 @@ module walk_env #(
   logic [3:0] we_lb_req_walk;
   logic [55:0] we_lb_req_addr;
   logic we_lb_req_bucket;
+  logic we_lb_req_keep;
   logic lb_we_rsp_valid;
   logic [3:0] lb_we_rsp_walk;
   logic [1:0] lb_we_rsp_status;
@@ -221,6 +222,7 @@ module walk_env #(
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
+      .we_lb_req_keep(we_lb_req_keep),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -699,7 +701,7 @@ module walk_env #(
   bit pool_oldest_replayed;
   logic [7:0] wc_next_index;
 
-  // Line-buffer model: answers two cycles after the request
+  // Line-buffer model: answers two cycles after each request that the walk engine keeps
   logic rq1_valid;
   logic [3:0] rq1_walk;
   logic [55:0] rq1_addr;
@@ -723,18 +725,20 @@ module walk_env #(
       rq1_walk  <= we_lb_req_walk;
       rq1_addr  <= we_lb_req_addr;
       if (we_lb_req_valid) begin
-        automatic longint unsigned key = {8'd0, we_lb_req_addr} >> 6;
         check(we_lb_req_addr[2:0] == 0 && !we_lb_req_bucket, "line-buffer request aligned");
+      end
+      if (rq1_valid && we_lb_req_keep) begin
+        automatic longint unsigned key = {8'd0, rq1_addr} >> 6;
         lb_count[key] = lb_count.exists(key) ? lb_count[key] + 1 : 1;
         recent_lines.push_back(50'(key));
         if (recent_lines.size() > 32) recent_lines.pop_front();
       end
 
       // Answer the request of two cycles ago
-      lb_we_rsp_valid <= rq1_valid;
+      lb_we_rsp_valid <= rq1_valid && we_lb_req_keep;
       lb_we_rsp_walk  <= rq1_walk;
       lb_we_rsp_data  <= 'x;
-      if (rq1_valid) begin
+      if (rq1_valid && we_lb_req_keep) begin
         automatic int pick = $urandom_range(99);
         automatic longint unsigned key = longint'(rq1_addr);
         if (retry_addr.exists(key)) begin
