@@ -125,8 +125,9 @@ Unit tests
        AtomicCompare and snoop invalidation of valid and filling lines,
        poisoning every fill in flight, bucket requests answered with the
        whole line on a hit and at the end of the fill (with PTE waiters on
-       the same line, a partly filled line and an error beat), random
-       traffic with a quarter of bucket requests
+       the same line, a partly filled line and an error beat), a request
+       withdrawn in the cycle after it, which reads nothing, random traffic
+       with a quarter of bucket requests and a tenth of the others withdrawn
    * - ``hash_step``
      - Index fold against a reference function over every table width,
        including the worked example of the specification, entry compare
