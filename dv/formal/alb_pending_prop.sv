@@ -96,7 +96,7 @@ module alb_pending_prop #(
   logic f_join;
   logic f_result;
 
-  assign f_state = alb_pending.pb_state_q[f_entry_q];
+  assign f_state = alb_pending.u_entries.pb_state_q[f_entry_q];
   assign f_alloc = in_pb_valid && alloc_entry == f_entry_q;
   assign f_pick = rp_pick_valid && rp_pick_entry == f_entry_q;
   assign f_dispatch = c_valid && c_entry == f_entry_q && f_state == ST_CTXQ;
@@ -229,7 +229,7 @@ module alb_pending_prop #(
 
   always @(*) begin
     f_free_n = '0;
-    for (int e = 0; e < PEND_N; e++) f_free_n = f_free_n + (alb_pending.pb_state_q[e] == ST_FREE);
+    for (int e = 0; e < PEND_N; e++) f_free_n = f_free_n + (alb_pending.u_entries.pb_state_q[e] == ST_FREE);
   end
 
   a_free_count :
@@ -303,10 +303,10 @@ bind alb_pending alb_pending_prop #(
     .c_valid          (c_valid),
     .c_entry          (c_entry),
     .free_count       (pb_free_count_q),
-    .entry_tag        (pb_tag_q[u_prop.f_entry_q]),
-    .entry_walk       (pb_walk_q[u_prop.f_entry_q]),
-    .entry_fault      (pb_fault_q[u_prop.f_entry_q]),
-    .entry_ppn        (pb_ppn_q[u_prop.f_entry_q]),
-    .entry_size       (pb_size_q[u_prop.f_entry_q]),
-    .entry_span       (pb_span_q[u_prop.f_entry_q])
+    .entry_tag        (u_entries.pb_tag_q[u_prop.f_entry_q]),
+    .entry_walk       (u_entries.pb_walk_q[u_prop.f_entry_q]),
+    .entry_fault      (u_entries.pb_fault_q[u_prop.f_entry_q]),
+    .entry_ppn        (u_entries.pb_ppn_q[u_prop.f_entry_q]),
+    .entry_size       (u_entries.pb_size_q[u_prop.f_entry_q]),
+    .entry_span       (u_entries.pb_span_q[u_prop.f_entry_q])
 );

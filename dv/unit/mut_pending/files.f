@@ -1,6 +1,8 @@
 rtl/common/alb_rr_arb.v
 rtl/alb_rr_tree.v
 rtl/alb_rsp_port.v
+rtl/alb_pb_dispatch.v
+rtl/alb_pb_entries.v
 rtl/alb_pending.v
 dv/checkers/alb_pending_chk.sv
 dv/checkers/alb_rr_tree_chk.sv
