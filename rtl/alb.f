@@ -28,6 +28,8 @@ rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v
 rtl/alb_snoop.v
+rtl/alb_ax_amo.v
+rtl/alb_ax_write.v
 rtl/alb_axi_master.v
 rtl/alb_sd_queue.v
 rtl/alb_cmdq.v
