@@ -28,7 +28,8 @@ Units
      - 16 request ports, outstanding-request count and limit per client,
        weighted round-robin, one acceptance per cycle
    * - Pending buffer
-     - ``alb_pending``, ``alb_rsp_port``
+     - ``alb_pending``, ``alb_pb_entries``, ``alb_pb_dispatch``,
+       ``alb_rsp_port``
      - 64 entries from acceptance to response, dispatch queue and pipeline,
        joins, per-request permission check, 16 credit-based response ports,
        INVAL turn-back of unsent results
@@ -53,7 +54,7 @@ Units
      - 32 lines of 64 bytes, one fill per line, critical-beat delivery,
        whole-line answers to bucket requests, poisoning
    * - Memory master
-     - ``alb_axi_master``
+     - ``alb_axi_master``, ``alb_ax_write``, ``alb_ax_amo``
      - AXI4 master with 32 read IDs, AtomicCompare, 16 fault-record writes
        and a SYNC write
        outstanding, hazard hold
@@ -295,6 +296,13 @@ leaves from registers one cycle later. An INVAL drops the lookups in flight,
 the context buffer and that cycle's result, starts and joins nothing in its
 cycle, and sends every done entry in scope back to the queue, where it keeps
 its request credit.
+
+The unit is built from three modules. ``alb_pb_entries`` holds the 64 entries
+with their state machines, fields, per-request checks and INVAL match.
+``alb_pb_dispatch`` holds the dispatch queue with the return picker, the
+lookup pipeline, the fill bypass, the context buffer, the dispatch decision and
+the walk copies. ``alb_pending`` allocates entries, counts the free ones and
+holds the response ports and the fault record.
 
 Walk cache
 ----------
@@ -690,6 +698,11 @@ AtomicCompare and of a fault record, so it never waits for fault records. A
 records which port each write came from. A B response with ID 32 pops the
 FIFO and reaches that port as its done pulse (with the error bit) in the next
 cycle. While the FIFO is full, neither plain write port is ready.
+
+The ID table, the read arbitration and the R routing are in
+``alb_axi_master``. The write arbitration, the AW and W registers and the B
+FIFO are in ``alb_ax_write``, and the AtomicCompare slots with the read hold
+on their lines and on the snoop windows are in ``alb_ax_amo``.
 
 Fault queue
 -----------
