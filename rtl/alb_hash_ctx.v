@@ -108,21 +108,21 @@ module alb_hash_ctx (
   input wire hx_chk_new_probe;
   input wire [ALB_HASH_IDX_W-1:0] hx_chk_index;
   input wire [ALB_PA_W-1:0] hx_chk_addr;
-  output wire hx_chk_hit;
-  output wire [1:0] hx_chk_sel;
-  output wire [ALB_PTE_W-1:0] hx_chk_entry;
-  output wire hx_chk_rsvd;
-  output wire hx_chk_next_v;
-  output wire [ALB_HASH_IDX_W-1:0] hx_chk_next_index;
-  output wire [ALB_HASH_IDX_W-1:0] hx_chk_cur_index;
-  output wire [SEEN_N*ALB_HASH_IDX_W-1:0] hx_chk_seen;
-  output wire [COUNT_W-1:0] hx_chk_count;
-  output wire [PROBE_W-1:0] hx_chk_probe;
-  output wire [ALB_PPN_W-1:0] hx_chk_hbase;
-  output wire [LOG2_W-1:0] hx_chk_hlog2;
-  output wire [COUNT_W-1:0] hx_chk_hbound;
-  output wire [PROBE_W-1:0] hx_chk_hnprobe;
-  output wire [HORDER_W-1:0] hx_chk_horder;
+  output reg hx_chk_hit;
+  output reg [1:0] hx_chk_sel;
+  output reg [ALB_PTE_W-1:0] hx_chk_entry;
+  output reg hx_chk_rsvd;
+  output reg hx_chk_next_v;
+  output reg [ALB_HASH_IDX_W-1:0] hx_chk_next_index;
+  output reg [ALB_HASH_IDX_W-1:0] hx_chk_cur_index;
+  output reg [SEEN_N*ALB_HASH_IDX_W-1:0] hx_chk_seen;
+  output reg [COUNT_W-1:0] hx_chk_count;
+  output reg [PROBE_W-1:0] hx_chk_probe;
+  output reg [ALB_PPN_W-1:0] hx_chk_hbase;
+  output reg [LOG2_W-1:0] hx_chk_hlog2;
+  output reg [COUNT_W-1:0] hx_chk_hbound;
+  output reg [PROBE_W-1:0] hx_chk_hnprobe;
+  output reg [HORDER_W-1:0] hx_chk_horder;
 
   // Line-buffer request and AtomicCompare
   input wire [ALB_WALK_W-1:0] hx_step_walk;
@@ -184,6 +184,7 @@ module alb_hash_ctx (
   wire [ORDER_PAD_W-1:0] cmp_order;
 
   integer w;
+  integer r;
   genvar g;
 
   // Address of a bucket, guest-physical under a second stage
@@ -198,21 +199,24 @@ module alb_hash_ctx (
   endfunction
 
   // Give the oldest waiting walk the turn at the check stage, from registered state only, so that
-  // the hashed checks read their walk's state through a registered index
+  // the hashed checks read their walk's state through a registered select
   // Age order lets the oldest walk finish while snoops keep replaying the others, where a fair
   // turn would spread the checks so thin that no walk ends between two rewrites of its chain.
-  wire [ALB_WALK_N-1:0] turn_held;
-  wire [ALB_WALK_N-1:0] turn_cand;
   reg [ALB_WALK_N-1:0] turn_pick;
   reg [ALB_WALK_N-1:0] turn_older;
   reg [ALB_WALK_W-1:0] turn_pick_idx;
+  wire [ALB_WALK_N-1:0] turn_cand;
   wire turn_take;
   integer h;
 
-  assign turn_held = hx_turn_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << hx_turn_walk) :
-      {ALB_WALK_N{1'b0}};
-  assign turn_cand = hx_ready & ~turn_held;
-  assign turn_take = !hx_turn_valid || hx_turn_used || !hx_ready[hx_turn_walk];
+  // Keep the turn decoded in registers of this unit, apart from the turn outputs
+  // The check reads every per-walk field through the turn, so a decoded select here keeps that
+  // load off the turn outputs, whose decode in each walk context starts the check request.
+  reg [ALB_WALK_N-1:0] turn_sel_q;
+  reg [ALB_WALK_N-1:0] turn_own_q;
+
+  assign turn_cand = hx_ready & ~turn_own_q;
+  assign turn_take = hx_turn_used || ((hx_ready & turn_own_q) == {ALB_WALK_N{1'b0}});
 
   always @(*) begin
     turn_pick_idx = {ALB_WALK_W{1'b0}};
@@ -231,9 +235,14 @@ module alb_hash_ctx (
     if (!rst_n) begin
       hx_turn_valid <= 1'b0;
       hx_turn_walk  <= {ALB_WALK_W{1'b0}};
+      turn_sel_q    <= {{(ALB_WALK_N - 1) {1'b0}}, 1'b1};
+      turn_own_q    <= {ALB_WALK_N{1'b0}};
     end else if (turn_take) begin
       hx_turn_valid <= (turn_cand != 0);
-      hx_turn_walk  <= turn_pick_idx;
+      hx_turn_walk <= turn_pick_idx;
+      turn_sel_q <= {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << turn_pick_idx;
+      turn_own_q    <= (turn_cand != 0) ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << turn_pick_idx) :
+          {ALB_WALK_N{1'b0}};
     end
   end
 
@@ -373,21 +382,41 @@ module alb_hash_ctx (
   assign cmp_order = {{(ORDER_PAD_W - HORDER_W) {1'b0}}, hx_horder[hx_cmp_walk]};
   assign hx_cmp_size = cmp_order[hx_probe[hx_cmp_walk]*ALB_SIZE_W+:ALB_SIZE_W];
 
-  assign hx_chk_hit = hx_hit[hx_chk_walk];
-  assign hx_chk_sel = hx_sel[hx_chk_walk];
-  assign hx_chk_entry = hx_entry[hx_chk_walk];
-  assign hx_chk_rsvd = hx_rsvd[hx_chk_walk];
-  assign hx_chk_next_v = hx_next_v[hx_chk_walk];
-  assign hx_chk_next_index = hx_next_index[hx_chk_walk];
-  assign hx_chk_cur_index = hx_index[hx_chk_walk];
-  assign hx_chk_seen = hx_seen[hx_chk_walk];
-  assign hx_chk_count = hx_count[hx_chk_walk];
-  assign hx_chk_probe = hx_probe[hx_chk_walk];
-  assign hx_chk_hbase = hx_hbase[hx_chk_walk];
-  assign hx_chk_hlog2 = hx_hlog2[hx_chk_walk];
-  assign hx_chk_hbound = hx_hbound[hx_chk_walk];
-  assign hx_chk_hnprobe = hx_hnprobe[hx_chk_walk];
-  assign hx_chk_horder = hx_horder[hx_chk_walk];
+  // Read the walk holding the turn, which is the walk that the check names
+  always @(*) begin
+    hx_chk_hit = 1'b0;
+    hx_chk_sel = 2'd0;
+    hx_chk_entry = {ALB_PTE_W{1'b0}};
+    hx_chk_rsvd = 1'b0;
+    hx_chk_next_v = 1'b0;
+    hx_chk_next_index = {ALB_HASH_IDX_W{1'b0}};
+    hx_chk_cur_index = {ALB_HASH_IDX_W{1'b0}};
+    hx_chk_seen = {(SEEN_N * ALB_HASH_IDX_W) {1'b0}};
+    hx_chk_count = {COUNT_W{1'b0}};
+    hx_chk_probe = {PROBE_W{1'b0}};
+    hx_chk_hbase = {ALB_PPN_W{1'b0}};
+    hx_chk_hlog2 = {LOG2_W{1'b0}};
+    hx_chk_hbound = {COUNT_W{1'b0}};
+    hx_chk_hnprobe = {PROBE_W{1'b0}};
+    hx_chk_horder = {HORDER_W{1'b0}};
+    for (r = 0; r < ALB_WALK_N; r = r + 1) begin
+      hx_chk_hit = hx_chk_hit | (turn_sel_q[r] & hx_hit[r]);
+      hx_chk_sel = hx_chk_sel | ({2{turn_sel_q[r]}} & hx_sel[r]);
+      hx_chk_entry = hx_chk_entry | ({ALB_PTE_W{turn_sel_q[r]}} & hx_entry[r]);
+      hx_chk_rsvd = hx_chk_rsvd | (turn_sel_q[r] & hx_rsvd[r]);
+      hx_chk_next_v = hx_chk_next_v | (turn_sel_q[r] & hx_next_v[r]);
+      hx_chk_next_index = hx_chk_next_index | ({ALB_HASH_IDX_W{turn_sel_q[r]}} & hx_next_index[r]);
+      hx_chk_cur_index = hx_chk_cur_index | ({ALB_HASH_IDX_W{turn_sel_q[r]}} & hx_index[r]);
+      hx_chk_seen = hx_chk_seen | ({(SEEN_N * ALB_HASH_IDX_W) {turn_sel_q[r]}} & hx_seen[r]);
+      hx_chk_count = hx_chk_count | ({COUNT_W{turn_sel_q[r]}} & hx_count[r]);
+      hx_chk_probe = hx_chk_probe | ({PROBE_W{turn_sel_q[r]}} & hx_probe[r]);
+      hx_chk_hbase = hx_chk_hbase | ({ALB_PPN_W{turn_sel_q[r]}} & hx_hbase[r]);
+      hx_chk_hlog2 = hx_chk_hlog2 | ({LOG2_W{turn_sel_q[r]}} & hx_hlog2[r]);
+      hx_chk_hbound = hx_chk_hbound | ({COUNT_W{turn_sel_q[r]}} & hx_hbound[r]);
+      hx_chk_hnprobe = hx_chk_hnprobe | ({PROBE_W{turn_sel_q[r]}} & hx_hnprobe[r]);
+      hx_chk_horder = hx_chk_horder | ({HORDER_W{turn_sel_q[r]}} & hx_horder[r]);
+    end
+  end
 
   assign hx_step_addr = hx_addr[hx_step_walk];
   assign hx_amo_sel = hx_sel[hx_amo_walk];
