@@ -10,6 +10,8 @@ rtl/alb_rr_tree.v
 rtl/alb_regs.v
 rtl/alb_intake.v
 rtl/alb_rsp_port.v
+rtl/alb_pb_dispatch.v
+rtl/alb_pb_entries.v
 rtl/alb_pending.v
 rtl/alb_faultq.v
 rtl/alb_ctx_cache.v
@@ -30,6 +32,8 @@ rtl/alb_walk_ctx.v
 rtl/alb_walk_engine.v
 rtl/alb_line_buf.v
 rtl/alb_snoop.v
+rtl/alb_ax_amo.v
+rtl/alb_ax_write.v
 rtl/alb_axi_master.v
 rtl/alb_sd_queue.v
 rtl/alb_cmdq.v
