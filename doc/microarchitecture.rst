@@ -38,7 +38,8 @@ Units
      - 64 fully associative entries, 4 context fetches, context checks,
        source line per entry
    * - Walk cache
-     - ``alb_walk_cache``, ``alb_wc_entry``, ``alb_wc_pins``
+     - ``alb_walk_cache``, ``alb_wc_entry``, ``alb_wc_lookup``,
+       ``alb_wc_fill``, ``alb_wc_pins``
      - 256 entries in 8 partitions of 4 sets by 8 ways, parallel lookup of
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
@@ -57,8 +58,7 @@ Units
    * - Memory master
      - ``alb_axi_master``, ``alb_ax_write``, ``alb_ax_amo``
      - AXI4 master with 32 read IDs, AtomicCompare, 16 fault-record writes
-       and a SYNC write
-       outstanding, hazard hold
+       and a SYNC write outstanding, hazard hold
    * - Fault queue
      - ``alb_faultq``
      - Queue of 16 record writes, ring-full and overflow check, record
