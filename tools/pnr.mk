@@ -33,12 +33,9 @@ endef
 define pnr_equal
 	rm -rf $(PNR_BUILD)/eq/alb_$(1) && mkdir -p $(PNR_BUILD)/eq/alb_$(1)/in
 	$(GATESYN) ref --top alb_$(1) $(addprefix --lib ,$(PNR_STD_LIBS) $(PNR_MACRO_LIBS)) --ignore-assertions \
-	  -I rtl/include -f rtl/alb.f --findings $(PNR_BUILD)/logs/alb_$(1)_ref_findings.txt \
-	  -o $(PNR_BUILD)/eq/alb_$(1)/in/ref.v > $(PNR_BUILD)/logs/alb_$(1)_ref.log 2>&1
+	  -I rtl/include -f rtl/alb.f -o $(PNR_BUILD)/eq/alb_$(1)/in/ref.v > $(PNR_BUILD)/logs/alb_$(1)_ref.log 2>&1
 	cp $(call PNR_RESULTS,$(1))/6_final.v $(PNR_BUILD)/eq/alb_$(1)/in/net.v
 	cp -r $(PNR_BUILD)/synth/alb_$(1)_stages $(PNR_BUILD)/eq/alb_$(1)/in/stages
-	undefined=$$(grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_BUILD)/logs/alb_$(1)_ref_findings.txt | paste -sd ';'); \
-	  budget=$$([ -n "$$undefined" ] && echo 600 || echo 3600); \
 	printf '%s\n' "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
@@ -52,16 +49,9 @@ define pnr_equal
 	  "hints: ['in/stages']" \
 	  "report_json: 'report.json'" \
 	  "threads: $(PNR_CORES)" \
-	  "budget_wall_s: $$budget" > $(PNR_BUILD)/eq/alb_$(1)/job.yaml; \
+	  "budget_wall_s: 3600" > $(PNR_BUILD)/eq/alb_$(1)/job.yaml
 	cd $(PNR_BUILD)/eq/alb_$(1) && $(EQCHECK) --config job.yaml > $(PNR_BUILD)/logs/alb_$(1)_eq.log 2>&1; \
-	  status=$$?; \
-	  if [ $$status -eq 2 ] && [ -n "$$undefined" ]; then \
-	    echo "pnr: alb_$(1) undecided with golden_x: free, and its reference leaves values open ($$undefined), so proved again with golden_x: dont_care"; \
-	    mv $(PNR_BUILD)/logs/alb_$(1)_eq.log $(PNR_BUILD)/logs/alb_$(1)_eq_free.log; \
-	    sed -i -e 's/^golden_x: free/golden_x: dont_care/' -e 's/^budget_wall_s: .*/budget_wall_s: 3600/' job.yaml; \
-	    $(EQCHECK) --config job.yaml > $(PNR_BUILD)/logs/alb_$(1)_eq.log 2>&1; status=$$?; \
-	  fi; \
-	  tail -3 $(PNR_BUILD)/logs/alb_$(1)_eq.log; \
+	  status=$$?; tail -3 $(PNR_BUILD)/logs/alb_$(1)_eq.log; \
 	  if [ $$status -ne 0 ]; then echo "pnr: alb_$(1) routed netlist NOT proved equal (exit $$status)"; exit 1; fi
 	@echo "pnr: alb_$(1) routed netlist proved equal to the RTL"
 endef
