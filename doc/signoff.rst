@@ -208,12 +208,10 @@ The repair after clock tree synthesis stops at its buffer limit, and the
 repair after global routing clears the rest.
 
 Each routed netlist is proved equal to its RTL with free registers, the
-reference powering up in whatever state serves. The proof first requires
-the netlist to agree with every value that the RTL leaves open. Where that
-proof stays undecided and the reference leaves values open, it is run again
-with those values as don't-care, and the make output says so. Of the nine
-units of ``PNR_UNITS`` only the memory master needs this, because of the
-read past the end of its 17-entry B-response FIFO.
+reference powering up in whatever state serves, and the netlist must agree
+with every value that the RTL leaves open. The memory master's proof stayed
+undecided while its 17-entry write-response FIFO left the read past its last
+entry open. The FIFO now reads zero there, and the proof passes.
 
 The walk cache is laid out from the same config as the nine units. A run
 with a lower placement density and a wider macro halo left more router
