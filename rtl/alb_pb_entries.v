@@ -59,6 +59,7 @@ module alb_pb_entries (
     we_pb_res_addr,
     we_pb_res_leaf_level,
     we_pb_res_leaf_addr,
+    we_pb_res_write_only,
     cq_inv_valid,
     cq_inv_scope,
     cq_inv_ctxid,
@@ -193,6 +194,7 @@ module alb_pb_entries (
   input wire [ALB_PA_W-1:0] we_pb_res_addr;
   input wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
   input wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
+  input wire we_pb_res_write_only;
 
   // Invalidation
   input wire cq_inv_valid;
@@ -355,6 +357,7 @@ module alb_pb_entries (
       wire c_here;
       wire parked_fill;
       wire attached;
+      wire write_only_back;
       wire acc_ok1;
       wire acc_ok2;
       wire umode_ok;
@@ -383,6 +386,8 @@ module alb_pb_entries (
       assign c_here = c_valid && (c_entry == e);
       assign parked_fill = cc_pb_fill_valid && (cc_pb_fill_ctxid == pb_ctxid_q[e]);
       assign attached = we_pb_res_valid && (pb_walk_q[e] == we_pb_res_walk);
+      // Send a read or execute request back to walk alone when the fault is for the writes only
+      assign write_only_back = we_pb_res_write_only && (pb_acc_q[e] != ALB_ACC_WRITE);
 
       // Check the access against both stages
       // Check the reserved access code as a read
@@ -468,7 +473,7 @@ module alb_pb_entries (
             end
           end
           PB_ST_WALK: begin
-            if (attached && res_back) begin
+            if (attached && (res_back || (res_done && write_only_back))) begin
               st_d = PB_ST_RETURN;
             end else if (attached && res_done) begin
               st_d = PB_ST_DONE;

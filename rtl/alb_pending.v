@@ -68,6 +68,7 @@ module alb_pending (
     we_pb_res_addr,
     we_pb_res_leaf_level,
     we_pb_res_leaf_addr,
+    we_pb_res_write_only,
     rg_pb_ctx_base,
     rg_pb_ctx_num,
     pb_fq_rec_valid,
@@ -175,6 +176,7 @@ module alb_pending (
   input wire [ALB_PA_W-1:0] we_pb_res_addr;
   input wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
   input wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
+  input wire we_pb_res_write_only;
   input wire [ALB_PA_W-1:0] rg_pb_ctx_base;
   input wire [ALB_CTX_NUM_W-1:0] rg_pb_ctx_num;
   output wire pb_fq_rec_valid;
@@ -429,6 +431,7 @@ module alb_pending (
       .we_pb_res_addr      (we_pb_res_addr),
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr (we_pb_res_leaf_addr),
+      .we_pb_res_write_only(we_pb_res_write_only),
       .cq_inv_valid        (cq_inv_valid),
       .cq_inv_scope        (cq_inv_scope),
       .cq_inv_ctxid        (cq_inv_ctxid),

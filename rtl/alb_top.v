@@ -384,6 +384,7 @@ module alb_top (
   wire [ALB_PA_W-1:0] we_pb_res_addr;
   wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
   wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
+  wire we_pb_res_write_only;
 
   // Take the context entry's line for the walk's first restart point. The context ID arrives
   // late from dispatch, so it is added to the low part of the base alone, and its carry
@@ -569,6 +570,7 @@ module alb_top (
       .we_pb_res_addr(we_pb_res_addr),
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
+      .we_pb_res_write_only(we_pb_res_write_only),
       .rg_pb_ctx_base(rg_cc_base),
       .rg_pb_ctx_num(rg_cc_num),
       .pb_fq_rec_valid(pb_fq_rec_valid),
@@ -681,6 +683,7 @@ module alb_top (
       .we_pb_res_addr(we_pb_res_addr),
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
+      .we_pb_res_write_only(we_pb_res_write_only),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),

@@ -55,6 +55,7 @@ module alb_walk_ctx (
     chk_table,
     chk_sub,
     chk_dr19,
+    chk_dr19_dirty,
     chk_resume,
     chk_gpa,
     chk_issue_addr,
@@ -125,6 +126,7 @@ module alb_walk_ctx (
     wk_upd_perm,
     wk_tbl_perm2,
     wk_dr19,
+    wk_dr19_dirty,
     wk_level,
     wk_table,
     wk_addr,
@@ -235,6 +237,7 @@ module alb_walk_ctx (
   input wire [ALB_PPN_W-1:0] chk_table;
   input wire chk_sub;
   input wire chk_dr19;
+  input wire chk_dr19_dirty;
   input wire chk_resume;
   input wire [ALB_VA_W-1:0] chk_gpa;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -317,6 +320,7 @@ module alb_walk_ctx (
   output wire [ALB_PERM_W-1:0] wk_upd_perm;
   output wire [ALB_PERM_W-1:0] wk_tbl_perm2;
   output reg wk_dr19;
+  output reg wk_dr19_dirty;
 
   // Walk progress
   output wire [ALB_LEVEL_W-1:0] wk_level;
@@ -541,6 +545,7 @@ module alb_walk_ctx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_dr19 <= 1'b0;
+      wk_dr19_dirty <= 1'b0;
       wk_s1_pte <= {ALB_PTE_W{1'b0}};
       wk_s1_addr <= {ALB_PA_W{1'b0}};
       wk_s1_upd <= {ALB_PERM_W{1'b0}};
@@ -549,6 +554,7 @@ module alb_walk_ctx (
       wk_dr19 <= 1'b0;
     end else if (chk_grant && chk_dr19) begin
       wk_dr19 <= 1'b1;
+      wk_dr19_dirty <= chk_dr19_dirty;
       wk_s1_pte <= wk_arrive_pte;
       wk_s1_addr <= wk_addr;
       wk_s1_upd <= chk_perm;

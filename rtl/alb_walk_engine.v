@@ -31,6 +31,7 @@ module alb_walk_engine (
     we_pb_res_addr,
     we_pb_res_leaf_level,
     we_pb_res_leaf_addr,
+    we_pb_res_write_only,
     we_lb_req_valid,
     we_lb_req_walk,
     we_lb_req_addr,
@@ -176,6 +177,7 @@ module alb_walk_engine (
   output wire [ALB_PA_W-1:0] we_pb_res_addr;
   output wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
   output wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
+  output wire we_pb_res_write_only;
 
   // Line buffer
   output wire we_lb_req_valid;
@@ -430,6 +432,9 @@ module alb_walk_engine (
   wire chk_dr19_bad;
   wire chk_resume_read;
   wire [ALB_WALK_N-1:0] wk_dr19;
+  wire chk_dr19_dirty;
+  wire [ALB_WALK_N-1:0] wk_dr19_dirty;
+  wire [ALB_WALK_N-1:0] wk_write_only;
   wire [ALB_VA_W-1:0] chk_gpa;
   wire chk_gpa_bad;
   wire [ALB_PA_W-1:0] chk_s2_root_addr;
@@ -581,6 +586,7 @@ module alb_walk_engine (
   reg [ALB_PA_W-1:0] out_addr_q;
   reg [ALB_LEVEL_W-1:0] out_leaf_level_q;
   reg [ALB_PA_W-1:0] out_leaf_addr_q;
+  reg out_write_only_q;
 
   // AtomicCompare stage
   reg amo_valid_q;
@@ -833,6 +839,7 @@ module alb_walk_engine (
           .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
           .chk_sub       (chk_sub),
           .chk_dr19      (chk_dr19),
+          .chk_dr19_dirty(chk_dr19_dirty),
           .chk_resume    (chk_resume),
           .chk_gpa       (chk_sub_gpa),
           .chk_issue_addr(chk_issue_addr),
@@ -903,6 +910,7 @@ module alb_walk_engine (
           .wk_upd_perm   (wk_upd_perm[g]),
           .wk_tbl_perm2  (wk_tbl_perm2[g]),
           .wk_dr19       (wk_dr19[g]),
+          .wk_dr19_dirty (wk_dr19_dirty[g]),
           .wk_level      (wk_level[g]),
           .wk_table      (wk_table[g]),
           .wk_addr       (wk_addr[g]),
@@ -1172,6 +1180,8 @@ module alb_walk_engine (
   // guest-table hit does not give.
   assign chk_dr19 = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
                     !(wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] && wk_tbl_perm2[chk_idx][ALB_PTE_D]);
+  // Note when A is already set, so the update is needed only for the writes
+  assign chk_dr19_dirty = chk_hashed ? hash_chk_entry[ALB_HE_A] : chk_pte[ALB_PTE_A];
 
   // Resume the first stage at the translated table page, or make the first-stage update
   assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
@@ -1428,6 +1438,11 @@ module alb_walk_engine (
   assign dir_perm = (dir_final || wk_dr19[chk_idx]) ? wk_s1_perm[chk_idx] : chk_perm;
   assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
+  // Mark a fault that ends the walk of a guest table page again as a write for a D update
+  // alone. A read or execute request would not make that update on its own, so the pending
+  // buffer gives the fault to the writes and sends the other requests back to dispatch.
+  assign wk_write_only = wk_dr19 & wk_dr19_dirty;
+
   // Arbitrate the result stage, a direct result from the check stage first
   alb_rr_arb #(
       .N  (ALB_WALK_N),
@@ -1460,6 +1475,7 @@ module alb_walk_engine (
       out_addr_q  <= {ALB_PA_W{1'b0}};
       out_leaf_level_q <= {ALB_LEVEL_W{1'b0}};
       out_leaf_addr_q <= {ALB_PA_W{1'b0}};
+      out_write_only_q <= 1'b0;
     end else if (chk_direct) begin
       out_res_q   <= 1'b1;
       out_rel_q   <= 1'b1;
@@ -1478,6 +1494,7 @@ module alb_walk_engine (
       out_addr_q  <= dir_wide ? {ALB_PA_W{1'b0}} : chk_rec_addr;
       out_leaf_level_q <= chk_s2 ? wk_leaf_level[chk_idx] : chk_rec_level;
       out_leaf_addr_q <= chk_s2 ? wk_leaf_addr[chk_idx] : chk_rec_addr;
+      out_write_only_q <= wk_write_only[chk_idx];
     end else if (out_fire) begin
       out_res_q   <= wk_send[out_idx];
       out_rel_q   <= 1'b1;
@@ -1495,6 +1512,7 @@ module alb_walk_engine (
       out_addr_q  <= wk_res_addr[out_idx];
       out_leaf_level_q <= wk_leaf_level[out_idx];
       out_leaf_addr_q <= wk_leaf_addr[out_idx];
+      out_write_only_q <= wk_write_only[out_idx];
     end else begin
       out_res_q <= 1'b0;
       out_rel_q <= 1'b0;
@@ -1525,6 +1543,7 @@ module alb_walk_engine (
   assign we_pb_res_addr = out_addr_q;
   assign we_pb_res_leaf_level = out_leaf_level_q;
   assign we_pb_res_leaf_addr = out_leaf_addr_q;
+  assign we_pb_res_write_only = out_write_only_q && (out_fault_q != ALB_FAULT_NONE);
   assign we_wc_rel_valid = out_rel_q;
   assign we_wc_rel_walk = out_walk_q;
 

@@ -16,6 +16,8 @@ module alb_pending_chk #(
     parameter int PPN_W = 44,
     parameter int SIZE_W = 3,
     parameter int PERM_W = 8,
+    parameter int ACC_W = 2,
+    parameter logic [ACC_W-1:0] ACC_WRITE = 2'd1,
     parameter logic [2:0] ST_LOOKUP = 3'd2,
     parameter logic [2:0] ST_CTXQ = 3'd3,
     parameter logic [2:0] ST_DONE = 3'd6,
@@ -71,7 +73,9 @@ module alb_pending_chk #(
     input logic [PPN_W-1:0] we_pb_res_ppn,
     input logic [SIZE_W-1:0] we_pb_res_size,
     input logic [SIZE_W-1:0] we_pb_res_span,
-    input logic [PERM_W-1:0] we_pb_res_perm
+    input logic [PERM_W-1:0] we_pb_res_perm,
+    input logic we_pb_res_write_only,
+    input logic [ACC_W-1:0] in_pb_acc
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -222,6 +226,8 @@ module alb_pending_chk #(
   // the result of the walk that it joined
   logic [CLI_W-1:0] req_client[PEND_N];
   logic [TAG_W-1:0] req_tag[PEND_N];
+  logic [ACC_W-1:0] req_acc[PEND_N];
+  logic [PEND_N-1:0] req_back;
   logic [PEND_N-1:0] req_joined;
   logic [PEND_N-1:0] req_res;
   logic [WALK_W-1:0] req_walk[PEND_N];
@@ -244,13 +250,17 @@ module alb_pending_chk #(
     if (!rst_n) begin
       req_joined <= '0;
       req_res <= '0;
+      req_back <= '0;
       rsp_due <= 1'b0;
       rsp_joined <= 1'b0;
     end else begin
       for (int e = 0; e < PEND_N; e++) begin
+        req_back[e] <= req_joined[e] && !req_res[e] && we_pb_res_valid && we_pb_res_walk == req_walk[e] &&
+            we_pb_res_write_only && req_acc[e] != ACC_WRITE && pb_state[e] != ST_RETURN;
         if (in_pb_valid && alloc_entry == e) begin
           req_client[e] <= in_pb_client;
           req_tag[e] <= in_pb_tag;
+          req_acc[e] <= in_pb_acc;
           req_joined[e] <= 1'b0;
         end else if (c_valid && c_entry == e && pb_state[e] == ST_CTXQ) begin
           req_joined[e] <= pb_we_join_valid && we_pb_join_ok;
@@ -259,7 +269,8 @@ module alb_pending_chk #(
         end else if (pb_state[e] == ST_RETURN) begin
           req_joined[e] <= 1'b0;
         end else if (req_joined[e] && !req_res[e] && we_pb_res_valid && we_pb_res_walk == req_walk[e]) begin
-          if (we_pb_res_kind || cq_inv_valid) begin
+          // A fault for the writes only sends the other requests back to dispatch
+          if (we_pb_res_kind || cq_inv_valid || (we_pb_res_write_only && req_acc[e] != ACC_WRITE)) begin
             req_joined[e] <= 1'b0;
           end else begin
             req_res[e] <= 1'b1;
@@ -301,5 +312,12 @@ module alb_pending_chk #(
         cl_rsp_span[rsp_client*SIZE_W+:SIZE_W] == rsp_span)) &&
       (rsp_fault == '0 || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != '0) &&
       (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault));
+
+  // Check that a fault for the writes only sends every other attached request back
+  for (genvar e = 0; e < PEND_N; e++) begin : gen_back
+    a_write_only_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_back[e] |-> pb_state[e] == ST_RETURN);
+  end
 
 endmodule

@@ -162,6 +162,7 @@ module tb_mut_pending;
       .we_pb_res_addr     ({ALB_PA_W{1'b0}}),
       .we_pb_res_leaf_level({ALB_LEVEL_W{1'b0}}),
       .we_pb_res_leaf_addr({ALB_PA_W{1'b0}}),
+      .we_pb_res_write_only(1'b0),
       .rg_pb_ctx_base     ({ALB_PA_W{1'b0}}),
       .rg_pb_ctx_num      (17'd0),
       .pb_fq_rec_valid    (pb_fq_rec_valid),

@@ -136,6 +136,7 @@ module tb_pending;
   wire [CTXID_W-1:0] dut_inv_ctxid = mdl_inv_valid ? mdl_inv_ctxid : cq_inv_ctxid;
   logic pb_rg_busy;
   logic we_pb_res_s2;
+  logic we_pb_res_write_only;
   logic [55:0] we_pb_res_addr;
   logic [55:0] rg_pb_ctx_base;
   logic [16:0] rg_pb_ctx_num;
@@ -219,6 +220,7 @@ module tb_pending;
       .we_pb_res_addr     (we_pb_res_addr),
       .we_pb_res_leaf_level(we_pb_res_level),
       .we_pb_res_leaf_addr(we_pb_res_addr),
+      .we_pb_res_write_only(we_pb_res_write_only),
       .rg_pb_ctx_base     (rg_pb_ctx_base),
       .rg_pb_ctx_num      (rg_pb_ctx_num),
       .pb_fq_rec_valid    (pb_fq_rec_valid),
@@ -765,6 +767,7 @@ module tb_pending;
   int close_max = 30;
   int redo_rate = 0;
   bit redo_once = 1'b0;
+  bit write_only_once = 1'b0;
   bit refuse_join = 1'b0;
   bit busy[WALK_N];
   bit wopen[WALK_N];
@@ -794,6 +797,7 @@ module tb_pending;
       we_pb_free <= '1;
       we_pb_open <= '0;
       we_pb_res_valid <= 1'b0;
+      we_pb_res_write_only <= 1'b0;
       for (int w = 0; w < WALK_N; w++) begin
         busy[w] = 1'b0;
         wopen[w] = 1'b0;
@@ -810,6 +814,7 @@ module tb_pending;
       // Retire walks and report one result a cycle
       res_sent = 1'b0;
       we_pb_res_valid <= 1'b0;
+      we_pb_res_write_only <= 1'b0;
       for (int w = 0; w < WALK_N; w++) begin
         if (busy[w] && wdone[w]) begin
           if (res_cnt[w] > 0) begin
@@ -825,6 +830,10 @@ module tb_pending;
               we_pb_res_kind <= 1'b1;
               redo_once = 1'b0;
               redos++;
+            end
+            if (write_only_once && r.fault != F_NONE) begin
+              we_pb_res_write_only <= 1'b1;
+              write_only_once = 1'b0;
             end
             we_pb_res_fault <= r.fault;
             we_pb_res_ppn   <= r.ppn;
@@ -1235,6 +1244,21 @@ module tb_pending;
     send(5, 3, 64'h0000_0000_7200_0000, ACC_W_);
     drain("redo");
     check(page_starts(3, 64'h0000_0000_7200_0000) == 2, "redo walks again");
+
+    // A fault for the writes only sends the read and execute requests back
+    $display("pending: fault for the writes only");
+    begin
+      walk_res_t r;
+      r = leaf(44'h74, SZ_4K, PERM_RWXUAD);
+      r.fault = F_GUEST;
+      set_page(3, 64'h0000_0000_7400_0000, r);
+    end
+    write_only_once = 1'b1;
+    send(4, 3, 64'h0000_0000_7400_0000, ACC_R);
+    send(5, 3, 64'h0000_0000_7400_0000, ACC_W_);
+    send(6, 3, 64'h0000_0000_7400_0000, ACC_X);
+    drain("write only");
+    check(page_starts(3, 64'h0000_0000_7400_0000) == 2, "reads and executes walk again");
 
     // Per-request checks on shared walks
     $display("pending: per-request checks");

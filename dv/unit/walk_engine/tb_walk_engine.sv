@@ -102,6 +102,7 @@ module walk_env #(
   logic [2:0] we_pb_res_level;
   logic [2:0] we_pb_res_leaf_level;
   logic [55:0] we_pb_res_leaf_addr;
+  logic we_pb_res_write_only;
   logic we_lb_req_valid;
   logic [3:0] we_lb_req_walk;
   logic [55:0] we_lb_req_addr;
@@ -218,6 +219,7 @@ module walk_env #(
       .we_pb_res_addr(we_pb_res_addr),
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
+      .we_pb_res_write_only(we_pb_res_write_only),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
