@@ -456,6 +456,7 @@ module tb;
 `include "tb_tests_amo.svh"
 `include "tb_tests_kills.svh"
 `include "tb_tests_stress.svh"
+`include "tb_tests_joinfault.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
