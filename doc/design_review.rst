@@ -9,7 +9,8 @@ later changes. Row DR-20 was found by the pipeline model, rows DR-21 to
 DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
-restart counts, and rows DR-30 to DR-32 by a review of the merged rules. The rows without a fix are in the
+restart counts, rows DR-30 to DR-32 by a review of the merged rules, and row
+DR-33 by the random stress test. The rows without a fix are in the
 README's known issues. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -388,3 +389,19 @@ message model and the pipeline model run by ``make model``.
        confirm.
      - command-queue unit test (SYNC held behind an AtomicCompare reported
        at its creation)
+   * - DR-33
+     - A read or execute request joins the walk of a write, and the
+       write's first-stage ``D`` update is refused by the second-stage leaf
+       of the guest table page that holds the PTE (``W`` clear, or ``D``
+       clear with ``S2ADUE`` clear). Every attached request gets the write's
+       guest-page fault, although the read alone needs no update and gets
+       its translation.
+     - high
+     - When the first-stage leaf already has ``A`` set, a fault that ends
+       the walk of the table page as a write is marked for the writes only.
+       The pending buffer gives it to the attached writes and sends the
+       other attached requests back to dispatch to walk again. With ``A``
+       clear every attached request takes the fault, as it would alone.
+     - top-level test ``join_fault`` (radix and hashed nested, ``A`` set and
+       clear, refused by ``W`` and by ``D``), pending-buffer unit test,
+       random stress seeds 5 and 8

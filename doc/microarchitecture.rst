@@ -149,8 +149,11 @@ context ID and page, so it also sees a walk that it started one cycle before.
 Every started walk ends with one result on ``we_pb_res_*``. A DONE result
 carries the walk-level fault or the leaf (PPN of the requested 4 KiB page,
 size, span, first-stage and second-stage leaf bits). A REDO result sends every
-attached request back to the dispatch queue. Each attached request then gets
-its own check of access type, privilege, A and D against the leaf bits.
+attached request back to the dispatch queue. A DONE fault with
+``we_pb_res_write_only`` set is for the attached writes alone, and every other
+attached request goes back to the dispatch queue as on REDO. Each attached
+request then gets its own check of access type, privilege, A and D against
+the leaf bits.
 
 A fault that the walk finds after its first-stage leaf was checked (in the
 final second-stage walk, on an AtomicCompare, or on the width of the final
@@ -635,6 +638,19 @@ and address even when the table page came from a guest-table hit, which holds
 no PTE address. The guest-table entry is refreshed by that walk when no update
 is needed. After an update it keeps ``D`` clear until the next such walk,
 which costs time but not correctness.
+
+The refused update must reach only the requests that needed it. When the
+first-stage leaf already has ``A`` set, the update was made for ``D`` and
+so for the attached writes alone. A read or execute request on its own would
+make no update and get its translation. The walk notes the PTE's ``A`` when it
+starts the walk of the table page, and any fault that ends that walk is sent
+with ``we_pb_res_write_only`` set. The pending buffer gives the fault, with
+the table page's GPA in the record, to the writes and sends every other
+attached request back to dispatch, where it walks again or joins another
+walk. With ``A`` clear the ``A`` update writes the same page and is refused
+the same way, so every attached request takes the fault. Either way no
+request is answered before the update is made or refused, and a write is
+never answered with ``D`` clear.
 
 The walk cache is filled from both stages. A second-stage pointer from level
 4 or 3 fills the shared partition with its depth in the tag, and the leaf of
