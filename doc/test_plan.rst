@@ -863,6 +863,20 @@ AXI port, however many walks took that beat).
        PTE to a fresh leaf table that maps B. When the final leaf line is
        read after that rewrite's snoop, the response must carry B
 
+Joined requests and a refused update
+------------------------------------
+
+``join_fault`` (``dv/tests/cases/top_joinfault.txt``) sends a read, a write
+and an execute of one page together, so that they join one walk whose
+first-stage ``D`` update is refused by the second-stage leaf of the table
+page (``W`` clear with ``S2ADUE`` set, or ``D`` clear with ``S2ADUE``
+clear), for a radix walk over Sv39x4 and a hashed walk over Sv48x4, each with
+the first-stage ``A`` set and clear. With ``A`` set only the write gets the
+guest-page fault and the read and execute get their translations. With
+``A`` clear all three get the fault, as each would alone. The test checks
+every response against the model, the fault records, and that neither leaf
+changed (DR-33).
+
 Stress test
 -----------
 
