@@ -219,9 +219,10 @@ violations, not fewer. The walk engine is laid out at 50% utilization and a
 placement density of 0.65, to shorten the wires of its failing paths, and
 without the repair during global routing.
 
-On the synthesized netlist of the whole block (827,997 cells with 6
-register-file macros, run with the macro models), ``make
-gate-sim`` passes ``smoke`` with seed 1 (64 responses checked, no error),
+On the synthesized netlist of the whole block from the RTL of commit
+``fcab0f1`` (965,179 cells with 18 register-file macros, run with the macro
+models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
+checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
 reset and for the 32 cycles after it. With ``rst_n`` never asserted, the same
 testbench reports unknown outputs and fails, as it should.
