@@ -339,12 +339,14 @@
   endfunction
 
   // Oldest SYNC not completed, with the silent ones ahead of it taken as done
-  // For a completion write, a SYNC with only IRQ ahead of it has completed as well, also when its
-  // edge was lost while IRQ_STATUS.CMD was set and the status was cleared before the write
+  // For a completion write, a SYNC with IRQ ahead of it has completed as well, also when its edge
+  // was lost while IRQ_STATUS.CMD was set. That holds for one with only IRQ, and for one with WR
+  // whose own write already had an OKAY B, because the block completes SYNCs in ring order.
   function automatic int oldest_sync(bit for_write = 0);
     foreach (cmds[k]) begin
       if (cmds[k].is_sync && !cmds[k].done) begin
-        if (cmds[k].published && !cmds[k].wr && (!cmds[k].irq || for_write)) begin
+        if (cmds[k].published && (!cmds[k].irq || for_write) && (!cmds[k].wr || (for_write && cmds[k].b_ok)))
+        begin
           sync_complete_seq(cmds[k].seq, "a later completion");
           continue;
         end
