@@ -391,8 +391,9 @@ It is run and reported, and it does not fail the suite.
 Command and fault-queue tests
 -----------------------------
 
-These runs are listed in ``dv/tests/cases/top_commands.txt``, and those of
-hashed records and bursts in ``dv/tests/cases/top_hashed.txt``. The testbench
+These runs are listed in ``dv/tests/cases/top_commands.txt``, those of
+hashed records and bursts in ``dv/tests/cases/top_hashed.txt``, and those of
+``sync_irq_held`` in ``dv/tests/cases/top_syncfix.txt``. The testbench
 writes commands into the ring in memory and the tail over APB. Each client
 agent holds the translations and faults it receives, drops those in the scope
 of a shootdown (by VA against the response's ``span`` page, or against the
@@ -403,6 +404,17 @@ covered by one of those INVALs, and that no AtomicCompare issued before them
 is outstanding. The reference model checks every later response against
 memory as it stood after the INVAL's tail write (Invariant 3), and every
 fault record against the walk.
+
+The testbench completes SYNCs in ring order, as the block does. Because
+``irq_cmd`` is a level, a SYNC with ``IRQ`` that completes while
+``IRQ_STATUS.CMD`` is still set raises no edge. A completion write therefore
+also completes every earlier SYNC with ``IRQ`` whose edge was not seen: one
+with only ``IRQ``, and one with ``WR`` whose own write already had an OKAY B.
+Without the second case, the testbench would wait for an edge that never
+comes and match the next completion write against the earlier SYNC. A stress
+run that writes the next SYNC before it clears the status then reports a
+wrong completion write and a head that passed a SYNC before its write,
+although the block wrote both words in order.
 
 A table line that the block has read is rewritten only after other walks
 have flooded the line buffer, or before an INVAL ALL, because these tests do
@@ -432,6 +444,11 @@ context's root table, which only that INVAL makes visible.
      - SYNC waits for an AtomicCompare whose B the memory delays (DR-18)
    * - ``sync_mid_nested``
      - SYNC in the middle of cold nested walks
+   * - ``sync_irq_held``
+     - SYNCs with ``WR`` and ``IRQ``, each followed by a SYNC with ``WR``,
+       that complete while ``IRQ_STATUS.CMD`` is still set from a SYNC with
+       only ``IRQ``. Each completion write must be matched to its own SYNC,
+       and the status must stay set until the testbench clears it
    * - ``inval_scopes``
      - Every scope against client TLBs, unsent results, walks in flight and
        the block's caches
