@@ -272,7 +272,14 @@ It is run and reported, and it does not fail the suite.
        cycles around its race
    * - ``snoop_soak``, ``cr_backpressure``
      - Random traffic while the other agent rewrites leaves, pointers and
-       context entries, with observe snoops and CR backpressure
+       context entries, with observe snoops and CR backpressure. The
+       rewrites stop when the last request is accepted, or ``+RWSTOP``
+       cycles after the traffic starts. The specification gives no progress
+       guarantee while a walk's lines keep being rewritten, so the run only
+       prints the walks completed during the rewrites, holds off the
+       watchdog while ``+RWSTOP`` bounds them, and checks that every request
+       is answered within ``+SETTLE`` cycles (10,000) of the agent's last
+       write or of its own acceptance, whichever is later
    * - ``reset_snoop``, ``snoop_first_cycle``
      - Reset with snoops and rewrites in flight, and a snoop raised in the
        first cycle after reset and accepted at the second edge
@@ -358,7 +365,9 @@ It is run and reported, and it does not fail the suite.
        INVAL of every scope with SYNC while such walks run, with an entry
        rewritten before each INVAL ALL. With ``+S2BARE=1`` these runs use
        single-stage tables, which checks the tests on the hashed walks that
-       the block builds
+       the block builds. ``hashed_s2_snoop`` ends its rewrites and checks
+       progress after them as ``snoop_soak`` does, because the
+       specification gives no progress guarantee while they last
    * - ``nested_snoop``
      - Random Sv39, Sv48 and Sv57 walks over the second stage of ``+S2MODE``
        (a mix of all three without it) while the second agent rewrites

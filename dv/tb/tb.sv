@@ -357,6 +357,7 @@ module tb;
   string test_name;
   longint unsigned seed;
   longint unsigned watchdog_cycles;
+  bit watchdog_hold;
   longint unsigned max_cycles;
   int unsigned expect_errors;
 
@@ -397,7 +398,7 @@ module tb;
       $display("[%0d] too many errors, stopping", cycle_now);
       finish_test();
     end
-    if (rst_n && (u_cli.total_outstanding != 0 || u_cli.pending_requests() != 0) &&
+    if (rst_n && !watchdog_hold && (u_cli.total_outstanding != 0 || u_cli.pending_requests() != 0) &&
         cycle_now - u_cli.last_progress > watchdog_cycles && !fatal_seen) begin
       fatal_seen = 1;
       tb_fail($sformatf("watchdog: no request accepted or answered for %0d cycles, %0d outstanding, %0d waiting",

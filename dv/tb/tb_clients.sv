@@ -82,6 +82,14 @@ module tb_clients
   int unsigned dropped_by_reset;
   int unsigned total_answered;
 
+  // Waits counted from a settle point (0 while unset): cycles to each response from the later of
+  // its acceptance and that point, checked against a bound when one is set
+  longint unsigned settle_from;
+  longint unsigned settle_bound;
+  longint unsigned settle_worst;
+  int unsigned settle_answered;
+  bit out_late[N][TAGS];
+
   // Credit and buffer state
   int unsigned credits_held[N];
   int unsigned buf_used[N];
@@ -186,6 +194,10 @@ module tb_clients
     first_accept_cycle = 0;
   endfunction
 
+  function automatic longint unsigned settle_wait(int unsigned i, int unsigned tag);
+    return cycle_now - (out_cycle[i][tag] > settle_from ? out_cycle[i][tag] : settle_from);
+  endfunction
+
   // Check one response
   function automatic void take_response(int unsigned i);
     int unsigned tag;
@@ -223,6 +235,14 @@ module tb_clients
     total_answered++;
     last_rsp_cycle = cycle_now;
     last_latency[i] = cycle_now - out_cycle[i][tag];
+    if (settle_from != 0) begin
+      settle_answered++;
+      if (settle_wait(i, tag) > settle_worst) settle_worst = settle_wait(i, tag);
+      if (settle_bound != 0 && settle_wait(i, tag) > settle_bound && !out_late[i][tag])
+        tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d accepted %0d: answered %0d cycles after the settle point at %0d, bound %0d",
+                          i, tag, r.ctxid, r.va, r.acc, out_cycle[i][tag], settle_wait(i, tag), settle_from,
+                          settle_bound));
+    end
     fault_count[fault[2:0]]++;
     if (fault == 0) size_count[size[2:0]]++;
     if (fault > ALB_FAULT_DISABLED) tb_fail($sformatf("client %0d tag %0d: fault code %0d", i, tag, fault));
@@ -355,6 +375,7 @@ module tb_clients
       tb_fail($sformatf("client %0d: request accepted with %0d outstanding in the block", i,
                         total_outstanding));
     out_valid[i][tag] = 1;
+    out_late[i][tag] = 0;
     out_cycle[i][tag] = cycle_now;
     out_count[i]++;
     total_outstanding++;
@@ -402,6 +423,19 @@ module tb_clients
     req_acc[i*ALB_ACC_W+:ALB_ACC_W] <= r.acc;
     req_tag[i*ALB_TAG_W+:ALB_TAG_W] <= 8'(tag);
   endfunction
+
+  // Report each request still unanswered past the settle bound
+  always @(posedge clk) begin
+    if (settle_from != 0 && settle_bound != 0 && cycle_now % 64 == 0)
+      for (int i = 0; i < N; i++)
+        for (int t = 0; t < TAGS; t++)
+          if (out_valid[i][t] && !out_late[i][t] && settle_wait(i, t) > settle_bound) begin
+            out_late[i][t] = 1;
+            tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d accepted %0d: unanswered %0d cycles after the settle point at %0d, bound %0d",
+                              i, t, out_req[i][t].ctxid, out_req[i][t].va, out_req[i][t].acc, out_cycle[i][t],
+                              settle_wait(i, t), settle_from, settle_bound));
+          end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -147,6 +147,16 @@ module tb_snoop_agent
         (beat_armed ? 1 : 0) + (ar_armed ? 1 : 0);
   endfunction
 
+  // Rewrites not yet made in memory
+  function automatic int unsigned writes_waiting();
+    int unsigned n;
+    n = due_addr.size() + ((driving && current.has_write) ? 1 : 0);
+    foreach (pending[i]) if (pending[i].has_write) n++;
+    foreach (held[i]) if (held[i].has_write) n++;
+    foreach (timed_op[i]) if (timed_op[i].has_write) n++;
+    return n;
+  endfunction
+
   // Invalidating snoops whose line is held
   function automatic int unsigned held_invalidates();
     int unsigned n;

@@ -895,6 +895,49 @@
   endfunction
 
   bit coh_done;
+
+  // End of the rewrite phase (0 while rewrites run until the last request is accepted), and its
+  // rewrites
+  longint unsigned rw_stop_cycle;
+  longint unsigned rw_stopped_at;
+  int unsigned rw_count;
+
+  function automatic bit rw_over();
+    return rw_stop_cycle != 0 && cycle_now >= rw_stop_cycle;
+  endfunction
+
+  // Start the rewrite phase, which ends +RWSTOP cycles later when that is set. The watchdog is held
+  // off until then, because a walk whose lines keep being rewritten has no progress guarantee.
+  function automatic void rw_start();
+    rw_stop_cycle = knob("RWSTOP", 0) != 0 ? cycle_now + 64'(knob("RWSTOP", 0)) : 0;
+    rw_stopped_at = 0;
+    rw_count = 0;
+    watchdog_hold = rw_stop_cycle != 0;
+  endfunction
+
+  // Mark the settle point once the rewriters have stopped and the agent has made its last write,
+  // from which every request must be answered within +SETTLE cycles
+  task automatic rw_settle(string what);
+    int unsigned answered;
+    wait (rw_stopped_at != 0);
+    while (u_snp.writes_waiting() != 0) @(posedge clk);
+    answered = u_cli.total_answered;
+    u_cli.settle_worst = 0;
+    u_cli.settle_answered = 0;
+    u_cli.settle_bound = 64'(knob("SETTLE", 10000));
+    u_cli.settle_from = cycle_now;
+    u_cli.last_progress = cycle_now;
+    watchdog_hold = 0;
+    $display("[%0d] %s: settle point, %0d rewrites made until %0d, %0d requests answered during them, %0d outstanding, %0d waiting",
+             cycle_now, what, rw_count, rw_stopped_at, answered, u_cli.total_outstanding,
+             u_cli.pending_requests());
+  endtask
+
+  function automatic void rw_report(string what);
+    $display("%s: %0d responses after the settle point at %0d, the longest %0d cycles after it or after acceptance (bound %0d)",
+             what, u_cli.settle_answered, u_cli.settle_from, u_cli.settle_worst, u_cli.settle_bound);
+  endfunction
+
   bit coh_broken[$];
   int unsigned coh_broken_list[$];
 
@@ -906,15 +949,16 @@
     coh_broken.delete();
     coh_broken_list.delete();
     while (coh_broken.size() < coh_slot.size()) coh_broken.push_back(0);
-    while (!coh_done) begin
+    while (!coh_done && !rw_over()) begin
       wait_cycles(1 + brand(gap_max));
       while (u_snp.pending.size() > 8 && !coh_done) @(posedge clk);
-      if (coh_done) break;
+      if (coh_done || rw_over()) break;
       // Put back the oldest broken word half of the time
       if (coh_broken_list.size() != 0 && brand(2) == 0) begin
         k = coh_broken_list.pop_front();
         coh_broken[k] = 0;
         agent_write(coh_slot[k], coh_word[k]);
+        rw_count++;
         continue;
       end
       k = brand(coh_slot.size());
@@ -949,7 +993,9 @@
       end
       if (coh_broken[k]) coh_broken_list.push_back(k);
       agent_write(coh_slot[k], changed);
+      rw_count++;
     end
+    if (rw_stopped_at == 0) rw_stopped_at = cycle_now;
   endtask
 
   // Queue random requests over the pool, returning once the last is accepted, so that the rewrites
@@ -972,14 +1018,17 @@
   task automatic coh_soak(string what, int unsigned count, int unsigned gap_max);
     coh_done = 0;
     coh_collect_targets();
+    rw_start();
     fork
       begin
         coh_traffic(count, what);
         coh_done = 1;
       end
       coh_rewriter(gap_max);
+      rw_settle(what);
     join
     wait_idle(what);
+    rw_report(what);
     u_snp.stream_pct = 0;
     u_snp.observe_pct = 0;
     agent_idle(what);

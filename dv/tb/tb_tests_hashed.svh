@@ -643,14 +643,16 @@
 
   task automatic hs_rewriter(int unsigned gap_max);
     int unsigned k;
-    while (!hs_traffic_done) begin
+    while (!hs_traffic_done && !rw_over()) begin
       wait_cycles(1 + brand(gap_max));
       while (u_snp.pending.size() > 8 && !hs_traffic_done) @(posedge clk);
-      if (hs_traffic_done) break;
+      if (hs_traffic_done || rw_over()) break;
+      rw_count++;
       k = brand(hs_word_addr.size());
       hs_word_on_b[k] = !hs_word_on_b[k];
       agent_write(hs_word_addr[k], hs_word_on_b[k] ? hs_word_b[k] : hs_word_a[k]);
     end
+    if (rw_stopped_at == 0) rw_stopped_at = cycle_now;
   endtask
 
   task automatic t_hashed_s2_snoop();
@@ -726,6 +728,7 @@
     count = knob("N", 3000);
     sent = 0;
     hs_traffic_done = 0;
+    rw_start();
     fork
       begin
         while (sent < count || u_cli.pending_requests() != 0) begin
@@ -742,8 +745,10 @@
         hs_traffic_done = 1;
       end
       hs_rewriter(knob("RWGAP", 300));
+      rw_settle("hashed_s2_snoop");
     join
     wait_idle("hashed_s2_snoop");
+    rw_report("hashed_s2_snoop");
     agent_idle("hashed_s2_snoop");
     for (int k = 0; k < 8; k++) $display("hashed_s2_snoop: %0d responses with fault %0d", u_cli.fault_count[k], k);
     agent_report("hashed_s2_snoop");
