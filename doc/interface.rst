@@ -1679,7 +1679,9 @@ used does not make it replay. A walk stops tracking its lines at its commit
 point, the last read it consumes or its last successful AtomicCompare. Its
 result was then valid in memory at that instant. A walk whose own lines are
 rewritten forever by another agent has no progress guarantee, because each
-rewrite may change its answer. Every other walk completes.
+rewrite may change its answer. Every other walk completes, and so does a
+walk whose lines stop being rewritten, however long they were rewritten
+before.
 
 A result that has left its walk but whose response is not yet sent is not
 affected by a snoop, and the block keeps no record of its lines. A request can
