@@ -1095,7 +1095,11 @@ report as ``checker.label``.
    * - ``alb_walk_engine_chk.c_snoop_replay_ctx``, ``_start``, ``_l4`` to
        ``_l0``, ``_sub``, ``_bucket``, ``_final``
      - A snoop hits a line that a walk consumed, at each kind of restart
-       point
+       point. No line is recorded at the walk start, so ``_start`` counts a
+       snoop that replays a hashed walk from its first bucket, where the
+       start lookup of a hashed walk always leads. A snoop replays a walk
+       from its start only through an invalidated walk-cache entry
+       (``alb_walk_cache_chk.c_replay``).
    * - ``alb_walk_engine_chk.c_pool_empty_replay``
      - The record pool is empty and the youngest walk that holds slots
        replays

@@ -306,6 +306,9 @@ module alb_walk_engine_chk #(
       if (rec_hit_walks[w]) begin
         logic [6:0] point;
         point = rec_hit_points[w*7+:7];
+        // No line is recorded at the walk start, so a snoop never names it. The first bucket of a
+        // hashed walk stands for it, because the start lookup of a hashed walk always misses.
+        if (wk_mode[w] == S1_HASHED && point[6:1] == 6'd1) snoop_point_hit[1] = 1'b1;
         if (point == 7'd127) snoop_point_hit[9] = 1'b1;
         else if (point >= 7'd12) snoop_point_hit[8] = 1'b1;
         else if (point >= 7'd2 && !point[0]) snoop_point_hit[7] = 1'b1;
