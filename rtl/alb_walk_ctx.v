@@ -68,6 +68,7 @@ module alb_walk_ctx (
     hash_restore_addr,
     line_valid,
     amo_grant,
+    amo_accessed,
     amo_done,
     amo_ok,
     amo_err,
@@ -127,6 +128,7 @@ module alb_walk_ctx (
     wk_tbl_perm2,
     wk_dr19,
     wk_dr19_dirty,
+    wk_amo_dirty,
     wk_level,
     wk_table,
     wk_addr,
@@ -254,6 +256,7 @@ module alb_walk_ctx (
 
   // AtomicCompare, result and fill stages
   input wire amo_grant;
+  input wire amo_accessed;
   input wire amo_done;
   input wire amo_ok;
   input wire amo_err;
@@ -321,6 +324,7 @@ module alb_walk_ctx (
   output wire [ALB_PERM_W-1:0] wk_tbl_perm2;
   output reg wk_dr19;
   output reg wk_dr19_dirty;
+  output reg wk_amo_dirty;
 
   // Walk progress
   output wire [ALB_LEVEL_W-1:0] wk_level;
@@ -559,6 +563,20 @@ module alb_walk_ctx (
       wk_s1_addr <= wk_addr;
       wk_s1_upd <= chk_perm;
       wk_s1_gppn <= chk_ppn;
+    end
+  end
+
+  // Note an AtomicCompare that only sets D, and keep the note while an AXI error on it ends the walk
+  // Its compare value then has A set. The second-stage D update of a guest table page takes the
+  // note of the first-stage update that it serves instead. Any other answer, a restart or a new
+  // walk clears the note.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_amo_dirty <= 1'b0;
+    end else if (start_valid || apply || (ev_amo_done && !amo_err)) begin
+      wk_amo_dirty <= 1'b0;
+    end else if (amo_grant) begin
+      wk_amo_dirty <= wk_dr19 ? wk_dr19_dirty : amo_accessed;
     end
   end
 

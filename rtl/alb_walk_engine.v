@@ -434,6 +434,7 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] wk_dr19;
   wire chk_dr19_dirty;
   wire [ALB_WALK_N-1:0] wk_dr19_dirty;
+  wire [ALB_WALK_N-1:0] wk_amo_dirty;
   wire [ALB_WALK_N-1:0] wk_write_only;
   wire [ALB_VA_W-1:0] chk_gpa;
   wire chk_gpa_bad;
@@ -852,6 +853,7 @@ module alb_walk_engine (
           .hash_restore_addr(hash_restore_addrs[g*ALB_PA_W+:ALB_PA_W]),
           .line_valid    (lb_we_line_valid && (lb_we_line_walk == g)),
           .amo_grant     (amo_load && amo_grant[g]),
+          .amo_accessed  (amo_word[ALB_PTE_A]),
           .amo_done      (ax_we_amo_done && (ax_we_amo_done_walk == g) && amo_live[g]),
           .amo_ok        (ax_we_amo_done_ok),
           .amo_err       (ax_we_amo_done_err),
@@ -911,6 +913,7 @@ module alb_walk_engine (
           .wk_tbl_perm2  (wk_tbl_perm2[g]),
           .wk_dr19       (wk_dr19[g]),
           .wk_dr19_dirty (wk_dr19_dirty[g]),
+          .wk_amo_dirty  (wk_amo_dirty[g]),
           .wk_level      (wk_level[g]),
           .wk_table      (wk_table[g]),
           .wk_addr       (wk_addr[g]),
@@ -1439,9 +1442,10 @@ module alb_walk_engine (
   assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
   // Mark a fault that ends the walk of a guest table page again as a write for a D update
-  // alone. A read or execute request would not make that update on its own, so the pending
-  // buffer gives the fault to the writes and sends the other requests back to dispatch.
-  assign wk_write_only = wk_dr19 & wk_dr19_dirty;
+  // alone, or an AXI error on an AtomicCompare made only for D. A read or execute request would
+  // not make that update on its own, so the pending buffer gives the fault to the writes and
+  // sends the other requests back to dispatch.
+  assign wk_write_only = (wk_dr19 & wk_dr19_dirty) | wk_amo_dirty;
 
   // Arbitrate the result stage, a direct result from the check stage first
   alb_rr_arb #(
