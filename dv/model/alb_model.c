@@ -13,6 +13,7 @@
 #define PPN_MASK ((1ull << 44) - 1)
 #define REG_KEY(offset) ((1ull << 63) | (uint64_t)(offset))
 #define ERROR_KEY(addr) ((1ull << 62) | (((addr) & PA_MASK) >> 6))
+#define AMO_ERROR_KEY(addr) ((1ull << 61) | (((addr) & PA_MASK) >> 3))
 
 /* PTE bits */
 #define PTE_V (1ull << 0)
@@ -331,19 +332,31 @@ static uint64_t read_key(eval_t *ev, uint64_t key)
     return image_value_at(key, ev->t);
 }
 
-/* Whether a read of the line returned an error inside the window */
-static int line_erred(const eval_t *ev, uint64_t addr)
+/* Whether an error was recorded under a key inside the window */
+static int erred_in_window(const eval_t *ev, uint64_t key)
 {
     const slot_t *slot;
     int64_t index;
 
     if (ev->error_to == 0)
         return 0;
-    slot = image_find(ERROR_KEY(addr), 0);
+    slot = image_find(key, 0);
     if (!slot)
         return 0;
     index = image_version_at(slot, ev->error_to);
     return index >= 0 && slot->versions[index].cycle >= ev->error_from;
+}
+
+/* Whether a read of the line returned an error inside the window */
+static int line_erred(const eval_t *ev, uint64_t addr)
+{
+    return erred_in_window(ev, ERROR_KEY(addr));
+}
+
+/* Whether an AtomicCompare to the word returned an error inside the window */
+static int amo_erred(const eval_t *ev, uint64_t addr)
+{
+    return erred_in_window(ev, AMO_ERROR_KEY(addr));
 }
 
 static uint64_t read_mem(eval_t *ev, uint64_t addr)
@@ -402,10 +415,23 @@ static uint32_t fail(eval_t *ev, uint32_t fault, const char *format, ...)
     return fault;
 }
 
-static void note_update(eval_t *ev, uint64_t addr, uint64_t bits)
+/*
+ * Note an A/D update of the PTE at addr, found at a level of one stage. Only
+ * an error on this walk's own update can end it with an access fault, and
+ * the record then names the PTE that the update was for.
+ */
+static void note_update(eval_t *ev, uint64_t addr, uint64_t bits, int level, uint32_t s2, uint64_t gpa)
 {
-    if (line_erred(ev, addr))
+    if (amo_erred(ev, addr)) {
         ev->error_table = 1;
+        if (!ev->error_seen) {
+            ev->error_seen = 1;
+            ev->error_level = (uint32_t)level;
+            ev->error_s2 = s2;
+            ev->error_gpa = gpa;
+            ev->error_addr = addr & PA_MASK & ~7ull;
+        }
+    }
     if (ev->updates == 0)
         ev->update_addr = addr;
     if (ev->updates < UPDATES_MAX) {
@@ -626,7 +652,7 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
                 return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx needs %s with S2ADUE clear",
                             (unsigned long long)pte, (unsigned long long)addr,
                             !(pte & PTE_A) ? "A" : "D");
-            note_update(ev, addr, PTE_A | (acc == (int)ALB_ACC_WRITE ? PTE_D : 0));
+            note_update(ev, addr, PTE_A | (acc == (int)ALB_ACC_WRITE ? PTE_D : 0), level, 1, record_gpa);
             leaf->pte |= PTE_A;
             if (acc == (int)ALB_ACC_WRITE)
                 leaf->pte |= PTE_D;
@@ -688,10 +714,10 @@ static uint32_t finish(eval_t *ev, const ctx_t *c, uint64_t bits, uint64_t page,
                     return fail(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr), ALB_FAULT_GUEST_PAGE,
                                 "S2 leaf at 0x%llx needs D for the S1 A/D update with S2ADUE clear",
                                 (unsigned long long)table_leaf->addr);
-                note_update(ev, table_leaf->addr, PTE_D);
+                note_update(ev, table_leaf->addr, PTE_D, table_leaf->level, 1, table_leaf->gpa);
             }
         }
-        note_update(ev, leaf_addr, PTE_A | (acc == ALB_ACC_WRITE ? PTE_D : 0));
+        note_update(ev, leaf_addr, PTE_A | (acc == ALB_ACC_WRITE ? PTE_D : 0), leaf_level, 0, 0);
         bits |= PTE_A;
         if (acc == ALB_ACC_WRITE)
             bits |= PTE_D;
@@ -1189,6 +1215,11 @@ void alb_mem_error(uint64_t addr, uint64_t cycle)
     image_write(ERROR_KEY(addr), 1, cycle);
 }
 
+void alb_mem_amo_error(uint64_t addr, uint64_t cycle)
+{
+    image_write(AMO_ERROR_KEY(addr), 1, cycle);
+}
+
 uint32_t alb_model_amo_violations(void)
 {
     return amo_violations;
@@ -1639,4 +1670,11 @@ int alb_model_expect(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t cycle, 
     *perm = scratch.perm;
     snprintf(last_error, sizeof(last_error), "%s", scratch.why);
     return (int)scratch.updates;
+}
+
+uint64_t alb_model_update_word(uint32_t index)
+{
+    if (index >= scratch.updates || index >= UPDATES_MAX)
+        return NEVER;
+    return scratch.update_word[index];
 }

@@ -76,13 +76,22 @@ uint64_t alb_mem_amo_compare64(uint64_t addr, uint64_t cmp, uint64_t swap, uint6
 void alb_model_reg_write(uint32_t offset, uint32_t value, uint64_t cycle);
 
 /*
- * An AXI error returned for a read of the line that holds addr, or for an
- * AtomicCompare to addr, at the cycle of the error beat. A response may then
- * be an access fault (table line) or a context fault (context entry) when its
- * walk over the image at some instant of its window reads that line and the
- * error comes at or after that instant, before the response.
+ * An AXI error returned for a read of the line that holds addr, at the cycle
+ * of the error beat. A response may then be an access fault (table line) or a
+ * context fault (context entry) when its walk over the image at some instant
+ * of its window reads that line and the error comes at or after that instant,
+ * before the response.
  */
 void alb_mem_error(uint64_t addr, uint64_t cycle);
+
+/*
+ * An AXI error on R or B of an AtomicCompare to the word at addr, which
+ * memory did not perform. A response may then be an access fault only when
+ * its own walk over the image at some instant of its window makes an A/D
+ * update of that word and the error comes at or after that instant, before
+ * the response. A walk that only reads the word is not excused.
+ */
+void alb_mem_amo_error(uint64_t addr, uint64_t cycle);
 
 /*
  * Checking and prediction. alb_model_check returns 0 when the response
@@ -101,6 +110,9 @@ const char *alb_model_last_error(void);
 int alb_model_expect(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t cycle,
                      uint32_t *fault, uint64_t *ppn, uint32_t *size, uint32_t *span,
                      uint32_t *perm);
+
+/* Word of update index of the last alb_model_expect, or all ones past the last */
+uint64_t alb_model_update_word(uint32_t index);
 
 /*
  * Fault record check. The four words are the 32-byte record as written,

@@ -1116,6 +1116,11 @@ static void test_error_reach_and_amo_need(void)
     uint64_t va_s1 = 0x00A00000ull;
     uint64_t pte_s1 = pte(0x100005, V | R | W | U | A);
     uint64_t leaf_s1;
+    uint32_t fault;
+    uint64_t ppn;
+    uint32_t size;
+    uint32_t span;
+    uint32_t perm;
 
     printf("model: AXI errors on the walk's path, and A/D updates that a request needs\n");
 
@@ -1186,6 +1191,33 @@ static void test_error_reach_and_amo_need(void)
     alb_model_request_done(5, 2);
     alb_model_request(6, 2, 17, va_s1, 0, 11540);
     amo_rule("first-stage D for a read that the final page allows", 0, leaf_s1, pte_s1, pte_s1 | D, 11550);
+
+    /* Failed AtomicCompare for D of a leaf with A set: only the walks that make the update may fault */
+    alb_mem_amo_error(leaf_b, 11600);
+    response("AtomicCompare error on the write's own update", 1, 0, 1, va_b, 1, 11590, 11620, F_ACCESS, 0, 0, 0,
+             0);
+    response("AtomicCompare error on a word that a read only reads", 0, 0, 1, va_b, 0, 11590, 11620, F_ACCESS, 0,
+             0, 0, 0);
+    response("AtomicCompare error before acceptance", 0, 0, 1, va_b, 1, 11610, 11620, F_ACCESS, 0, 0, 0, 0);
+    response("read of the leaf line after an AtomicCompare error", 1, 0, 1, va_b, 0, 11590, 11620, F_NONE, 0x932,
+             S4K, S4K, V | R | W | A);
+
+    /* Record of the failed update: the leaf and its level */
+    alb_model_set_error_records(1);
+    alb_model_request(7, 4, 1, va_b, 1, 11590);
+    result(alb_model_check_record(7, 4, 1, va_b, 1, 11590, 11620,
+                                  F_ACCESS | 1ull << 4 | 7ull << 8 | 4ull << 16 | 1ull << 32, va_b, 0, leaf_b) == 0,
+           "record of an AtomicCompare error names the leaf", alb_model_last_error());
+    result(alb_model_check_record(7, 4, 1, va_b, 1, 11590, 11620,
+                                  F_ACCESS | 1ull << 4 | 7ull << 8 | 4ull << 16 | 1ull << 32, va_b, 0, 0) != 0,
+           "record of an AtomicCompare error without the leaf", "accepted");
+    alb_model_request_done(7, 4);
+    alb_model_set_error_records(0);
+
+    /* Update word of the last prediction */
+    alb_model_expect(1, va_b, 1, 11590, &fault, &ppn, &size, &span, &perm);
+    result(alb_model_update_word(0) == leaf_b && alb_model_update_word(1) == ~0ull,
+           "update word of a write to a leaf with D clear", "wrong word");
 }
 
 int main(void)

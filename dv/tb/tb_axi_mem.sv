@@ -64,6 +64,8 @@ module tb_axi_mem
   // Error injection by 64-byte line
   bit read_error[longint unsigned];
   bit write_error[longint unsigned];
+  // Channels of an AtomicCompare to an erring line that carry SLVERR (bit 0 R, bit 1 B)
+  bit [1:0] amo_error_resp = 2'b11;
   bit error_every_beat;
   int forced_error_beat = -1;
   bit verbose;
@@ -95,6 +97,7 @@ module tb_axi_mem
   int unsigned amo_mismatches;
   int unsigned writes_seen;
   int unsigned read_errors_sent;
+  int unsigned amo_errors_sent;
   int unsigned max_reads_outstanding;
   int unsigned incr_reads;
   int unsigned wrap_reads;
@@ -343,12 +346,21 @@ module tb_axi_mem
     longint unsigned word;
     longint unsigned ba;
     bit err;
+    bit r_err;
     while (aw_q.size() != 0 && w_q.size() > aw_q[0].len) begin
       a = aw_q.pop_front();
       err = write_error.exists(line_of(a.addr));
+      r_err = err;
+
+      // Pick the channels of an AtomicCompare error
+      if (a.atop == ALB_AXI_ATOP_COMPARE && err) begin
+        r_err = amo_error_resp[0];
+        err = amo_error_resp != 0;
+      end
       b = '{default: 0};
       b.id = a.id;
-      b.resp = err ? ALB_AXI_RESP_SLVERR : ALB_AXI_RESP_OKAY;
+      b.resp = err && (a.atop != ALB_AXI_ATOP_COMPARE || amo_error_resp[1]) ? ALB_AXI_RESP_SLVERR :
+          ALB_AXI_RESP_OKAY;
       b.due = cycle_now + 64'(write_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE && amo_latency >= 0) b.due = cycle_now + 64'(amo_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE) begin
@@ -360,8 +372,13 @@ module tb_axi_mem
         swap = a.addr[3] ? w.data[63:0] : w.data[127:64];
         amos_seen++;
         if (err) begin
+          // Perform nothing, and let the model excuse only the walks that needed this update
           old = alb_mem_read64(p);
-          alb_mem_error(p, cycle_now);
+          alb_mem_amo_error(p, cycle_now);
+          amo_errors_sent++;
+          if (verbose)
+            $display("[%0d] memory: AtomicCompare ID %0d at %h gets SLVERR on %s", cycle_now, a.id, p,
+                     amo_error_resp == 2'b11 ? "R and B" : amo_error_resp[0] ? "R" : "B");
         end else begin
           old = alb_mem_amo_compare64(p, cmp, swap, cycle_now);
           if (old != cmp) amo_mismatches++;
@@ -379,7 +396,7 @@ module tb_axi_mem
         r.due = cycle_now + 64'(amo_latency >= 0 ? amo_latency : latency);
         r.amo = 1;
         r.amo_data = a.addr[3] ? {old, 64'h0} : {64'h0, old};
-        r.error = err;
+        r.error = r_err;
         r.error_beat = 0;
         rd_q.push_back(r);
         b.amo = 1;
