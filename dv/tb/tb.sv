@@ -457,6 +457,7 @@ module tb;
 `include "tb_tests_kills.svh"
 `include "tb_tests_stress.svh"
 `include "tb_tests_joinfault.svh"
+`include "tb_tests_amoerr.svh"
 `include "tb_tests_syncfix.svh"
 
   initial begin

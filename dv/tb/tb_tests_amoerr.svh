@@ -1,0 +1,207 @@
+// Joins on a failed AtomicCompare
+
+  int unsigned amoerr_cases;
+  int unsigned amoerr_faults;
+
+  // Queue one request with the model's result, turned into an access fault where its own walk updates the erring word
+  function automatic void amoerr_expect(string what, int unsigned client, int unsigned id, longint unsigned va,
+                                        int unsigned acc, longint unsigned err_word, bit want_fault);
+    int unsigned fault;
+    longint unsigned ppn;
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    int updates;
+    updates = alb_model_expect(id, va, acc, cycle_now, fault, ppn, size, span, perm);
+    for (int i = 0; i < updates; i++)
+      if (alb_model_update_word(i) == (err_word & ~64'h7)) begin
+        fault = ALB_FAULT_ACCESS;
+        ppn = 0;
+      end
+    $display("[%0d] %s: client %0d acc %0d va %h, %0d updates, expects fault %0d ppn %h", cycle_now, what, client,
+             acc, va, updates, fault, ppn);
+
+    // Check that the model gives the case its intended outcome
+    if ((fault == ALB_FAULT_ACCESS) != want_fault || (!want_fault && fault != ALB_FAULT_NONE))
+      tb_fail($sformatf("%s: model gives fault %0d for acc %0d, the case expects %s (%s)", what, fault, acc,
+                        want_fault ? "an access fault" : "a translation", alb_model_last_error()));
+    if (fault == ALB_FAULT_ACCESS) amoerr_faults++;
+    send_expect(client, id, va, acc, fault, ppn);
+  endfunction
+
+  // Send a read, a write and an execute on one page together while AtomicCompares to one word fail
+  task automatic amoerr_case(string what, int unsigned id, longint unsigned va, longint unsigned err_word,
+                             bit [1:0] resp, bit a_set);
+    int unsigned first_client;
+    int unsigned acc[3];
+    longint unsigned word_before;
+    int unsigned sent_before;
+    int errors_before;
+    string name;
+    name = $sformatf("%s, A %0s, SLVERR on %s", what, a_set ? "set" : "clear",
+                     resp == 2'b11 ? "R and B" : resp[0] ? "R" : "B");
+    $display("[%0d] join_amo_error: round %0d: %s, erring word %h", cycle_now, amoerr_cases, name, err_word);
+
+    // Fail every AtomicCompare to the word's line
+    word_before = mem_read(err_word);
+    sent_before = u_mem.amo_errors_sent;
+    errors_before = errors;
+    u_mem.write_error[err_word >> 6] = 1;
+    u_mem.amo_error_resp = resp;
+
+    // Rotate the access types over the clients, so that each type starts the walk in some round
+    first_client = (3 * amoerr_cases) % (ALB_NCLI - 2);
+    for (int k = 0; k < 3; k++) acc[k] = (k + amoerr_cases) % 3;
+    for (int k = 0; k < 3; k++)
+      amoerr_expect(name, first_client + k, id, va + 64'h40 * k, acc[k], err_word,
+                    !a_set || acc[k] == ALB_ACC_WRITE);
+    wait_idle(name);
+    fq_drain(name);
+
+    // Check that the error was seen and that memory kept the word
+    if (u_mem.amo_errors_sent == sent_before) tb_fail($sformatf("%s: no AtomicCompare to %h was made", name, err_word));
+    if (mem_read(err_word) != word_before)
+      tb_fail($sformatf("%s: word %h reads %h after the failed AtomicCompare, expected %h", name, err_word,
+                        mem_read(err_word), word_before));
+    u_mem.write_error.delete(err_word >> 6);
+    u_mem.amo_error_resp = 2'b11;
+    $display("[%0d] join_amo_error: round %0d: %s: %s, %0d errors", cycle_now, amoerr_cases, name,
+             errors == errors_before ? "pass" : "FAIL", errors - errors_before);
+    amoerr_cases++;
+  endtask
+
+  function automatic bit bucket_taken(longint unsigned used[$], longint unsigned index);
+    foreach (used[i]) if (used[i] == index) return 1;
+    return 0;
+  endfunction
+
+  task automatic t_join_amo_error();
+    ctx_t c;
+    ctx_t h;
+    ctx_t n;
+    longint unsigned va;
+    longint unsigned gppn;
+    longint unsigned table_gpa;
+    longint unsigned table_slot;
+    longint unsigned final_slot;
+    longint unsigned index;
+    longint unsigned used[$];
+    int unsigned kind;
+    bit a_set;
+    bit [1:0] resp;
+    int unsigned group;
+    string case_what[$];
+    int unsigned case_id[$];
+    longint unsigned case_va[$];
+    longint unsigned case_word[$];
+    bit [1:0] case_resp[$];
+    bit case_a_set[$];
+    group = knob("GROUP", 0);
+    // Keep going through every round, so that a run shows each failing one
+    if (!$test$plusargs("ERRLIMIT")) error_limit = 200;
+    mem_setup(100, 1, 0, 0);
+    bring_up();
+    fq_setup(5);
+    fq_drop_ok = 0;
+    alb_model_set_error_records(knob("STRICT_RECORDS", 1));
+    u_mem.verbose = 1;
+    amoerr_cases = 0;
+    amoerr_faults = 0;
+
+    // Build every table before the first request, because the testbench's own writes are not snooped
+
+    // Map single-stage Sv39 pages with the leaf's D clear, and with A clear too
+    c = new_radix_ctx(0, ALB_S1_SV39, 0, 1, 0);
+    for (int k = 0; k < 5 && group inside {0, 1}; k++) begin
+      a_set = k < 3;
+      resp = k == 0 || k == 3 ? 2'b01 : k == 1 || k == 4 ? 2'b10 : 2'b11;
+      va = slot_va(ALB_S1_SV39, 3) + (64'(k) << 21) + 64'h5000;
+      map_page(c, va, ALB_SIZE_4K, 64'h7_0000 + 64'(k), PTE_V | PTE_RWX | (a_set ? PTE_A : 8'h0));
+      case_what.push_back("sv39");
+      case_id.push_back(0);
+      case_va.push_back(va);
+      case_word.push_back(s1_slot(c, va, 0));
+      case_resp.push_back(resp);
+      case_a_set.push_back(a_set);
+    end
+
+    // Map single-stage hashed entries, each in a bucket of its own
+    h = nested_hashed_ctx(1, 0, 4, 2, 1, 15'(ALB_SIZE_4K), 1, 0);
+    va = 64'h0000_0000_9000_0000;
+    for (int k = 0; k < 3 && group inside {0, 2}; k++) begin
+      a_set = k < 2;
+      resp = k == 1 ? 2'b10 : 2'b01;
+      while (bucket_taken(used, hash_index(va, ALB_SIZE_4K, 1, h.hlog2))) va += 64'h1000;
+      index = hash_index(va, ALB_SIZE_4K, 1, h.hlog2);
+      used.push_back(index);
+      hput(h, 1, index, 0, va, ALB_SIZE_4K, 64'h8_0000 + 64'(k), PTE_V | PTE_RWX | (a_set ? PTE_A : 8'h0));
+      case_what.push_back("hashed");
+      case_id.push_back(1);
+      case_va.push_back(va);
+      case_word.push_back(hbucket(h, index));
+      case_resp.push_back(resp);
+      case_a_set.push_back(a_set);
+      va += 64'h4_0000;
+    end
+
+    // Map Sv39 over Sv39x4, each page in a leaf table page of its own
+    n = nested_ctx(2, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0);
+    for (int k = 0; k < 9 && group inside {0, 3}; k++) begin
+      kind = k % 3;
+      a_set = k < 6;
+      resp = (k / 3) % 2 == 0 ? 2'b01 : 2'b10;
+      if (k >= 6) resp = k == 7 ? 2'b10 : 2'b01;
+      va = slot_va(ALB_S1_SV39, 2) + (64'(k) << 21) + 64'h3000;
+      gppn = 64'h5_0000 + 64'(k);
+
+      // Leave one update to make: first-stage D (and A) through a table page with D clear, or final-page D (and A)
+      if (kind < 2) begin
+        s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | (a_set ? PTE_A : 8'h0));
+        s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+      end else begin
+        s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | PTE_AD);
+        s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | (a_set ? PTE_A : 8'h0));
+      end
+      table_gpa = leaf_table_gpa(n, va);
+      table_slot = s2_slot(n, table_gpa, 0);
+      final_slot = s2_slot(n, gppn << 12, 0);
+      mem_write(table_slot, make_pte((table_gpa + GUEST_OFFSET) >> 12,
+                                     kind < 2 ? PTE_V | PTE_R | PTE_W | PTE_U | PTE_A : PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD));
+      case_id.push_back(2);
+      case_va.push_back(va);
+      case_resp.push_back(resp);
+      case_a_set.push_back(a_set);
+      case (kind)
+        0: begin
+          case_what.push_back("sv39 over sv39x4, first-stage update");
+          case_word.push_back(s1_slot(n, va, 0));
+        end
+        1: begin
+          case_what.push_back("sv39 over sv39x4, second-stage update of the table page");
+          case_word.push_back(table_slot);
+        end
+        default: begin
+          case_what.push_back("sv39 over sv39x4, second-stage update of the final page");
+          case_word.push_back(final_slot);
+        end
+      endcase
+    end
+
+    // Run the rounds
+    foreach (case_va[k]) amoerr_case(case_what[k], case_id[k], case_va[k], case_word[k], case_resp[k], case_a_set[k]);
+
+    $display("[%0d] join_amo_error: %0d rounds, %0d access faults expected, %0d seen, %0d AtomicCompare errors sent",
+             cycle_now, amoerr_cases, amoerr_faults, u_cli.fault_count[ALB_FAULT_ACCESS], u_mem.amo_errors_sent);
+    if (u_cli.fault_count[ALB_FAULT_ACCESS] != amoerr_faults)
+      tb_fail($sformatf("%0d access faults, expected %0d", u_cli.fault_count[ALB_FAULT_ACCESS], amoerr_faults));
+    alb_model_set_error_records(0);
+  endtask
+
+  initial begin : run_join_amo_error
+    wait (test_go);
+    if (test_name == "join_amo_error") begin
+      test_found = 1'b1;
+      t_join_amo_error();
+      test_done = 1'b1;
+    end
+  end
