@@ -768,6 +768,8 @@ module alb_walk_ctx (
       .wk_s1_addr       (wk_s1_addr),
       .wk_s1_upd        (wk_s1_upd),
       .wk_s1_gppn       (wk_s1_gppn),
+      .wk_leaf_level    (wk_leaf_level),
+      .wk_leaf_addr     (wk_leaf_addr),
       .wk_redir         (wk_redir),
       .wk_rsp           (wk_rsp),
       .ev_lookup        (ev_lookup),

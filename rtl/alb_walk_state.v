@@ -59,6 +59,8 @@ module alb_walk_state (
     wk_s1_addr,
     wk_s1_upd,
     wk_s1_gppn,
+    wk_leaf_level,
+    wk_leaf_addr,
     wk_redir,
     wk_rsp,
     ev_lookup,
@@ -184,6 +186,8 @@ module alb_walk_state (
   input wire [ALB_PA_W-1:0] wk_s1_addr;
   input wire [ALB_PERM_W-1:0] wk_s1_upd;
   input wire [ALB_PPN_W-1:0] wk_s1_gppn;
+  input wire [ALB_LEVEL_W-1:0] wk_leaf_level;
+  input wire [ALB_PA_W-1:0] wk_leaf_addr;
   input wire wk_redir;
   input wire wk_rsp;
   input wire ev_lookup;
@@ -431,6 +435,8 @@ module alb_walk_state (
         wk_res_ppn <= wk_s1_gppn;
         wk_res_s2 <= 1'b0;
         wk_res_perm <= wk_s1_perm;
+        wk_res_level <= wk_leaf_level;
+        wk_res_addr <= wk_leaf_addr;
       end else if (chk_leaf && chk_update) begin
         wk_state <= ST_AMO;
         wk_upd_perm <= chk_perm;
@@ -584,6 +590,8 @@ module alb_walk_state (
             wk_res_ppn <= wk_s1_gppn;
             wk_res_s2 <= 1'b0;
             wk_res_perm <= wk_s1_perm;
+            wk_res_level <= wk_leaf_level;
+            wk_res_addr <= wk_leaf_addr;
           end else if (ev_amo_done && amo_ok && wk_s2 && !wk_final) begin
             // Read the first-stage PTE through the updated table page
             wk_state <= ST_STEP;
