@@ -1076,7 +1076,11 @@ For an 8-byte compare at an 8-byte aligned address ``P`` the transaction is:
 The block waits for both R and B. The update succeeded when neither response
 is an error and the old value equals the compare value. If the old value
 differs, the walk restarts from the level of that PTE and reads it again. If R
-or B is an error, the walk ends with an access fault.
+or B is an error, the walk ends with an access fault for the attached requests
+that needed the update, and every other attached request gets the response it
+would get alone. When the leaf already had ``A`` set, only the attached writes
+needed the update. The second-stage ``D`` update of a guest table page is
+needed by the requests that need the first-stage update it allows.
 
 The block's own writes are not snooped back to it, so an AtomicCompare acts as
 an invalidating snoop of its line in the cycle in which ``m_axi_awvalid``
