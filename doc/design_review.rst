@@ -9,10 +9,11 @@ later changes. Row DR-20 was found by the pipeline model, rows DR-21 to
 DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
-restart counts, rows DR-30 to DR-32 by a review of the merged rules, and row
-DR-33 by the random stress test. The rows without a fix are in the
-README's known issues. Each row gives the failing case, its severity, the fix now in
-the design (or the reason for none) and the test or run that covers it. The
+restart counts, rows DR-30 to DR-32 by a review of the merged rules, row
+DR-33 by the random stress test and row DR-34 by a review of its fix. The
+rows without a fix are in the README's known issues. Each row gives the
+failing case, its severity, the fix now in the design (or the reason for
+none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
 message model and the pipeline model run by ``make model``.
 
@@ -405,3 +406,28 @@ message model and the pipeline model run by ``make model``.
      - top-level test ``join_fault`` (radix and hashed nested, ``A`` set and
        clear, refused by ``W`` and by ``D``), pending-buffer unit test,
        random stress seeds 5 and 8
+   * - DR-34
+     - A read or execute request joins the walk of a write, the leaf already
+       has ``A`` set, and the AtomicCompare that sets ``D`` for the write
+       ends with an AXI error on R or B. This happens on the leaf of a walk
+       of one stage, radix or hashed, on a first-stage leaf under a second
+       stage (made at once, or after the second-stage ``D`` update of its
+       guest table page) and on the second-stage leaf of the final page.
+       Every attached request gets the write's access fault, although the
+       read alone needs no update and gets its translation. DR-33 covered
+       only an update refused by the second stage.
+     - high
+     - When the AtomicCompare is granted, the walk notes whether its compare
+       value has ``A`` set, and keeps the note only when the answer is an
+       error. The fault is then marked for the writes only, as in DR-33, and
+       the pending buffer sends the other attached requests back to
+       dispatch. The second-stage ``D`` update of a guest table page, and the
+       first-stage update after it, take the note of the first-stage leaf.
+       With ``A`` clear every attached request takes the fault, as it would
+       alone. The record of an error on that first-stage update now names
+       the first-stage PTE, where it named the second-stage leaf of the table
+       page.
+     - top-level test ``join_amo_error`` (Sv39, hashed, and Sv39 over Sv39x4
+       with the error on the first-stage update, on the update of the table
+       page and on that of the final page, ``A`` set and clear, SLVERR on R,
+       on B and on both)

@@ -639,18 +639,32 @@ no PTE address. The guest-table entry is refreshed by that walk when no update
 is needed. After an update it keeps ``D`` clear until the next such walk,
 which costs time but not correctness.
 
-The refused update must reach only the requests that needed it. When the
-first-stage leaf already has ``A`` set, the update was made for ``D`` and
-so for the attached writes alone. A read or execute request on its own would
-make no update and get its translation. The walk notes the PTE's ``A`` when it
-starts the walk of the table page, and any fault that ends that walk is sent
-with ``we_pb_res_write_only`` set. The pending buffer gives the fault, with
-the table page's GPA in the record, to the writes and sends every other
+A refused or failed update must reach only the requests that needed it. When
+the leaf already has ``A`` set, the update is made for ``D`` and so for the
+attached writes alone. A read or execute request on its own would make no
+update and get its translation. Two kinds of fault end such a walk, and both
+are sent with ``we_pb_res_write_only`` set:
+
+* A fault that ends the walk of a guest table page again as a write. The walk
+  notes the first-stage PTE's ``A`` when it starts that walk
+  (``wk_dr19_dirty``), and the record carries the table page's GPA.
+* An AXI error on the AtomicCompare. The walk context notes, when the
+  AtomicCompare is granted, whether its compare value has ``A`` set
+  (``wk_amo_dirty``), and keeps the note only when the answer is an error. This
+  covers a walk of one stage, the first-stage update, the second-stage leaf of
+  the final page and a hashed entry. The second-stage ``D`` update of a guest
+  table page, and the first-stage update after it, take the note of the
+  first-stage PTE in its place, because a first-stage ``A`` update needs that
+  ``D`` too. That first-stage update takes the record level and address of
+  the first-stage leaf (``wk_leaf_level``, ``wk_leaf_addr``), which the walk
+  of the table page leaves unchanged.
+
+The pending buffer gives the fault to the writes and sends every other
 attached request back to dispatch, where it walks again or joins another
-walk. With ``A`` clear the ``A`` update writes the same page and is refused
-the same way, so every attached request takes the fault. Either way no
-request is answered before the update is made or refused, and a write is
-never answered with ``D`` clear.
+walk. With ``A`` clear the update is needed by every attached request that
+passes its check, and they all take the fault. Either way no request is
+answered before the update is made or refused, and a write is never answered
+with ``D`` clear.
 
 The walk cache is filled from both stages. A second-stage pointer from level
 4 or 3 fills the shared partition with its depth in the tag, and the leaf of
