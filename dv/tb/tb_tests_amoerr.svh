@@ -65,8 +65,10 @@
                         mem_read(err_word), word_before));
     u_mem.write_error.delete(err_word >> 6);
     u_mem.amo_error_resp = 2'b11;
-    $display("[%0d] join_amo_error: round %0d: %s: %s, %0d errors", cycle_now, amoerr_cases, name,
-             errors == errors_before ? "pass" : "FAIL", errors - errors_before);
+    // Report the round. With A clear, a single failed AtomicCompare shows that the three shared one walk
+    $display("[%0d] join_amo_error: round %0d: %s: %s, %0d errors, %0d failed AtomicCompares", cycle_now,
+             amoerr_cases, name, errors == errors_before ? "pass" : "FAIL", errors - errors_before,
+             u_mem.amo_errors_sent - sent_before);
     amoerr_cases++;
   endtask
 
