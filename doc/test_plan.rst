@@ -904,12 +904,12 @@ every AtomicCompare to one chosen line with SLVERR on R, on B or on both
 leaves one update to make:
 
 * Sv39 and a single-stage hashed table, leaf with ``A`` set and ``D`` clear,
-* Sv39 over Sv39x4, the first-stage ``D`` update that follows the
-  second-stage ``D`` update of the table page, with the error on the
-  first-stage update or on the update of the table page,
-* Sv39 over Sv39x4, the second-stage leaf of the final page with ``A`` set
+* Sv39 over Sv39x4 and Sv48 over Sv48x4, the first-stage ``D`` update that
+  follows the second-stage ``D`` update of the table page, with the error
+  on the first-stage update or on the update of the table page,
+* the same stages, the second-stage leaf of the final page with ``A`` set
   and ``D`` clear,
-* each of these again with ``A`` clear.
+* most of these again with ``A`` clear.
 
 With ``A`` set only the write needs the update, so only the write gets the
 access fault and the read and execute get their translations. With ``A``
@@ -920,9 +920,9 @@ access fault only for a request whose own walk makes the failed update. The
 test checks every response, every fault record in full (``ADDR`` and
 ``LEVEL`` of the PTE that the update was for, ``S2`` and ``GPA`` for a
 second-stage PTE), that an AtomicCompare received the error, and that the
-word it named is unchanged. ``+GROUP=1``, ``2`` or ``3`` runs only the Sv39,
-the hashed or the nested rounds, and ``+STRICT_RECORDS=0`` checks only the
-request fields of the records.
+word it named is unchanged. ``+GROUP=1`` to ``4`` runs only the Sv39, the
+hashed, the Sv39 over Sv39x4 or the Sv48 over Sv48x4 rounds, and
+``+STRICT_RECORDS=0`` checks only the request fields of the records.
 
 Stress test
 -----------

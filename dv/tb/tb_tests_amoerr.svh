@@ -92,6 +92,7 @@
     bit a_set;
     bit [1:0] resp;
     int unsigned group;
+    string stages;
     string case_what[$];
     int unsigned case_id[$];
     longint unsigned case_va[$];
@@ -146,47 +147,57 @@
       va += 64'h4_0000;
     end
 
-    // Map Sv39 over Sv39x4, each page in a leaf table page of its own
-    n = nested_ctx(2, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0);
-    for (int k = 0; k < 9 && group inside {0, 3}; k++) begin
-      kind = k % 3;
-      a_set = k < 6;
-      resp = (k / 3) % 2 == 0 ? 2'b01 : 2'b10;
-      if (k >= 6) resp = k == 7 ? 2'b10 : 2'b01;
-      va = slot_va(ALB_S1_SV39, 2) + (64'(k) << 21) + 64'h3000;
-      gppn = 64'h5_0000 + 64'(k);
+    // Map Sv39 over Sv39x4 and Sv48 over Sv48x4, each page in a leaf table page of its own
+    for (int m = 0; m < 2; m++) begin
+      stages = m == 0 ? "sv39 over sv39x4" : "sv48 over sv48x4";
+      n = m == 0 ? nested_ctx(2, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0) : nested_ctx(3, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
+      for (int k = 0; k < (m == 0 ? 9 : 4) && group inside {0, 3 + m}; k++) begin
+        kind = k % 3;
+        if (m == 0) begin
+          a_set = k < 6;
+          resp = (k / 3) % 2 == 0 ? 2'b01 : 2'b10;
+          if (k >= 6) resp = k == 7 ? 2'b10 : 2'b01;
+        end else begin
+          a_set = k < 3;
+          resp = k == 1 ? 2'b01 : k == 3 ? 2'b11 : 2'b10;
+        end
+        va = slot_va(m == 0 ? ALB_S1_SV39 : ALB_S1_SV48, 2) + (64'(k) << 21) + 64'h3000;
+        gppn = 64'h5_0000 + 64'(16 * m + k);
 
-      // Leave one update to make: first-stage D (and A) through a table page with D clear, or final-page D (and A)
-      if (kind < 2) begin
-        s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | (a_set ? PTE_A : 8'h0));
-        s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
-      end else begin
-        s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | PTE_AD);
-        s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(k), PTE_V | PTE_RWX | PTE_U | (a_set ? PTE_A : 8'h0));
+        // Leave one update to make: first-stage D (and A) through a table page with D clear, or final-page D (and A)
+        if (kind < 2) begin
+          s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | (a_set ? PTE_A : 8'h0));
+          s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(16 * m + k), PTE_V | PTE_RWX | PTE_U | PTE_AD);
+        end else begin
+          s1_leaf(n, va, ALB_SIZE_4K, gppn, PTE_V | PTE_RWX | PTE_AD);
+          s2_leaf(n, gppn << 12, ALB_SIZE_4K, 64'hA_0000 + 64'(16 * m + k),
+                  PTE_V | PTE_RWX | PTE_U | (a_set ? PTE_A : 8'h0));
+        end
+        table_gpa = leaf_table_gpa(n, va);
+        table_slot = s2_slot(n, table_gpa, 0);
+        final_slot = s2_slot(n, gppn << 12, 0);
+        mem_write(table_slot, make_pte((table_gpa + GUEST_OFFSET) >> 12,
+                                       kind < 2 ? PTE_V | PTE_R | PTE_W | PTE_U | PTE_A :
+                                           PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD));
+        case_id.push_back(2 + m);
+        case_va.push_back(va);
+        case_resp.push_back(resp);
+        case_a_set.push_back(a_set);
+        case (kind)
+          0: begin
+            case_what.push_back({stages, ", first-stage update"});
+            case_word.push_back(s1_slot(n, va, 0));
+          end
+          1: begin
+            case_what.push_back({stages, ", second-stage update of the table page"});
+            case_word.push_back(table_slot);
+          end
+          default: begin
+            case_what.push_back({stages, ", second-stage update of the final page"});
+            case_word.push_back(final_slot);
+          end
+        endcase
       end
-      table_gpa = leaf_table_gpa(n, va);
-      table_slot = s2_slot(n, table_gpa, 0);
-      final_slot = s2_slot(n, gppn << 12, 0);
-      mem_write(table_slot, make_pte((table_gpa + GUEST_OFFSET) >> 12,
-                                     kind < 2 ? PTE_V | PTE_R | PTE_W | PTE_U | PTE_A : PTE_V | PTE_R | PTE_W | PTE_U | PTE_AD));
-      case_id.push_back(2);
-      case_va.push_back(va);
-      case_resp.push_back(resp);
-      case_a_set.push_back(a_set);
-      case (kind)
-        0: begin
-          case_what.push_back("sv39 over sv39x4, first-stage update");
-          case_word.push_back(s1_slot(n, va, 0));
-        end
-        1: begin
-          case_what.push_back("sv39 over sv39x4, second-stage update of the table page");
-          case_word.push_back(table_slot);
-        end
-        default: begin
-          case_what.push_back("sv39 over sv39x4, second-stage update of the final page");
-          case_word.push_back(final_slot);
-        end
-      endcase
     end
 
     // Run the rounds
