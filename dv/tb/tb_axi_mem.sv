@@ -378,7 +378,8 @@ module tb_axi_mem
           amo_errors_sent++;
           if (verbose)
             $display("[%0d] memory: AtomicCompare ID %0d at %h gets SLVERR on %s", cycle_now, a.id, p,
-                     amo_error_resp == 2'b11 ? "R and B" : amo_error_resp[0] ? "R" : "B");
+                     amo_error_resp == 2'b11 ? string'("R and B") :
+                     amo_error_resp[0] ? string'("R") : string'("B"));
         end else begin
           old = alb_mem_amo_compare64(p, cmp, swap, cycle_now);
           if (old != cmp) amo_mismatches++;

@@ -38,8 +38,8 @@
     int unsigned sent_before;
     int errors_before;
     string name;
-    name = $sformatf("%s, A %0s, SLVERR on %s", what, a_set ? "set" : "clear",
-                     resp == 2'b11 ? "R and B" : resp[0] ? "R" : "B");
+    name = $sformatf("%s, A %s, SLVERR on %s", what, a_set ? string'("set") : string'("clear"),
+                     resp == 2'b11 ? string'("R and B") : resp[0] ? string'("R") : string'("B"));
     $display("[%0d] join_amo_error: round %0d: %s, erring word %h", cycle_now, amoerr_cases, name, err_word);
 
     // Fail every AtomicCompare to the word's line
