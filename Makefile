@@ -19,7 +19,7 @@ VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
 .PHONY: pnr pnr-check gate-sim gate-xstart
-.PHONY: all lint test coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov unit-cov-build top top-build top-run top-random clean
+.PHONY: all lint test test-long coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov unit-cov-build top top-build top-run top-random clean
 
 all: lint test
 
@@ -34,6 +34,10 @@ lint:
 # Run every unit and top-level test
 test:
 	bash dv/scripts/regress.sh
+
+# Run the top-level runs marked long, in both simulators
+test-long:
+	bash dv/scripts/regress.sh --long
 
 # Measure line, branch and cover-point coverage over the same runs
 coverage:

@@ -6,8 +6,10 @@ cd "$(dirname "$0")/../.."
 jobs=${JOBS:-$(nproc)}
 mode=test
 [ "${1:-}" = --coverage ] && mode=coverage
+[ "${1:-}" = --long ] && mode=long
 results=build/results/$mode
 covdata=build/cov/data
+[ "$mode" = long ] && covdata=build/cov/data_long
 stamp=$covdata/complete
 only=${ONLY:-}
 run_times=dv/scripts/run_times.txt
@@ -100,20 +102,29 @@ report() {
   order=()
 }
 
-# Queue every run of the top-level lists in one simulator. Verilator runs leave coverage data.
+# Queue every run of the top-level lists in one simulator, the runs marked long only in the long
+# mode and the others only outside it. Verilator runs leave coverage data.
 add_top() {
-  local sim=$1 test seed rest word expect args name
+  local sim=$1 test seed rest word expect args name long
   while read -r test seed rest; do
     case "$test" in '' | '#'*) continue ;; esac
     expect=pass
     args=""
+    long=test
     for word in $rest; do
       if [ "$word" = expect-fail ] || [ "$word" = known ]; then
         expect=known
+      elif [ "$word" = long ]; then
+        long=long
       else
         args="$args $word"
       fi
     done
+    if [ "$mode" = long ]; then
+      [ "$long" = long ] || continue
+    else
+      [ "$long" = test ] || continue
+    fi
     name="${sim}_${test}_s${seed}$(echo "$args" | tr -d ' +' | tr '=' '_')"
     name=${name//[^A-Za-z0-9_.-]/_}
     target=top
@@ -224,6 +235,21 @@ build_pid=$last_pid
 echo "== cross-check table image"
 start_one xcheck_image pass make -s xcheck-image
 wait "$last_pid"
+
+# Run only the long top-level runs in the long mode
+if [ "$mode" = long ]; then
+  echo "== long top-level runs in the simulator ($jobs at a time)"
+  add_top sim
+  start_queue
+  echo "== long top-level runs in Verilator"
+  add_top_vl
+  start_queue
+  wait
+  report
+  summary
+  [ "$fail" -eq 0 ]
+  exit
+fi
 
 # Run the model self-test, every unit test in both simulators and every top-level run in the simulator
 echo "== model self-test, unit tests and top-level runs in the simulator, unit tests in Verilator ($jobs at a time)"
