@@ -71,6 +71,7 @@ module alb_hash_ctx (
   localparam ORDER_PAD_W = (1 << PROBE_W) * ALB_SIZE_W;
   localparam PLACE_W = ALB_HPOS_W - PROBE_W;
   localparam CHAIN_N = ALB_HASH_PROBE_MAX * ALB_HASH_BOUND_MAX;
+  localparam CHAIN_PAD_N = 1 << ALB_HPOS_W;
 
   input wire clk;
   input wire rst_n;
@@ -285,13 +286,16 @@ module alb_hash_ctx (
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_restore
       wire [PROBE_W-1:0] probe;
       wire [PLACE_W-1:0] place;
+      wire [CHAIN_PAD_N*ALB_HASH_IDX_W-1:0] chain;
       assign probe = hx_restore_pos[g*ALB_HPOS_W+PLACE_W+:PROBE_W];
       assign place = hx_restore_pos[g*ALB_HPOS_W+:PLACE_W];
+      // Pad the chain to every position that the index can name, so that no read leaves it
+      assign chain = {{((CHAIN_PAD_N - CHAIN_N) * ALB_HASH_IDX_W) {1'b0}}, hx_chain[g]};
       assign rs_index[g*ALB_HASH_IDX_W+:ALB_HASH_IDX_W] =
           ((probe == hx_probe[g]) && ({1'b0, place} == hx_count[g])) ? hx_index[g] :
-          hx_chain[g][{probe, place}*ALB_HASH_IDX_W+:ALB_HASH_IDX_W];
+          chain[{probe, place}*ALB_HASH_IDX_W+:ALB_HASH_IDX_W];
       assign rs_seen[g*SEEN_N*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W] =
-          hx_chain[g][probe*ALB_HASH_BOUND_MAX*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W];
+          chain[probe*ALB_HASH_BOUND_MAX*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W];
     end
   endgenerate
 

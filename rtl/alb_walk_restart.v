@@ -153,6 +153,8 @@ module alb_walk_restart (
   wire snoop_take;
   wire st_free;
   wire st_check;
+  reg [ALB_PA_W-1:0] rs_level_gpa;
+  reg [ALB_PERM_W-1:0] rs_level_perm2;
   wire st_result;
   wire quiet;
   wire rq_accept;
@@ -278,7 +280,34 @@ module alb_walk_restart (
   assign wk_hrestore = apply && rs_bucket;
   assign wk_hrestore_pos = rs_step[ALB_HPOS_W:1];
   assign restart_any = apply && (wk_rs_point != ALB_RP_CTX) && (wk_rs_point != ALB_RP_START);
-  assign rs_gpa = lv_gpa[rs_level];
+  assign rs_gpa = rs_level_gpa;
+
+  // Read the restart level by constant indexes, level 4 for any code past it, so that no read
+  // leaves the arrays
+  always @(*) begin
+    case (rs_level)
+      3'd0: begin
+        rs_level_gpa = lv_gpa[0];
+        rs_level_perm2 = lv_perm2[0];
+      end
+      3'd1: begin
+        rs_level_gpa = lv_gpa[1];
+        rs_level_perm2 = lv_perm2[1];
+      end
+      3'd2: begin
+        rs_level_gpa = lv_gpa[2];
+        rs_level_perm2 = lv_perm2[2];
+      end
+      3'd3: begin
+        rs_level_gpa = lv_gpa[3];
+        rs_level_perm2 = lv_perm2[3];
+      end
+      default: begin
+        rs_level_gpa = lv_gpa[4];
+        rs_level_perm2 = lv_perm2[4];
+      end
+    endcase
+  end
 
   // Count restarts and the end, keeping the points of the last two
   always @(posedge clk or negedge rst_n) begin
@@ -314,7 +343,7 @@ module alb_walk_restart (
     if (!rst_n) begin
       wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};
     end else if (restart_any && rs_read && !rs_bucket && (wk_rs_point != ALB_RP_FINAL)) begin
-      wk_tbl_perm2 <= lv_perm2[rs_level];
+      wk_tbl_perm2 <= rs_level_perm2;
     end else if (redirect && lk_gt) begin
       wk_tbl_perm2 <= lk_perm;
     end else if (chk_grant && chk_resume) begin
