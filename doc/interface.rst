@@ -1505,7 +1505,9 @@ Fault record
      - ``GPA``
      - With ``S2`` set, the guest-physical address being translated: the
        guest PTE or bucket address during a table fetch, or the final page
-       with bits 11:0 zero. Otherwise 0.
+       with bits 11:0 zero. Under a bare first stage it is the VA, all 64
+       bits of it, also when it is too wide for the second stage. Otherwise
+       0.
    * - 255:192
      - ``ADDR``
      - Physical address of the PTE, hashed entry or context entry that

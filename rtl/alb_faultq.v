@@ -147,6 +147,8 @@ module alb_faultq (
   reg [ALB_LEVEL_W-1:0] out_level_q;
   reg out_s2_q;
   reg [ALB_GPA_W-1:0] out_gpa_q;
+  wire out_gpa_is_va;
+  wire [FQ_GPA_PAD_W-1:0] out_gpa_hi;
   reg [ALB_PA_W-1:0] out_addr_q;
 
   // Events of the cycle
@@ -298,11 +300,20 @@ module alb_faultq (
     end
   end
 
+  // Take the GPA bits above the second-stage width from the VA when the GPA is the VA. A GPA
+  // wider than 59 bits is only ever a VA under a bare first stage, which faults for its width.
+  // Every other GPA of a record is below 2^56, while a VA of the other modes with any of bits
+  // 63:59 set has bits 58:56 set as well, so no other GPA equals its VA there.
+  assign out_gpa_is_va = out_s2_q
+      && (out_gpa_q[ALB_GPA_W-1:ALB_PAGE_SHIFT] == out_vpn_q[ALB_GPA_W-ALB_PAGE_SHIFT-1:0]);
+  assign out_gpa_hi = out_gpa_is_va ? out_vpn_q[ALB_VA_W-ALB_PAGE_SHIFT-1:ALB_GPA_W-ALB_PAGE_SHIFT]
+      : {FQ_GPA_PAD_W{1'b0}};
+
   // Lay out the record, two beats with every strobe
   assign fq_ax_wr_data = {
     {FQ_ADDR_PAD_W{1'b0}},
     out_addr_q,
-    {FQ_GPA_PAD_W{1'b0}},
+    out_gpa_hi,
     out_gpa_q,
     out_vpn_q,
     {ALB_PAGE_SHIFT{1'b0}},

@@ -130,7 +130,9 @@ module tb_faultq;
     d[23:16] = r.tag;
     d[47:32] = r.ctxid;
     d[127:64] = {r.va[63:12], 12'h000};
-    d[191:128] = r.s2 ? 64'(r.gpa) : 64'h0;
+    // A GPA equal to the VA in bits 58:12 is the VA of a bare first stage, whole
+    if (r.s2 && (r.gpa[58:12] == r.va[58:12])) d[191:128] = {r.va[63:12], 12'h000};
+    else d[191:128] = r.s2 ? 64'(r.gpa) : 64'h0;
     d[255:192] = 64'(r.addr);
     return d;
   endfunction
@@ -173,6 +175,8 @@ module tb_faultq;
       r.level = 3'($urandom);
       r.s2 = 1'($urandom);
       r.gpa = {27'($urandom), 32'($urandom)};
+      // Give every eighth record the GPA of a bare first stage, its VA
+      if (s % 8 == 0) r.gpa = {r.va[58:12], 12'h000};
       r.addr = {24'($urandom), 32'($urandom)};
       recs[s] = r;
       fate[s] = F_SENT;
