@@ -13,6 +13,7 @@
 #define PPN_MASK ((1ull << 44) - 1)
 #define REG_KEY(offset) ((1ull << 63) | (uint64_t)(offset))
 #define ERROR_KEY(addr) ((1ull << 62) | (((addr) & PA_MASK) >> 6))
+#define AMO_ERROR_KEY(addr) ((1ull << 61) | (((addr) & PA_MASK) >> 3))
 
 /* PTE bits */
 #define PTE_V (1ull << 0)
@@ -331,19 +332,25 @@ static uint64_t read_key(eval_t *ev, uint64_t key)
     return image_value_at(key, ev->t);
 }
 
-/* Whether a read of the line returned an error inside the window */
-static int line_erred(const eval_t *ev, uint64_t addr)
+/* Whether an error was logged under key inside the window */
+static int key_erred(const eval_t *ev, uint64_t key)
 {
     const slot_t *slot;
     int64_t index;
 
     if (ev->error_to == 0)
         return 0;
-    slot = image_find(ERROR_KEY(addr), 0);
+    slot = image_find(key, 0);
     if (!slot)
         return 0;
     index = image_version_at(slot, ev->error_to);
     return index >= 0 && slot->versions[index].cycle >= ev->error_from;
+}
+
+/* Whether a read of the line returned an error inside the window */
+static int line_erred(const eval_t *ev, uint64_t addr)
+{
+    return key_erred(ev, ERROR_KEY(addr));
 }
 
 static uint64_t read_mem(eval_t *ev, uint64_t addr)
@@ -404,7 +411,7 @@ static uint32_t fail(eval_t *ev, uint32_t fault, const char *format, ...)
 
 static void note_update(eval_t *ev, uint64_t addr, uint64_t bits)
 {
-    if (line_erred(ev, addr))
+    if (line_erred(ev, addr) || key_erred(ev, AMO_ERROR_KEY(addr)))
         ev->error_table = 1;
     if (ev->updates == 0)
         ev->update_addr = addr;
@@ -1187,6 +1194,11 @@ const char *alb_model_amo_error(void)
 void alb_mem_error(uint64_t addr, uint64_t cycle)
 {
     image_write(ERROR_KEY(addr), 1, cycle);
+}
+
+void alb_mem_amo_error(uint64_t addr, uint64_t cycle)
+{
+    image_write(AMO_ERROR_KEY(addr), 1, cycle);
 }
 
 uint32_t alb_model_amo_violations(void)

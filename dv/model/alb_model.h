@@ -85,6 +85,15 @@ void alb_model_reg_write(uint32_t offset, uint32_t value, uint64_t cycle);
 void alb_mem_error(uint64_t addr, uint64_t cycle);
 
 /*
+ * An AXI error on the R or B response of an AtomicCompare to the 8-byte word
+ * at addr, at the cycle the memory took it. Unlike alb_mem_error, it excuses
+ * an access fault only for a request whose walk at some instant of its window
+ * needs an A/D update of that word, made at or after that instant, so that a
+ * request joined to the walk that needs no update must still get its answer.
+ */
+void alb_mem_amo_error(uint64_t addr, uint64_t cycle);
+
+/*
  * Checking and prediction. alb_model_check returns 0 when the response
  * equals the walk over the image at some cycle from t_accept to t_rsp, and 1
  * with a one-line reason otherwise. The window starts later, at its tail

@@ -984,6 +984,19 @@ static void test_ad_strict(void)
     response("write whose update lands while EN is clear", 1, 1, 1, 0x5000, 1, 4150, 4300, F_NONE, 0x777, S4K,
              S4K, 0xC7);
     alb_model_reg_write(0x004, 1, 4400);
+
+    /* An AtomicCompare error excuses only the requests that need its update */
+    alb_mem_write64(leaf_5000_sv48, old | A, 4500);
+    alb_mem_amo_error(leaf_5000_sv48, 4550);
+    response("write with an access fault after the error of its D update", 1, 1, 1, 0x5000, 1, 4520, 4600,
+             F_ACCESS, 0, 0, 0, 0);
+    response("read with an access fault after that error, needing no update", 0, 1, 1, 0x5000, 0, 4520, 4600,
+             F_ACCESS, 0, 0, 0, 0);
+    response("read with its translation after that error", 1, 1, 1, 0x5000, 0, 4520, 4600, F_NONE, 0x777, S4K,
+             S4K, 0x47);
+    response("write with an access fault from an error before acceptance", 0, 1, 1, 0x5000, 1, 4560, 4600,
+             F_ACCESS, 0, 0, 0, 0);
+    alb_mem_write64(leaf_5000_sv48, old | A | D, 4700);
 }
 
 static void test_inval(void)

@@ -24,6 +24,7 @@ import "DPI-C" function int alb_model_expect(input int unsigned ctxid, input lon
                                              output int unsigned perm);
 import "DPI-C" function void alb_model_dut_reset(input longint unsigned cycle);
 import "DPI-C" function void alb_mem_error(input longint unsigned addr, input longint unsigned cycle);
+import "DPI-C" function void alb_mem_amo_error(input longint unsigned addr, input longint unsigned cycle);
 import "DPI-C" function int unsigned alb_model_amo_violations();
 import "DPI-C" function void alb_model_request(input int unsigned client, input int unsigned tag,
                                                input int unsigned ctxid, input longint unsigned va,
