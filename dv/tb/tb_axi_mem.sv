@@ -69,6 +69,16 @@ module tb_axi_mem
   bit verbose;
   bit amo_trace;
 
+  // Random errors: table-line and context reads, AtomicCompares, DECERR share, and junk data
+  // from the error beat on. Command fetches are left alone, because an error there stops the ring.
+  int unsigned read_err_pct;
+  int unsigned amo_err_pct;
+  int unsigned decerr_pct;
+  bit err_junk;
+  bit amo_err_word;
+  int unsigned random_read_errors;
+  int unsigned random_amo_errors;
+
   // Extra B latency of AtomicCompares
   int unsigned amo_b_extra;
   // Snoop window: a read sampled at its AR keeps the line as it stood then, whenever it returns
@@ -114,6 +124,7 @@ module tb_axi_mem
     bit amo_error;
     int unsigned error_beat;
     bit error;
+    logic [1:0] error_resp;
     bit sampled;
     logic [4*ALB_AXI_DATA_W-1:0] sample;
   } rd_t;
@@ -138,6 +149,10 @@ module tb_axi_mem
     longint unsigned due;
     bit amo;
   } b_t;
+
+  function automatic logic [1:0] error_code();
+    return draw(100) < decerr_pct ? ALB_AXI_RESP_DECERR : ALB_AXI_RESP_SLVERR;
+  endfunction
 
   rd_t rd_q[$];
   aw_t aw_q[$];
@@ -288,6 +303,18 @@ module tb_axi_mem
                    r.error_beat, error_every_beat ? " on every beat" : " only");
       end
     end
+    // Draw a random error on a table line or context entry
+    if (!r.error && read_err_pct != 0 && !(r.addr >= cmdq_lo && r.addr < cmdq_hi) && draw(100) < read_err_pct) begin
+      r.error = 1;
+      r.error_beat = draw(r.len + 1);
+      r.error_resp = error_code();
+      mem_err_beat[line_of(r.addr)] = r.error_beat;
+      random_read_errors++;
+      if (verbose)
+        $display("[%0d] memory: read ID %0d at %h gets resp %0d from beat %0d", cycle_now, arid, r.addr,
+                 r.error_resp, r.error_beat);
+    end
+    if (r.error && r.error_resp == 0) r.error_resp = ALB_AXI_RESP_SLVERR;
     if (sample_at_ar_pct != 0 && draw(100) < sample_at_ar_pct) begin
       r.sampled = 1;
       for (int k = 0; k <= int'(r.len) && k < 4; k++)
@@ -343,12 +370,25 @@ module tb_axi_mem
     longint unsigned word;
     longint unsigned ba;
     bit err;
+    bit r_err;
+    bit b_err;
+    int unsigned channels;
     while (aw_q.size() != 0 && w_q.size() > aw_q[0].len) begin
       a = aw_q.pop_front();
       err = write_error.exists(line_of(a.addr));
+      r_err = err;
+      b_err = err;
+      // A random AtomicCompare error on R, on B or on both, and the swap is not made
+      if (!err && a.atop == ALB_AXI_ATOP_COMPARE && amo_err_pct != 0 && draw(100) < amo_err_pct) begin
+        err = 1;
+        channels = draw(3);
+        r_err = channels != 2;
+        b_err = channels != 1;
+        random_amo_errors++;
+      end
       b = '{default: 0};
       b.id = a.id;
-      b.resp = err ? ALB_AXI_RESP_SLVERR : ALB_AXI_RESP_OKAY;
+      b.resp = b_err ? (write_error.exists(line_of(a.addr)) ? ALB_AXI_RESP_SLVERR : error_code()) : ALB_AXI_RESP_OKAY;
       b.due = cycle_now + 64'(write_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE && amo_latency >= 0) b.due = cycle_now + 64'(amo_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE) begin
@@ -361,7 +401,11 @@ module tb_axi_mem
         amos_seen++;
         if (err) begin
           old = alb_mem_read64(p);
-          alb_mem_error(p, cycle_now);
+          if (amo_err_word) alb_mem_amo_error(p, cycle_now);
+          else alb_mem_error(p, cycle_now);
+          if (verbose || amo_trace)
+            $display("[%0d] memory: AtomicCompare ID %0d at %h fails with an error on%s%s", cycle_now, a.id, p,
+                     r_err ? " R" : "", b_err ? " B" : "");
         end else begin
           old = alb_mem_amo_compare64(p, cmp, swap, cycle_now);
           if (old != cmp) amo_mismatches++;
@@ -379,7 +423,8 @@ module tb_axi_mem
         r.due = cycle_now + 64'(amo_latency >= 0 ? amo_latency : latency);
         r.amo = 1;
         r.amo_data = a.addr[3] ? {old, 64'h0} : {64'h0, old};
-        r.error = err;
+        r.error = r_err;
+        r.error_resp = !r_err || write_error.exists(line_of(a.addr)) ? ALB_AXI_RESP_SLVERR : error_code();
         r.error_beat = 0;
         rd_q.push_back(r);
         b.amo = 1;
@@ -554,14 +599,17 @@ module tb_axi_mem
           r_shown_amo = r.amo;
           if (r.amo) begin
             rdata <= r.amo_data;
-            rresp <= r.error ? ALB_AXI_RESP_SLVERR : ALB_AXI_RESP_OKAY;
+            rresp <= r.error ? r.error_resp : ALB_AXI_RESP_OKAY;
           end else begin
             rdata <= r.sampled ? r.sample[r.beat*ALB_AXI_DATA_W+:ALB_AXI_DATA_W] : read_beat(a);
+            // The beats from the error on may carry junk, which no walk may take
+            if (err_junk && r.error && r.beat >= r.error_beat)
+              rdata <= read_beat(a) ^ {xs_step(rng ^ 64'h5A5A), xs_step(rng ^ 64'hA5A5)};
             if (r.error && (error_every_beat || r.error_beat == r.beat)) begin
-              rresp <= ALB_AXI_RESP_SLVERR;
+              rresp <= r.error_resp;
               alb_mem_error(a, cycle_now + 1);
               read_errors_sent++;
-              if (verbose) $display("[%0d] memory: SLVERR on beat %0d of read ID %0d at %h", cycle_now, r.beat, r.id, a);
+              if (verbose) $display("[%0d] memory: resp %0d on beat %0d of read ID %0d at %h", cycle_now, r.error_resp, r.beat, r.id, a);
             end else begin
               rresp <= ALB_AXI_RESP_OKAY;
             end
