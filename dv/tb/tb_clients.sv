@@ -304,14 +304,18 @@ module tb_clients
     if (tlb[i].size() > tlb_max) void'(tlb[i].pop_front());
   endfunction
 
-  // Drop every held result in the scope of a shootdown, received up to its handshake
+  // Drop every held result in the scope of a shootdown, received up to its handshake. The scope is
+  // judged by the context entry as it stood when the result came and as it stands now, because an
+  // entry that is rewritten for a while (V clear, for one) matches no ASID or VMID.
   function automatic void apply_shootdown(int unsigned i, shootdown_t sd);
     int unsigned kept;
     held_t keep[$];
     foreach (tlb[i][k]) begin
       if (tlb[i][k].cycle <= sd.cycle &&
-          alb_model_in_scope(sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va, tlb[i][k].ctxid,
-                             tlb[i][k].va, tlb[i][k].fault, tlb[i][k].span, cycle_now) != 0)
+          (alb_model_in_scope(sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va, tlb[i][k].ctxid, tlb[i][k].va,
+                              tlb[i][k].fault, tlb[i][k].span, cycle_now) != 0 ||
+           alb_model_in_scope(sd.scope, sd.ctxid, sd.asid, sd.vmid, sd.va, tlb[i][k].ctxid, tlb[i][k].va,
+                              tlb[i][k].fault, tlb[i][k].span, tlb[i][k].cycle) != 0))
         tlb_dropped++;
       else keep.push_back(tlb[i][k]);
     end
