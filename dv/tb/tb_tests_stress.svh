@@ -8,7 +8,8 @@
   localparam int unsigned ST_HHI = 4;
   localparam int unsigned ST_CTX0 = 5;
   localparam int unsigned ST_CTX1 = 6;
-  localparam int unsigned ST_CLASSES = 7;
+  localparam int unsigned ST_CTX2 = 7;
+  localparam int unsigned ST_CLASSES = 8;
 
   typedef struct {
     longint unsigned addr;
@@ -42,6 +43,23 @@
   int unsigned st_dups;
   int unsigned st_holds;
 
+  // Knobs added after the first seeds were listed. They draw from a stream of their own, so that
+  // with +NEW=0 a listed seed builds and runs exactly as it did before them.
+  longint unsigned st_rng;
+  bit st_ctx_rw;
+  bit st_chain_rw;
+  bit st_fq;
+  int unsigned st_ctx_inval_pct;
+  int unsigned st_ctx_dirty[$];
+  int unsigned st_ctx_invals;
+  int unsigned st_chain_breaks;
+
+  function automatic int unsigned st_draw(int unsigned n);
+    if (n == 0) return 0;
+    st_rng = xs_step(st_rng);
+    return int'(st_rng % n);
+  endfunction
+
   function automatic string st_class_name(int unsigned cls);
     case (cls)
       ST_LEAF: return "leaf";
@@ -50,7 +68,8 @@
       ST_HLO: return "hashed entry";
       ST_HHI: return "hashed tag";
       ST_CTX0: return "context word 0";
-      default: return "context word 1";
+      ST_CTX1: return "context word 1";
+      default: return "context word 2";
     endcase
   endfunction
 
@@ -281,6 +300,7 @@
       st_target(entry + 8, ST_HHI);
       bucket = entry & ~64'h3F;
       if (mem_read(bucket + 48) >> 63) st_target(bucket + 48, ST_HLO);
+      if (st_chain_rw && mem_read(bucket + 48) >> 63) st_target(bucket, ST_HLO);
       st_pool_add(id, va, (64'h1 << shift_of(size)) - 1);
     end
     if (s2mode != ALB_S2_BARE) begin
@@ -363,8 +383,14 @@
         endcase
       end
       ST_HLO: begin
-        // Entry 3 carries the chain's valid bit, which is cut and later put back
-        if (st_tgt[k].addr[5:4] == 2'd3 && good[63] && brand(3) == 0) begin
+        // Entry 0 carries the low byte of the next bucket's index, which is sent elsewhere for a
+        // while, so that the chain may loop, run over its bound or leave the bucket pages
+        if (st_chain_rw && st_tgt[k].addr[5:4] == 2'd0 && st_draw(3) == 0) begin
+          bad = good ^ (64'(1 + st_draw(255)) << 56);
+          breaks = 1;
+          st_chain_breaks++;
+        end else if (st_tgt[k].addr[5:4] == 2'd3 && good[63] && brand(3) == 0) begin
+          // Entry 3 carries the chain's valid bit, which is cut and later put back
           bad = good & ~(64'h1 << 63);
           breaks = 1;
         end else begin
@@ -384,14 +410,44 @@
         bad = brand(2) ? good ^ (64'h1 << 16) : good ^ 64'h1;
         breaks = 1;
       end
-      // Context fields are changed for a while and put back
+      // Context fields are changed for a while and put back, and a root is switched to its copy
       ST_CTX0: begin
-        bad = good ^ (64'h1 << (brand(2) ? ALB_CTX_S1ADUE : ALB_CTX_S2ADUE));
-        breaks = 1;
+        if (st_ctx_rw && st_draw(2)) begin
+          case (st_draw(4))
+            0: bad = good & ~64'h1;
+            1: bad = (good & ~64'hE) | (64'(5 + st_draw(3)) << ALB_CTX_S1MODE_LO);
+            default:
+              if (st_tgt[k].has_twin) good = good == st_tgt[k].twin ? st_tgt[k].orig : st_tgt[k].twin;
+              else bad = good & ~64'h1;
+          endcase
+          breaks = bad != st_tgt[k].good;
+          st_ctx_dirty.push_back(int'((st_tgt[k].addr - CTX_TABLE_BASE) >> 6));
+        end else begin
+          bad = good ^ (64'h1 << (brand(2) ? ALB_CTX_S1ADUE : ALB_CTX_S2ADUE));
+          breaks = 1;
+        end
       end
+      ST_CTX1: begin
+        if (st_ctx_rw && st_draw(2)) begin
+          if (st_tgt[k].has_twin && st_draw(2)) good = good == st_tgt[k].twin ? st_tgt[k].orig : st_tgt[k].twin;
+          else bad = good | (64'h1 << (ALB_CTX_RSVD0 - 64));
+          breaks = bad != st_tgt[k].good;
+          st_ctx_dirty.push_back(int'((st_tgt[k].addr - CTX_TABLE_BASE) >> 6));
+        end else begin
+          bad = good ^ (64'h1 << (ALB_CTX_UMODE - 64));
+          breaks = 1;
+        end
+      end
+      // Hashed bound and probe count: a short bound gives chain faults, and 0 a context fault
       default: begin
-        bad = good ^ (64'h1 << (ALB_CTX_UMODE - 64));
-        breaks = 1;
+        case (st_draw(4))
+          0: bad = (good & ~(64'hF << ALB_CTX_HBOUND_LO)) | (64'(1 + st_draw(2)) << ALB_CTX_HBOUND_LO);
+          1: bad = good & ~(64'hF << ALB_CTX_HBOUND_LO);
+          2: bad = (good & ~(64'h7 << ALB_CTX_HNPROBE_LO)) | (64'h1 << ALB_CTX_HNPROBE_LO);
+          default: bad = (good & ~(64'h7 << ALB_CTX_HNPROBE_LO)) | (64'(6 + st_draw(2)) << ALB_CTX_HNPROBE_LO);
+        endcase
+        breaks = bad != good;
+        st_ctx_dirty.push_back(int'((st_tgt[k].addr - CTX_TABLE_BASE) >> 6));
       end
     endcase
     st_rewrites[st_tgt[k].cls]++;
@@ -525,10 +581,22 @@
     while (!st_done) begin
       wait_cycles(brand(gap_max));
       if (st_done) break;
+      // Read the fault records written so far, on the one thread that drives the APB port
+      if (fq_active) fq_consume();
       used = (ring_tail_sw - ring_head_seen) & ring_mask();
       if (used > 40) begin
         cmd_wait("stress commands", 400000);
         continue;
+      end
+      // INVAL by context of the contexts whose entries were rewritten
+      while (st_ctx_dirty.size() != 0 && used < 48) begin
+        id = st_ctx_dirty.pop_front();
+        if (st_draw(100) >= st_ctx_inval_pct) continue;
+        c = st_ctx[id];
+        cmd_inval(ALB_SCOPE_CTX, id, c.asid, c.s2mode != ALB_S2_BARE ? c.vmid : 0, 0);
+        st_invals[ALB_SCOPE_CTX]++;
+        st_ctx_invals++;
+        used++;
       end
       for (int n = 0; n < 1 + int'(brand(4)); n++) begin
         k = brand(100);
@@ -562,6 +630,53 @@
     cmd_publish();
     cmd_wait("stress final SYNC", 400000);
   endtask
+
+  // Copies of a context's roots, for the switches of its entry. A host first-stage root gets other
+  // PPNs in its leaves, a guest one is copied as it is, and so is the 16 KiB second-stage root.
+  function automatic void st_root_twins(int unsigned id);
+    ctx_t c;
+    bit guest;
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned flip;
+    longint unsigned entry;
+    longint unsigned addr;
+    int unsigned k;
+    c = st_ctx[id];
+    guest = c.s2mode != ALB_S2_BARE;
+    addr = CTX_TABLE_BASE + 64 * 64'(id);
+    if (c.s1mode >= ALB_S1_SV39 && c.s1mode <= ALB_S1_SV57 && st_tgt_index.exists(addr)) begin
+      if (guest) begin
+        use_ctx(c);
+        to = alloc_guest_table();
+      end else begin
+        to = alloc_pages(1, 1);
+      end
+      from = space_pa(c.s1root << 12, guest);
+      flip = guest ? 0 : 64'(1 + st_draw(255)) << 37;
+      for (int i = 0; i < 512; i++) begin
+        entry = mem_read(from + 8 * 64'(i));
+        if (entry[0] && entry[3:1] != 0) entry ^= flip;
+        mem_write(space_pa(to, guest) + 8 * 64'(i), entry);
+      end
+      // The root PPNs fit word 0, so one word switches the root
+      if (((to >> 12) >> 26) == (c.s1root >> 26)) begin
+        k = st_tgt_index[addr];
+        st_tgt[k].twin = (st_tgt[k].orig & ~(64'h3FF_FFFF << ALB_CTX_S1ROOT_LO)) |
+            (((to >> 12) & 64'h3FF_FFFF) << ALB_CTX_S1ROOT_LO);
+        st_tgt[k].has_twin = 1;
+      end
+    end
+    if (guest && st_tgt_index.exists(addr + 8)) begin
+      to = alloc_pages(4, 4);
+      for (int i = 0; i < 2048; i++) mem_write(to + 8 * 64'(i), mem_read((c.s2root << 12) + 8 * 64'(i)));
+      k = st_tgt_index[addr + 8];
+      st_tgt[k].twin = (st_tgt[k].orig & ~(64'hFFF_FFFF_FFFF << (ALB_CTX_S2ROOT_LO - 64))) |
+          ((to >> 12) << (ALB_CTX_S2ROOT_LO - 64));
+      st_tgt[k].has_twin = 1;
+    end
+    if (c.s1mode == ALB_S1_HASHED) st_target(addr + 16, ST_CTX2);
+  endfunction
 
   // Print the words of one walk as the image stands now, for a failure's report
   function automatic void st_s2_path(ctx_t c, longint unsigned gpa, string what);
@@ -644,7 +759,9 @@
     int unsigned pages;
     int unsigned s2pick;
     int unsigned lat;
+    bit new_knobs;
     cmd_bring_up(30, 6);
+    st_rng = xs_seed(seed, 77);
     st_trace = knob("TRACE", 0) != 0;
     st_keep_writable = knob("GTW", 0) != 0;
     u_cli.quiet = !st_trace;
@@ -657,6 +774,19 @@
     u_mem.sample_at_ar_pct = knob("SAMPLE", brand(60));
     u_mem.amo_latency = knob("AMOLAT", brand(3) == 0 ? 5 + brand(300) : -1);
     u_mem.amo_b_extra = knob("AMOB", brand(4) == 0 ? brand(200) : 0);
+
+    // AXI errors on table reads, context fetches and AtomicCompares, and context and chain rewrites
+    new_knobs = knob("NEW", 1) != 0;
+    u_mem.read_err_pct = knob("RERR", new_knobs && st_draw(3) == 0 ? 1 + st_draw(3) : 0);
+    u_mem.amo_err_pct = knob("AERR", new_knobs && st_draw(3) == 0 ? 5 + st_draw(20) : 0);
+    u_mem.decerr_pct = knob("DECERR", st_draw(101));
+    u_mem.err_junk = knob("ERRJUNK", st_draw(2)) != 0;
+    u_mem.amo_err_word = knob("AERRLINE", 0) == 0;
+    st_ctx_rw = knob("CTXRW", new_knobs && st_draw(2) != 0) != 0;
+    st_chain_rw = knob("CHAINRW", new_knobs && st_draw(2) != 0) != 0;
+    st_ctx_inval_pct = knob("CTXINVAL", 50 + st_draw(51));
+    st_fq = knob("FQ", new_knobs && st_draw(2) != 0) != 0;
+    u_mem.verbose = knob("MEMTRACE", 0) != 0;
 
     // Snooping agent
     u_snp.seed = seed;
@@ -683,6 +813,8 @@
     configure(64, 1);
     cmdq_setup(6);
     for (int i = 0; i < ALB_NCLI; i++) client_cfg(i, 1 + brand(15), 1 + brand(4));
+    // Fault ring of 8 to 256 records, each checked against the model
+    if (st_fq) fq_setup(knob("FQLOG2", 3 + st_draw(6)));
 
     // Contexts of every mode, each stage's A/D update on or off
     pages = knob("PAGES", 10);
@@ -696,12 +828,16 @@
     st_radix_ctx(6, ALB_S1_BARE, s2pick, pages);
     st_hashed_ctx(7, ALB_S2_BARE, pages);
     st_hashed_ctx(8, 1 + brand(3), pages);
+    if (st_ctx_rw) foreach (st_ctx[i]) st_root_twins(i);
     foreach (st_ctx[i])
       $display("stress: context %0d s1mode %0d s2mode %0d s1adue %0d s2adue %0d umode %0d", i, st_ctx[i].s1mode,
                st_ctx[i].s2mode, st_ctx[i].s1adue, st_ctx[i].s2adue, st_ctx[i].umode);
     $display("stress: %0d pages, %0d words to rewrite, latency %0d, interleave %0d, backpressure %0d%%, read sampled at AR %0d%%",
              st_pool_va.size(), st_tgt.size(), u_mem.latency, u_mem.interleave, u_mem.ar_stall_pct,
              u_mem.sample_at_ar_pct);
+    $display("stress: read errors %0d%%, AtomicCompare errors %0d%% (%s), DECERR %0d%%, junk data %0d, context rewrites %0d, chain rewrites %0d, INVAL after a context rewrite %0d%%, fault ring %0d",
+             u_mem.read_err_pct, u_mem.amo_err_pct, u_mem.amo_err_word ? "by word" : "by line", u_mem.decerr_pct,
+             u_mem.err_junk, st_ctx_rw, st_chain_rw, st_ctx_inval_pct, st_fq ? 1 << fq_log2 : 0);
 
     // Show what reads of the pool give before any rewrite
     for (int unsigned id = 0; id < 9; id++) begin
@@ -746,6 +882,7 @@
     join
     for (int i = 0; i < ALB_NCLI; i++) u_cli.hold[i] = 0;
     wait_idle("stress");
+    if (fq_active) fq_drain("stress");
     u_snp.stream_pct = 0;
     u_snp.observe_pct = 0;
     agent_idle("stress");
@@ -759,6 +896,8 @@
              st_invals[0], st_invals[1], st_invals[2], st_invals[3], st_invals[4], st_syncs, syncs_done);
     $display("stress: %0d results dropped by the client TLBs, %0d shootdowns at most open", u_cli.tlb_dropped,
              mon_sd_max_open);
+    $display("stress: %0d read errors and %0d AtomicCompare errors sent, %0d INVALs by context after a context rewrite, %0d chain pointers sent elsewhere",
+             u_mem.random_read_errors, u_mem.random_amo_errors, st_ctx_invals, st_chain_breaks);
     if (u_cli.total_answered == 0) tb_fail("stress: no response");
   endtask
 
