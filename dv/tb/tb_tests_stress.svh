@@ -49,6 +49,7 @@
   bit st_ctx_rw;
   bit st_chain_rw;
   bit st_fq;
+  bit st_wide_va;
   int unsigned st_ctx_inval_pct;
   int unsigned st_ctx_dirty[$];
   int unsigned st_ctx_invals;
@@ -511,6 +512,8 @@
       mode = st_ctx[st_pool_ctx[k]].s1mode;
       r.va = mode >= ALB_S1_SV39 && mode <= ALB_S1_SV57 ? canon(brand64(), mode) : brand64() & 64'h00FF_FFFF_FFFF_FFFF;
       if (brand(100) < 20) r.va = brand64();
+      // Keep VA bits 63:59 clear under a bare first stage, where they make a GPA too wide even for Sv57x4
+      if (!st_wide_va && mode == ALB_S1_BARE) r.va &= 64'h07FF_FFFF_FFFF_FFFF;
     end
     return r;
   endfunction
@@ -787,6 +790,7 @@
     st_ctx_inval_pct = knob("CTXINVAL", 50 + st_draw(51));
     st_fq = knob("FQ", new_knobs && st_draw(2) != 0) != 0;
     u_mem.verbose = knob("MEMTRACE", 0) != 0;
+    st_wide_va = knob("WIDEVA", 1) != 0;
 
     // Snooping agent
     u_snp.seed = seed;
