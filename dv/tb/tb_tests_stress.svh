@@ -50,6 +50,15 @@
   bit st_chain_rw;
   bit st_fq;
   bit st_wide_va;
+  int unsigned st_bad_ctx_pct;
+  longint unsigned st_ctx_rng;
+
+  // Stream of the context IDs, apart so that the other draws of a seed stay as they were
+  function automatic int unsigned st_draw_ctx(int unsigned n);
+    if (n == 0) return 0;
+    st_ctx_rng = xs_step(st_ctx_rng);
+    return int'(st_ctx_rng % n);
+  endfunction
   int unsigned st_ctx_inval_pct;
   int unsigned st_ctx_dirty[$];
   int unsigned st_ctx_invals;
@@ -515,6 +524,9 @@
       // Keep VA bits 63:59 clear under a bare first stage, where they make a GPA too wide even for Sv57x4
       if (!st_wide_va && mode == ALB_S1_BARE) r.va &= 64'h07FF_FFFF_FFFF_FFFF;
     end
+    // Context IDs of entries with V clear, and beyond CTX_NUM
+    if (st_bad_ctx_pct != 0 && st_draw_ctx(100) < st_bad_ctx_pct)
+      r.ctxid = 16'(9 + st_draw_ctx(st_draw_ctx(2) ? 55 : 300));
     return r;
   endfunction
 
@@ -791,6 +803,8 @@
     st_fq = knob("FQ", new_knobs && st_draw(2) != 0) != 0;
     u_mem.verbose = knob("MEMTRACE", 0) != 0;
     st_wide_va = knob("WIDEVA", 1) != 0;
+    st_ctx_rng = xs_seed(seed, 78);
+    st_bad_ctx_pct = knob("BADCTX", new_knobs && st_draw_ctx(3) == 0 ? 1 + st_draw_ctx(3) : 0);
 
     // Snooping agent
     u_snp.seed = seed;
@@ -839,9 +853,9 @@
     $display("stress: %0d pages, %0d words to rewrite, latency %0d, interleave %0d, backpressure %0d%%, read sampled at AR %0d%%",
              st_pool_va.size(), st_tgt.size(), u_mem.latency, u_mem.interleave, u_mem.ar_stall_pct,
              u_mem.sample_at_ar_pct);
-    $display("stress: read errors %0d%%, AtomicCompare errors %0d%% (%s), DECERR %0d%%, junk data %0d, context rewrites %0d, chain rewrites %0d, INVAL after a context rewrite %0d%%, fault ring %0d",
+    $display("stress: read errors %0d%%, AtomicCompare errors %0d%% (%s), DECERR %0d%%, junk data %0d, context rewrites %0d, chain rewrites %0d, INVAL after a context rewrite %0d%%, fault ring %0d, bad context IDs %0d%%",
              u_mem.read_err_pct, u_mem.amo_err_pct, u_mem.amo_err_word ? "by word" : "by line", u_mem.decerr_pct,
-             u_mem.err_junk, st_ctx_rw, st_chain_rw, st_ctx_inval_pct, st_fq ? 1 << fq_log2 : 0);
+             u_mem.err_junk, st_ctx_rw, st_chain_rw, st_ctx_inval_pct, st_fq ? 1 << fq_log2 : 0, st_bad_ctx_pct);
 
     // Show what reads of the pool give before any rewrite
     for (int unsigned id = 0; id < 9; id++) begin
