@@ -930,6 +930,40 @@ While the traffic runs, four things happen at random times:
   CR backpressure, observe snoops and snoops to unused lines are drawn per
   seed.
 
+A second group of knobs is drawn from a random stream of its own, so that
+``+NEW=0`` turns them all off and a seed listed before them builds and runs
+as it did. Each is on for a part of the seeds:
+
+* The memory answers 1% to 3% of the table-line reads and context fetches
+  with an error from a random beat on, and 5% to 24% of the AtomicCompares
+  with an error on R, on B or on both, without making the swap. Each error
+  is SLVERR or DECERR (``+DECERR`` gives the DECERR share), and with
+  ``+ERRJUNK=1`` the beats from the error beat on carry junk data, which no
+  walk may use. Command fetches get no error.
+* The agent also rewrites context entries: ``V`` cleared, a reserved
+  ``S1MODE``, bit 127 set, the first-stage root switched to a copy (whose
+  leaves map other pages for a context of one stage) and the second-stage
+  root switched to a copy, and for hashed contexts an ``HBOUND`` of 0 to 2
+  and an ``HNPROBE`` of 1, 6 or 7. Most such rewrites are followed by an
+  INVAL by context of that context in the next group of commands.
+* The low byte of a hashed chain pointer is sent to another bucket for a
+  while, so that chains loop, run over their bound or leave the bucket
+  pages.
+* The fault ring (8 to 256 records) is enabled. The command thread reads
+  the records as it goes, and every record is checked against the model,
+  with ``FQ_STATUS.OVF`` required for each record dropped.
+* 1% to 3% of the requests go to context IDs whose entries have ``V``
+  clear, or to IDs beyond ``CTX_NUM``.
+
+An access fault is accepted when the walk over the image at some instant of
+the window reads a line whose read returned an error at or after that
+instant, as in the command tests. An AtomicCompare error excuses an access
+fault only for a request whose walk at that instant needs an update of that
+word, so a read joined to a write must still get its translation when the
+write's ``D`` update fails. ``+AERRLINE=1`` goes back to the looser rule by
+line, which hides the listed known issue of such joins, so that the other
+checks can run with AtomicCompare errors.
+
 Every response is checked by the model over the images between acceptance
 and response, and from the tail write of every INVAL in its scope whose
 shootdown the client took or whose SYNC completed before the response. At
@@ -942,13 +976,20 @@ INVALs by scope and SYNCs. ``+TRACE=1`` prints every rewrite, snoop write and
 shootdown with its cycle, and ``+PROBE_CTX`` with ``+PROBE_VA`` (hex) prints
 the words on the walk of one page and every request and response for it.
 
-The run marked ``expect-fail`` shows a read that joined the walk of a write
-answered with the write's guest-page fault. The write's first-stage ``D``
-update is refused because the second-stage leaf of the guest table page has
-lost ``W``, while the read needs no update. The same happens to the update
-of a hashed entry when the second-stage leaf of its bucket page has ``D``
-clear with ``S2ADUE`` clear. With ``+GTW=1`` the guest table and bucket pages
-keep ``W`` and ``D``, and the failing seeds pass.
+Seed 8 showed DR-33, a read joined to a write whose first-stage ``D``
+update is refused by the second stage, and passes since its fix. With
+``+GTW=1`` the guest table and bucket pages keep ``W`` and ``D``, so that no
+first-stage update is refused.
+
+The runs listed before the second group of knobs carry ``+NEW=0``. The
+runs marked ``expect-fail`` show the two known issues of the README that the
+new knobs reach. In ``stress 66`` a read or execute joined to a write gets
+the access fault of the write's ``D`` update, whose AtomicCompare ended
+with an AXI error. In ``stress 21`` the fault record of a guest-page fault
+for a VA with bits 63:59 set, under a bare first stage, shows the GPA with
+those bits cleared. Runs with the fault ring add ``+WIDEVA=0`` to stay clear
+of the second, and runs with AtomicCompare errors add ``+AERRLINE=1`` to
+stay clear of the first.
 
 .. list-table::
    :header-rows: 1
@@ -993,6 +1034,38 @@ keep ``W`` and ``D``, and the failing seeds pass.
      - drawn
      - CR backpressure, observe snoops, snoops to unused lines, and a snoop
        for every rewrite
+   * - ``+NEW``
+     - 1
+     - 0 turns off every knob below
+   * - ``+RERR``, ``+AERR``
+     - drawn
+     - Percentage of reads and of AtomicCompares that get an AXI error
+   * - ``+DECERR``, ``+ERRJUNK``
+     - drawn
+     - DECERR share of the errors, junk data from the error beat on
+   * - ``+AERRLINE``
+     - 0
+     - 1 excuses an AtomicCompare error for every walk that reads its line
+   * - ``+CTXRW``, ``+CTXINVAL``
+     - drawn
+     - Context-entry rewrites, and the percentage of them followed by an
+       INVAL by context
+   * - ``+CHAINRW``
+     - drawn
+     - Chain pointers sent to other buckets
+   * - ``+FQ``, ``+FQLOG2``
+     - drawn
+     - Fault ring with record checks, and its size
+   * - ``+BADCTX``
+     - drawn
+     - Percentage of requests to context IDs with ``V`` clear or beyond
+       ``CTX_NUM``
+   * - ``+WIDEVA``
+     - 1
+     - 0 keeps VA bits 63:59 clear for the context with a bare first stage
+   * - ``+MEMTRACE``
+     - 0
+     - 1 prints every injected error
 
 Cross-check on QEMU
 ===================
