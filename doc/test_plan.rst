@@ -983,7 +983,7 @@ first-stage update is refused.
 
 The runs listed before the second group of knobs carry ``+NEW=0``. The
 runs marked ``expect-fail`` show the two known issues of the README that the
-new knobs reach. In ``stress 66`` a read or execute joined to a write gets
+new knobs reach. In ``stress 65`` a read or execute joined to a write gets
 the access fault of the write's ``D`` update, whose AtomicCompare ended
 with an AXI error. In ``stress 21`` the fault record of a guest-page fault
 for a VA with bits 63:59 set, under a bare first stage, shows the GPA with
