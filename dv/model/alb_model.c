@@ -422,7 +422,7 @@ static uint32_t fail(eval_t *ev, uint32_t fault, const char *format, ...)
  */
 static void note_update(eval_t *ev, uint64_t addr, uint64_t bits, int level, uint32_t s2, uint64_t gpa)
 {
-    if (amo_erred(ev, addr)) {
+    if (line_erred(ev, addr) || amo_erred(ev, addr)) {
         ev->error_table = 1;
         if (!ev->error_seen) {
             ev->error_seen = 1;
