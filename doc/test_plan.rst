@@ -922,7 +922,24 @@ leaves one update to make:
 
 With ``A`` set only the write needs the update, so only the write gets the
 access fault and the read and execute get their translations. With ``A``
-clear all three need it and all three get the access fault. The access
+clear all three need it and all three get the access fault.
+
+Further rounds have the leaf refuse one of the three (an execute with ``X``
+clear or a write with ``W`` clear), while the update that the others need
+fails. The refused request needs no update and must get the page or
+guest-page fault that it gets alone. The leaf is:
+
+* the final page's second-stage leaf, with ``A`` clear, in Sv39 over Sv39x4,
+  Sv48 over Sv48x4 and a hashed table over each,
+* the first-stage leaf of Sv39, of a single-stage hashed table and of both
+  nested modes, with the error on the first-stage update or on the
+  second-stage ``D`` update of the table page,
+* the hit entry of a hashed table over Sv39x4 and over Sv48x4, with ``A``
+  clear, or with ``A`` set and ``D`` clear.
+
+The hashed tables over a second stage are also run with no refused request,
+and the nested modes with a first-stage update that is made at once because
+the table page's second-stage ``D`` is already set. The access
 types are rotated over the clients, so that each type starts the walk in
 some round. The expected results come from the model, which excuses an
 access fault only for a request whose own walk makes the failed update. The
@@ -930,7 +947,10 @@ test checks every response, every fault record in full (``ADDR`` and
 ``LEVEL`` of the PTE that the update was for, ``S2`` and ``GPA`` for a
 second-stage PTE), that an AtomicCompare received the error, and that the
 word it named is unchanged. ``+GROUP=1`` to ``4`` runs only the Sv39, the
-hashed, the Sv39 over Sv39x4 or the Sv48 over Sv48x4 rounds, and
+hashed, the Sv39 over Sv39x4 or the Sv48 over Sv48x4 rounds, ``5`` to
+``7`` only the rounds with a request refused by the final page's
+second-stage leaf, by the first-stage leaf or by a hashed entry over a
+second stage, ``8`` only the first-stage updates made at once, and
 ``+STRICT_RECORDS=0`` checks only the request fields of the records.
 
 Stress test
