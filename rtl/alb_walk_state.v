@@ -455,7 +455,8 @@ module alb_walk_state (
           wk_res_perm <= wk_s1_perm;
           wk_res_perm2 <= chk_perm;
         end else begin
-          wk_res_perm <= {ALB_PERM_W{1'b0}};
+          // The second-stage D update of a guest table page serves the saved first-stage leaf
+          wk_res_perm <= wk_dr19 ? wk_s1_perm : {ALB_PERM_W{1'b0}};
         end
       end else if (chk_sub) begin
         // Translate the next table or the final page through the second stage
