@@ -274,6 +274,9 @@ module alb_pb_entries (
   wire res_ok_r2;
   wire res_ok_w2;
   wire res_ok_x2;
+  wire res_allow_r2;
+  wire res_allow_w2;
+  wire res_allow_x2;
   wire [ALB_PERM_W-1:0] res_perm;
 
   // Invalidation match
@@ -331,6 +334,9 @@ module alb_pb_entries (
   assign res_ok_w2 = we_pb_res_perm2[ALB_PTE_WRITE] && we_pb_res_perm2[ALB_PTE_A]
       && we_pb_res_perm2[ALB_PTE_D] && we_pb_res_perm2[ALB_PTE_U];
   assign res_ok_x2 = we_pb_res_perm2[ALB_PTE_X] && we_pb_res_perm2[ALB_PTE_A] && we_pb_res_perm2[ALB_PTE_U];
+  assign res_allow_r2 = we_pb_res_perm2[ALB_PTE_R] && we_pb_res_perm2[ALB_PTE_U];
+  assign res_allow_w2 = we_pb_res_perm2[ALB_PTE_WRITE] && we_pb_res_perm2[ALB_PTE_U];
+  assign res_allow_x2 = we_pb_res_perm2[ALB_PTE_X] && we_pb_res_perm2[ALB_PTE_U];
 
   // Merge both stages into the response permissions
   assign res_perm = {
@@ -360,9 +366,11 @@ module alb_pb_entries (
       wire write_only_back;
       wire acc_ok1;
       wire acc_ok2;
+      wire acc_allow2;
       wire umode_ok;
       wire [ALB_FAULT_W-1:0] res_fault_e;
       wire res_s1_fail;
+      wire res_s2_fail;
       wire [ALB_VPN_W-1:0] va_diff;
       wire [ALB_SIZE_W-1:0] isz;
       wire va_in_page;
@@ -395,11 +403,18 @@ module alb_pb_entries (
           : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_ok_x1 : res_ok_r1;
       assign acc_ok2 = (pb_acc_q[e] == ALB_ACC_WRITE) ? res_ok_w2
           : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_ok_x2 : res_ok_r2;
+      assign acc_allow2 = (pb_acc_q[e] == ALB_ACC_WRITE) ? res_allow_w2
+          : (pb_acc_q[e] == ALB_ACC_EXEC) ? res_allow_x2 : res_allow_r2;
       assign umode_ok = pb_umode_q[e] == we_pb_res_perm[ALB_PTE_U];
+
       // A walk fault that carries the first-stage leaf goes only to requests passing its check
       assign res_s1_fail = we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok);
-      assign res_fault_e = ((we_pb_res_fault != ALB_FAULT_NONE) &&
-                            !(we_pb_res_perm[ALB_PTE_V] && !(acc_ok1 && umode_ok))) ? we_pb_res_fault
+      // A walk fault that carries the final second-stage leaf came from that leaf's update, so
+      // it goes only to requests that the leaf allows. A and D are left out, because the
+      // update sets them for every allowed request.
+      assign res_s2_fail = we_pb_res_perm2[ALB_PTE_V] && acc_ok1 && umode_ok && !acc_allow2;
+      assign res_fault_e = ((we_pb_res_fault != ALB_FAULT_NONE) && !res_s1_fail && !res_s2_fail) ?
+          we_pb_res_fault
           : !(acc_ok1 && umode_ok) ? ALB_FAULT_PAGE
           : !acc_ok2 ? ALB_FAULT_GUEST_PAGE : ALB_FAULT_NONE;
 

@@ -368,6 +368,8 @@ module alb_walk_state (
       end
     end else if (apply) begin
       // Restart from the context lookup, the walk start, a level or the final sub-walk
+      // Drop the final second-stage leaf, which a later fault must not carry
+      wk_res_perm2 <= {ALB_PERM_W{1'b1}};
       if (wk_rs_point == ALB_RP_CTX) begin
         wk_state <= ST_RESULT;
         wk_send <= 1'b1;

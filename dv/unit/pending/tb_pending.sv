@@ -443,6 +443,7 @@ module tb_pending;
     walk_res_t r;
     bit ok1;
     bit ok2;
+    bit allow2;
     int id;
     x  = '0;
     id = int'(q.ctxid);
@@ -477,8 +478,17 @@ module tb_pending;
       default: ok1 = 1'b0;
     endcase
     ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[id]);
-    // A walk fault that carries a first-stage leaf goes only to requests passing its check
-    if (r.fault != F_NONE && !(r.perm[P_V] && !ok1)) begin
+    case (q.acc)
+      ACC_R:   allow2 = r.perm2[P_R];
+      ACC_W_:  allow2 = r.perm2[P_W];
+      ACC_X:   allow2 = r.perm2[P_X];
+      default: allow2 = 1'b0;
+    endcase
+    allow2 = allow2 && r.perm2[P_U];
+    // A walk fault that carries a first-stage leaf goes only to requests passing its check, and
+    // one that carries the final second-stage leaf only to requests that leaf allows, A and D
+    // aside
+    if (r.fault != F_NONE && !(r.perm[P_V] && !ok1) && !(r.perm2[P_V] && ok1 && !allow2)) begin
       x.fault = r.fault;
       return x;
     end
@@ -1259,6 +1269,31 @@ module tb_pending;
     send(6, 3, 64'h0000_0000_7400_0000, ACC_X);
     drain("write only");
     check(page_starts(3, 64'h0000_0000_7400_0000) == 2, "reads and executes walk again");
+
+    // A fault that carries the final second-stage leaf goes to the requests that leaf allows
+    $display("pending: fault with the final second-stage leaf");
+    begin
+      walk_res_t r;
+      // Leaf allows the read and the write, with A and D clear
+      r = leaf(44'h75, SZ_4K, PERM_RWXUAD);
+      r.fault = F_ACCESS;
+      r.perm2 = 8'h17;
+      set_page(7, 64'h0000_0000_7500_0000, r);
+      // First-stage leaf refuses the execute, second-stage leaf the write
+      r = leaf(44'h76, SZ_4K, 8'hD7);
+      r.fault = F_ACCESS;
+      r.perm2 = 8'h13;
+      set_page(7, 64'h0000_0000_7600_0000, r);
+    end
+    send_fixed(4, 7, 64'h0000_0000_7500_0000, ACC_R, fault_rsp(F_ACCESS));
+    send_fixed(5, 7, 64'h0000_0000_7500_0000, ACC_W_, fault_rsp(F_ACCESS));
+    send_fixed(6, 7, 64'h0000_0000_7500_0000, ACC_X, fault_rsp(F_GUEST));
+    send_fixed(7, 7, 64'h0000_0000_7600_0000, ACC_R, fault_rsp(F_ACCESS));
+    send_fixed(8, 7, 64'h0000_0000_7600_0000, ACC_W_, fault_rsp(F_GUEST));
+    send_fixed(9, 7, 64'h0000_0000_7600_0000, ACC_X, fault_rsp(F_PAGE));
+    drain("second-stage leaf fault");
+    check(page_starts(7, 64'h0000_0000_7500_0000) == 1 &&
+          page_starts(7, 64'h0000_0000_7600_0000) == 1, "one walk for each page");
 
     // Per-request checks on shared walks
     $display("pending: per-request checks");
