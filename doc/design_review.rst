@@ -10,7 +10,8 @@ DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
 restart counts, rows DR-30 to DR-32 by a review of the merged rules, row
-DR-33 by the random stress test and row DR-34 by a review of its fix. The
+DR-33 by the random stress test and rows DR-34 and DR-35 by reviews of its
+fixes. The
 rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
@@ -431,3 +432,28 @@ message model and the pipeline model run by ``make model``.
        with the error on the first-stage update, on the update of the table
        page and on that of the final page, ``A`` set and clear, SLVERR on R,
        on B and on both)
+   * - DR-35
+     - A request joins a walk whose update ends with an AXI error, while a
+       leaf refuses that request by its privilege or permission check, so
+       that alone it needs no update. With ``A`` clear it got the access
+       fault in two cases. The final page's second-stage leaf refuses it
+       (an execute with that leaf's ``X`` clear, joined to a read that
+       passes), and alone it gets a guest-page fault. The first-stage leaf
+       or hashed entry refuses it while the error is on the second-stage
+       ``D`` update of the guest table page, and alone it gets a page fault
+       that names the first-stage PTE. Errors on the other updates, and
+       refusals of an update by the second stage, already carry the
+       first-stage leaf to the pending buffer.
+     - medium
+     - The fault of the final second-stage leaf's update carries that leaf
+       in ``perm2`` with ``V`` set, and a restart resets ``perm2``, so no
+       other fault carries a leaf there. The pending buffer gives a
+       guest-page fault, with that leaf's record, to a request that passes
+       the first-stage check and that the leaf refuses by ``R``, ``W`` or
+       ``X`` and ``U``. The second-stage ``D`` update of a guest table page
+       carries the first-stage leaf bits in ``perm``, as its refusal does,
+       so a request that they refuse gets its page fault.
+     - top-level test ``join_amo_error`` (``+GROUP=5`` to ``8``: refused by
+       the final page's second-stage leaf, by the first-stage leaf of Sv39,
+       hashed and both nested modes, and by a hashed entry over a second
+       stage), pending-buffer unit test

@@ -1080,7 +1080,15 @@ or B is an error, the walk ends with an access fault for the attached requests
 that needed the update, and every other attached request gets the response it
 would get alone. When the leaf already had ``A`` set, only the attached writes
 needed the update. The second-stage ``D`` update of a guest table page is
-needed by the requests that need the first-stage update it allows.
+needed by the requests that need the first-stage update it allows. A request
+that a leaf refuses by its privilege or permission check needs no update of
+that leaf or of any later step. When the first-stage leaf or hashed entry
+refuses it, it gets the page fault that names that leaf. When it passes that
+check and the final page's second-stage leaf refuses it, it gets the
+guest-page fault that names the second-stage leaf, with ``S2`` set and the
+final page's GPA in the record. Such a request still needs the first-stage
+update and the ``D`` update of its table page, which come before the final
+page is translated, so an error on either gives it the access fault.
 
 The block's own writes are not snooped back to it, so an AtomicCompare acts as
 an invalidating snoop of its line in the cycle in which ``m_axi_awvalid``

@@ -162,6 +162,16 @@ Every other fault has ``perm`` zero. The pending buffer gives the walk fault
 only to requests that pass the first-stage check, and a page fault to the
 others, because the first-stage check comes first.
 
+Only an AXI error on the AtomicCompare of the final page's second-stage leaf
+is found after that leaf was checked. Its fault carries the leaf in ``perm2``
+with ``V`` set. Every other fault has ``perm2`` all ones, or zero for a fault
+in the final second-stage walk, and a restart sets it to all ones again. The
+pending buffer gives a fault with a leaf in ``perm2`` only to the requests
+that the leaf allows by ``R``, ``W`` or ``X`` and ``U``, and a guest-page
+fault with the walk's record fields to the other requests that pass the
+first-stage check. ``A`` and ``D`` are not checked there, because the update
+sets them for every allowed request.
+
 The fields for the fault record are:
 
 .. list-table::
@@ -665,6 +675,15 @@ walk. With ``A`` clear the update is needed by every attached request that
 passes its check, and they all take the fault. Either way no request is
 answered before the update is made or refused, and a write is never answered
 with ``D`` clear.
+
+A request that a leaf refuses needs no update of that leaf, so a failed
+update must not reach it with ``A`` clear either. The first-stage leaf bits
+go with every fault after their check, and the second-stage ``D`` update of a
+guest table page takes them from the saved first-stage PTE (``wk_s1_perm``),
+as its refusal does. The final page's second-stage leaf goes in ``perm2`` with
+the fault of its own update. The pending buffer then gives a page fault to a
+request that the first-stage leaf refuses and a guest-page fault to one that
+only the second-stage leaf refuses, as in `Pending buffer to walk engine`_.
 
 The walk cache is filled from both stages. A second-stage pointer from level
 4 or 3 fills the shared partition with its depth in the tag, and the leaf of

@@ -57,7 +57,9 @@ Unit tests
      - Both latency budgets, a walk start in the cycle after the fill
        notice, context miss and fill, a snoop or INVAL in the cycle of a fill
        notice that carries a stale bundle, joins (a walk started
-       one cycle before, a join refused at leaf close), REDO, per-request
+       one cycle before, a join refused at leaf close), REDO, a fault for
+       the writes only, a walk fault that carries the final second-stage
+       leaf (given only to the requests that it allows), per-request
        checks over every permission pattern, zero response credits, INVAL
        turn-back of done entries (VA inside a 2 MiB span but outside the
        4 KiB page, queued faults at the largest leaf), disabled fault,
