@@ -298,9 +298,9 @@
       stages = m == 0 ? "sv39 over sv39x4" : "sv48 over sv48x4";
       id = 8 + m;
       n = m == 0 ? nested_ctx(id, ALB_S1_SV39, ALB_S2_SV39X4, 1, 0) : nested_ctx(id, ALB_S1_SV48, ALB_S2_SV48X4, 1, 0);
-      for (int k = 0; k < 3 && group inside {0, 6}; k++) begin
-        refused = k == 1 ? ALB_ACC_WRITE : ALB_ACC_EXEC;
-        resp = k == 1 ? 2'b10 : 2'b01;
+      for (int k = 0; k < 4 && group inside {0, 6}; k++) begin
+        refused = k % 2 == 1 ? ALB_ACC_WRITE : ALB_ACC_EXEC;
+        resp = k % 2 == 1 ? 2'b10 : 2'b01;
         table_flags = PTE_V | PTE_R | PTE_W | PTE_U | (k == 0 ? PTE_AD : PTE_A);
         va = slot_va(m == 0 ? ALB_S1_SV39 : ALB_S1_SV48, 2) + (64'(k) << 21) + 64'h3000;
         gppn = 64'h6_0100 + 64'(16 * m + k);
@@ -312,10 +312,10 @@
         case_what.push_back($sformatf("%s, %s, table page D %s, %s", stages,
                                       refused == ALB_ACC_EXEC ? "first-stage X clear" : "first-stage W clear",
                                       k == 0 ? "set" : "clear",
-                                      k == 2 ? "second-stage update of the table page" : "first-stage update"));
+                                      k >= 2 ? "second-stage update of the table page" : "first-stage update"));
         case_id.push_back(id);
         case_va.push_back(va);
-        case_word.push_back(k == 2 ? table_slot : s1_slot(n, va, 0));
+        case_word.push_back(k >= 2 ? table_slot : s1_slot(n, va, 0));
         case_resp.push_back(resp);
         case_a_set.push_back(0);
         case_want.push_back(amoerr_refused(0, refused, ALB_FAULT_PAGE));
