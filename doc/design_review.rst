@@ -453,7 +453,8 @@ message model and the pipeline model run by ``make model``.
        ``X`` and ``U``. The second-stage ``D`` update of a guest table page
        carries the first-stage leaf bits in ``perm``, as its refusal does,
        so a request that they refuse gets its page fault.
-     - top-level test ``join_amo_error`` (``+GROUP=5`` to ``8``: refused by
+     - top-level test ``join_amo_error`` (``+GROUP=5`` to ``7``: refused by
        the final page's second-stage leaf, by the first-stage leaf of Sv39,
        hashed and both nested modes, and by a hashed entry over a second
-       stage), pending-buffer unit test
+       stage, and ``+GROUP=8``: an error on a first-stage update made at
+       once under a second stage), pending-buffer unit test
