@@ -10,8 +10,8 @@ DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
 restart counts, rows DR-30 to DR-32 by a review of the merged rules, row
-DR-33 by the random stress test and rows DR-34 and DR-35 by reviews of its
-fixes. The
+DR-33 and DR-36 by the random stress test and rows DR-34 and DR-35 by
+reviews of the fix of DR-33. The
 rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
@@ -458,3 +458,16 @@ message model and the pipeline model run by ``make model``.
        hashed and both nested modes, and by a hashed entry over a second
        stage, and ``+GROUP=8``: an error on a first-stage update made at
        once under a second stage), pending-buffer unit test
+   * - DR-36
+     - A request under a bare first stage over a second stage carries a VA
+       with any of bits 63:59 set. It gets the guest-page fault of the width
+       check, but the ``GPA`` field of its fault record holds only the 59
+       bits that the second stage can translate, so bits 63:59 read as 0.
+     - low
+     - The fault queue takes bits 63:59 of the record's ``GPA`` from the VA
+       when the GPA equals the VA in bits 58:12. Only a bare first stage
+       gives such a GPA, because every other GPA of a record is below 2^56
+       and the VA of any other mode with one of bits 63:59 set has bits 58:56
+       set.
+     - fault-queue unit test (every eighth record carries the VA as its
+       GPA), random stress run ``stress 21``
