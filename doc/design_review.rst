@@ -9,7 +9,7 @@ later changes. Row DR-20 was found by the pipeline model, rows DR-21 to
 DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
-restart counts, rows DR-30 to DR-32 by a review of the merged rules, row
+restart counts, rows DR-30 to DR-32 by a review of the merged rules, rows
 DR-33 and DR-36 by the random stress test and rows DR-34 and DR-35 by
 reviews of the fix of DR-33. The
 rows without a fix are in the README's known issues. Each row gives the
