@@ -1022,8 +1022,7 @@ instant, as in the command tests. An AtomicCompare error excuses an access
 fault only for a request whose walk at that instant needs an update of that
 word, so a read joined to a write must still get its translation when the
 write's ``D`` update fails. ``+AERRLINE=1`` goes back to the looser rule by
-line, which hides the listed known issue of such joins, so that the other
-checks can run with AtomicCompare errors.
+line, which accepts the access fault for every walk that read the word.
 
 Every response is checked by the model over the images between acceptance
 and response, and from the tail write of every INVAL in its scope whose
@@ -1042,15 +1041,14 @@ update is refused by the second stage, and passes since its fix. With
 ``+GTW=1`` the guest table and bucket pages keep ``W`` and ``D``, so that no
 first-stage update is refused.
 
-The runs listed before the second group of knobs carry ``+NEW=0``. The
-runs marked ``expect-fail`` show the two known issues of the README that the
-new knobs reach. In ``stress 65`` a read or execute joined to a write gets
-the access fault of the write's ``D`` update, whose AtomicCompare ended
-with an AXI error. In ``stress 21`` the fault record of a guest-page fault
-for a VA with bits 63:59 set, under a bare first stage, shows the GPA with
-those bits cleared. Runs with the fault ring add ``+WIDEVA=0`` to stay clear
-of the second, and runs with AtomicCompare errors add ``+AERRLINE=1`` to
-stay clear of the first.
+The runs listed before the second group of knobs carry ``+NEW=0``. Two runs
+showed faults of the design that are now fixed. In ``stress 65`` a read or
+execute joined to a write got the access fault of the write's ``D`` update,
+whose AtomicCompare ended with an AXI error (DR-34). In ``stress 21`` the
+fault record of a guest-page fault for a VA with bits 63:59 set, under a
+bare first stage, showed the GPA with those bits cleared (DR-36). Some runs
+with the fault ring still add ``+WIDEVA=0``, and some runs with AtomicCompare
+errors ``+AERRLINE=1``, as they were drawn before these fixes.
 
 .. list-table::
    :header-rows: 1
