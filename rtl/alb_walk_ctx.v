@@ -4,31 +4,20 @@ module alb_walk_ctx (
     clk,
     rst_n,
     start_valid,
-    start_any,
-    start_walk,
-    start_ctxid,
     start_va,
-    start_acc,
     start_mode,
-    start_asid,
-    start_vmid,
     start_root,
     start_s2mode,
     start_s2root,
-    start_adue,
-    start_s2adue,
     start_umode,
     start_lk,
     start_canon,
     start_inv,
-    join_valid,
-    join_acc,
     lk_grant,
     lk_answer,
     lk_hit,
     lk_level,
     lk_ppn,
-    lk_index,
     lk_gt,
     lk_perm,
     step_grant,
@@ -73,14 +62,6 @@ module alb_walk_ctx (
     amo_err,
     out_grant,
     fill_pending,
-    fill_sent,
-    fill_sent_gt,
-    fill_done,
-    fill_done_stage,
-    fill_done_gt,
-    fill_done_level,
-    fill_ok,
-    fill_index,
     inv_hit,
     snoop_hit,
     snoop_point,
@@ -103,18 +84,12 @@ module alb_walk_ctx (
     wk_lk_req,
     wk_amo_req,
     wk_out_req,
-    wk_ctxid,
     wk_va,
-    wk_acc,
     wk_mode,
-    wk_asid,
-    wk_vmid,
     wk_root,
     wk_s2mode,
     wk_s2root,
-    wk_adue,
-    wk_s2adue,
-    wk_umode,
+    wk_noncanon,
     wk_s2,
     wk_final,
     wk_gpa,
@@ -148,16 +123,13 @@ module alb_walk_ctx (
     wk_leaf_level,
     wk_leaf_addr,
     wk_rs_valid,
-    wk_par_valid,
-    wk_par_root,
-    wk_par_index,
-    wk_par2_valid,
-    wk_par2_root,
-    wk_par2_index,
-    wk_gt_v,
-    wk_gt_index,
     wk_fill_count,
-    wk_older,
+    apply,
+    ev_lookup,
+    ev_lookup2,
+    top,
+    s2top,
+    sub_start,
     wk_hash_ready
 );
 
@@ -168,34 +140,22 @@ module alb_walk_ctx (
   `include "alb_walk_states.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ACC_N = 3;
-  localparam LEVEL_N = 5;
   localparam HALF_SEL = 3;
 
   input wire clk;
   input wire rst_n;
 
-  // Start and join
+  // Start
   input wire start_valid;
-  input wire start_any;
-  input wire [ALB_WALK_W-1:0] start_walk;
-  input wire [ALB_CTXID_W-1:0] start_ctxid;
   input wire [ALB_VA_W-1:0] start_va;
-  input wire [ACC_N-1:0] start_acc;
   input wire [ALB_S1MODE_W-1:0] start_mode;
-  input wire [ALB_ASID_W-1:0] start_asid;
-  input wire [ALB_VMID_W-1:0] start_vmid;
   input wire [ALB_PPN_W-1:0] start_root;
   input wire [ALB_S2MODE_W-1:0] start_s2mode;
   input wire [ALB_PPN_W-1:0] start_s2root;
-  input wire start_adue;
-  input wire start_s2adue;
   input wire start_umode;
   input wire start_lk;
   input wire start_canon;
   input wire start_inv;
-  input wire join_valid;
-  input wire [ACC_N-1:0] join_acc;
 
   // Walk-cache lookup
   input wire lk_grant;
@@ -203,7 +163,6 @@ module alb_walk_ctx (
   input wire lk_hit;
   input wire [ALB_LEVEL_W-1:0] lk_level;
   input wire [ALB_PPN_W-1:0] lk_ppn;
-  input wire [ALB_WC_W-1:0] lk_index;
   input wire lk_gt;
   input wire [ALB_PERM_W-1:0] lk_perm;
 
@@ -259,14 +218,6 @@ module alb_walk_ctx (
   input wire amo_err;
   input wire out_grant;
   input wire fill_pending;
-  input wire fill_sent;
-  input wire fill_sent_gt;
-  input wire fill_done;
-  input wire fill_done_stage;
-  input wire fill_done_gt;
-  input wire [ALB_LEVEL_W-1:0] fill_done_level;
-  input wire fill_ok;
-  input wire [ALB_WC_W-1:0] fill_index;
 
   // Restart sources
   input wire inv_hit;
@@ -295,18 +246,12 @@ module alb_walk_ctx (
   output wire wk_out_req;
 
   // Walk request
-  output reg [ALB_CTXID_W-1:0] wk_ctxid;
-  output reg [ALB_VA_W-1:0] wk_va;
-  output reg [ACC_N-1:0] wk_acc;
-  output reg [ALB_S1MODE_W-1:0] wk_mode;
-  output reg [ALB_ASID_W-1:0] wk_asid;
-  output reg [ALB_VMID_W-1:0] wk_vmid;
-  output reg [ALB_PPN_W-1:0] wk_root;
-  output reg [ALB_S2MODE_W-1:0] wk_s2mode;
-  output reg [ALB_PPN_W-1:0] wk_s2root;
-  output reg wk_adue;
-  output reg wk_s2adue;
-  output reg wk_umode;
+  input wire [ALB_VA_W-1:0] wk_va;
+  input wire [ALB_S1MODE_W-1:0] wk_mode;
+  input wire [ALB_PPN_W-1:0] wk_root;
+  input wire [ALB_S2MODE_W-1:0] wk_s2mode;
+  input wire [ALB_PPN_W-1:0] wk_s2root;
+  input wire wk_noncanon;
 
   // Sub-walk of the second stage
   output wire wk_s2;
@@ -347,17 +292,14 @@ module alb_walk_ctx (
   output reg [ALB_PA_W-1:0] wk_leaf_addr;
   output wire wk_rs_valid;
 
-  // Walk-cache links and age
-  output wire [LEVEL_N-1:0] wk_par_valid;
-  output wire [LEVEL_N-1:0] wk_par_root;
-  output wire [LEVEL_N*ALB_WC_W-1:0] wk_par_index;
-  output wire [LEVEL_N-1:0] wk_par2_valid;
-  output wire [LEVEL_N-1:0] wk_par2_root;
-  output wire [LEVEL_N*ALB_WC_W-1:0] wk_par2_index;
-  output wire wk_gt_v;
-  output wire [ALB_WC_W-1:0] wk_gt_index;
-  output wire [1:0] wk_fill_count;
-  output reg [ALB_WALK_N-1:0] wk_older;
+  // Walk-cache links
+  input wire [1:0] wk_fill_count;
+  output wire apply;
+  output wire ev_lookup;
+  output wire ev_lookup2;
+  output wire [ALB_LEVEL_W-1:0] top;
+  output wire [ALB_LEVEL_W-1:0] s2top;
+  output wire sub_start;
   output wire wk_hash_ready;
 
   reg wk_err;
@@ -366,14 +308,11 @@ module alb_walk_ctx (
   reg [ALB_PERM_W-1:0] wk_s1_upd;
   reg [ALB_PPN_W-1:0] wk_s1_gppn;
   wire dr19_done;
-  reg wk_noncanon;
   reg wk_redir;
   wire st_free;
   wire st_check;
   wire st_result;
   wire nested;
-  wire ev_lookup;
-  wire ev_lookup2;
   wire redirect;
   wire ev_hit;
   wire ev_beat;
@@ -384,10 +323,8 @@ module alb_walk_ctx (
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;
-  wire sub_start;
 
   // Pending restart
-  wire apply;
   wire wk_ending;
   wire rq_ctx;
   wire [ALB_RP_W-1:0] wk_rs_point;
@@ -397,9 +334,7 @@ module alb_walk_ctx (
   wire [ALB_LEVEL_W-1:0] rs_level;
   wire [ALB_PA_W-1:0] rs_gpa;
 
-  // Top table levels and the start of a sub-walk after the first-stage lookup
-  wire [ALB_LEVEL_W-1:0] top;
-  wire [ALB_LEVEL_W-1:0] s2top;
+  // Start of a sub-walk after the first-stage lookup
   wire [ALB_LEVEL_W-1:0] lk_start_level;
   wire [ALB_PA_W-1:0] lk_table_gpa;
 
@@ -462,48 +397,6 @@ module alb_walk_ctx (
         wk_open <= 1'b1;
       end else if (wk_closing || wk_ending || rq_ctx) begin
         wk_open <= 1'b0;
-      end
-    end
-  end
-
-  // Request fields
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_ctxid <= {ALB_CTXID_W{1'b0}};
-      wk_va <= {ALB_VA_W{1'b0}};
-      wk_acc <= {ACC_N{1'b0}};
-      wk_mode <= ALB_S1_BARE;
-      wk_asid <= {ALB_ASID_W{1'b0}};
-      wk_vmid <= {ALB_VMID_W{1'b0}};
-      wk_root <= {ALB_PPN_W{1'b0}};
-      wk_s2mode <= ALB_S2_BARE;
-      wk_s2root <= {ALB_PPN_W{1'b0}};
-      wk_adue <= 1'b0;
-      wk_s2adue <= 1'b0;
-      wk_umode <= 1'b0;
-      wk_noncanon <= 1'b0;
-      wk_older <= {ALB_WALK_N{1'b0}};
-    end else if (start_valid) begin
-      wk_ctxid <= start_ctxid;
-      wk_va <= start_va;
-      wk_acc <= start_acc;
-      wk_mode <= start_mode;
-      wk_asid <= start_asid;
-      wk_vmid <= start_vmid;
-      wk_root <= start_root;
-      wk_s2mode <= start_s2mode;
-      wk_s2root <= start_s2root;
-      wk_adue <= start_adue;
-      wk_s2adue <= start_s2adue;
-      wk_umode <= start_umode;
-      wk_noncanon <= !start_canon;
-      wk_older <= {ALB_WALK_N{1'b0}};
-    end else begin
-      if (join_valid) begin
-        wk_acc <= wk_acc | join_acc;
-      end
-      if (start_any) begin
-        wk_older[start_walk] <= 1'b1;
       end
     end
   end
@@ -587,43 +480,6 @@ module alb_walk_ctx (
 
   // Start a sub-walk
   assign sub_start = (chk_grant && (chk_sub || chk_dr19)) || (lk_grant && wk_s2);
-
-  // Walk-cache links
-  alb_walk_links u_links (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start_valid    (start_valid),
-      .restart        (apply),
-      .s1_answer      (ev_lookup),
-      .s1_top         (top),
-      .s2_answer      (ev_lookup2),
-      .s2_top         (s2top),
-      .lk_hit         (lk_hit),
-      .lk_gt          (lk_gt),
-      .lk_level       (lk_level),
-      .lk_index       (lk_index),
-      .sub_start      (sub_start),
-      .next_valid     (chk_grant && chk_next),
-      .next_stage     (wk_s2),
-      .next_level     (chk_next_level),
-      .fill_sent      (fill_sent),
-      .fill_sent_gt   (fill_sent_gt),
-      .fill_done      (fill_done),
-      .fill_done_stage(fill_done_stage),
-      .fill_done_gt   (fill_done_gt),
-      .fill_done_level(fill_done_level),
-      .fill_ok        (fill_ok),
-      .fill_index     (fill_index),
-      .wk_par_valid   (wk_par_valid),
-      .wk_par_root    (wk_par_root),
-      .wk_par_index   (wk_par_index),
-      .wk_par2_valid  (wk_par2_valid),
-      .wk_par2_root   (wk_par2_root),
-      .wk_par2_index  (wk_par2_index),
-      .wk_gt_v        (wk_gt_v),
-      .wk_gt_index    (wk_gt_index),
-      .wk_fill_count  (wk_fill_count)
-  );
 
   // Restart and replay control
   alb_walk_restart u_restart (

@@ -7,7 +7,15 @@ rtl/alb_walk_record.v
 rtl/alb_walk_links.v
 rtl/alb_walk_restart.v
 rtl/alb_walk_state.v
+rtl/alb_walk_req.v
 rtl/alb_walk_ctx.v
+rtl/alb_walk_bank.v
+rtl/alb_walk_check.v
+rtl/alb_walk_hash.v
+rtl/alb_walk_issue.v
+rtl/alb_walk_amo.v
+rtl/alb_walk_result.v
+rtl/alb_walk_fill.v
 rtl/alb_walk_engine.v
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_walk_record_chk.sv
