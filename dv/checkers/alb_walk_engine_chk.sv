@@ -34,8 +34,8 @@ module alb_walk_engine_chk #(
     input logic we_ax_amo_valid,
     input logic ax_we_amo_ready,
     input logic [WALK_W-1:0] we_ax_amo_walk,
-    input logic [3:0] wk_state[WALK_N],
-    input logic [1:0] wk_fill_count[WALK_N],
+    input logic [WALK_N*4-1:0] wk_state_flat,
+    input logic [WALK_N*2-1:0] wk_fill_count_flat,
     input logic [WALK_N-1:0] ev_rsp,
     input logic [WALK_N-1:0] chk_grant,
     input logic chk_fire,
@@ -62,14 +62,14 @@ module alb_walk_engine_chk #(
     input logic chk_hashed,
     input logic lb_we_line_valid,
     input logic [WALK_W-1:0] lb_we_line_walk,
-    input logic [2:0] wk_mode[WALK_N],
-    input logic [1:0] wk_s2mode[WALK_N],
+    input logic [WALK_N*3-1:0] wk_mode_flat,
+    input logic [WALK_N*2-1:0] wk_s2mode_flat,
     input logic [WALK_N-1:0] victim,
     input logic ax_we_amo_done_ok,
     input logic ax_we_amo_done_err,
     input logic [WALK_N-1:0] rec_hit_walks,
     input logic [WALK_N*7-1:0] rec_hit_points,
-    input logic [55:0] wk_addr[WALK_N],
+    input logic [WALK_N*56-1:0] wk_addr_flat,
     input logic we_cq_amo_new,
     input logic [WALK_W-1:0] we_cq_amo_new_walk
 );
@@ -88,6 +88,23 @@ module alb_walk_engine_chk #(
   localparam logic [1:0] S2_SV48X4 = 2'd2;
   localparam logic [1:0] S2_SV57X4 = 2'd3;
   localparam logic [3:0] FAULT_HASH_CHAIN = 4'd5;
+
+  logic [3:0] wk_state[WALK_N];
+  logic [1:0] wk_fill_count[WALK_N];
+  logic [2:0] wk_mode[WALK_N];
+  logic [1:0] wk_s2mode[WALK_N];
+  logic [55:0] wk_addr[WALK_N];
+
+  // Unpack the per-walk fields
+  always_comb begin
+    for (int w = 0; w < WALK_N; w++) begin
+      wk_state[w] = wk_state_flat[w*4+:4];
+      wk_fill_count[w] = wk_fill_count_flat[w*2+:2];
+      wk_mode[w] = wk_mode_flat[w*3+:3];
+      wk_s2mode[w] = wk_s2mode_flat[w*2+:2];
+      wk_addr[w] = wk_addr_flat[w*56+:56];
+    end
+  end
 
   logic [WALK_N-1:0] started;
   logic [WALK_N-1:0] answered;

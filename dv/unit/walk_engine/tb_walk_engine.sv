@@ -1701,8 +1701,8 @@ module walk_env #(
       a0 = path_addr(c, va, 0);
       retry_addr[longint'(a0)] = 1;
       start_walk(c, va, 2'd0, -1, w);
-      for (int t = 0; t < 400 && dut.wk_state[w] != 4'd6; t++) @(negedge clk);
-      check(dut.wk_state[w] == 4'd6, "walk waits in the retry state");
+      for (int t = 0; t < 400 && dut.wk_state_flat[w*4+:4] != 4'd6; t++) @(negedge clk);
+      check(dut.wk_state_flat[w*4+:4] == 4'd6, "walk waits in the retry state");
       repeat (k) @(negedge clk);
       count = lb_count[longint'(a1)>>6];
       mem_wr(a2, make_pte(new_page(), F_V));
