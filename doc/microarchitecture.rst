@@ -43,10 +43,12 @@ Units
      - 256 entries in 8 partitions of 4 sets by 8 ways, parallel lookup of
        one stage, parent links with cascading invalidation, pins per walk
    * - Walk engine
-     - ``alb_walk_engine``, ``alb_walk_ctx``, ``alb_walk_state``,
-       ``alb_walk_restart``, ``alb_walk_links``, ``alb_radix_step``,
-       ``alb_walk_record``, ``alb_hash_ctx``, ``alb_hash_step``,
-       ``alb_hash_fold``
+     - ``alb_walk_engine``, ``alb_walk_bank``, ``alb_walk_ctx``,
+       ``alb_walk_req``, ``alb_walk_state``, ``alb_walk_restart``,
+       ``alb_walk_check``, ``alb_walk_hash``, ``alb_walk_issue``,
+       ``alb_walk_amo``, ``alb_walk_result``, ``alb_walk_fill``,
+       ``alb_walk_links``, ``alb_radix_step``, ``alb_walk_record``,
+       ``alb_hash_ctx``, ``alb_hash_step``, ``alb_hash_fold``
      - 16 walk contexts with second-stage sub-walks, one shared step
        pipeline, PTE checks of both stages, hashed bucket compare and probes,
        walk-cache fills and links, A/D update, record of consumed lines and
@@ -342,12 +344,50 @@ OR of the pins of dying entries.
 Walk engine
 -----------
 
-Each of the 16 walk contexts (``alb_walk_ctx``) holds its walk's request
-fields, decodes the answers that reach the walk and keeps the PTE that
-arrived. The walk state and the result registers are in ``alb_walk_state``.
-The pending restart, the restart count and the table GPA and second-stage
-leaf bits kept per level for a replay are in ``alb_walk_restart``, and the
-walk-cache links are in ``alb_walk_links``.
+The walk engine is split along its stages. ``alb_walk_engine`` only connects
+the modules in the table below. A per-walk field crosses a module boundary
+as a packed vector whose name ends in ``_flat``, and a module that selects
+among the walks unpacks it into an array of the field's own name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``alb_walk_bank``
+     - The 16 walk contexts, the decode of the start bundle and the join
+       check
+   * - ``alb_walk_ctx``
+     - One walk context: the answers that reach the walk, the PTE that
+       arrived, the second-stage sub-walk and the walk's requests to the
+       shared stages
+   * - ``alb_walk_req``
+     - The request fields of one walk and its age against the other walks
+   * - ``alb_walk_state``
+     - The state and the result registers of one walk
+   * - ``alb_walk_restart``
+     - The pending restart, the restart count, and the table GPA and
+       second-stage leaf bits kept per level for a replay
+   * - ``alb_walk_check``
+     - The check arbiter, ``alb_radix_step``, the choice of the next read and
+       its early address
+   * - ``alb_walk_hash``
+     - The bucket compare and probes of hashed walks (``alb_hash_ctx`` and
+       ``alb_hash_step``)
+   * - ``alb_walk_issue``
+     - The line-buffer and walk-cache lookup arbiters, the record of consumed
+       lines (``alb_walk_record``) and the choice of the walk that gives up
+       its slots when the pool is empty
+   * - ``alb_walk_amo``
+     - The AtomicCompare arbiter and register, and the snoop of its line for
+       the other walks
+   * - ``alb_walk_result``
+     - Direct results from the check stage, the result arbiter and register,
+       and the INVAL match that turns a result into REDO
+   * - ``alb_walk_fill``
+     - The walk-cache fill register and the walk-cache links of every walk
+       (``alb_walk_links``)
 
 A start writes the walk context, fills the walk's first slot of the record
 with the context entry's line, checks the canonical VA and sends the
