@@ -52,6 +52,7 @@ bind alb_pending alb_pending_chk u_chk (
     .we_pb_res_size    (we_pb_res_size),
     .we_pb_res_span    (we_pb_res_span),
     .we_pb_res_perm    (we_pb_res_perm),
+    .we_pb_res_perm2   (we_pb_res_perm2),
     .we_pb_res_write_only(we_pb_res_write_only),
     .in_pb_acc         (in_pb_acc)
 );

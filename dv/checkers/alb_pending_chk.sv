@@ -21,7 +21,8 @@ module alb_pending_chk #(
     parameter logic [2:0] ST_LOOKUP = 3'd2,
     parameter logic [2:0] ST_CTXQ = 3'd3,
     parameter logic [2:0] ST_DONE = 3'd6,
-    parameter logic [2:0] ST_RETURN = 3'd7
+    parameter logic [2:0] ST_RETURN = 3'd7,
+    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +75,7 @@ module alb_pending_chk #(
     input logic [SIZE_W-1:0] we_pb_res_size,
     input logic [SIZE_W-1:0] we_pb_res_span,
     input logic [PERM_W-1:0] we_pb_res_perm,
+    input logic [PERM_W-1:0] we_pb_res_perm2,
     input logic we_pb_res_write_only,
     input logic [ACC_W-1:0] in_pb_acc
 );
@@ -236,6 +238,7 @@ module alb_pending_chk #(
   logic [SIZE_W-1:0] req_size[PEND_N];
   logic [SIZE_W-1:0] req_span[PEND_N];
   logic [PEND_N-1:0] req_leaf;
+  logic [PEND_N-1:0] req_leaf2;
   logic rsp_due;
   logic [CLI_W-1:0] rsp_client;
   logic [TAG_W-1:0] rsp_tag;
@@ -245,6 +248,7 @@ module alb_pending_chk #(
   logic [SIZE_W-1:0] rsp_size;
   logic [SIZE_W-1:0] rsp_span;
   logic rsp_leaf;
+  logic rsp_leaf2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,6 +283,9 @@ module alb_pending_chk #(
             req_size[e] <= we_pb_res_size;
             req_span[e] <= we_pb_res_span;
             req_leaf[e] <= we_pb_res_perm[0];
+            // A fault that carries a refusing final second-stage leaf (bits 1 to 4 are R, W, X
+            // and U) gives the guest-page fault to the requests that the leaf refuses
+            req_leaf2[e] <= we_pb_res_perm2[0] && !(&we_pb_res_perm2[4:1]);
           end
         end
       end
@@ -292,6 +299,7 @@ module alb_pending_chk #(
         rsp_size <= req_size[rp_pick_entry];
         rsp_span <= req_span[rp_pick_entry];
         rsp_leaf <= req_leaf[rp_pick_entry];
+        rsp_leaf2 <= req_leaf2[rp_pick_entry];
       end
     end
   end
@@ -311,7 +319,8 @@ module alb_pending_chk #(
         cl_rsp_size[rsp_client*SIZE_W+:SIZE_W] == rsp_size &&
         cl_rsp_span[rsp_client*SIZE_W+:SIZE_W] == rsp_span)) &&
       (rsp_fault == '0 || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != '0) &&
-      (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault));
+      (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault ||
+       (rsp_leaf2 && cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == FAULT_GUEST_PAGE)));
 
   // Check that a fault for the writes only sends every other attached request back
   for (genvar e = 0; e < PEND_N; e++) begin : gen_back

@@ -14,7 +14,8 @@ module alb_pending_prop #(
     parameter int SIZE_W = 3,
     parameter int PERM_W = 8,
     parameter logic [FAULT_W-1:0] FAULT_NONE = '0,
-    parameter int PTE_V = 0
+    parameter int PTE_V = 0,
+    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,7 @@ module alb_pending_prop #(
     input logic [SIZE_W-1:0] we_pb_res_size,
     input logic [SIZE_W-1:0] we_pb_res_span,
     input logic [PERM_W-1:0] we_pb_res_perm,
+    input logic [PERM_W-1:0] we_pb_res_perm2,
     input logic cq_inv_valid,
     input logic [NCLI-1:0] cl_rsp_valid,
     input logic [NCLI*TAG_W-1:0] cl_rsp_tag,
@@ -114,6 +116,7 @@ module alb_pending_prop #(
   logic [SIZE_W-1:0] f_size_q;
   logic [SIZE_W-1:0] f_span_q;
   logic f_leaf_q;
+  logic f_leaf2_q;
 
   assign f_result = f_joined_q && !f_res_q && we_pb_res_valid && we_pb_res_walk == f_walk_q;
 
@@ -130,6 +133,7 @@ module alb_pending_prop #(
       f_size_q <= '0;
       f_span_q <= '0;
       f_leaf_q <= 1'b0;
+      f_leaf2_q <= 1'b0;
     end else begin
       if (f_alloc) begin
         f_live_q <= 1'b1;
@@ -152,6 +156,9 @@ module alb_pending_prop #(
         f_size_q <= we_pb_res_size;
         f_span_q <= we_pb_res_span;
         f_leaf_q <= we_pb_res_perm[PTE_V];
+        // A refusing final second-stage leaf (bits 1 to 4 are R, W, X and U) may turn the fault
+        // into a guest-page fault
+        f_leaf2_q <= we_pb_res_perm2[PTE_V] && !(&we_pb_res_perm2[4:1]);
       end
     end
   end
@@ -201,7 +208,8 @@ module alb_pending_prop #(
       ((f_rsp_fault != FAULT_NONE || (f_rsp_ppn == f_ppn_q && f_rsp_size == f_size_q &&
                                       f_rsp_span == f_span_q)) &&
        (f_fault_q == FAULT_NONE || f_rsp_fault != FAULT_NONE) &&
-       (f_fault_q == FAULT_NONE || f_leaf_q || f_rsp_fault == f_fault_q)));
+       (f_fault_q == FAULT_NONE || f_leaf_q || f_rsp_fault == f_fault_q ||
+        (f_leaf2_q && f_rsp_fault == FAULT_GUEST_PAGE))));
 
   // Send a response only on a credit held in the cycle before
   for (genvar c = 0; c < NCLI; c++) begin : g_client
@@ -250,7 +258,8 @@ module alb_pending_prop #(
         (entry_ppn == f_ppn_q && entry_size == f_size_q &&
          entry_span == f_span_q)) &&
        (f_fault_q == FAULT_NONE || entry_fault != FAULT_NONE) &&
-       (f_fault_q == FAULT_NONE || f_leaf_q || entry_fault == f_fault_q)));
+       (f_fault_q == FAULT_NONE || f_leaf_q || entry_fault == f_fault_q ||
+        (f_leaf2_q && entry_fault == FAULT_GUEST_PAGE))));
 
 endmodule
 
@@ -268,7 +277,8 @@ bind alb_pending alb_pending_prop #(
     .SIZE_W(ALB_SIZE_W),
     .PERM_W(ALB_PERM_W),
     .FAULT_NONE(ALB_FAULT_NONE),
-    .PTE_V(ALB_PTE_V)
+    .PTE_V(ALB_PTE_V),
+    .FAULT_GUEST_PAGE(ALB_FAULT_GUEST_PAGE)
 ) u_prop (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -288,6 +298,7 @@ bind alb_pending alb_pending_prop #(
     .we_pb_res_size   (we_pb_res_size),
     .we_pb_res_span   (we_pb_res_span),
     .we_pb_res_perm   (we_pb_res_perm),
+    .we_pb_res_perm2  (we_pb_res_perm2),
     .cq_inv_valid     (cq_inv_valid),
     .cl_rsp_valid     (cl_rsp_valid),
     .cl_rsp_tag       (cl_rsp_tag),
