@@ -138,7 +138,7 @@ message model and the pipeline model run by ``make model``.
      - medium
      - The A/D update covers every attached request that passes its own
        check and is made before any of them is answered.
-     - top-level tests ``dr12_join_ad`` and ``joins``, and the walk-engine
+     - top-level tests ``join_ad_update`` and ``joins``, and the walk-engine
        unit test (a refused write joined by a read)
    * - DR-13
      - A hashed walk with five sizes and chains of 8 reads more lines than a

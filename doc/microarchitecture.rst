@@ -697,7 +697,7 @@ are sent with ``we_pb_res_write_only`` set:
 
 * A fault that ends the walk of a guest table page again as a write. The walk
   notes the first-stage PTE's ``A`` when it starts that walk
-  (``wk_dr19_dirty``), and the record carries the table page's GPA.
+  (``wk_rewalk_dirty_only``), and the record carries the table page's GPA.
 * An AXI error on the AtomicCompare. The walk context notes, when the
   AtomicCompare is granted, whether its compare value has ``A`` set
   (``wk_amo_dirty``), and keeps the note only when the answer is an error. This

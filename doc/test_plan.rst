@@ -196,7 +196,7 @@ point that only the long runs reach.
      - A/D update by AtomicCompare, with the PTE rewritten between the read
        and the AtomicCompare so that the compare fails and the walk
        restarts
-   * - ``joins``, ``dr12_join_ad``
+   * - ``joins``, ``join_ad_update``
      - Duplicate misses with mixed access types over PTEs with A and D clear
    * - ``credits``, ``wrr``
      - Request credits, response credits and weighted round-robin shares

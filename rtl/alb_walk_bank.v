@@ -68,8 +68,8 @@ module alb_walk_bank (
     chk_rec_addr,
     chk_sub,
     chk_resume,
-    chk_dr19,
-    chk_dr19_dirty,
+    chk_rewalk,
+    chk_rewalk_dirty_only,
     chk_issue_addr,
     start_canon,
     hash_first_addrs,
@@ -149,8 +149,8 @@ module alb_walk_bank (
     out_req,
     wk_leaf_level_flat,
     wk_leaf_addr_flat,
-    wk_dr19,
-    wk_dr19_dirty,
+    wk_rewalk,
+    wk_rewalk_dirty_only,
     wk_amo_dirty,
     hash_ready,
     start_lookup,
@@ -278,8 +278,8 @@ module alb_walk_bank (
   output wire [ALB_WALK_N-1:0] st_free;
   output wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
   output wire [ALB_WALK_N*ALB_PA_W-1:0] wk_leaf_addr_flat;
-  output wire [ALB_WALK_N-1:0] wk_dr19;
-  output wire [ALB_WALK_N-1:0] wk_dr19_dirty;
+  output wire [ALB_WALK_N-1:0] wk_rewalk;
+  output wire [ALB_WALK_N-1:0] wk_rewalk_dirty_only;
   output wire [ALB_WALK_N-1:0] wk_amo_dirty;
   output wire start_lookup;
   output wire start_bare;
@@ -312,8 +312,8 @@ module alb_walk_bank (
   input wire [ALB_PA_W-1:0] chk_rec_addr;
   input wire chk_sub;
   input wire chk_resume;
-  input wire chk_dr19;
-  input wire chk_dr19_dirty;
+  input wire chk_rewalk;
+  input wire chk_rewalk_dirty_only;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
   input wire start_canon;
   output wire [ALB_WALK_N-1:0] chk_req;
@@ -490,8 +490,8 @@ module alb_walk_bank (
           .chk_next_addr (chk_next_addr),
           .chk_table     (chk_pte[ALB_PTE_PPN_HI:ALB_PTE_PPN_LO]),
           .chk_sub       (chk_sub),
-          .chk_dr19      (chk_dr19),
-          .chk_dr19_dirty(chk_dr19_dirty),
+          .chk_rewalk      (chk_rewalk),
+          .chk_rewalk_dirty_only(chk_rewalk_dirty_only),
           .chk_resume    (chk_resume),
           .chk_gpa       (chk_sub_gpa),
           .chk_issue_addr(chk_issue_addr),
@@ -548,8 +548,8 @@ module alb_walk_bank (
           .wk_s2lk_pend  (wk_s2lk_pend[g]),
           .wk_upd_perm   (wk_upd_perm_flat[g*ALB_PERM_W+:ALB_PERM_W]),
           .wk_tbl_perm2  (wk_tbl_perm2_flat[g*ALB_PERM_W+:ALB_PERM_W]),
-          .wk_dr19       (wk_dr19[g]),
-          .wk_dr19_dirty (wk_dr19_dirty[g]),
+          .wk_rewalk       (wk_rewalk[g]),
+          .wk_rewalk_dirty_only (wk_rewalk_dirty_only[g]),
           .wk_amo_dirty  (wk_amo_dirty[g]),
           .wk_level      (wk_level_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W]),
           .wk_table      (wk_table_flat[g*ALB_PPN_W+:ALB_PPN_W]),

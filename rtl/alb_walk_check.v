@@ -25,7 +25,7 @@ module alb_walk_check (
     arrive_err,
     chk_req,
     hash_pass,
-    wk_dr19,
+    wk_rewalk,
     hash_chk_sel,
     hash_chk_hit,
     hash_chk_entry,
@@ -68,9 +68,9 @@ module alb_walk_check (
     chk_sub,
     chk_resume,
     chk_lk,
-    chk_dr19,
-    chk_dr19_bad,
-    chk_dr19_dirty,
+    chk_rewalk,
+    chk_rewalk_bad,
+    chk_rewalk_dirty_only,
     chk_gpa,
     chk_gpa_bad,
     chk_issue_addr,
@@ -115,7 +115,7 @@ module alb_walk_check (
   input wire [ALB_WALK_N*ALB_PA_W-1:0] wk_addr_flat;
   input wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   input wire [ALB_WALK_N-1:0] arrive_err;
-  input wire [ALB_WALK_N-1:0] wk_dr19;
+  input wire [ALB_WALK_N-1:0] wk_rewalk;
   input wire [ALB_S1MODE_W-1:0] start_mode;
   output wire [ALB_WALK_N-1:0] wk_hashed;
   output wire [ALB_WALK_N-1:0] wk_hstep;
@@ -150,9 +150,9 @@ module alb_walk_check (
   output wire chk_sub;
   output wire chk_resume;
   output wire chk_lk;
-  output wire chk_dr19;
-  output wire chk_dr19_bad;
-  output wire chk_dr19_dirty;
+  output wire chk_rewalk;
+  output wire chk_rewalk_bad;
+  output wire chk_rewalk_dirty_only;
   output wire [ALB_VA_W-1:0] chk_gpa;
   output wire chk_gpa_bad;
   output wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -357,7 +357,7 @@ module alb_walk_check (
   assign chk_nested = (wk_s2mode[chk_idx] != ALB_S2_BARE);
   assign chk_table_read = chk_s2 && !chk_final;
   assign chk_va = chk_s2 ? wk_gpa[chk_idx] : wk_va[chk_idx];
-  assign chk_acc = chk_table_read ? (wk_dr19[chk_idx] ? 3'b011 : 3'b001) :
+  assign chk_acc = chk_table_read ? (wk_rewalk[chk_idx] ? 3'b011 : 3'b001) :
                    (chk_s2 && chk_final) ? (wk_acc[chk_idx] & chk_s1_acc) : wk_acc[chk_idx];
 
   // Carry only the accesses that passed the first-stage leaf into the final sub-walk, so a
@@ -429,7 +429,7 @@ module alb_walk_check (
   // Start a sub-walk for the next first-stage table or the final page
   assign chk_sub = chk_fire && !chk_s2 && chk_nested &&
                    (chk_next || (chk_leaf && !chk_update && chk_pass));
-  assign chk_gpa = chk_dr19 ? wk_gpa[chk_idx] :
+  assign chk_gpa = chk_rewalk ? wk_gpa[chk_idx] :
                    chk_next ? {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_next_addr} :
                               {{(ALB_VA_W - ALB_PA_W) {1'b0}}, chk_ppn, {ALB_PAGE_SHIFT{1'b0}}};
   // A hashed walk translates its next bucket or its hit entry's page
@@ -446,26 +446,26 @@ module alb_walk_check (
   // Walk the page again as a write when either is clear. The walk sets D where it may, and
   // otherwise faults on that leaf, whose level and address the record needs and which a
   // guest-table hit does not give.
-  assign chk_dr19 = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
+  assign chk_rewalk = chk_fire && !chk_s2 && chk_nested && chk_leaf && chk_update &&
                     !(wk_tbl_perm2[chk_idx][ALB_PTE_WRITE] && wk_tbl_perm2[chk_idx][ALB_PTE_D]);
   // Note when A is already set, so the update is needed only for the writes
-  assign chk_dr19_dirty = chk_hashed ? hash_chk_entry[ALB_HE_A] : chk_pte[ALB_PTE_A];
+  assign chk_rewalk_dirty_only = chk_hashed ? hash_chk_entry[ALB_HE_A] : chk_pte[ALB_PTE_A];
 
   // Resume the first stage at the translated table page, or make the first-stage update
   assign chk_resume = chk_fire && chk_table_read && chk_leaf && !chk_update;
   // A hashed walk reads its bucket from the step arbiter, as a bucket request
-  assign chk_resume_read = chk_resume && !wk_dr19[chk_idx] && !wk_hashed[chk_idx];
-  assign chk_dr19_bad = chk_resume && wk_dr19[chk_idx] &&
+  assign chk_resume_read = chk_resume && !wk_rewalk[chk_idx] && !wk_hashed[chk_idx];
+  assign chk_rewalk_bad = chk_resume && wk_rewalk[chk_idx] &&
                         !(chk_perm[ALB_PTE_WRITE] && chk_perm[ALB_PTE_D]);
 
   // Issue the next read from the check stage, which holds the R-to-AR budget across stages
-  assign chk_issue = chk_next || chk_sub || chk_dr19 || chk_resume_read;
+  assign chk_issue = chk_next || chk_sub || chk_rewalk || chk_resume_read;
   assign chk_cont = (chk_leaf && chk_update) || (chk_issue && !chk_gpa_bad) ||
-                    (chk_resume && !chk_dr19_bad);
+                    (chk_resume && !chk_rewalk_bad);
   assign chk_direct = chk_fire && !chk_cont;
-  assign chk_fast = chk_spec && chk_issue && !radix_gpa_bad && !chk_dr19;
+  assign chk_fast = chk_spec && chk_issue && !radix_gpa_bad && !chk_rewalk;
   assign chk_lk = chk_fast && chk_sub;
-  assign chk_issue_addr = (chk_sub || chk_dr19) ? chk_s2_root_addr :
+  assign chk_issue_addr = (chk_sub || chk_rewalk) ? chk_s2_root_addr :
                           chk_resume ? {chk_ppn, wk_gpa[chk_idx][ALB_PAGE_SHIFT-1:0]} :
                           chk_next_addr;
   // Point of the read issued from the check: the next level of a sub-walk, the first-stage PTE
@@ -475,7 +475,7 @@ module alb_walk_check (
                      (chk_s2 && wk_hashed[chk_idx]) ? bucket_point(chk_pos, 1'b0) :
                      (chk_s2 && chk_resume) ? read_point(wk_s1_level[chk_idx]) :
                      chk_s2 ? sub_point(wk_s1_level[chk_idx]) :
-                     chk_dr19 ? sub_point(wk_level[chk_idx]) :
+                     chk_rewalk ? sub_point(wk_level[chk_idx]) :
                      (chk_sub && !chk_next) ? ALB_RP_FINAL :
                      chk_sub ? sub_point(chk_next_level) : read_point(chk_next_level);
 
@@ -489,7 +489,7 @@ module alb_walk_check (
                      (chk_pte[ALB_PTE_R] || chk_pte[ALB_PTE_WRITE] || chk_pte[ALB_PTE_X]);
   assign chk_spec = chk_fire && !chk_hashed && rec_alloc_ready && !chk_err &&
                     (spec_pointer || (spec_leaf && ((!chk_s2 && chk_nested) ||
-                                                    (chk_table_read && !wk_dr19[chk_idx] &&
+                                                    (chk_table_read && !wk_rewalk[chk_idx] &&
                                                      !wk_hashed[chk_idx]))));
   assign chk_spec_lk = chk_spec && !chk_s2 && chk_nested;
 

@@ -43,8 +43,8 @@ module alb_walk_ctx (
     chk_next_addr,
     chk_table,
     chk_sub,
-    chk_dr19,
-    chk_dr19_dirty,
+    chk_rewalk,
+    chk_rewalk_dirty_only,
     chk_resume,
     chk_gpa,
     chk_issue_addr,
@@ -101,8 +101,8 @@ module alb_walk_ctx (
     wk_s2lk_pend,
     wk_upd_perm,
     wk_tbl_perm2,
-    wk_dr19,
-    wk_dr19_dirty,
+    wk_rewalk,
+    wk_rewalk_dirty_only,
     wk_amo_dirty,
     wk_level,
     wk_table,
@@ -197,8 +197,8 @@ module alb_walk_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_PPN_W-1:0] chk_table;
   input wire chk_sub;
-  input wire chk_dr19;
-  input wire chk_dr19_dirty;
+  input wire chk_rewalk;
+  input wire chk_rewalk_dirty_only;
   input wire chk_resume;
   input wire [ALB_VA_W-1:0] chk_gpa;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -267,8 +267,8 @@ module alb_walk_ctx (
   output reg wk_s2lk_pend;
   output wire [ALB_PERM_W-1:0] wk_upd_perm;
   output wire [ALB_PERM_W-1:0] wk_tbl_perm2;
-  output reg wk_dr19;
-  output reg wk_dr19_dirty;
+  output reg wk_rewalk;
+  output reg wk_rewalk_dirty_only;
   output reg wk_amo_dirty;
 
   // Walk progress
@@ -311,7 +311,7 @@ module alb_walk_ctx (
   reg [ALB_PA_W-1:0] wk_s1_addr;
   reg [ALB_PERM_W-1:0] wk_s1_upd;
   reg [ALB_PPN_W-1:0] wk_s1_gppn;
-  wire dr19_done;
+  wire rewalk_done;
   reg wk_redir;
   wire st_free;
   wire st_check;
@@ -410,7 +410,7 @@ module alb_walk_ctx (
     if (!rst_n) begin
       wk_pte <= {ALB_PTE_W{1'b0}};
       wk_err <= 1'b0;
-    end else if (dr19_done) begin
+    end else if (rewalk_done) begin
       // The second-stage leaf may be checked in the cycle it arrives, so the restore goes first
       wk_pte <= wk_s1_pte;
       wk_err <= 1'b0;
@@ -437,21 +437,21 @@ module alb_walk_ctx (
   end
 
   // Keep the first-stage leaf while its table page is walked again as a write
-  assign dr19_done = wk_dr19 && wk_s2 &&
+  assign rewalk_done = wk_rewalk && wk_s2 &&
                      ((chk_grant && chk_resume && !chk_direct) || (ev_amo_done && amo_ok));
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_dr19 <= 1'b0;
-      wk_dr19_dirty <= 1'b0;
+      wk_rewalk <= 1'b0;
+      wk_rewalk_dirty_only <= 1'b0;
       wk_s1_pte <= {ALB_PTE_W{1'b0}};
       wk_s1_addr <= {ALB_PA_W{1'b0}};
       wk_s1_upd <= {ALB_PERM_W{1'b0}};
       wk_s1_gppn <= {ALB_PPN_W{1'b0}};
-    end else if (start_valid || apply || dr19_done) begin
-      wk_dr19 <= 1'b0;
-    end else if (chk_grant && chk_dr19) begin
-      wk_dr19 <= 1'b1;
-      wk_dr19_dirty <= chk_dr19_dirty;
+    end else if (start_valid || apply || rewalk_done) begin
+      wk_rewalk <= 1'b0;
+    end else if (chk_grant && chk_rewalk) begin
+      wk_rewalk <= 1'b1;
+      wk_rewalk_dirty_only <= chk_rewalk_dirty_only;
       wk_s1_pte <= wk_arrive_pte;
       wk_s1_addr <= wk_addr;
       wk_s1_upd <= chk_perm;
@@ -469,7 +469,7 @@ module alb_walk_ctx (
     end else if (start_valid || apply || (ev_amo_done && !amo_err)) begin
       wk_amo_dirty <= 1'b0;
     end else if (amo_grant) begin
-      wk_amo_dirty <= wk_dr19 ? wk_dr19_dirty : amo_accessed;
+      wk_amo_dirty <= wk_rewalk ? wk_rewalk_dirty_only : amo_accessed;
     end
   end
 
@@ -484,7 +484,7 @@ module alb_walk_ctx (
     end else begin
       if (ev_lookup2) begin
         wk_s2lk_pend <= 1'b0;
-      end else if ((chk_grant && (chk_sub || chk_dr19) && chk_fast) || (lk_grant && wk_s2)) begin
+      end else if ((chk_grant && (chk_sub || chk_rewalk) && chk_fast) || (lk_grant && wk_s2)) begin
         wk_s2lk_pend <= 1'b1;
       end
       if (redirect && ((wk_state == ST_BEAT) ||
@@ -497,7 +497,7 @@ module alb_walk_ctx (
   end
 
   // Start a sub-walk
-  assign sub_start = (chk_grant && (chk_sub || chk_dr19)) || (lk_grant && wk_s2);
+  assign sub_start = (chk_grant && (chk_sub || chk_rewalk)) || (lk_grant && wk_s2);
 
   // Restart and replay control
   alb_walk_restart u_restart (
@@ -523,7 +523,7 @@ module alb_walk_ctx (
       .hash_pos       (hash_pos),
       .chk_grant      (chk_grant),
       .chk_direct     (chk_direct),
-      .chk_dr19       (chk_dr19),
+      .chk_rewalk       (chk_rewalk),
       .chk_sub        (chk_sub),
       .chk_next       (chk_next),
       .chk_resume     (chk_resume),
@@ -600,7 +600,7 @@ module alb_walk_ctx (
       .chk_next_addr    (chk_next_addr),
       .chk_table        (chk_table),
       .chk_sub          (chk_sub),
-      .chk_dr19         (chk_dr19),
+      .chk_rewalk         (chk_rewalk),
       .chk_resume       (chk_resume),
       .chk_gpa          (chk_gpa),
       .chk_issue_addr   (chk_issue_addr),
@@ -620,7 +620,7 @@ module alb_walk_ctx (
       .wk_noncanon      (wk_noncanon),
       .wk_hashed        (wk_hashed),
       .nested           (nested),
-      .wk_dr19          (wk_dr19),
+      .wk_rewalk          (wk_rewalk),
       .wk_s1_addr       (wk_s1_addr),
       .wk_s1_upd        (wk_s1_upd),
       .wk_s1_gppn       (wk_s1_gppn),

@@ -318,8 +318,8 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] st_free;
   wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
   wire [ALB_WALK_N*ALB_PA_W-1:0] wk_leaf_addr_flat;
-  wire [ALB_WALK_N-1:0] wk_dr19;
-  wire [ALB_WALK_N-1:0] wk_dr19_dirty;
+  wire [ALB_WALK_N-1:0] wk_rewalk;
+  wire [ALB_WALK_N-1:0] wk_rewalk_dirty_only;
   wire [ALB_WALK_N-1:0] wk_amo_dirty;
   wire [ALB_WALK_N-1:0] wk_hashed;
   wire [ALB_WALK_N-1:0] wk_hstep;
@@ -361,9 +361,9 @@ module alb_walk_engine (
   wire chk_sub;
   wire chk_resume;
   wire chk_lk;
-  wire chk_dr19;
-  wire chk_dr19_bad;
-  wire chk_dr19_dirty;
+  wire chk_rewalk;
+  wire chk_rewalk_bad;
+  wire chk_rewalk_dirty_only;
   wire [ALB_VA_W-1:0] chk_gpa;
   wire chk_gpa_bad;
   wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -504,8 +504,8 @@ module alb_walk_engine (
       .chk_rec_addr       (chk_rec_addr),
       .chk_sub            (chk_sub),
       .chk_resume         (chk_resume),
-      .chk_dr19           (chk_dr19),
-      .chk_dr19_dirty     (chk_dr19_dirty),
+      .chk_rewalk           (chk_rewalk),
+      .chk_rewalk_dirty_only     (chk_rewalk_dirty_only),
       .chk_issue_addr     (chk_issue_addr),
       .start_canon        (start_canon),
       .hash_first_addrs   (hash_first_addrs),
@@ -585,8 +585,8 @@ module alb_walk_engine (
       .out_req            (out_req),
       .wk_leaf_level_flat (wk_leaf_level_flat),
       .wk_leaf_addr_flat  (wk_leaf_addr_flat),
-      .wk_dr19            (wk_dr19),
-      .wk_dr19_dirty      (wk_dr19_dirty),
+      .wk_rewalk            (wk_rewalk),
+      .wk_rewalk_dirty_only      (wk_rewalk_dirty_only),
       .wk_amo_dirty       (wk_amo_dirty),
       .hash_ready         (hash_ready),
       .start_lookup       (start_lookup),
@@ -625,7 +625,7 @@ module alb_walk_engine (
       .arrive_err       (arrive_err),
       .chk_req          (chk_req),
       .hash_pass        (hash_pass),
-      .wk_dr19          (wk_dr19),
+      .wk_rewalk          (wk_rewalk),
       .hash_chk_sel     (hash_chk_sel),
       .hash_chk_hit     (hash_chk_hit),
       .hash_chk_entry   (hash_chk_entry),
@@ -668,9 +668,9 @@ module alb_walk_engine (
       .chk_sub          (chk_sub),
       .chk_resume       (chk_resume),
       .chk_lk           (chk_lk),
-      .chk_dr19         (chk_dr19),
-      .chk_dr19_bad     (chk_dr19_bad),
-      .chk_dr19_dirty   (chk_dr19_dirty),
+      .chk_rewalk         (chk_rewalk),
+      .chk_rewalk_bad     (chk_rewalk_bad),
+      .chk_rewalk_dirty_only   (chk_rewalk_dirty_only),
       .chk_gpa          (chk_gpa),
       .chk_gpa_bad      (chk_gpa_bad),
       .chk_issue_addr   (chk_issue_addr),
@@ -785,7 +785,7 @@ module alb_walk_engine (
       .chk_spec_lk         (chk_spec_lk),
       .spec_addr           (spec_addr),
       .chk_lk              (chk_lk),
-      .wk_dr19             (wk_dr19),
+      .wk_rewalk             (wk_rewalk),
       .chk_gpa             (chk_gpa),
       .chk_point           (chk_point),
       .wk_hashed           (wk_hashed),
@@ -911,9 +911,9 @@ module alb_walk_engine (
       .wk_leaf_addr_flat   (wk_leaf_addr_flat),
       .chk_s2              (chk_s2),
       .chk_final           (chk_final),
-      .chk_dr19_bad        (chk_dr19_bad),
-      .wk_dr19             (wk_dr19),
-      .wk_dr19_dirty       (wk_dr19_dirty),
+      .chk_rewalk_bad        (chk_rewalk_bad),
+      .wk_rewalk             (wk_rewalk),
+      .wk_rewalk_dirty_only       (wk_rewalk_dirty_only),
       .wk_amo_dirty        (wk_amo_dirty),
       .chk_gpa_bad         (chk_gpa_bad),
       .start_bare          (start_bare),

@@ -42,7 +42,7 @@ module alb_walk_issue (
     chk_spec_lk,
     spec_addr,
     chk_lk,
-    wk_dr19,
+    wk_rewalk,
     chk_gpa,
     chk_point,
     wk_hashed,
@@ -151,7 +151,7 @@ module alb_walk_issue (
   input wire [ALB_WALK_N-1:0] wk_rs_valid;
   input wire [ALB_WALK_N*ALB_RC_W-1:0] wk_count;
   input wire [ALB_WALK_N-1:0] st_free;
-  input wire [ALB_WALK_N-1:0] wk_dr19;
+  input wire [ALB_WALK_N-1:0] wk_rewalk;
   input wire [ALB_WALK_N-1:0] wk_hashed;
   input wire [ALB_WALK_N-1:0] wk_hstep;
   input wire start_lookup;
@@ -425,7 +425,7 @@ module alb_walk_issue (
   assign we_wc_lk_addr = chk_lk ? chk_gpa : start_lookup ? pb_we_start_va :
                          wk_s2[lk_idx] ? wk_gpa[lk_idx] : wk_va[lk_idx];
   assign we_wc_lk_gt_ok = chk_lk ? chk_next :
-                          (!start_lookup && wk_s2[lk_idx] && !wk_final[lk_idx] && !wk_dr19[lk_idx]);
+                          (!start_lookup && wk_s2[lk_idx] && !wk_final[lk_idx] && !wk_rewalk[lk_idx]);
 
   // Record consumed lines
   // A walk redirected with a restart pending reads without a slot. It will not check that read,

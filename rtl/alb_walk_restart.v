@@ -23,7 +23,7 @@ module alb_walk_restart (
     hash_pos,
     chk_grant,
     chk_direct,
-    chk_dr19,
+    chk_rewalk,
     chk_sub,
     chk_next,
     chk_resume,
@@ -100,7 +100,7 @@ module alb_walk_restart (
   // Walk events
   input wire chk_grant;
   input wire chk_direct;
-  input wire chk_dr19;
+  input wire chk_rewalk;
   input wire chk_sub;
   input wire chk_next;
   input wire chk_resume;
@@ -363,7 +363,7 @@ module alb_walk_restart (
     end else begin
       if (ev_lookup && nested) begin
         lv_gpa[lk_start_level] <= lk_table_gpa;
-      end else if (chk_grant && !chk_direct && !chk_dr19 && chk_sub && chk_next) begin
+      end else if (chk_grant && !chk_direct && !chk_rewalk && chk_sub && chk_next) begin
         lv_gpa[chk_next_level] <= chk_gpa[ALB_PA_W-1:0];
       end
       if (redirect && lk_gt) begin

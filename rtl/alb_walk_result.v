@@ -49,9 +49,9 @@ module alb_walk_result (
     wk_leaf_addr_flat,
     chk_s2,
     chk_final,
-    chk_dr19_bad,
-    wk_dr19,
-    wk_dr19_dirty,
+    chk_rewalk_bad,
+    wk_rewalk,
+    wk_rewalk_dirty_only,
     wk_amo_dirty,
     chk_gpa_bad,
     start_bare,
@@ -156,8 +156,8 @@ module alb_walk_result (
   input wire [ALB_WALK_N-1:0] st_free;
   input wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
   input wire [ALB_WALK_N*ALB_PA_W-1:0] wk_leaf_addr_flat;
-  input wire [ALB_WALK_N-1:0] wk_dr19;
-  input wire [ALB_WALK_N-1:0] wk_dr19_dirty;
+  input wire [ALB_WALK_N-1:0] wk_rewalk;
+  input wire [ALB_WALK_N-1:0] wk_rewalk_dirty_only;
   input wire [ALB_WALK_N-1:0] wk_amo_dirty;
   input wire start_bare;
   input wire [ALB_S1MODE_W-1:0] start_mode;
@@ -180,7 +180,7 @@ module alb_walk_result (
   input wire [ALB_PA_W-1:0] chk_rec_addr;
   input wire chk_s2;
   input wire chk_final;
-  input wire chk_dr19_bad;
+  input wire chk_rewalk_bad;
   input wire chk_gpa_bad;
 
   // Result stage
@@ -332,21 +332,21 @@ module alb_walk_result (
 
   // Form a direct result; the final second-stage leaf merges with the saved first-stage leaf
   assign dir_wide = chk_gpa_bad;
-  assign dir_fault = (dir_wide || chk_dr19_bad) ? ALB_FAULT_GUEST_PAGE : chk_fault;
+  assign dir_fault = (dir_wide || chk_rewalk_bad) ? ALB_FAULT_GUEST_PAGE : chk_fault;
   assign dir_final = chk_s2 && chk_final;
   assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
                     chk_size : wk_s1_size[chk_idx];
   assign dir_span = (dir_final && !wk_s1_bare[chk_idx]) ? wk_s1_size[chk_idx] : chk_size;
   // A fault found after the first-stage leaf check carries that leaf, so a request that fails
   // the check still gets its page fault
-  assign dir_perm = (dir_final || wk_dr19[chk_idx]) ? wk_s1_perm[chk_idx] : chk_perm;
+  assign dir_perm = (dir_final || wk_rewalk[chk_idx]) ? wk_s1_perm[chk_idx] : chk_perm;
   assign dir_perm2 = dir_final ? chk_perm : {ALB_PERM_W{1'b1}};
 
   // Mark a fault that ends the walk of a guest table page again as a write for a D update
   // alone, or an AXI error on an AtomicCompare made only for D. A read or execute request would
   // not make that update on its own, so the pending buffer gives the fault to the writes and
   // sends the other requests back to dispatch.
-  assign wk_write_only = (wk_dr19 & wk_dr19_dirty) | wk_amo_dirty;
+  assign wk_write_only = (wk_rewalk & wk_rewalk_dirty_only) | wk_amo_dirty;
 
   // Arbitrate the result stage, a direct result from the check stage first
   alb_rr_arb #(

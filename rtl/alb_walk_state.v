@@ -35,7 +35,7 @@ module alb_walk_state (
     chk_next_addr,
     chk_table,
     chk_sub,
-    chk_dr19,
+    chk_rewalk,
     chk_resume,
     chk_gpa,
     chk_issue_addr,
@@ -55,7 +55,7 @@ module alb_walk_state (
     wk_noncanon,
     wk_hashed,
     nested,
-    wk_dr19,
+    wk_rewalk,
     wk_s1_addr,
     wk_s1_upd,
     wk_s1_gppn,
@@ -158,7 +158,7 @@ module alb_walk_state (
   input wire [ALB_PA_W-1:0] chk_next_addr;
   input wire [ALB_PPN_W-1:0] chk_table;
   input wire chk_sub;
-  input wire chk_dr19;
+  input wire chk_rewalk;
   input wire chk_resume;
   input wire [ALB_VA_W-1:0] chk_gpa;
   input wire [ALB_PA_W-1:0] chk_issue_addr;
@@ -182,7 +182,7 @@ module alb_walk_state (
   input wire wk_noncanon;
   input wire wk_hashed;
   input wire nested;
-  input wire wk_dr19;
+  input wire wk_rewalk;
   input wire [ALB_PA_W-1:0] wk_s1_addr;
   input wire [ALB_PERM_W-1:0] wk_s1_upd;
   input wire [ALB_PPN_W-1:0] wk_s1_gppn;
@@ -413,7 +413,7 @@ module alb_walk_state (
       wk_res_addr  <= chk_rec_addr;
       if (chk_direct) begin
         wk_state <= ST_FREE;
-      end else if (chk_dr19) begin
+      end else if (chk_rewalk) begin
         // Walk the table page again as a write to set its second-stage D
         wk_state <= chk_fast ? ST_LB_WAIT : ST_LOOKUP;
         wk_s2 <= 1'b1;
@@ -426,7 +426,7 @@ module alb_walk_state (
         if (chk_fast) begin
           wk_addr <= chk_issue_addr;
         end
-      end else if (chk_resume && wk_dr19) begin
+      end else if (chk_resume && wk_rewalk) begin
         // Make the first-stage update through the refreshed table page
         wk_state <= ST_AMO;
         wk_s2 <= 1'b0;
@@ -458,7 +458,7 @@ module alb_walk_state (
           wk_res_perm2 <= chk_perm;
         end else begin
           // The second-stage D update of a guest table page serves the saved first-stage leaf
-          wk_res_perm <= wk_dr19 ? wk_s1_perm : {ALB_PERM_W{1'b0}};
+          wk_res_perm <= wk_rewalk ? wk_s1_perm : {ALB_PERM_W{1'b0}};
         end
       end else if (chk_sub) begin
         // Translate the next table or the final page through the second stage
@@ -582,7 +582,7 @@ module alb_walk_state (
           end
         end
         ST_AMO_WAIT: begin
-          if (ev_amo_done && amo_ok && wk_s2 && wk_dr19) begin
+          if (ev_amo_done && amo_ok && wk_s2 && wk_rewalk) begin
             // Second-stage D is set; make the first-stage update
             wk_state <= ST_AMO;
             wk_s2 <= 1'b0;

@@ -965,7 +965,7 @@
   // Joins, enable changes and the first cycle after reset
 
   // A write and a read join on a leaf with R set and W, A and D clear, under hardware update
-  task automatic t_dr12_join_ad();
+  task automatic t_join_ad_update();
     int unsigned pages;
     longint unsigned va;
     longint unsigned slot[$];
@@ -1014,7 +1014,7 @@
       end
     end
     wait_cycles(30);
-    wait_idle("dr12_join_ad");
+    wait_idle("join_ad_update");
 
     // Only A is set, because the write failed its check
     for (int p = 0; p < int'(pages); p++) begin
@@ -1359,11 +1359,11 @@
     end
   end
 
-  initial begin : run_dr12_join_ad
+  initial begin : run_join_ad_update
     wait (test_go);
-    if (test_name == "dr12_join_ad") begin
+    if (test_name == "join_ad_update") begin
       test_found = 1'b1;
-      t_dr12_join_ad();
+      t_join_ad_update();
       test_done = 1'b1;
     end
   end
