@@ -88,31 +88,55 @@ module alb_axi_master_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (m_axi_arvalid && !m_axi_arready) |=>
       (m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (m_axi_awvalid && !m_axi_awready) |=>
       (m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awatop}
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (m_axi_wvalid && !m_axi_wready) |=>
       (m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Keep rready and bready high from the first cycle after reset
   a_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (m_axi_rready && m_axi_bready));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (m_axi_rready && m_axi_bready))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Keep rready and bready low in reset
   a_rready_reset :
   assert property (@(posedge clk) (!rst_n && !$isunknown({m_axi_rready, m_axi_bready})) |->
-      (!m_axi_rready && !m_axi_bready));
+      (!m_axi_rready && !m_axi_bready))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Line reads are four 16-byte beats
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      (m_axi_arlen == 8'd3) && (m_axi_arsize == 3'd4) && (m_axi_arid < RD_IDS));
+      (m_axi_arlen == 8'd3) && (m_axi_arsize == 3'd4) && (m_axi_arid < RD_IDS))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Track IDs in use
   bit rd_out[RD_IDS];
@@ -132,7 +156,10 @@ module alb_axi_master_chk #(
       if (m_axi_arvalid && m_axi_arready) begin
         a_ar_id_free :
         assert (!rd_out[m_axi_arid] && !amo_r_out[m_axi_arid] && !amo_b_out[m_axi_arid])
-        else $error("read ID %0d issued while in use", m_axi_arid);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("read ID %0d issued while in use", m_axi_arid);
+        end
         rd_out[m_axi_arid]   <= 1'b1;
         rd_beats[m_axi_arid] <= 0;
       end
@@ -140,31 +167,46 @@ module alb_axi_master_chk #(
         a_aw_id_free :
         assert ((m_axi_awid < RD_IDS) && !rd_out[m_axi_awid] && !amo_r_out[m_axi_awid] &&
                 !amo_b_out[m_axi_awid])
-        else $error("AtomicCompare ID %0d issued while in use", m_axi_awid);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("AtomicCompare ID %0d issued while in use", m_axi_awid);
+        end
         amo_r_out[m_axi_awid] <= 1'b1;
         amo_b_out[m_axi_awid] <= 1'b1;
       end
       if (m_axi_rvalid) begin
         a_r_known :
         assert ((m_axi_rid < RD_IDS) && (rd_out[m_axi_rid] || amo_r_out[m_axi_rid]))
-        else $error("R beat for ID %0d not outstanding", m_axi_rid);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("R beat for ID %0d not outstanding", m_axi_rid);
+        end
         if (rd_out[m_axi_rid]) begin
           a_r_four :
           assert (m_axi_rlast == (rd_beats[m_axi_rid] == 3))
-          else $error("read ID %0d: last on beat %0d", m_axi_rid, rd_beats[m_axi_rid] + 1);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("read ID %0d: last on beat %0d", m_axi_rid, rd_beats[m_axi_rid] + 1);
+          end
           rd_beats[m_axi_rid] <= rd_beats[m_axi_rid] + 1;
           if (m_axi_rlast) rd_out[m_axi_rid] <= 1'b0;
         end else if (amo_r_out[m_axi_rid]) begin
           a_r_amo_last :
           assert (m_axi_rlast)
-          else $error("AtomicCompare ID %0d: R without last", m_axi_rid);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("AtomicCompare ID %0d: R without last", m_axi_rid);
+          end
           amo_r_out[m_axi_rid] <= 1'b0;
         end
       end
       if (m_axi_bvalid && (m_axi_bid != WR_ID)) begin
         a_b_known :
         assert ((m_axi_bid < RD_IDS) && amo_b_out[m_axi_bid])
-        else $error("B for ID %0d not outstanding", m_axi_bid);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("B for ID %0d not outstanding", m_axi_bid);
+        end
         if (m_axi_bid < RD_IDS) amo_b_out[m_axi_bid] <= 1'b0;
       end
     end
@@ -182,7 +224,10 @@ module alb_axi_master_chk #(
           int'(ax_we_amo_done);
       a_walk_ids :
       assert (walk_ids <= WALK_IDS)
-      else $error("%0d line-buffer and AtomicCompare IDs held", walk_ids);
+      else begin
+        alb_chk_pkg::failures++;
+        $error("%0d line-buffer and AtomicCompare IDs held", walk_ids);
+      end
     end
   end
 
@@ -197,7 +242,10 @@ module alb_axi_master_chk #(
     end else begin
       a_issue_inv :
       assert (ax_lb_inv_valid == amo_issue_q && (!amo_issue_q || (ax_lb_inv_line == amo_issue_line_q)))
-      else $error("line invalidation does not follow the AtomicCompare issued");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("line invalidation does not follow the AtomicCompare issued");
+      end
       amo_issue_q <= we_ax_amo_valid && ax_we_amo_ready;
       amo_issue_line_q <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
     end
@@ -205,7 +253,11 @@ module alb_axi_master_chk #(
 
   // Issue no AtomicCompare in the cycle of an invalidating snoop's AC handshake
   a_amo_not_at_ac :
-  assert property (@(posedge clk) disable iff (!rst_n) sn_ax_ac_inv |-> !ax_we_amo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) sn_ax_ac_inv |-> !ax_we_amo_ready)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Track AtomicCompares from acceptance to completion
   bit amo_busy[WALK_N];
@@ -221,13 +273,19 @@ module alb_axi_master_chk #(
       if (ax_we_amo_done) begin
         a_done_busy :
         assert (amo_busy[ax_we_amo_done_walk])
-        else $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
+        end
         amo_busy[ax_we_amo_done_walk] <= 1'b0;
       end
       if (we_ax_amo_valid && ax_we_amo_ready) begin
         a_amo_one :
         assert (!amo_busy[we_ax_amo_walk])
-        else $error("second AtomicCompare issued for walk %0d", we_ax_amo_walk);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("second AtomicCompare issued for walk %0d", we_ax_amo_walk);
+        end
         amo_busy[we_ax_amo_walk] <= 1'b1;
         amo_line[we_ax_amo_walk] <= we_ax_amo_addr[ADDR_W-1:LINE_SHIFT];
       end
@@ -252,13 +310,22 @@ module alb_axi_master_chk #(
     if (rst_n) begin
       a_lb_not_held :
       assert (!(lb_ax_rd_valid && ax_lb_rd_ready && held(lb_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
-      else $error("line-buffer read issued to a held line");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("line-buffer read issued to a held line");
+      end
       a_cc_not_held :
       assert (!(cc_ax_rd_valid && ax_cc_rd_ready && held(cc_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
-      else $error("context read issued to a held line");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("context read issued to a held line");
+      end
       a_cq_not_held :
       assert (!(cq_ax_rd_valid && ax_cq_rd_ready && held(cq_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
-      else $error("command read issued to a held line");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("command read issued to a held line");
+      end
     end
   end
 
@@ -289,7 +356,10 @@ module alb_axi_master_chk #(
       if (cq_ax_wr_valid && ax_cq_wr_ready) begin
         a_plain_one_port :
         assert (!(fq_ax_wr_valid && ax_fq_wr_ready))
-        else $error("plain writes taken from both ports in one cycle");
+        else begin
+          alb_chk_pkg::failures++;
+          $error("plain writes taken from both ports in one cycle");
+        end
         plain_fq[plain_taken%PLAIN_RING] <= 1'b0;
       end
       if (fq_ax_wr_valid && ax_fq_wr_ready) plain_fq[plain_taken%PLAIN_RING] <= 1'b1;
@@ -302,7 +372,10 @@ module alb_axi_master_chk #(
       if (m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID)) begin
         a_plain_b_owed :
         assert (plain_answered < plain_aw)
-        else $error("plain B with no plain write outstanding");
+        else begin
+          alb_chk_pkg::failures++;
+          $error("plain B with no plain write outstanding");
+        end
         b_plain_q <= 1'b1;
         b_fq_q <= plain_fq[plain_answered%PLAIN_RING];
         b_err_q <= m_axi_bresp[1];
@@ -315,20 +388,35 @@ module alb_axi_master_chk #(
           int'(m_axi_bvalid && m_axi_bready && (m_axi_bid == WR_ID) && plain_fq[plain_answered%PLAIN_RING]);
       a_plain_out :
       assert (plain_fq_out <= PLAIN_N && plain_cq_out <= 1)
-      else $error("%0d fault records and %0d SYNC writes outstanding", plain_fq_out, plain_cq_out);
+      else begin
+        alb_chk_pkg::failures++;
+        $error("%0d fault records and %0d SYNC writes outstanding", plain_fq_out, plain_cq_out);
+      end
     end
   end
 
   // Answer each plain write on its own port, in issue order
   a_plain_b_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ax_cq_wr_done || ax_fq_wr_done) == b_plain_q);
+      (ax_cq_wr_done || ax_fq_wr_done) == b_plain_q)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_plain_b_port :
   assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
-      (ax_fq_wr_done == b_fq_q) && (ax_cq_wr_done == !b_fq_q));
+      (ax_fq_wr_done == b_fq_q) && (ax_cq_wr_done == !b_fq_q))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_plain_b_err :
   assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
-      ((b_fq_q ? ax_fq_wr_err : ax_cq_wr_err) == b_err_q));
+      ((b_fq_q ? ax_fq_wr_err : ax_cq_wr_err) == b_err_q))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   c_plain_full :
   cover property (@(posedge clk) disable iff (!rst_n) plain_taken - plain_answered == PLAIN_N);

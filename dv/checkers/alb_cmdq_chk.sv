@@ -166,87 +166,171 @@ module alb_cmdq_chk #(
         cl_sd_vmid[c*VMID_W+:VMID_W]
     ) && $stable(
         cl_sd_va[c*VA_W+:VA_W]
-    )));
+    )))
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // At most four shootdowns queued or awaiting an ack, also across a disable
     a_sd_depth :
-    assert property (@(posedge clk) disable iff (!rst_n) (chk_queued[c] + chk_owed[c] <= SD_Q_N));
+    assert property (@(posedge clk) disable iff (!rst_n) (chk_queued[c] + chk_owed[c] <= SD_Q_N))
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // A shootdown is sent only for a queued INVAL
     a_sd_queued :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_sd_valid[c] |-> chk_queued[c] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n) cl_sd_valid[c] |-> chk_queued[c] > 0)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Present a new shootdown only to a client enabled in the cycle before
     a_sd_new_enabled :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cl_sd_valid[c] && !chk_held_q[c]) |-> chk_en_q[c]);
+        (cl_sd_valid[c] && !chk_held_q[c]) |-> chk_en_q[c])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Complete no SYNC while an enabled client owes an ack, also one from before a disable
     a_sync_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cq_sync_ready && rg_cq_client_en[c]) |-> chk_owed[c] == 0);
+        (cq_sync_ready && rg_cq_client_en[c]) |-> chk_owed[c] == 0)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
   // Broadcast an INVAL for one cycle; the walk cache reports its cascade from the next
   a_inv_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> !cq_inv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> !cq_inv_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_inv_wc_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> wc_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> wc_busy)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Queue shootdowns only once the INVAL is applied, the cascade included
   a_push_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy));
+      cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Count exactly the shootdowns sent and the acks taken, so an ack with none outstanding is ignored
   a_sd_idle_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_idle == (&chk_idle));
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_idle == (&chk_idle))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_sd_room_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_room == (&chk_room));
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sd_room == (&chk_room))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Complete a SYNC only after every ack and every owed AtomicCompare
   a_sync_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle));
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   // One AtomicCompare per walk, from its creation to its response
   a_amo_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       we_cq_amo_new |-> !chk_amo_out[we_cq_amo_new_walk] ||
-      (ax_cq_amo_done && (ax_cq_amo_done_walk == we_cq_amo_new_walk)));
+      (ax_cq_amo_done && (ax_cq_amo_done_walk == we_cq_amo_new_walk)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_amo_done_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ax_cq_amo_done |-> chk_amo_out[ax_cq_amo_done_walk]);
+      ax_cq_amo_done |-> chk_amo_out[ax_cq_amo_done_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_sync_amo :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> chk_amo_owed == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> chk_amo_owed == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_sync_order :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(cq_ax_wr_valid) |-> chk_wr_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cq_ax_wr_valid) |-> chk_wr_owed)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_irq_after_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_rg_cmd_irq |-> (ax_cq_wr_done || (cq_sync_ready && !cq_sync_wr)));
+      cq_rg_cmd_irq |-> (ax_cq_wr_done || (cq_sync_ready && !cq_sync_wr)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Fetch whole lines of the ring, at most two at a time
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_rd_valid && !ax_cq_rd_ready) |=>
       (cq_ax_rd_valid && $stable(
       cq_ax_rd_addr
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_rd_line :
   assert property (@(posedge clk) disable iff (!rst_n) cq_ax_rd_valid |->
       (cq_ax_rd_addr[5:0] == 6'd0 && cq_ax_rd_addr >= rg_cq_base &&
-       cq_ax_rd_addr < rg_cq_base + (PA_W'(16) << rg_cq_log2)));
+       cq_ax_rd_addr < rg_cq_base + (PA_W'(16) << rg_cq_log2)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_rd_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_reads <= AHEAD);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_reads <= AHEAD)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Write one beat with the four strobes of the completion word
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (cq_ax_wr_valid && !ax_cq_wr_ready) |=>
       (cq_ax_wr_valid && $stable(
       cq_ax_wr_addr
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_wr_shape :
   assert property (@(posedge clk) disable iff (!rst_n) cq_ax_wr_valid |->
       (!cq_ax_wr_beats && cq_ax_wr_strb[2*STRB_W-1:STRB_W] == '0 &&
-       cq_ax_wr_strb[STRB_W-1:0] == (STRB_W'(4'hF) << (4 * cq_ax_wr_addr[3:2]))));
+       cq_ax_wr_strb[STRB_W-1:0] == (STRB_W'(4'hF) << (4 * cq_ax_wr_addr[3:2]))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Outputs quiet in reset, from the second edge on, since the first may see the state before it
   logic in_reset_q = 1'b0;
@@ -255,7 +339,11 @@ module alb_cmdq_chk #(
 
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n && in_reset_q) |->
-      (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid));
+      (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 
   // SYNC waiting while a client holds off a shootdown

@@ -145,45 +145,89 @@ module alb_ctx_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     lk_fire |-> ##2 (cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_entry == $past(
       pb_cc_lk_entry, 2
-  ))));
+  ))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_rsp_needs_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) cc_pb_lk_rsp_valid |-> $past(lk_fire, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) cc_pb_lk_rsp_valid |-> $past(lk_fire, 2))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Fetches in flight
   a_fetch_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_out <= FETCH_N);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_out <= FETCH_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_fetch_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !read_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !read_busy)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_fetch_line_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !dup_read);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !dup_read)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_fetch_ctxid_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_slot)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ax_cc_r_valid |-> read_out[ax_cc_r_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) ax_cc_r_valid |-> read_out[ax_cc_r_tag])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // One valid entry per context ID
   a_entry_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup_entry);
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_entry)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Every MISS gets a later fill notice
   a_miss_notice :
-  assert property (@(posedge clk) disable iff (!rst_n) !miss_overdue);
+  assert property (@(posedge clk) disable iff (!rst_n) !miss_overdue)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_miss_has_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_status == ST_MISS)) |-> miss_slot);
+    (cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_status == ST_MISS)) |-> miss_slot)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // The notice of an install carries the installed bundle
   a_fill_bundle :
   assert property (@(posedge clk) disable iff (!rst_n)
     cc_install |=> (cc_pb_fill_valid && !cc_pb_fill_fault && (cc_pb_fill_ctx == $past(
       cc_install_data
-  ))));
+  ))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_stable_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,7 +235,11 @@ module alb_ctx_cache_chk #(
       cc_ax_rd_addr
   ) && $stable(
       cc_ax_rd_tag
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   final begin
     if (miss_ctxid.size() != 0) begin

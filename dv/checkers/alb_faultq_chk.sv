@@ -55,45 +55,93 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (fq_ax_wr_valid && !ax_fq_wr_ready) |=>
       (fq_ax_wr_valid && $stable(
       {fq_ax_wr_addr, fq_ax_wr_data}
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Write exactly one record: two beats, every strobe, a 32-byte slot
   a_wr_shape :
   assert property (@(posedge clk) disable iff (!rst_n) fq_ax_wr_valid |->
-      (fq_ax_wr_beats && (&fq_ax_wr_strb) && (fq_ax_wr_addr[4:0] == '0)));
+      (fq_ax_wr_beats && (&fq_ax_wr_strb) && (fq_ax_wr_addr[4:0] == '0)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Answer only writes that were taken
   a_b_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) ax_fq_wr_done |-> writes_out > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) ax_fq_wr_done |-> writes_out > 0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Never more records or writes in flight than the queue holds
   a_live :
-  assert property (@(posedge clk) disable iff (!rst_n) q_live <= Q_N);
+  assert property (@(posedge clk) disable iff (!rst_n) q_live <= Q_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_out <= Q_N);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_out <= Q_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(stale) <= writes_out + int'(fq_ax_wr_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(stale) <= writes_out + int'(fq_ax_wr_valid))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Move the tail by one slot on an OKAY, to zero on a clear, and never otherwise
   a_tail_ok :
   assert property (@(posedge clk) disable iff (!rst_n) (b_ok && !rg_fq_ring_clr) |=>
-      (fq_rg_tail == (($past(fq_rg_tail) + 1'b1) & $past(mask))));
+      (fq_rg_tail == (($past(fq_rg_tail) + 1'b1) & $past(mask))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_tail_clr :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_fq_ring_clr |=> (fq_rg_tail == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fq_ring_clr |=> (fq_rg_tail == '0))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_tail_still :
   assert property (@(posedge clk) disable iff (!rst_n) (!b_ok && !rg_fq_ring_clr) |=> $stable(
       fq_rg_tail
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_tail_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (fq_rg_tail & ~mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (fq_rg_tail & ~mask) == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Flag a dropped record, and only then
   a_ovf :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |=> fq_rg_ovf);
+      (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |=> fq_rg_ovf)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_ovf_only :
   assert property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf |->
-      $past(in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take));
+      $past(in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Drop a record only with 16 records queued or with no slot left past the queued ones
   logic [IDX_W:0] ring_claimed;
@@ -103,19 +151,31 @@ module alb_faultq_chk #(
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
-      ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))));
+      ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Flag an error on a write that counts, and ignore one on a write that is redone or cleared
   a_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err && (stale == '0)));
+      fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err && (stale == '0)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Start no write and raise no flag in reset
   logic in_reset_q = 1'b0;
   always_ff @(posedge clk) in_reset_q <= !rst_n;
 
   a_reset_quiet :
-  assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf && !fq_rg_err));
+  assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf && !fq_rg_err))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 
   // Fault-ring overflow

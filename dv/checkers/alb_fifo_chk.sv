@@ -42,16 +42,32 @@ module alb_fifo_chk #(
   // Count pushes less pops, within the depth
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(count) == chk_q.size() && chk_q.size() <= DEPTH);
+      int'(count) == chk_q.size() && chk_q.size() <= DEPTH)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Take a push exactly while there is room, offer a pop exactly while an item is held
   a_push_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready == (chk_q.size() < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) push_ready == (chk_q.size() < DEPTH))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (chk_q.size() != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (chk_q.size() != 0))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Pop every item once, in push order, with its data
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_pop |-> pop_data == chk_front);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_pop |-> pop_data == chk_front)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 endmodule

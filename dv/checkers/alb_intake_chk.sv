@@ -45,17 +45,37 @@ module alb_intake_chk #(
 
   // One acceptance a cycle, never while full
   a_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_accept));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_accept))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_full :
-  assert property (@(posedge clk) disable iff (!rst_n) pb_in_full |-> chk_accept == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pb_in_full |-> chk_accept == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // The accepted request appears registered
   a_reg_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid == $past(|chk_accept));
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid == $past(|chk_accept))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_reg_client :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> chk_accept_q[in_pb_client]);
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> chk_accept_q[in_pb_client])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_reg_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> in_pb_tag == chk_tag_q);
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> in_pb_tag == chk_tag_q)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Take a request in every cycle in which some client may send one, from the second edge
   // after reset
@@ -75,15 +95,27 @@ module alb_intake_chk #(
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_live_q && !pb_in_full && chk_eligible != '0 |-> chk_accept != '0);
+      chk_live_q && !pb_in_full && chk_eligible != '0 |-> chk_accept != '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Outstanding requests stay within limits
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     a_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        chk_accept[c] |-> chk_out[c] < int'(rg_in_limit[c*CRED_W+:CRED_W]));
+        chk_accept[c] |-> chk_out[c] < int'(rg_in_limit[c*CRED_W+:CRED_W]))
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
     a_sent :
-    assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent[c] |-> chk_out[c] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent[c] |-> chk_out[c] > 0)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

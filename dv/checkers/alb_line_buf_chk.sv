@@ -58,7 +58,11 @@ module alb_line_buf_chk (
     @(posedge clk) disable iff (!rst_n) we_lb_req_valid ##1 we_lb_req_keep |=> lb_we_rsp_valid;
   endproperty
   a_answer_delay :
-  assert property (p_answer_delay);
+  assert property (p_answer_delay)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   property p_answer_walk;
     @(posedge clk) disable iff (!rst_n) we_lb_req_valid ##1 we_lb_req_keep |=> (lb_we_rsp_walk == $past(
@@ -66,7 +70,11 @@ module alb_line_buf_chk (
     ));
   endproperty
   a_answer_walk :
-  assert property (p_answer_walk);
+  assert property (p_answer_walk)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   property p_no_stray_answer;
     @(posedge clk) disable iff (!rst_n) lb_we_rsp_valid |-> $past(
@@ -76,30 +84,54 @@ module alb_line_buf_chk (
     );
   endproperty
   a_no_stray_answer :
-  assert property (p_no_stray_answer);
+  assert property (p_no_stray_answer)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_drop_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_req_s1 && !we_lb_req_keep |-> !lb_valid_s1 && !lb_new_valid && !lb_again);
+      lb_req_s1 && !we_lb_req_keep |-> !lb_valid_s1 && !lb_new_valid && !lb_again)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) lb_req_s1 && !we_lb_req_keep);
 
   // Never evict a filling line
   a_no_evict_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Allocate only when asked, and only one line
   a_alloc_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lb_alloc_oh));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lb_alloc_oh))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A line is never valid and filling at once
   a_valid_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // RETRY only when every line is filling or holds a queued bucket delivery
   a_retry_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_retry_s1 |-> ($past(lb_fill | lb_dlv_pin) == 32'hffff_ffff));
+      lb_retry_s1 |-> ($past(lb_fill | lb_dlv_pin) == 32'hffff_ffff))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A line becomes valid only after a clean burst of four beats
   int burst_beats[32];
@@ -122,13 +154,19 @@ module alb_line_buf_chk (
           if (ax_lb_r_last) begin
             a_burst_len :
             assert (burst_beats[i] == 3)
-            else $error("line %0d burst ended after %0d beats", i, burst_beats[i] + 1);
+            else begin
+              alb_chk_pkg::failures++;
+              $error("line %0d burst ended after %0d beats", i, burst_beats[i] + 1);
+            end
           end
         end
         if (lb_r_full && (ax_lb_r_tag == i)) begin
           a_full_clean :
           assert (!burst_bad[i] && !ax_lb_r_err && (burst_beats[i] == 3))
-          else $error("line %0d made valid from a bad burst", i);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("line %0d made valid from a bad burst", i);
+          end
         end
       end
     end
@@ -136,7 +174,11 @@ module alb_line_buf_chk (
 
   // Beats arrive only for filling lines
   a_beat_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // One fill per line: no two present lines share a tag. A valid line whose invalidation is
   // being applied is gone already for lookups.
@@ -150,7 +192,10 @@ module alb_line_buf_chk (
         for (int j = i + 1; j < 32; j++) begin
           a_one_copy :
           assert (!(present[i] && present[j] && (lb_tag[i] == lb_tag[j])))
-          else $error("lines %0d and %0d hold the same tag", i, j);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("lines %0d and %0d hold the same tag", i, j);
+          end
         end
       end
     end
@@ -203,14 +248,26 @@ module alb_line_buf_chk (
   end
 
   a_one_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_dup);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_dup)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_open[lb_ax_rd_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_open[lb_ax_rd_tag])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Deliver no beat of a read after its poison
   a_poison :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ax_lb_r_valid && rd_poison[ax_lb_r_tag] |-> !lb_we_beat_valid && lb_we_beat_walks == '0);
+      ax_lb_r_valid && rd_poison[ax_lb_r_tag] |-> !lb_we_beat_valid && lb_we_beat_walks == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Every waiter is delivered or errored within a bound
   int wait_age[16];
@@ -223,7 +280,10 @@ module alb_line_buf_chk (
         wait_age[w] <= lb_wait_v[w] ? wait_age[w] + 1 : 0;
         a_wait_bound :
         assert (wait_age[w] < WAIT_LIMIT)
-        else $error("walk %0d waits longer than %0d cycles", w, WAIT_LIMIT);
+        else begin
+          alb_chk_pkg::failures++;
+          $error("walk %0d waits longer than %0d cycles", w, WAIT_LIMIT);
+        end
       end
     end
   end
@@ -231,15 +291,27 @@ module alb_line_buf_chk (
   // Read requests hold until taken
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lb_ax_rd_valid && !ax_lb_rd_ready) |=> lb_ax_rd_valid);
+      (lb_ax_rd_valid && !ax_lb_rd_ready) |=> lb_ax_rd_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A walk either waits for beats or for a line delivery, and a delivery never shares the banks
   // with a hit
   a_dlv_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_dlv_pend & lb_wait_v) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_dlv_pend & lb_wait_v) == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_dlv_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_dlv_s1 |-> !(lb_valid_s1 && (lb_status_s1 == 2'd0)));
+      lb_dlv_s1 |-> !(lb_valid_s1 && (lb_status_s1 == 2'd0)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   logic [15:0] dlv_pend_q1;
   logic [15:0] dlv_pend_q2;
   always_ff @(posedge clk) begin
@@ -248,7 +320,11 @@ module alb_line_buf_chk (
   end
   a_line_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_we_line_valid |-> dlv_pend_q2[lb_we_line_walk]);
+      lb_we_line_valid |-> dlv_pend_q2[lb_we_line_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Record what happened
   c_line :

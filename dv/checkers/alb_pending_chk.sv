@@ -105,40 +105,88 @@ module alb_pending_chk #(
 
   // An allocation always finds a free entry
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> !chk_used[alloc_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> !chk_used[alloc_entry])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> free_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> free_count != 0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // An entry is freed exactly once
   a_free_used :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> chk_used[rp_pick_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> chk_used[rp_pick_entry])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_count_used :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_used) == PEND_N - free_count);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_used) == PEND_N - free_count)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Responses never exceed credits
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     a_rsp_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_credit[c] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_credit[c] > 0)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
     a_credit_max :
-    assert property (@(posedge clk) disable iff (!rst_n) chk_credit[c] <= RSP_CRED_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n) chk_credit[c] <= RSP_CRED_MAX)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
     a_counter_max :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rp_credit_count[c*CRED_W+:CRED_W] <= RSP_CRED_MAX);
+        rp_credit_count[c*CRED_W+:CRED_W] <= RSP_CRED_MAX)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
     a_counter_model :
     assert property (@(posedge clk) disable iff (!rst_n)
-        int'(rp_credit_count[c*CRED_W+:CRED_W]) + int'(cl_rsp_valid[c]) == chk_credit[c]);
+        int'(rp_credit_count[c*CRED_W+:CRED_W]) + int'(cl_rsp_valid[c]) == chk_credit[c])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
   a_rsp_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_rsp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_rsp_valid))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_rsp_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent == cl_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent == cl_rsp_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Queues stay within their sizes
   a_dq_size :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_count <= PEND_N);
+  assert property (@(posedge clk) disable iff (!rst_n) dq_count <= PEND_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_sk_size :
-  assert property (@(posedge clk) disable iff (!rst_n) sk_count <= SK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) sk_count <= SK_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Lookup handshake holds until accepted
   a_lk_hold :
@@ -147,18 +195,34 @@ module alb_pending_chk #(
       pb_cc_lk_ctxid
   ) && $stable(
       pb_cc_lk_entry
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Every lookup is answered two cycles later for the same entry
   a_lk_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lk2_valid |-> cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_entry == lk2_entry));
+      lk2_valid |-> cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_entry == lk2_entry))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Answers and the context buffer only carry live entries
   a_lk_live :
-  assert property (@(posedge clk) disable iff (!rst_n) lk2_valid |-> lk2_state == ST_LOOKUP);
+  assert property (@(posedge clk) disable iff (!rst_n) lk2_valid |-> lk2_state == ST_LOOKUP)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_c_live :
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_state == ST_CTXQ);
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_state == ST_CTXQ)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Every entry waiting for dispatch holds a slot of the context buffer, also one passed by a fill
   logic [PEND_N-1:0] chk_ctxq;
@@ -168,19 +232,35 @@ module alb_pending_chk #(
   end
 
   a_ctxq_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_ctxq) == int'(sk_count));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_ctxq) == int'(sk_count))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A walk starts only in a free context, never twice in a row
   a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pb_we_start_valid |-> we_pb_free[pb_we_start_walk]);
+      pb_we_start_valid |-> we_pb_free[pb_we_start_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_start_twice :
   assert property (@(posedge clk) disable iff (!rst_n)
       pb_we_start_valid ##1 pb_we_start_valid |-> pb_we_start_walk != $past(
       pb_we_start_walk
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_start_join :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pb_we_start_valid && pb_we_join_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(pb_we_start_valid && pb_we_join_valid))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 
   // Done entries that an INVAL turns back, by scope
@@ -307,10 +387,18 @@ module alb_pending_chk #(
   a_rsp_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_due |-> cl_rsp_valid == (NCLI'(1) << rsp_client) &&
-      cl_rsp_tag[rsp_client*TAG_W+:TAG_W] == rsp_tag);
+      cl_rsp_tag[rsp_client*TAG_W+:TAG_W] == rsp_tag)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_join_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_pick_valid && req_joined[rp_pick_entry] |-> req_res[rp_pick_entry]);
+      rp_pick_valid && req_joined[rp_pick_entry] |-> req_res[rp_pick_entry])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_join_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_due && rsp_joined |->
@@ -320,13 +408,21 @@ module alb_pending_chk #(
         cl_rsp_span[rsp_client*SIZE_W+:SIZE_W] == rsp_span)) &&
       (rsp_fault == '0 || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != '0) &&
       (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault ||
-       (rsp_leaf2 && cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == FAULT_GUEST_PAGE)));
+       (rsp_leaf2 && cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == FAULT_GUEST_PAGE)))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Check that a fault for the writes only sends every other attached request back
   for (genvar e = 0; e < PEND_N; e++) begin : gen_back
     a_write_only_back :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_back[e] |-> pb_state[e] == ST_RETURN);
+        req_back[e] |-> pb_state[e] == ST_RETURN)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

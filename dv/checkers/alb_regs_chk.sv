@@ -46,20 +46,36 @@ module alb_regs_chk #(
       apb_paddr
   ) && $stable(
       apb_pwrite
-  )));
+  )))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // No wait states, for every transfer whose setup phase was out of reset
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (access && $past(rst_n)) |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) (access && $past(rst_n)) |-> apb_pready)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Error exactly for unmapped offsets, and only in an access phase
   a_slverr_unmapped :
   assert property (@(posedge clk) disable iff (!rst_n) (access && $past(
       rst_n
-  ) && !mapped) |-> apb_pslverr);
+  ) && !mapped) |-> apb_pslverr)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   a_slverr_only_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> (access && !mapped));
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> (access && !mapped))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Outputs quiet in reset, from the second edge on, since the first may see the state before it
   logic in_reset_q = 1'b0;
@@ -68,6 +84,10 @@ module alb_regs_chk #(
 
   a_reset_quiet :
   assert property (@(posedge clk)
-    (!rst_n && in_reset_q) |-> (!apb_pready && !apb_pslverr && !irq_cmd && !irq_fault && !irq_error));
+    (!rst_n && in_reset_q) |-> (!apb_pready && !apb_pslverr && !irq_cmd && !irq_fault && !irq_error))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 endmodule

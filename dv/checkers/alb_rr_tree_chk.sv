@@ -28,14 +28,26 @@ module alb_rr_tree_chk #(
 
   // Grant exactly while some requester asks, and only a requester
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (req != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (req != '0))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> req[grant_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> req[grant_idx])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Grant a requester that stays asserted within N - 1 advances of others
   for (genvar r = 0; r < N; r++) begin : g_requester
     a_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) chk_wait[r] < N);
+    assert property (@(posedge clk) disable iff (!rst_n) chk_wait[r] < N)
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

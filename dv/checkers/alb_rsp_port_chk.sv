@@ -48,18 +48,34 @@ module alb_rsp_port_chk #(
 
   // Pick only a done entry, and none in a hold cycle
   a_pick_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> rp_ready[rp_pick_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> rp_ready[rp_pick_entry])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_pick_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> !rp_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> !rp_hold)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Send the picked response to its client in the next cycle
   a_send :
-  assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid == chk_send_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid == chk_send_q)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Send a response only on a credit held in the cycle before, returned a cycle earlier still
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     a_credit_used :
-    assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_usable[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_usable[c])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

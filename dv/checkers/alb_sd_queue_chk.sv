@@ -79,12 +79,20 @@ module alb_sd_queue_chk #(
   for (genvar c = 0; c < NCLI; c++) begin : g_client
     // Send every INVAL in push order with its fields unchanged
     a_order :
-    assert property (@(posedge clk) disable iff (!rst_n) sd_valid[c] |-> chk_port[c] == chk_front[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) sd_valid[c] |-> chk_port[c] == chk_front[c])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Present every INVAL queued for a cycle, so none is lost
     a_present :
     assert property (@(posedge clk) disable iff (!rst_n)
-        client_en[c] && chk_queued[c] > int'(chk_push_q) |-> sd_valid[c]);
+        client_en[c] && chk_queued[c] > int'(chk_push_q) |-> sd_valid[c])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

@@ -105,7 +105,10 @@ module alb_snoop_chk #(
     chk_in_reset <= !rst_n;
     if (!rst_n && chk_in_reset) begin
       a_reset_quiet : assert (!ac_ready && !cr_valid && (win_valid == '0))
-      else $error("snoop port active in reset");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("snoop port active in reset");
+      end
     end
   end
 
@@ -135,7 +138,10 @@ module alb_snoop_chk #(
       if (ar_new) begin
         foreach (held_q[i]) begin
           a_no_read : assert (held_q[i] != ar_line)
-          else $error("read issued to held line %h", ar_line);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("read issued to held line %h", ar_line);
+          end
         end
       end
 
@@ -149,7 +155,10 @@ module alb_snoop_chk #(
             if (win_valid[w] && (win_line[w*LINE_W+:LINE_W] == chk_q[i].line)) seen = 1'b1;
           end
           a_window : assert (seen)
-          else $error("held line %h has no window", chk_q[i].line);
+          else begin
+            alb_chk_pkg::failures++;
+            $error("held line %h has no window", chk_q[i].line);
+          end
           held_q.push_back(chk_q[i].line);
         end
       end
@@ -161,13 +170,19 @@ module alb_snoop_chk #(
         foreach (chk_q[i]) begin
           if (!found && chk_q[i].inv && !chk_q[i].applied) begin
             a_apply_line : assert (chk_q[i].line == inv_line)
-            else $error("applied line %h, expected %h", inv_line, chk_q[i].line);
+            else begin
+              alb_chk_pkg::failures++;
+              $error("applied line %h, expected %h", inv_line, chk_q[i].line);
+            end
             chk_q[i].applied = 1'b1;
             found = 1'b1;
           end
         end
         a_apply_any : assert (found)
-        else $error("application without a snoop");
+        else begin
+          alb_chk_pkg::failures++;
+          $error("application without a snoop");
+        end
       end
 
       // Age the applied snoops and note an idle walk cache after the first cycles
@@ -182,12 +197,18 @@ module alb_snoop_chk #(
       // CR in AC order, only after application and the end of the cascade
       if (cr_fire) begin
         a_cr_any : assert (chk_q.size() > 0)
-        else $error("CR without a snoop");
+        else begin
+          alb_chk_pkg::failures++;
+          $error("CR without a snoop");
+        end
         if (chk_q.size() > 0) begin
           done = chk_q.pop_front();
           if (done.inv) begin
             a_cr_applied : assert (done.applied && (done.idle_seen || done.age > CASCADE_CYCLES))
-            else $error("CR of line %h before application (age %0d)", done.line, done.age);
+            else begin
+              alb_chk_pkg::failures++;
+              $error("CR of line %h before application (age %0d)", done.line, done.age);
+            end
           end
         end
       end
@@ -205,40 +226,80 @@ module alb_snoop_chk #(
 
   // Handshake rules
   a_cr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cr_valid && !cr_ready |=> cr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid && !cr_ready |=> cr_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_ready_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (chk_held >= HOLD_N) |-> !ac_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_held >= HOLD_N) |-> !ac_ready)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_held_max :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_cr_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Hold the line of every invalidating snoop from the cycle after AC through its CR
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_unheld);
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_unheld)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Apply each invalidating snoop in the cycle after its AC, and nothing else
   a_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inv_valid == chk_apply_q && (!inv_valid || inv_line == chk_apply_line_q));
+      inv_valid == chk_apply_q && (!inv_valid || inv_line == chk_apply_line_q))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Apply a snoop of a context-table line to the pending buffer with the context of the line
   a_apply_table :
   assert property (@(posedge clk) disable iff (!rst_n)
       pb_inv_valid == (chk_apply_q && chk_table_q) &&
-      (!pb_inv_valid || pb_inv_ctxid == chk_ctxid_q));
+      (!pb_inv_valid || pb_inv_ctxid == chk_ctxid_q))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Raise CR for an invalidating snoop only after its application and cascade
   a_cr_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cr_valid && chk_head_inv |-> chk_head_cleared);
+      cr_valid && chk_head_inv |-> chk_head_cleared)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Raise CR at the head at once for an observe snoop and within 13 cycles of AC otherwise
   a_cr_observe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_q.size() != 0 && !chk_head_inv |-> cr_valid);
+      chk_q.size() != 0 && !chk_head_inv |-> cr_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_cr_latest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_q.size() != 0 && chk_head_waited + 1 >= CASCADE_CYCLES + 2 |-> cr_valid);
+      chk_q.size() != 0 && chk_head_waited + 1 >= CASCADE_CYCLES + 2 |-> cr_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
 endmodule

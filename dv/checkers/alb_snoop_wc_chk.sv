@@ -102,7 +102,10 @@ module alb_snoop_wc_chk #(
       if (cr_fire) begin
         a_cr_owed :
         assert (snoop_q.size() != 0)
-        else $error("CR with no snoop outstanding");
+        else begin
+          alb_chk_pkg::failures++;
+          $error("CR with no snoop outstanding");
+        end
         if (snoop_q.size() != 0) begin
           snoop_t s;
           s = snoop_q.pop_front();
@@ -113,13 +116,19 @@ module alb_snoop_wc_chk #(
                 entries_checked++;
                 a_cr_no_valid_descendant :
                 assert (!wc_valid[e])
-                else $error("CR of line %h (AC in cycle %0d) with walk-cache entry %0d still valid, built from that line:%s",
+                else begin
+                  alb_chk_pkg::failures++;
+                  $error("CR of line %h (AC in cycle %0d) with walk-cache entry %0d still valid, built from that line:%s",
                             s.line, s.ac_cycle, e, path(e, 0));
+                end
                 for (int w = 0; w < WALK_N; w++) begin
                   a_cr_pins_replayed :
                   assert (!wc_pins[e*WALK_N+w] || (replay_cycle[w] >= s.ac_cycle))
-                  else $error("CR of line %h with walk-cache entry %0d pinned by walk %0d, which was not replayed",
+                  else begin
+                    alb_chk_pkg::failures++;
+                    $error("CR of line %h with walk-cache entry %0d pinned by walk %0d, which was not replayed",
                               s.line, e, w);
+                  end
                 end
               end
             end
@@ -132,7 +141,10 @@ module alb_snoop_wc_chk #(
 
       a_fill_answer :
       assert (!fill_done || fill_pipe_v[1])
-      else $error("walk-cache fill answered with no fill two cycles earlier");
+      else begin
+        alb_chk_pkg::failures++;
+        $error("walk-cache fill answered with no fill two cycles earlier");
+      end
       fill_pipe[1] <= fill_pipe[0];
       fill_pipe_v[1] <= fill_pipe_v[0];
       fill_pipe[0] <= '{line: fill_line, cycle: cycle, parent_v: fill_parent_v, parent: fill_parent,

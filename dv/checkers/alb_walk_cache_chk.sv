@@ -85,7 +85,11 @@ module alb_walk_cache_chk #(
   end
 
   a_set_of_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_set_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_set_ok)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Walks that held a pin on a dying entry
   always_comb begin
@@ -142,47 +146,95 @@ module alb_walk_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     we_wc_lk_valid |-> ##2 (wc_we_lk_valid && (wc_we_lk_walk == $past(
       we_wc_lk_walk, 2
-  ))));
+  ))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_lk_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_valid |-> $past(we_wc_lk_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_valid |-> $past(we_wc_lk_valid, 2))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Fill answer two cycles after the request
   a_fill_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_wc_fill_valid |-> ##2 (wc_we_fill_done && (wc_we_fill_walk == $past(
       we_wc_fill_walk, 2
-  ))));
+  ))))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_fill_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) wc_we_fill_done |-> $past(
       we_wc_fill_valid, 2
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_fill_ok_needs_done :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_we_fill_ok |-> wc_we_fill_done);
+  assert property (@(posedge clk) disable iff (!rst_n) wc_we_fill_ok |-> wc_we_fill_done)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_lk_hit_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_hit |-> wc_we_lk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_hit |-> wc_we_lk_valid)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // No two valid entries of a set share a tag
   a_fill_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_fl1_valid |-> $onehot0(wc_fill_match));
+  assert property (@(posedge clk) disable iff (!rst_n) wc_fl1_valid |-> $onehot0(wc_fill_match))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_lk_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_lk1_valid |-> chk_lk_unique);
+  assert property (@(posedge clk) disable iff (!rst_n) wc_lk1_valid |-> chk_lk_unique)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A pinned entry is never replaced
   a_no_pinned_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wc_fl_replace |-> ((wc_pins[wc_fl_idx*WALK_N+:WALK_N] == '0) && !wc_lk_pin[wc_fl_idx]));
+    wc_fl_replace |-> ((wc_pins[wc_fl_idx*WALK_N+:WALK_N] == '0) && !wc_lk_pin[wc_fl_idx]))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // The path of every valid entry is present once the cascade is over
   a_links :
-  assert property (@(posedge clk) disable iff (!rst_n) !wc_busy |-> chk_links_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) !wc_busy |-> chk_links_ok)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A replay pulse names only walks that pinned an invalidated entry
   a_replay_source :
-  assert property (@(posedge clk) disable iff (!rst_n) (wc_we_replay & ~chk_replay_src_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wc_we_replay & ~chk_replay_src_q) == '0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // The walk engine gives a level that fits the partition
   a_fill_level :
-  assert property (@(posedge clk) disable iff (!rst_n) we_wc_fill_valid |-> chk_fill_level_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) we_wc_fill_valid |-> chk_fill_level_ok)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Cover the cascade and a replay
   c_cascade :

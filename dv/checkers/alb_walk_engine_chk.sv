@@ -146,18 +146,30 @@ module alb_walk_engine_chk #(
   // Start only a free context
   a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pb_we_start_valid |-> we_pb_free[pb_we_start_walk]);
+    pb_we_start_valid |-> we_pb_free[pb_we_start_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // One result per started walk, and none after it
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    we_pb_res_valid |-> started[we_pb_res_walk] && !answered[we_pb_res_walk]);
+    we_pb_res_valid |-> started[we_pb_res_walk] && !answered[we_pb_res_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   generate
     for (genvar w = 0; w < WALK_N; w++) begin : gen_walk
       a_free_after_result :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (we_pb_free[w] && !free_q[w]) |-> answered[w] || !started[w]);
+        (we_pb_free[w] && !free_q[w]) |-> answered[w] || !started[w])
+      else begin
+        alb_chk_pkg::failures++;
+        $error;
+      end
 
       // Pooled and context slots go with their walk
       always_comb begin
@@ -169,7 +181,11 @@ module alb_walk_engine_chk #(
       // The record releases slots one cycle after the walk ends
       a_free_no_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (wk_state[w] == ST_FREE) && idle_q[w] |-> !slot_owner[w]);
+        (wk_state[w] == ST_FREE) && idle_q[w] |-> !slot_owner[w])
+      else begin
+        alb_chk_pkg::failures++;
+        $error;
+      end
 
       // Beats only for walks waiting on one
       assign beat_ok[w] = !lb_we_beat_walks[w] || wk_state[w] == ST_BEAT ||
@@ -181,25 +197,49 @@ module alb_walk_engine_chk #(
   a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_join_ok |-> pb_we_join_valid && !closed[pb_we_join_walk] &&
-        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf && !chk_table_read));
+        !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf && !chk_table_read))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Answers only for walks waiting on them
   a_lb_rsp_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT);
+    lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_lb_beat_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_wc_lk_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT || wk_s2lk_pend[wc_we_lk_walk]);
+    wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT || wk_s2lk_pend[wc_we_lk_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A sub-walk started by the check stage sends its second-stage lookup in the same cycle
   a_sub_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_lk |-> we_wc_lk_valid && we_wc_lk_walk == chk_idx);
+    chk_lk |-> we_wc_lk_valid && we_wc_lk_walk == chk_idx)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_wc_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0);
+    wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   // Track each walk's AtomicCompare from its creation, and whether the walk has left its wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,18 +263,30 @@ module alb_walk_engine_chk #(
   // Never two AtomicCompares outstanding for one walk
   a_amo_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-    we_cq_amo_new |-> !amo_out[we_cq_amo_new_walk]);
+    we_cq_amo_new |-> !amo_out[we_cq_amo_new_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A response names a walk with one outstanding
   a_amo_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ax_we_amo_done |-> amo_out[ax_we_amo_done_walk]);
+    ax_we_amo_done |-> amo_out[ax_we_amo_done_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A replayed walk waits again only after the old response
   for (genvar a = 0; a < WALK_N; a++) begin : g_amo_back
     a_amo_back :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(amo_left[a] && wk_state[a] == ST_AMO_WAIT));
+      !(amo_left[a] && wk_state[a] == ST_AMO_WAIT))
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
   // AtomicCompare request held until taken
@@ -242,51 +294,87 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     we_ax_amo_valid && !ax_we_amo_ready |=> we_ax_amo_valid && $stable(
       we_ax_amo_walk
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A checked pointer issues its next read in the same cycle when a slot is free, except the
   // walk of a guest table page again as a write
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_dr19 |->
-        chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx);
+        chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // The read sent before the check is kept only when the check issues that same read
   a_early_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fast |-> chk_spec && we_lb_req_valid && we_lb_req_addr == chk_issue_addr);
+    chk_fast |-> chk_spec && we_lb_req_valid && we_lb_req_addr == chk_issue_addr)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_early_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
-    we_lb_req_valid |=> we_lb_req_keep == $past(chk_fast || !chk_spec));
+    we_lb_req_valid |=> we_lb_req_keep == $past(chk_fast || !chk_spec))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // No read is kept from a PTE that failed its check
   a_early_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_spec && chk_fault != 4'd0 |=> !we_lb_req_keep);
+    chk_spec && chk_fault != 4'd0 |=> !we_lb_req_keep)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   c_early_drop :
   cover property (@(posedge clk) disable iff (!rst_n) chk_spec && !chk_fast);
 
   // A bucket line is delivered only to a walk waiting for it, and never with a line-buffer answer
   a_line_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lb_we_line_valid |-> wk_state[lb_we_line_walk] == ST_BEAT && !ev_rsp[lb_we_line_walk]);
+    lb_we_line_valid |-> wk_state[lb_we_line_walk] == ST_BEAT && !ev_rsp[lb_we_line_walk])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A leaf with no A/D update, or a fault, answers in the next cycle
   a_result_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_direct |=> we_pb_res_valid && we_pb_res_walk == $past(
       chk_idx
-  ));
+  ))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Pool within its size
   a_pool_size :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // A fault carries no page; its perm holds at most the first-stage leaf, which has V set
   a_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_res_valid && we_pb_res_fault != 4'd0 |->
-        we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]));
+        we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Joins onto a walk of each mode
   logic [2:0] join_mode;

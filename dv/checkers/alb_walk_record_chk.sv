@@ -199,42 +199,82 @@ module alb_walk_record_chk #(
 
   // Each check fails in the cycle after the one that it names
   a_rec_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !rec_full);
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_full)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
   a_hit_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !bad_line_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_line_q)
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   // Take an AtomicCompare's line only in a cycle without a snoop line
   a_amo_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_snoop_valid && rec_amo_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_snoop_valid && rec_amo_valid))
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   for (genvar w = 0; w < WALK_N; w++) begin : g_walk
     // Replay a walk that holds the snooped line, from its earliest point or before
     a_replay :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_replay_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_replay_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Replay a walk only for a line that it held within two cycles, from a point where it held it
     a_replay_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_held_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_held_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Report the walks that hold pooled slots
     a_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
     a_holds_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_held_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_held_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Carry with each answer the restart count that the walk had when the snoop arrived
     a_hit_count :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_count_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_count_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Name a pooled line that the walk still holds at that point when it has not restarted since
     a_hit_fresh :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_fresh_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_fresh_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
   // Count every release, one step each
   for (genvar w = 0; w < WALK_N; w++) begin : g_count
     a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n) !bad_step_q[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_step_q[w])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

@@ -55,18 +55,30 @@ module alb_wrr_arb_chk #(
   // Grant exactly one requester while any asks, and name it by its index
   a_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req != '0 |-> grant == (N'(1) << grant_idx) && req[grant_idx]);
+      req != '0 |-> grant == (N'(1) << grant_idx) && req[grant_idx])
+  else begin
+    alb_chk_pkg::failures++;
+    $error;
+  end
 
   for (genvar r = 0; r < N; r++) begin : g_requester
     // Grant a requester that stays asserted before the others have used their weights
     a_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-        chk_wait[r] <= chk_turns_all - chk_turns[r]);
+        chk_wait[r] <= chk_turns_all - chk_turns[r])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
 
     // Keep the grant for at most the weight while others ask
     a_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        advance && grant[r] && (req & ~(N'(1) << r)) != '0 |-> chk_run[r] < chk_turns[r]);
+        advance && grant[r] && (req & ~(N'(1) << r)) != '0 |-> chk_run[r] < chk_turns[r])
+    else begin
+      alb_chk_pkg::failures++;
+      $error;
+    end
   end
 
 endmodule

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 -f rtl/macro_models/macro_models.f
+dv/checkers/alb_chk_pkg.sv
 dv/tb/tb_defs.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv

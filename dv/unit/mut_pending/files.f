@@ -4,6 +4,7 @@ rtl/alb_rsp_port.v
 rtl/alb_pb_dispatch.v
 rtl/alb_pb_entries.v
 rtl/alb_pending.v
+dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_pending_chk.sv
 dv/checkers/alb_rr_tree_chk.sv
 dv/checkers/alb_rsp_port_chk.sv

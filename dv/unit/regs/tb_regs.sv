@@ -694,6 +694,8 @@ module tb_regs;
     join
     test_reset_values();
 
+    // Count the failed assertions of the bound checkers
+    n_fail += alb_chk_pkg::failures;
     $display("regs: %0d checks passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "regs: %0d checks passed, %0d failed", n_pass, n_fail);
     $finish;

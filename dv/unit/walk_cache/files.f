@@ -10,6 +10,7 @@ rtl/alb_wc_pins.v
 rtl/alb_wc_lookup.v
 rtl/alb_wc_fill.v
 rtl/alb_walk_cache.v
+dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_walk_cache_chk.sv
 dv/unit/walk_cache/tb_walk_cache.sv
 dv/checkers/alb_walk_cache_bind.sv

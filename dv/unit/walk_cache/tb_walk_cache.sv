@@ -877,7 +877,7 @@ module tb_walk_cache;
     c = find_line(line_base + 2);
   endtask
 
-  task automatic test_dr10();
+  task automatic test_parent_replace_cascade();
     key_t k;
     key_t other;
     lk_rsp_t r;
@@ -1386,7 +1386,7 @@ module tb_walk_cache;
     drv_rel  = 0;
     test_deepest();
     test_alias();
-    test_dr10();
+    test_parent_replace_cascade();
     test_snoop_chain();
     test_scopes();
     test_pinning();
@@ -1396,6 +1396,8 @@ module tb_walk_cache;
     test_gt_cascade();
     test_replay();
     test_random(ops);
+    // Count the failed assertions of the bound checkers
+    checks_failed += alb_chk_pkg::failures;
     $display("walk_cache: %0d checks passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "walk_cache: failures");
     $finish;
