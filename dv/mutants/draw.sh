@@ -91,7 +91,8 @@ echo "draw: $(wc -l <"$work/lines") lines free in $(echo "$files" | wc -l) files
 [ "$(wc -l <"$work/drawn")" = "$count" ] || { echo "draw: only $(wc -l <"$work/drawn") lines drawn, $count wanted" && exit 1; }
 
 # Pick one fault of each line and add its row, with the unit test named after the file first
-id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && substr($1, 2) + 0 > max { max = substr($1, 2) + 0 } END { print max + 1 }' "$table")
+# Take an id above every id of the table, the retired ids of its header included
+id=$(grep -o '\bm[0-9][0-9]*\b' "$table" | awk 'substr($1, 2) + 0 > max { max = substr($1, 2) + 0 } END { print max + 1 }')
 while IFS=$'\t' read -r file number kind text; do
   fault=$(awk -F'\t' -v file="$file" -v number="$number" '$1 == file && $2 == number { print $5 "\t" $6 }' "$work/free" |
     shuf -n 1 --random-source=<(stream "$seed/$file/$text"))
