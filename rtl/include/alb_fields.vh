@@ -86,11 +86,13 @@ localparam ALB_CTX_HNPROBE_LO = 53;
 localparam ALB_CTX_HNPROBE_HI = 55;
 localparam ALB_CTX_HORDER_LO = 56;
 localparam ALB_CTX_HORDER_HI = 70;
-localparam ALB_CTX_B1_USED_W = 71;
+localparam ALB_CTX_STALL = 71;
+localparam ALB_CTX_B1_USED_W = 72;
 
-// Context bundle passed between units: {beat 1 [70:0], beat 0 [127:0]}
-localparam ALB_CTXB_W = 199;
+// Context bundle passed between units: {beat 1 [71:0], beat 0 [127:0]}
+localparam ALB_CTXB_W = 200;
 localparam ALB_CTXB_B1 = 128;
+localparam ALB_CTXB_STALL = ALB_CTXB_B1 + ALB_CTX_STALL;
 
 // Hashed table entry (16 bytes, four to a 64-byte bucket)
 localparam ALB_HE_BITS = 128;
@@ -141,11 +143,21 @@ localparam ALB_CMD_SYNC_DATA_LO = 32;
 localparam ALB_CMD_SYNC_DATA_HI = 63;
 localparam ALB_CMD_SYNC_ADDR_LO = 64;
 localparam ALB_CMD_SYNC_ADDR_HI = 127;
+localparam ALB_CMD_RESUME_ABORT = 8;
+localparam ALB_CMD_STAG_LO = 32;
+localparam ALB_CMD_STAG_HI = 45;
 
 // Command opcodes
 localparam ALB_OP_W = 8;
 localparam ALB_OP_INVAL = 8'h01;
 localparam ALB_OP_SYNC = 8'h02;
+localparam ALB_OP_RESUME = 8'h03;
+localparam ALB_OP_STALL_TERM = 8'h04;
+
+// Releases of stalled entries by command
+localparam ALB_REL_RETRY = 2'd0;
+localparam ALB_REL_ABORT = 2'd1;
+localparam ALB_REL_TERM = 2'd2;
 
 // INVAL scopes, also the shootdown kind
 localparam ALB_SCOPE_W = 3;
@@ -161,6 +173,7 @@ localparam ALB_FR_CAUSE_HI = 3;
 localparam ALB_FR_ACC_LO = 4;
 localparam ALB_FR_ACC_HI = 5;
 localparam ALB_FR_S2 = 6;
+localparam ALB_FR_PR = 7;
 localparam ALB_FR_CLIENT_LO = 8;
 localparam ALB_FR_CLIENT_HI = 11;
 localparam ALB_FR_LEVEL_LO = 12;
@@ -169,6 +182,8 @@ localparam ALB_FR_TAG_LO = 16;
 localparam ALB_FR_TAG_HI = 23;
 localparam ALB_FR_CTXID_LO = 32;
 localparam ALB_FR_CTXID_HI = 47;
+localparam ALB_FR_STAG_LO = 48;
+localparam ALB_FR_STAG_HI = 61;
 localparam ALB_FR_VA_LO = 64;
 localparam ALB_FR_VA_HI = 127;
 localparam ALB_FR_GPA_LO = 128;

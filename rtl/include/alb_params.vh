@@ -90,6 +90,12 @@ localparam ALB_SD_Q_N = 4;
 localparam ALB_FREC_BYTES = 32;
 localparam ALB_FREC_BITS = 256;
 
+// Page-request queue: a stall tag is {generation, pending entry}
+localparam ALB_GEN_W = 8;
+localparam ALB_STAG_W = ALB_GEN_W + ALB_PEND_W;
+localparam ALB_PRQ_LIMIT_W = 7;
+localparam ALB_REL_W = 2;
+
 // Hashed tables
 localparam ALB_HASH_BOUND_MAX = 8;
 localparam ALB_HASH_PROBE_MAX = 5;

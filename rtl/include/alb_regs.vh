@@ -25,6 +25,14 @@ localparam ALB_REG_IRQ_ENABLE = 12'h064;
 localparam ALB_REG_CLIENT_EN = 12'h070;
 localparam ALB_REG_CLIENT_CFG0 = 12'h080;
 localparam ALB_REG_CLIENT_CFG_STRIDE = 12'h004;
+localparam ALB_REG_PRQ_BASE_LO = 12'h0C0;
+localparam ALB_REG_PRQ_BASE_HI = 12'h0C4;
+localparam ALB_REG_PRQ_LOG2 = 12'h0C8;
+localparam ALB_REG_PRQ_HEAD = 12'h0CC;
+localparam ALB_REG_PRQ_TAIL = 12'h0D0;
+localparam ALB_REG_PRQ_CTRL = 12'h0D4;
+localparam ALB_REG_PRQ_STATUS = 12'h0D8;
+localparam ALB_REG_PRQ_LIMIT = 12'h0DC;
 
 // Identification value
 localparam ALB_ID_VALUE = 32'h414C_4201;
@@ -37,6 +45,8 @@ localparam ALB_STATUS_BUSY = 0;
 localparam ALB_STATUS_CMDQ_ERR = 1;
 localparam ALB_STATUS_FQ_OVF = 2;
 localparam ALB_STATUS_FQ_ERR = 3;
+localparam ALB_STATUS_PRQ_OVF = 4;
+localparam ALB_STATUS_PRQ_ERR = 5;
 
 // Base registers hold PA bits 31:6 in LO and 55:32 in HI
 localparam ALB_BASE_LO_MASK = 32'hFFFF_FFC0;
@@ -51,6 +61,8 @@ localparam ALB_CMDQ_LOG2_MIN = 2;
 localparam ALB_CMDQ_LOG2_MAX = 16;
 localparam ALB_FQ_LOG2_MIN = 1;
 localparam ALB_FQ_LOG2_MAX = 16;
+localparam ALB_PRQ_LOG2_MIN = 1;
+localparam ALB_PRQ_LOG2_MAX = 16;
 localparam ALB_RING_IDX_W = 16;
 
 // CMDQ_CTRL and FQ_CTRL
@@ -66,14 +78,16 @@ localparam ALB_CMDQ_ERR_FETCH = 4'd1;
 localparam ALB_CMDQ_ERR_OPCODE = 4'd2;
 localparam ALB_CMDQ_ERR_WRITE = 4'd3;
 
-// FQ_STATUS
+// FQ_STATUS and PRQ_STATUS
 localparam ALB_FQ_STATUS_OVF = 0;
 localparam ALB_FQ_STATUS_ERR = 1;
+localparam ALB_PRQ_STATUS_BUSY = 2;
 
 // IRQ_STATUS and IRQ_ENABLE
 localparam ALB_IRQ_CMD = 0;
 localparam ALB_IRQ_FAULT = 1;
 localparam ALB_IRQ_ERROR = 2;
+localparam ALB_IRQ_PRQ = 3;
 
 // CLIENT_CFG
 localparam ALB_CCFG_LIMIT_LO = 0;
@@ -87,4 +101,7 @@ localparam ALB_CCFG_WEIGHT_RESET = 4'd1;
 localparam ALB_CLIENT_EN_RESET = 16'hFFFF;
 localparam ALB_CMDQ_LOG2_RESET = 5'd2;
 localparam ALB_FQ_LOG2_RESET = 5'd1;
+localparam ALB_PRQ_LOG2_RESET = 5'd1;
+localparam ALB_PRQ_LIMIT_RESET = 7'd32;
+localparam ALB_PRQ_LIMIT_MAX = 64;
 localparam ALB_CTX_NUM_MAX = 65536;
