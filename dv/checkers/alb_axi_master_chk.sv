@@ -90,7 +90,7 @@ module alb_axi_master_chk #(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_aw_stable :
@@ -99,7 +99,7 @@ module alb_axi_master_chk #(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awatop}
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_w_stable :
@@ -108,7 +108,7 @@ module alb_axi_master_chk #(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -116,7 +116,7 @@ module alb_axi_master_chk #(
   a_rready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (m_axi_rready && m_axi_bready))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -125,7 +125,7 @@ module alb_axi_master_chk #(
   assert property (@(posedge clk) (!rst_n && !$isunknown({m_axi_rready, m_axi_bready})) |->
       (!m_axi_rready && !m_axi_bready))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -134,7 +134,7 @@ module alb_axi_master_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
       (m_axi_arlen == 8'd3) && (m_axi_arsize == 3'd4) && (m_axi_arid < RD_IDS))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -157,7 +157,7 @@ module alb_axi_master_chk #(
         a_ar_id_free :
         assert (!rd_out[m_axi_arid] && !amo_r_out[m_axi_arid] && !amo_b_out[m_axi_arid])
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("read ID %0d issued while in use", m_axi_arid);
         end
         rd_out[m_axi_arid]   <= 1'b1;
@@ -168,7 +168,7 @@ module alb_axi_master_chk #(
         assert ((m_axi_awid < RD_IDS) && !rd_out[m_axi_awid] && !amo_r_out[m_axi_awid] &&
                 !amo_b_out[m_axi_awid])
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("AtomicCompare ID %0d issued while in use", m_axi_awid);
         end
         amo_r_out[m_axi_awid] <= 1'b1;
@@ -178,14 +178,14 @@ module alb_axi_master_chk #(
         a_r_known :
         assert ((m_axi_rid < RD_IDS) && (rd_out[m_axi_rid] || amo_r_out[m_axi_rid]))
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("R beat for ID %0d not outstanding", m_axi_rid);
         end
         if (rd_out[m_axi_rid]) begin
           a_r_four :
           assert (m_axi_rlast == (rd_beats[m_axi_rid] == 3))
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("read ID %0d: last on beat %0d", m_axi_rid, rd_beats[m_axi_rid] + 1);
           end
           rd_beats[m_axi_rid] <= rd_beats[m_axi_rid] + 1;
@@ -194,7 +194,7 @@ module alb_axi_master_chk #(
           a_r_amo_last :
           assert (m_axi_rlast)
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("AtomicCompare ID %0d: R without last", m_axi_rid);
           end
           amo_r_out[m_axi_rid] <= 1'b0;
@@ -204,7 +204,7 @@ module alb_axi_master_chk #(
         a_b_known :
         assert ((m_axi_bid < RD_IDS) && amo_b_out[m_axi_bid])
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("B for ID %0d not outstanding", m_axi_bid);
         end
         if (m_axi_bid < RD_IDS) amo_b_out[m_axi_bid] <= 1'b0;
@@ -225,7 +225,7 @@ module alb_axi_master_chk #(
       a_walk_ids :
       assert (walk_ids <= WALK_IDS)
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("%0d line-buffer and AtomicCompare IDs held", walk_ids);
       end
     end
@@ -243,7 +243,7 @@ module alb_axi_master_chk #(
       a_issue_inv :
       assert (ax_lb_inv_valid == amo_issue_q && (!amo_issue_q || (ax_lb_inv_line == amo_issue_line_q)))
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("line invalidation does not follow the AtomicCompare issued");
       end
       amo_issue_q <= we_ax_amo_valid && ax_we_amo_ready;
@@ -255,7 +255,7 @@ module alb_axi_master_chk #(
   a_amo_not_at_ac :
   assert property (@(posedge clk) disable iff (!rst_n) sn_ax_ac_inv |-> !ax_we_amo_ready)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -274,7 +274,7 @@ module alb_axi_master_chk #(
         a_done_busy :
         assert (amo_busy[ax_we_amo_done_walk])
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("AtomicCompare done for idle walk %0d", ax_we_amo_done_walk);
         end
         amo_busy[ax_we_amo_done_walk] <= 1'b0;
@@ -283,7 +283,7 @@ module alb_axi_master_chk #(
         a_amo_one :
         assert (!amo_busy[we_ax_amo_walk])
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("second AtomicCompare issued for walk %0d", we_ax_amo_walk);
         end
         amo_busy[we_ax_amo_walk] <= 1'b1;
@@ -311,19 +311,19 @@ module alb_axi_master_chk #(
       a_lb_not_held :
       assert (!(lb_ax_rd_valid && ax_lb_rd_ready && held(lb_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("line-buffer read issued to a held line");
       end
       a_cc_not_held :
       assert (!(cc_ax_rd_valid && ax_cc_rd_ready && held(cc_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("context read issued to a held line");
       end
       a_cq_not_held :
       assert (!(cq_ax_rd_valid && ax_cq_rd_ready && held(cq_ax_rd_addr[ADDR_W-1:LINE_SHIFT])))
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("command read issued to a held line");
       end
     end
@@ -357,7 +357,7 @@ module alb_axi_master_chk #(
         a_plain_one_port :
         assert (!(fq_ax_wr_valid && ax_fq_wr_ready))
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("plain writes taken from both ports in one cycle");
         end
         plain_fq[plain_taken%PLAIN_RING] <= 1'b0;
@@ -373,7 +373,7 @@ module alb_axi_master_chk #(
         a_plain_b_owed :
         assert (plain_answered < plain_aw)
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("plain B with no plain write outstanding");
         end
         b_plain_q <= 1'b1;
@@ -389,7 +389,7 @@ module alb_axi_master_chk #(
       a_plain_out :
       assert (plain_fq_out <= PLAIN_N && plain_cq_out <= 1)
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("%0d fault records and %0d SYNC writes outstanding", plain_fq_out, plain_cq_out);
       end
     end
@@ -400,21 +400,21 @@ module alb_axi_master_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (ax_cq_wr_done || ax_fq_wr_done) == b_plain_q)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_plain_b_port :
   assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
       (ax_fq_wr_done == b_fq_q) && (ax_cq_wr_done == !b_fq_q))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_plain_b_err :
   assert property (@(posedge clk) disable iff (!rst_n) b_plain_q |->
       ((b_fq_q ? ax_fq_wr_err : ax_cq_wr_err) == b_err_q))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -168,7 +168,7 @@ module alb_cmdq_chk #(
         cl_sd_va[c*VA_W+:VA_W]
     )))
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -176,7 +176,7 @@ module alb_cmdq_chk #(
     a_sd_depth :
     assert property (@(posedge clk) disable iff (!rst_n) (chk_queued[c] + chk_owed[c] <= SD_Q_N))
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -184,7 +184,7 @@ module alb_cmdq_chk #(
     a_sd_queued :
     assert property (@(posedge clk) disable iff (!rst_n) cl_sd_valid[c] |-> chk_queued[c] > 0)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -193,7 +193,7 @@ module alb_cmdq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         (cl_sd_valid[c] && !chk_held_q[c]) |-> chk_en_q[c])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -202,7 +202,7 @@ module alb_cmdq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         (cq_sync_ready && rg_cq_client_en[c]) |-> chk_owed[c] == 0)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end
@@ -211,13 +211,13 @@ module alb_cmdq_chk #(
   a_inv_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> !cq_inv_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_inv_wc_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cq_inv_valid |=> wc_busy)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -226,7 +226,7 @@ module alb_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -234,13 +234,13 @@ module alb_cmdq_chk #(
   a_sd_idle_count :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sd_idle == (&chk_idle))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_sd_room_count :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sd_room == (&chk_room))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -248,7 +248,7 @@ module alb_cmdq_chk #(
   a_sync_acks :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> (&chk_idle))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   // One AtomicCompare per walk, from its creation to its response
@@ -257,34 +257,34 @@ module alb_cmdq_chk #(
       we_cq_amo_new |-> !chk_amo_out[we_cq_amo_new_walk] ||
       (ax_cq_amo_done && (ax_cq_amo_done_walk == we_cq_amo_new_walk)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_amo_done_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       ax_cq_amo_done |-> chk_amo_out[ax_cq_amo_done_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_sync_amo :
   assert property (@(posedge clk) disable iff (!rst_n) cq_sync_ready |-> chk_amo_owed == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_sync_order :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cq_ax_wr_valid) |-> chk_wr_owed)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_irq_after_b :
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_rg_cmd_irq |-> (ax_cq_wr_done || (cq_sync_ready && !cq_sync_wr)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -295,7 +295,7 @@ module alb_cmdq_chk #(
       cq_ax_rd_addr
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_rd_line :
@@ -303,13 +303,13 @@ module alb_cmdq_chk #(
       (cq_ax_rd_addr[5:0] == 6'd0 && cq_ax_rd_addr >= rg_cq_base &&
        cq_ax_rd_addr < rg_cq_base + (PA_W'(16) << rg_cq_log2)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_rd_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) chk_reads <= AHEAD)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -320,7 +320,7 @@ module alb_cmdq_chk #(
       cq_ax_wr_addr
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_wr_shape :
@@ -328,7 +328,7 @@ module alb_cmdq_chk #(
       (!cq_ax_wr_beats && cq_ax_wr_strb[2*STRB_W-1:STRB_W] == '0 &&
        cq_ax_wr_strb[STRB_W-1:0] == (STRB_W'(4'hF) << (4 * cq_ax_wr_addr[3:2]))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -341,7 +341,7 @@ module alb_cmdq_chk #(
   assert property (@(posedge clk) (!rst_n && in_reset_q) |->
       (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -147,14 +147,14 @@ module alb_ctx_cache_chk #(
       pb_cc_lk_entry, 2
   ))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_rsp_needs_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) cc_pb_lk_rsp_valid |-> $past(lk_fire, 2))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -162,35 +162,35 @@ module alb_ctx_cache_chk #(
   a_fetch_limit :
   assert property (@(posedge clk) disable iff (!rst_n) reads_out <= FETCH_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_fetch_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !read_busy)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_fetch_line_once :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !dup_read)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_fetch_ctxid_once :
   assert property (@(posedge clk) disable iff (!rst_n) !dup_slot)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ax_cc_r_valid |-> read_out[ax_cc_r_tag])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -198,7 +198,7 @@ module alb_ctx_cache_chk #(
   a_entry_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !dup_entry)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -206,7 +206,7 @@ module alb_ctx_cache_chk #(
   a_miss_notice :
   assert property (@(posedge clk) disable iff (!rst_n) !miss_overdue)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -214,7 +214,7 @@ module alb_ctx_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_status == ST_MISS)) |-> miss_slot)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -225,7 +225,7 @@ module alb_ctx_cache_chk #(
       cc_install_data
   ))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -237,7 +237,7 @@ module alb_ctx_cache_chk #(
       cc_ax_rd_tag
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

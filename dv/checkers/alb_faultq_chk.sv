@@ -57,7 +57,7 @@ module alb_faultq_chk #(
       {fq_ax_wr_addr, fq_ax_wr_data}
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -66,7 +66,7 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fq_ax_wr_valid |->
       (fq_ax_wr_beats && (&fq_ax_wr_strb) && (fq_ax_wr_addr[4:0] == '0)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -74,7 +74,7 @@ module alb_faultq_chk #(
   a_b_owed :
   assert property (@(posedge clk) disable iff (!rst_n) ax_fq_wr_done |-> writes_out > 0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -82,19 +82,19 @@ module alb_faultq_chk #(
   a_live :
   assert property (@(posedge clk) disable iff (!rst_n) q_live <= Q_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_writes :
   assert property (@(posedge clk) disable iff (!rst_n) writes_out <= Q_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_stale :
   assert property (@(posedge clk) disable iff (!rst_n) int'(stale) <= writes_out + int'(fq_ax_wr_valid))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -103,13 +103,13 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (b_ok && !rg_fq_ring_clr) |=>
       (fq_rg_tail == (($past(fq_rg_tail) + 1'b1) & $past(mask))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_tail_clr :
   assert property (@(posedge clk) disable iff (!rst_n) rg_fq_ring_clr |=> (fq_rg_tail == '0))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_tail_still :
@@ -117,13 +117,13 @@ module alb_faultq_chk #(
       fq_rg_tail
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_tail_range :
   assert property (@(posedge clk) disable iff (!rst_n) (fq_rg_tail & ~mask) == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -132,14 +132,14 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |=> fq_rg_ovf)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_ovf_only :
   assert property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf |->
       $past(in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -153,7 +153,7 @@ module alb_faultq_chk #(
       (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
       ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -162,7 +162,7 @@ module alb_faultq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err && (stale == '0)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -173,7 +173,7 @@ module alb_faultq_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf && !fq_rg_err))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

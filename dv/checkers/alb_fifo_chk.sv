@@ -44,7 +44,7 @@ module alb_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(count) == chk_q.size() && chk_q.size() <= DEPTH)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -52,13 +52,13 @@ module alb_fifo_chk #(
   a_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (chk_q.size() < DEPTH))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (chk_q.size() != 0))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -66,7 +66,7 @@ module alb_fifo_chk #(
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) chk_pop |-> pop_data == chk_front)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

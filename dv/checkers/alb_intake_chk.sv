@@ -47,13 +47,13 @@ module alb_intake_chk #(
   a_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_accept))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_full :
   assert property (@(posedge clk) disable iff (!rst_n) pb_in_full |-> chk_accept == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -61,19 +61,19 @@ module alb_intake_chk #(
   a_reg_valid :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid == $past(|chk_accept))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_reg_client :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> chk_accept_q[in_pb_client])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_reg_tag :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> in_pb_tag == chk_tag_q)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -97,7 +97,7 @@ module alb_intake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_live_q && !pb_in_full && chk_eligible != '0 |-> chk_accept != '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -107,13 +107,13 @@ module alb_intake_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         chk_accept[c] |-> chk_out[c] < int'(rg_in_limit[c*CRED_W+:CRED_W]))
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
     a_sent :
     assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent[c] |-> chk_out[c] > 0)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

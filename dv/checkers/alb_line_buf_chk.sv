@@ -60,7 +60,7 @@ module alb_line_buf_chk (
   a_answer_delay :
   assert property (p_answer_delay)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -72,7 +72,7 @@ module alb_line_buf_chk (
   a_answer_walk :
   assert property (p_answer_walk)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -86,7 +86,7 @@ module alb_line_buf_chk (
   a_no_stray_answer :
   assert property (p_no_stray_answer)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -94,7 +94,7 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_req_s1 && !we_lb_req_keep |-> !lb_valid_s1 && !lb_new_valid && !lb_again)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   c_drop :
@@ -104,7 +104,7 @@ module alb_line_buf_chk (
   a_no_evict_fill :
   assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -112,7 +112,7 @@ module alb_line_buf_chk (
   a_alloc_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lb_alloc_oh))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -120,7 +120,7 @@ module alb_line_buf_chk (
   a_valid_fill :
   assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -129,7 +129,7 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_retry_s1 |-> ($past(lb_fill | lb_dlv_pin) == 32'hffff_ffff))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -155,7 +155,7 @@ module alb_line_buf_chk (
             a_burst_len :
             assert (burst_beats[i] == 3)
             else begin
-              alb_chk_pkg::failures++;
+              alb_chk_pkg::note_failure();
               $error("line %0d burst ended after %0d beats", i, burst_beats[i] + 1);
             end
           end
@@ -164,7 +164,7 @@ module alb_line_buf_chk (
           a_full_clean :
           assert (!burst_bad[i] && !ax_lb_r_err && (burst_beats[i] == 3))
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("line %0d made valid from a bad burst", i);
           end
         end
@@ -176,7 +176,7 @@ module alb_line_buf_chk (
   a_beat_fill :
   assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -193,7 +193,7 @@ module alb_line_buf_chk (
           a_one_copy :
           assert (!(present[i] && present[j] && (lb_tag[i] == lb_tag[j])))
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("lines %0d and %0d hold the same tag", i, j);
           end
         end
@@ -250,13 +250,13 @@ module alb_line_buf_chk (
   a_one_fill :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_dup)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_open[lb_ax_rd_tag])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -265,7 +265,7 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ax_lb_r_valid && rd_poison[ax_lb_r_tag] |-> !lb_we_beat_valid && lb_we_beat_walks == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -281,7 +281,7 @@ module alb_line_buf_chk (
         a_wait_bound :
         assert (wait_age[w] < WAIT_LIMIT)
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("walk %0d waits longer than %0d cycles", w, WAIT_LIMIT);
         end
       end
@@ -293,7 +293,7 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (lb_ax_rd_valid && !ax_lb_rd_ready) |=> lb_ax_rd_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -302,14 +302,14 @@ module alb_line_buf_chk (
   a_dlv_apart :
   assert property (@(posedge clk) disable iff (!rst_n) (lb_dlv_pend & lb_wait_v) == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_dlv_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_dlv_s1 |-> !(lb_valid_s1 && (lb_status_s1 == 2'd0)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   logic [15:0] dlv_pend_q1;
@@ -322,7 +322,7 @@ module alb_line_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lb_we_line_valid |-> dlv_pend_q2[lb_we_line_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -107,13 +107,13 @@ module alb_pending_chk #(
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> !chk_used[alloc_entry])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> free_count != 0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -121,13 +121,13 @@ module alb_pending_chk #(
   a_free_used :
   assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> chk_used[rp_pick_entry])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_count_used :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_used) == PEND_N - free_count)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -136,27 +136,27 @@ module alb_pending_chk #(
     a_rsp_credit :
     assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_credit[c] > 0)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
     a_credit_max :
     assert property (@(posedge clk) disable iff (!rst_n) chk_credit[c] <= RSP_CRED_MAX)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
     a_counter_max :
     assert property (@(posedge clk) disable iff (!rst_n)
         rp_credit_count[c*CRED_W+:CRED_W] <= RSP_CRED_MAX)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
     a_counter_model :
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(rp_credit_count[c*CRED_W+:CRED_W]) + int'(cl_rsp_valid[c]) == chk_credit[c])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end
@@ -164,13 +164,13 @@ module alb_pending_chk #(
   a_rsp_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cl_rsp_valid))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_rsp_sent :
   assert property (@(posedge clk) disable iff (!rst_n) pb_in_rsp_sent == cl_rsp_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -178,13 +178,13 @@ module alb_pending_chk #(
   a_dq_size :
   assert property (@(posedge clk) disable iff (!rst_n) dq_count <= PEND_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_sk_size :
   assert property (@(posedge clk) disable iff (!rst_n) sk_count <= SK_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -197,7 +197,7 @@ module alb_pending_chk #(
       pb_cc_lk_entry
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -206,7 +206,7 @@ module alb_pending_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lk2_valid |-> cc_pb_lk_rsp_valid && (cc_pb_lk_rsp_entry == lk2_entry))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -214,13 +214,13 @@ module alb_pending_chk #(
   a_lk_live :
   assert property (@(posedge clk) disable iff (!rst_n) lk2_valid |-> lk2_state == ST_LOOKUP)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_c_live :
   assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_state == ST_CTXQ)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -234,7 +234,7 @@ module alb_pending_chk #(
   a_ctxq_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(chk_ctxq) == int'(sk_count))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -243,7 +243,7 @@ module alb_pending_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pb_we_start_valid |-> we_pb_free[pb_we_start_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_start_twice :
@@ -252,13 +252,13 @@ module alb_pending_chk #(
       pb_we_start_walk
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_start_join :
   assert property (@(posedge clk) disable iff (!rst_n) !(pb_we_start_valid && pb_we_join_valid))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -389,14 +389,14 @@ module alb_pending_chk #(
       rsp_due |-> cl_rsp_valid == (NCLI'(1) << rsp_client) &&
       cl_rsp_tag[rsp_client*TAG_W+:TAG_W] == rsp_tag)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_join_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_pick_valid && req_joined[rp_pick_entry] |-> req_res[rp_pick_entry])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_join_result :
@@ -410,7 +410,7 @@ module alb_pending_chk #(
       (rsp_fault == '0 || rsp_leaf || cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == rsp_fault ||
        (rsp_leaf2 && cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] == FAULT_GUEST_PAGE)))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -420,7 +420,7 @@ module alb_pending_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         req_back[e] |-> pb_state[e] == ST_RETURN)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

@@ -48,7 +48,7 @@ module alb_regs_chk #(
       apb_pwrite
   )))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -56,7 +56,7 @@ module alb_regs_chk #(
   a_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (access && $past(rst_n)) |-> apb_pready)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -66,14 +66,14 @@ module alb_regs_chk #(
       rst_n
   ) && !mapped) |-> apb_pslverr)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
   a_slverr_only_unmapped :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> (access && !mapped))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -86,7 +86,7 @@ module alb_regs_chk #(
   assert property (@(posedge clk)
     (!rst_n && in_reset_q) |-> (!apb_pready && !apb_pslverr && !irq_cmd && !irq_fault && !irq_error))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -30,13 +30,13 @@ module alb_rr_tree_chk #(
   a_valid :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (req != '0))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_requester :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> req[grant_idx])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -45,7 +45,7 @@ module alb_rr_tree_chk #(
     a_wait :
     assert property (@(posedge clk) disable iff (!rst_n) chk_wait[r] < N)
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

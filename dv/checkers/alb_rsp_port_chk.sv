@@ -50,13 +50,13 @@ module alb_rsp_port_chk #(
   a_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> rp_ready[rp_pick_entry])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_pick_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> !rp_hold)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -64,7 +64,7 @@ module alb_rsp_port_chk #(
   a_send :
   assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid == chk_send_q)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -73,7 +73,7 @@ module alb_rsp_port_chk #(
     a_credit_used :
     assert property (@(posedge clk) disable iff (!rst_n) cl_rsp_valid[c] |-> chk_usable[c])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

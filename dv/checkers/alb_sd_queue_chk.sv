@@ -81,7 +81,7 @@ module alb_sd_queue_chk #(
     a_order :
     assert property (@(posedge clk) disable iff (!rst_n) sd_valid[c] |-> chk_port[c] == chk_front[c])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -90,7 +90,7 @@ module alb_sd_queue_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         client_en[c] && chk_queued[c] > int'(chk_push_q) |-> sd_valid[c])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

@@ -106,7 +106,7 @@ module alb_snoop_chk #(
     if (!rst_n && chk_in_reset) begin
       a_reset_quiet : assert (!ac_ready && !cr_valid && (win_valid == '0))
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("snoop port active in reset");
       end
     end
@@ -139,7 +139,7 @@ module alb_snoop_chk #(
         foreach (held_q[i]) begin
           a_no_read : assert (held_q[i] != ar_line)
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("read issued to held line %h", ar_line);
           end
         end
@@ -156,7 +156,7 @@ module alb_snoop_chk #(
           end
           a_window : assert (seen)
           else begin
-            alb_chk_pkg::failures++;
+            alb_chk_pkg::note_failure();
             $error("held line %h has no window", chk_q[i].line);
           end
           held_q.push_back(chk_q[i].line);
@@ -171,7 +171,7 @@ module alb_snoop_chk #(
           if (!found && chk_q[i].inv && !chk_q[i].applied) begin
             a_apply_line : assert (chk_q[i].line == inv_line)
             else begin
-              alb_chk_pkg::failures++;
+              alb_chk_pkg::note_failure();
               $error("applied line %h, expected %h", inv_line, chk_q[i].line);
             end
             chk_q[i].applied = 1'b1;
@@ -180,7 +180,7 @@ module alb_snoop_chk #(
         end
         a_apply_any : assert (found)
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("application without a snoop");
         end
       end
@@ -198,7 +198,7 @@ module alb_snoop_chk #(
       if (cr_fire) begin
         a_cr_any : assert (chk_q.size() > 0)
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("CR without a snoop");
         end
         if (chk_q.size() > 0) begin
@@ -206,7 +206,7 @@ module alb_snoop_chk #(
           if (done.inv) begin
             a_cr_applied : assert (done.applied && (done.idle_seen || done.age > CASCADE_CYCLES))
             else begin
-              alb_chk_pkg::failures++;
+              alb_chk_pkg::note_failure();
               $error("CR of line %h before application (age %0d)", done.line, done.age);
             end
           end
@@ -228,25 +228,25 @@ module alb_snoop_chk #(
   a_cr_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid && !cr_ready |=> cr_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_ready_full :
   assert property (@(posedge clk) disable iff (!rst_n) (chk_held >= HOLD_N) |-> !ac_ready)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_held_max :
   assert property (@(posedge clk) disable iff (!rst_n) chk_held <= HOLD_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_cr_pending :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid |-> chk_q.size() > 0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -254,7 +254,7 @@ module alb_snoop_chk #(
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !chk_unheld)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -263,7 +263,7 @@ module alb_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       inv_valid == chk_apply_q && (!inv_valid || inv_line == chk_apply_line_q))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -273,7 +273,7 @@ module alb_snoop_chk #(
       pb_inv_valid == (chk_apply_q && chk_table_q) &&
       (!pb_inv_valid || pb_inv_ctxid == chk_ctxid_q))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -282,7 +282,7 @@ module alb_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cr_valid && chk_head_inv |-> chk_head_cleared)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -291,14 +291,14 @@ module alb_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_q.size() != 0 && !chk_head_inv |-> cr_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_cr_latest :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_q.size() != 0 && chk_head_waited + 1 >= CASCADE_CYCLES + 2 |-> cr_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

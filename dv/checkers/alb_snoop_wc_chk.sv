@@ -103,7 +103,7 @@ module alb_snoop_wc_chk #(
         a_cr_owed :
         assert (snoop_q.size() != 0)
         else begin
-          alb_chk_pkg::failures++;
+          alb_chk_pkg::note_failure();
           $error("CR with no snoop outstanding");
         end
         if (snoop_q.size() != 0) begin
@@ -117,7 +117,7 @@ module alb_snoop_wc_chk #(
                 a_cr_no_valid_descendant :
                 assert (!wc_valid[e])
                 else begin
-                  alb_chk_pkg::failures++;
+                  alb_chk_pkg::note_failure();
                   $error("CR of line %h (AC in cycle %0d) with walk-cache entry %0d still valid, built from that line:%s",
                             s.line, s.ac_cycle, e, path(e, 0));
                 end
@@ -125,7 +125,7 @@ module alb_snoop_wc_chk #(
                   a_cr_pins_replayed :
                   assert (!wc_pins[e*WALK_N+w] || (replay_cycle[w] >= s.ac_cycle))
                   else begin
-                    alb_chk_pkg::failures++;
+                    alb_chk_pkg::note_failure();
                     $error("CR of line %h with walk-cache entry %0d pinned by walk %0d, which was not replayed",
                               s.line, e, w);
                   end
@@ -142,7 +142,7 @@ module alb_snoop_wc_chk #(
       a_fill_answer :
       assert (!fill_done || fill_pipe_v[1])
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error("walk-cache fill answered with no fill two cycles earlier");
       end
       fill_pipe[1] <= fill_pipe[0];

@@ -87,7 +87,7 @@ module alb_walk_cache_chk #(
   a_set_of_tag :
   assert property (@(posedge clk) disable iff (!rst_n) chk_set_ok)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -148,13 +148,13 @@ module alb_walk_cache_chk #(
       we_wc_lk_walk, 2
   ))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_lk_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_valid |-> $past(we_wc_lk_valid, 2))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -165,7 +165,7 @@ module alb_walk_cache_chk #(
       we_wc_fill_walk, 2
   ))))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_fill_no_spurious :
@@ -173,19 +173,19 @@ module alb_walk_cache_chk #(
       we_wc_fill_valid, 2
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_fill_ok_needs_done :
   assert property (@(posedge clk) disable iff (!rst_n) wc_we_fill_ok |-> wc_we_fill_done)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_lk_hit_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) wc_we_lk_hit |-> wc_we_lk_valid)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -193,13 +193,13 @@ module alb_walk_cache_chk #(
   a_fill_unique :
   assert property (@(posedge clk) disable iff (!rst_n) wc_fl1_valid |-> $onehot0(wc_fill_match))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_lk_unique :
   assert property (@(posedge clk) disable iff (!rst_n) wc_lk1_valid |-> chk_lk_unique)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -208,7 +208,7 @@ module alb_walk_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_fl_replace |-> ((wc_pins[wc_fl_idx*WALK_N+:WALK_N] == '0) && !wc_lk_pin[wc_fl_idx]))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -216,7 +216,7 @@ module alb_walk_cache_chk #(
   a_links :
   assert property (@(posedge clk) disable iff (!rst_n) !wc_busy |-> chk_links_ok)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -224,7 +224,7 @@ module alb_walk_cache_chk #(
   a_replay_source :
   assert property (@(posedge clk) disable iff (!rst_n) (wc_we_replay & ~chk_replay_src_q) == '0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -232,7 +232,7 @@ module alb_walk_cache_chk #(
   a_fill_level :
   assert property (@(posedge clk) disable iff (!rst_n) we_wc_fill_valid |-> chk_fill_level_ok)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -148,7 +148,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pb_we_start_valid |-> we_pb_free[pb_we_start_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -157,7 +157,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     we_pb_res_valid |-> started[we_pb_res_walk] && !answered[we_pb_res_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -167,7 +167,7 @@ module alb_walk_engine_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
         (we_pb_free[w] && !free_q[w]) |-> answered[w] || !started[w])
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error;
       end
 
@@ -183,7 +183,7 @@ module alb_walk_engine_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
         (wk_state[w] == ST_FREE) && idle_q[w] |-> !slot_owner[w])
       else begin
-        alb_chk_pkg::failures++;
+        alb_chk_pkg::note_failure();
         $error;
       end
 
@@ -199,7 +199,7 @@ module alb_walk_engine_chk #(
     we_pb_join_ok |-> pb_we_join_valid && !closed[pb_we_join_walk] &&
         !(chk_fire && chk_grant[pb_we_join_walk] && chk_leaf && !chk_table_read))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -208,20 +208,20 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     lb_we_rsp_valid |-> wk_state[lb_we_rsp_walk] == ST_LB_WAIT)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_lb_beat_wait :
   assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid |-> &beat_ok)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_wc_lk_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_we_lk_valid |-> wk_state[wc_we_lk_walk] == ST_LK_WAIT || wk_s2lk_pend[wc_we_lk_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -230,14 +230,14 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_lk |-> we_wc_lk_valid && we_wc_lk_walk == chk_idx)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_wc_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     wc_we_fill_done |-> wk_fill_count[wc_we_fill_walk] != 2'd0)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   // Track each walk's AtomicCompare from its creation, and whether the walk has left its wait
@@ -265,7 +265,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     we_cq_amo_new |-> !amo_out[we_cq_amo_new_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -274,7 +274,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     ax_we_amo_done |-> amo_out[ax_we_amo_done_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -284,7 +284,7 @@ module alb_walk_engine_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       !(amo_left[a] && wk_state[a] == ST_AMO_WAIT))
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end
@@ -296,7 +296,7 @@ module alb_walk_engine_chk #(
       we_ax_amo_walk
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -307,7 +307,7 @@ module alb_walk_engine_chk #(
     chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_dr19 |->
         chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -316,14 +316,14 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_fast |-> chk_spec && we_lb_req_valid && we_lb_req_addr == chk_issue_addr)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_early_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
     we_lb_req_valid |=> we_lb_req_keep == $past(chk_fast || !chk_spec))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -332,7 +332,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_spec && chk_fault != 4'd0 |=> !we_lb_req_keep)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   c_early_drop :
@@ -343,7 +343,7 @@ module alb_walk_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     lb_we_line_valid |-> wk_state[lb_we_line_walk] == ST_BEAT && !ev_rsp[lb_we_line_walk])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -354,7 +354,7 @@ module alb_walk_engine_chk #(
       chk_idx
   ))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -362,7 +362,7 @@ module alb_walk_engine_chk #(
   a_pool_size :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) <= SLOT_N)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -372,7 +372,7 @@ module alb_walk_engine_chk #(
     we_pb_res_valid && we_pb_res_fault != 4'd0 |->
         we_pb_res_ppn == '0 && (we_pb_res_perm == '0 || we_pb_res_perm[0]))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 

@@ -201,13 +201,13 @@ module alb_walk_record_chk #(
   a_rec_room :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_full)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
   a_hit_line :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_line_q)
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -215,7 +215,7 @@ module alb_walk_record_chk #(
   a_amo_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_snoop_valid && rec_amo_valid))
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -224,7 +224,7 @@ module alb_walk_record_chk #(
     a_replay :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_replay_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -232,7 +232,7 @@ module alb_walk_record_chk #(
     a_replay_held :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_held_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -240,13 +240,13 @@ module alb_walk_record_chk #(
     a_holds :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
     a_holds_held :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_holds_held_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -254,7 +254,7 @@ module alb_walk_record_chk #(
     a_hit_count :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_count_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -262,7 +262,7 @@ module alb_walk_record_chk #(
     a_hit_fresh :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_fresh_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end
@@ -272,7 +272,7 @@ module alb_walk_record_chk #(
     a_count_step :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_step_q[w])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

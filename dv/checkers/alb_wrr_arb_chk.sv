@@ -57,7 +57,7 @@ module alb_wrr_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       req != '0 |-> grant == (N'(1) << grant_idx) && req[grant_idx])
   else begin
-    alb_chk_pkg::failures++;
+    alb_chk_pkg::note_failure();
     $error;
   end
 
@@ -67,7 +67,7 @@ module alb_wrr_arb_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         chk_wait[r] <= chk_turns_all - chk_turns[r])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
 
@@ -76,7 +76,7 @@ module alb_wrr_arb_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         advance && grant[r] && (req & ~(N'(1) << r)) != '0 |-> chk_run[r] < chk_turns[r])
     else begin
-      alb_chk_pkg::failures++;
+      alb_chk_pkg::note_failure();
       $error;
     end
   end

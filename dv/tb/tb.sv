@@ -379,9 +379,9 @@ module tb;
     report_kinds();
 
     // Count the failed assertions of the bound checkers with the testbench's own errors
-    errors += alb_chk_pkg::failures;
-    if (alb_chk_pkg::failures != 0)
-      $display("[%0d] %0d assertion failures in the bound checkers", cycle_now, alb_chk_pkg::failures);
+    errors += alb_chk_pkg::failures();
+    if (alb_chk_pkg::failures() != 0)
+      $display("[%0d] %0d assertion failures in the bound checkers", cycle_now, alb_chk_pkg::failures());
     total = 0;
     for (int i = 0; i < ALB_NCLI; i++) total += u_cli.answered[i];
     $display("[%0d] %s: %0d responses checked, %0d reads, %0d AtomicCompares (%0d mismatched), %0d writes",

@@ -1321,7 +1321,7 @@ module tb_axi_master;
     t_reset();
 
     // Count the failed assertions of the bound checkers
-    fails += alb_chk_pkg::failures;
+    fails += alb_chk_pkg::failures();
     $display("axi_master: %0d checks passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "axi_master failed");
     $finish;

@@ -1116,7 +1116,7 @@ module tb_cmdq;
     check(done_inval > 100 && done_sync > 100, "enough commands completed");
     $display("cmdq: %0d INVALs and %0d SYNCs completed", done_inval, done_sync);
     // Count the failed assertions of the bound checkers
-    failed += alb_chk_pkg::failures;
+    failed += alb_chk_pkg::failures();
     $display("cmdq: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "cmdq: failures");
     $finish;

@@ -945,7 +945,7 @@ module tb_ctx_cache;
     test_random(20000, 600, 1'b1);
 
     // Count the failed assertions of the bound checkers
-    n_fail += alb_chk_pkg::failures;
+    n_fail += alb_chk_pkg::failures();
     $display("ctx_cache: %0d checks passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "ctx_cache: %0d checks passed, %0d failed", n_pass, n_fail);
     $finish;

@@ -682,7 +682,7 @@ module tb_faultq;
     account("after reset", 1);
 
     // Count the failed assertions of the bound checkers
-    n_fail += alb_chk_pkg::failures;
+    n_fail += alb_chk_pkg::failures();
     $display("faultq: %0d checks passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "faultq: %0d checks passed, %0d failed", n_pass, n_fail);
     $finish;

@@ -318,7 +318,7 @@ module tb_intake;
     for (int c = 0; c < NCLI; c++) check(out_model[c] == 0, "all requests returned after reset");
 
     // Count the failed assertions of the bound checkers
-    failed += alb_chk_pkg::failures;
+    failed += alb_chk_pkg::failures();
     $display("intake: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "intake: failures");
     $finish;

@@ -1036,7 +1036,7 @@ module tb_line_buf;
     t_random();
     t_reset();
     // Count the failed assertions of the bound checkers
-    fails += alb_chk_pkg::failures;
+    fails += alb_chk_pkg::failures();
     $display("line_buf: %0d checks passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "line_buf failed");
     $finish;

@@ -448,7 +448,7 @@ module tb_mut_pending;
     wait_cycles(20);
     check(!pb_rg_busy, "busy clear when idle");
     // Count the failed assertions of the bound checkers
-    failed += alb_chk_pkg::failures;
+    failed += alb_chk_pkg::failures();
     $display("mut_pending: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mut_pending: failures");
     $finish;

@@ -1401,7 +1401,7 @@ module tb_pending;
     $display("pending: %0d dropped by reset, %0d cycles full", dropped, full_cycles);
 
     // Count the failed assertions of the bound checkers
-    failed += alb_chk_pkg::failures;
+    failed += alb_chk_pkg::failures();
     $display("pending: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pending: failures");
     $finish;

@@ -695,7 +695,7 @@ module tb_regs;
     test_reset_values();
 
     // Count the failed assertions of the bound checkers
-    n_fail += alb_chk_pkg::failures;
+    n_fail += alb_chk_pkg::failures();
     $display("regs: %0d checks passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "regs: %0d checks passed, %0d failed", n_pass, n_fail);
     $finish;

@@ -395,7 +395,7 @@ module tb_snoop;
              total_inv, total_cr, pb_applied);
     check(pb_applied > 0, "snoops of context-table lines seen");
     // Count the failed assertions of the bound checkers
-    failed += alb_chk_pkg::failures;
+    failed += alb_chk_pkg::failures();
     if (failed == 0) $display("PASS tb_snoop: %0d checks", passed);
     else $display("FAIL tb_snoop: %0d of %0d checks failed", failed, passed + failed);
     if (failed != 0) $fatal(1, "tb_snoop failed");

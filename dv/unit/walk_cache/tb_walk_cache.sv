@@ -1397,7 +1397,7 @@ module tb_walk_cache;
     test_replay();
     test_random(ops);
     // Count the failed assertions of the bound checkers
-    checks_failed += alb_chk_pkg::failures;
+    checks_failed += alb_chk_pkg::failures();
     $display("walk_cache: %0d checks passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "walk_cache: failures");
     $finish;

@@ -2101,7 +2101,7 @@ module tb_walk_engine;
       timeouts++;
     end
     // Count the failed assertions of the bound checkers
-    main_failed += alb_chk_pkg::failures;
+    main_failed += alb_chk_pkg::failures();
     $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed,
              main_failed + pool_failed + timeouts);
     if (main_failed + pool_failed + timeouts != 0) $fatal(1, "walk_engine: failures");
