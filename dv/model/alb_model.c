@@ -15,6 +15,10 @@
 #define ERROR_KEY(addr) ((1ull << 62) | (((addr) & PA_MASK) >> 6))
 #define AMO_ERROR_KEY(addr) ((1ull << 61) | (((addr) & PA_MASK) >> 3))
 
+/* Page-request fields of record word 0 */
+#define PRQ_PR_BIT (1ull << 7)
+#define PRQ_STAG_MASK (0x3FFFull << 48)
+
 /* PTE bits */
 #define PTE_V (1ull << 0)
 #define PTE_R (1ull << 1)
@@ -256,6 +260,8 @@ typedef struct {
     uint32_t size;
     uint32_t span;
     uint32_t perm;
+    int recov;
+    uint32_t stall;
     uint32_t updates;
     uint32_t updates_kept;
     uint64_t update_addr;
@@ -299,6 +305,7 @@ typedef struct {
     uint64_t s2root;
     uint32_t umode;
     uint32_t rsvd;
+    uint32_t stall;
     uint64_t hbase;
     uint32_t hlog2;
     uint32_t hbound;
@@ -404,6 +411,13 @@ static eval_t *at(eval_t *ev, int level, uint32_t s2, uint64_t gpa, uint64_t add
     return ev;
 }
 
+/* Mark the fault about to be raised as recoverable, so that a STALL context may stall it */
+static eval_t *recoverable(eval_t *ev)
+{
+    ev->recov = 1;
+    return ev;
+}
+
 static uint32_t fail(eval_t *ev, uint32_t fault, const char *format, ...)
 {
     va_list args;
@@ -495,11 +509,15 @@ static uint32_t context_read(eval_t *ev, uint32_t ctxid, ctx_t *c, int check_ena
         return fail(at(ev, 0, 0, 0, c->addr), ALB_FAULT_CONTEXT, "context %u S1MODE %u", ctxid, c->s1mode);
     if (c->rsvd)
         return fail(at(ev, 0, 0, 0, c->addr), ALB_FAULT_CONTEXT, "context %u bit 127 set", ctxid);
+
+    /* STALL is read for every mode and never faults */
+    c->word[3] = read_context(ev, c->addr + 24);
+    c->stall = (uint32_t)((c->word[3] >> 7) & 1);
+    ev->stall = c->stall;
     if (c->s1mode != ALB_S1_HASHED)
         return ALB_FAULT_NONE;
 
     c->word[2] = read_context(ev, c->addr + 16);
-    c->word[3] = read_context(ev, c->addr + 24);
     c->hbase = c->word[2] & PPN_MASK;
     c->hlog2 = (uint32_t)((c->word[2] >> 44) & 0x1F);
     c->hbound = (uint32_t)((c->word[2] >> 49) & 0xF);
@@ -621,6 +639,8 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
         pte = read_mem(ev, addr);
         kind = pte_check(pte, level, &why);
 
+        if (kind < 0 && !(pte & PTE_V))
+            recoverable(ev);
         if (kind < 0)
             return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 level %d PTE 0x%016llx at 0x%llx: %s (GPA 0x%llx)",
                         level, (unsigned long long)pte, (unsigned long long)addr, why,
@@ -638,10 +658,10 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
 
         /* Check privilege and permission */
         if (!(pte & PTE_U))
-            return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx has U clear (GPA 0x%llx)",
+            return fail(recoverable(at(ev, level, 1, record_gpa, addr)), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx has U clear (GPA 0x%llx)",
                         (unsigned long long)pte, (unsigned long long)addr, (unsigned long long)gpa);
         if (!access_allowed(pte, acc < 0 ? ALB_ACC_READ : (uint32_t)acc))
-            return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx denies %s (GPA 0x%llx)",
+            return fail(recoverable(at(ev, level, 1, record_gpa, addr)), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx denies %s (GPA 0x%llx)",
                         (unsigned long long)pte, (unsigned long long)addr,
                         acc < 0 ? "table read" : acc == 0 ? "read" : acc == 1 ? "write" : "execute",
                         (unsigned long long)gpa);
@@ -649,7 +669,7 @@ static uint32_t stage2(eval_t *ev, const ctx_t *c, uint64_t gpa, int acc, uint64
         /* Apply the A/D rule */
         if (!(pte & PTE_A) || (acc == (int)ALB_ACC_WRITE && !(pte & PTE_D))) {
             if (!c->s2adue)
-                return fail(at(ev, level, 1, record_gpa, addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx needs %s with S2ADUE clear",
+                return fail(recoverable(at(ev, level, 1, record_gpa, addr)), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx needs %s with S2ADUE clear",
                             (unsigned long long)pte, (unsigned long long)addr,
                             !(pte & PTE_A) ? "A" : "D");
             note_update(ev, addr, PTE_A | (acc == (int)ALB_ACC_WRITE ? PTE_D : 0), level, 1, record_gpa);
@@ -694,24 +714,24 @@ static uint32_t finish(eval_t *ev, const ctx_t *c, uint64_t bits, uint64_t page,
 
     /* Check privilege and permission */
     if (c->umode ? !(bits & PTE_U) : (bits & PTE_U) != 0)
-        return fail(at(ev, leaf_level, 0, 0, leaf_addr), ALB_FAULT_PAGE, "S1 leaf at 0x%llx has U=%u with UMODE=%u",
+        return fail(recoverable(at(ev, leaf_level, 0, 0, leaf_addr)), ALB_FAULT_PAGE, "S1 leaf at 0x%llx has U=%u with UMODE=%u",
                     (unsigned long long)leaf_addr, (unsigned)((bits >> 4) & 1), c->umode);
     if (!access_allowed(bits, acc))
-        return fail(at(ev, leaf_level, 0, 0, leaf_addr), ALB_FAULT_PAGE, "S1 leaf at 0x%llx (bits 0x%02llx) denies access type %u",
+        return fail(recoverable(at(ev, leaf_level, 0, 0, leaf_addr)), ALB_FAULT_PAGE, "S1 leaf at 0x%llx (bits 0x%02llx) denies access type %u",
                     (unsigned long long)leaf_addr, (unsigned long long)(bits & 0xFF), acc);
 
     /* Apply the A/D rule */
     if (!(bits & PTE_A) || (acc == ALB_ACC_WRITE && !(bits & PTE_D))) {
         if (!c->s1adue)
-            return fail(at(ev, leaf_level, 0, 0, leaf_addr), ALB_FAULT_PAGE, "S1 leaf at 0x%llx needs %s with S1ADUE clear",
+            return fail(recoverable(at(ev, leaf_level, 0, 0, leaf_addr)), ALB_FAULT_PAGE, "S1 leaf at 0x%llx needs %s with S1ADUE clear",
                         (unsigned long long)leaf_addr, !(bits & PTE_A) ? "A" : "D");
         if (c->s2mode != ALB_S2_BARE) {
             if (!(table_leaf->pte & PTE_W))
-                return fail(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx denies the S1 A/D update",
+                return fail(recoverable(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr)), ALB_FAULT_GUEST_PAGE, "S2 leaf 0x%016llx at 0x%llx denies the S1 A/D update",
                             (unsigned long long)table_leaf->pte, (unsigned long long)table_leaf->addr);
             if (!(table_leaf->pte & PTE_D)) {
                 if (!c->s2adue)
-                    return fail(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr), ALB_FAULT_GUEST_PAGE,
+                    return fail(recoverable(at(ev, table_leaf->level, 1, table_leaf->gpa, table_leaf->addr)), ALB_FAULT_GUEST_PAGE,
                                 "S2 leaf at 0x%llx needs D for the S1 A/D update with S2ADUE clear",
                                 (unsigned long long)table_leaf->addr);
                 note_update(ev, table_leaf->addr, PTE_D, table_leaf->level, 1, table_leaf->gpa);
@@ -771,6 +791,8 @@ static uint32_t walk_radix(eval_t *ev, const ctx_t *c, uint64_t va, uint32_t acc
         ev->read_gpa = 0;
         pte = read_mem(ev, addr);
         kind = pte_check(pte, level, &why);
+        if (kind < 0 && !(pte & PTE_V))
+            recoverable(ev);
         if (kind < 0)
             return fail(at(ev, level, 0, 0, addr), ALB_FAULT_PAGE, "S1 level %d PTE 0x%016llx at 0x%llx: %s", level,
                         (unsigned long long)pte, (unsigned long long)addr, why);
@@ -872,7 +894,7 @@ static uint32_t walk_hashed(eval_t *ev, const ctx_t *c, uint32_t ctxid, uint64_t
             index = (uint32_t)(next & 0xFFFFFF);
         }
     }
-    return fail(ev, ALB_FAULT_PAGE, "no hashed entry for VA 0x%llx in %u sizes", (unsigned long long)va,
+    return fail(recoverable(ev), ALB_FAULT_PAGE, "no hashed entry for VA 0x%llx in %u sizes", (unsigned long long)va,
                 c->hnprobe);
 }
 
@@ -892,6 +914,8 @@ static void evaluate(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t t, int 
     ev->size = 0;
     ev->span = 0;
     ev->perm = 0;
+    ev->recov = 0;
+    ev->stall = 0;
     ev->updates = 0;
     ev->updates_kept = 0;
     ev->update_addr = 0;
@@ -963,6 +987,11 @@ faulted:
 
 static eval_t scratch;
 
+/* Page-request classification of the last prediction and of the last accepted response */
+static int last_recov;
+static int last_stall;
+static int check_stalls;
+
 /* ------------------------------------------------------------------------ */
 /* Requests outstanding in the block, for the A/D update rule */
 
@@ -1031,6 +1060,9 @@ void alb_model_reset(void)
     amo_error[0] = 0;
     request_count = 0;
     requests_followed = 0;
+    last_recov = 0;
+    last_stall = 0;
+    check_stalls = 0;
 }
 
 void alb_model_dut_reset(uint64_t cycle)
@@ -1463,10 +1495,12 @@ int alb_model_check(uint32_t client, uint32_t ctxid, uint64_t va, uint32_t acc, 
     char expected[160] = "";
     char seen[160];
     char first_why[200] = "";
+    int stalls_only = 0;
     uint32_t i;
 
     ctxid &= 0xFFFF;
     last_error[0] = 0;
+    check_stalls = 0;
 
     /* Skip the INVALs issued before acceptance when the log is in cycle order */
     i = 0;
@@ -1520,10 +1554,16 @@ int alb_model_check(uint32_t client, uint32_t ctxid, uint64_t va, uint32_t acc, 
             perm == 0)
             return 0;
         if (result_equal(&scratch, fault, ppn, size, span, perm)) {
-            /* The walk's own updates must be in memory by the response */
-            if (scratch.updates == 0 || !ad_strict || updates_made(&scratch, t_rsp))
-                return 0;
-            if (lenient_at == NEVER) {
+            /*
+             * The walk's own updates must be in memory by the response. A fault
+             * that a STALL context stalls is accepted, and the search goes on for
+             * an instant whose walk would have answered it.
+             */
+            if (scratch.updates == 0 || !ad_strict || updates_made(&scratch, t_rsp)) {
+                if (fault == ALB_FAULT_NONE || !scratch.recov || !scratch.stall)
+                    return 0;
+                stalls_only = 1;
+            } else if (lenient_at == NEVER) {
                 lenient_at = t;
                 lenient_addr = scratch.update_addr;
             }
@@ -1536,6 +1576,10 @@ int alb_model_check(uint32_t client, uint32_t ctxid, uint64_t va, uint32_t acc, 
         if (next == NEVER || next > t_rsp)
             break;
         t = next;
+    }
+    if (stalls_only) {
+        check_stalls = 1;
+        return 0;
     }
 
     /* Explain the failure on one line */
@@ -1570,9 +1614,13 @@ static void make_record(const eval_t *ev, uint32_t client, uint32_t tag, uint32_
     word[3] = ev->record_addr;
 }
 
-int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
-                           uint64_t t_accept, uint64_t t_rsp, uint64_t word0, uint64_t word1,
-                           uint64_t word2, uint64_t word3)
+/*
+ * Record check of both rings. A page-request record must give a recoverable
+ * fault of a STALL context, and its PR and STAG fields are left to the caller.
+ */
+static int check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
+                        uint64_t t_accept, uint64_t t_rsp, uint64_t word0, uint64_t word1, uint64_t word2,
+                        uint64_t word3, int page_request)
 {
     uint64_t seen[4];
     uint64_t expected[4] = {0, 0, 0, 0};
@@ -1583,6 +1631,8 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
     int first_error = 1;
     uint32_t i;
 
+    if (page_request)
+        word0 &= ~(PRQ_PR_BIT | PRQ_STAG_MASK);
     seen[0] = word0;
     seen[1] = word1;
     seen[2] = word2;
@@ -1604,14 +1654,16 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
             first = 0;
         }
         if (scratch.fault != ALB_FAULT_NONE && scratch.fault != ALB_FAULT_DISABLED &&
-            memcmp(record, seen, sizeof(record)) == 0)
+            (!page_request || (scratch.recov && scratch.stall)) && memcmp(record, seen, sizeof(record)) == 0)
             return 0;
 
         /*
          * An injected AXI error leaves only the request fields to check, or
          * in strict mode gives the record of the first read that erred.
          */
-        if (error_records_strict && scratch.error_seen &&
+        if (page_request) {
+            /* An injected error never gives a page request */
+        } else if (error_records_strict && scratch.error_seen &&
             ((cause == ALB_FAULT_ACCESS && scratch.error_table) ||
              (cause == ALB_FAULT_CONTEXT && scratch.error_context))) {
             uint64_t error_record[4];
@@ -1643,13 +1695,42 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
     }
 
     snprintf(last_error, sizeof(last_error),
-             "fault record for client %u tag %u ctx %u va 0x%llx acc %u: expected %016llx %016llx %016llx "
+             "%s record for client %u tag %u ctx %u va 0x%llx acc %u: expected %016llx %016llx %016llx "
              "%016llx seen %016llx %016llx %016llx %016llx",
-             client, tag, ctxid, (unsigned long long)va, acc, (unsigned long long)expected[0],
+             page_request ? "page-request" : "fault", client, tag, ctxid, (unsigned long long)va, acc, (unsigned long long)expected[0],
              (unsigned long long)expected[1], (unsigned long long)expected[2],
              (unsigned long long)expected[3], (unsigned long long)word0, (unsigned long long)word1,
              (unsigned long long)word2, (unsigned long long)word3);
     return 1;
+}
+
+int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
+                           uint64_t t_accept, uint64_t t_rsp, uint64_t word0, uint64_t word1,
+                           uint64_t word2, uint64_t word3)
+{
+    return check_record(client, tag, ctxid, va, acc, t_accept, t_rsp, word0, word1, word2, word3, 0);
+}
+
+int alb_model_check_prq_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va, uint32_t acc,
+                               uint64_t t_from, uint64_t t_to, uint64_t word0, uint64_t word1,
+                               uint64_t word2, uint64_t word3)
+{
+    return check_record(client, tag, ctxid, va, acc, t_from, t_to, word0, word1, word2, word3, 1);
+}
+
+int alb_model_check_stalls(void)
+{
+    return check_stalls;
+}
+
+int alb_model_last_recoverable(void)
+{
+    return last_recov;
+}
+
+int alb_model_last_stall(void)
+{
+    return last_stall;
 }
 
 const char *alb_model_last_error(void)
@@ -1668,6 +1749,8 @@ int alb_model_expect(uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t cycle, 
     *size = scratch.size;
     *span = scratch.span;
     *perm = scratch.perm;
+    last_recov = scratch.fault != ALB_FAULT_NONE && scratch.recov;
+    last_stall = (int)scratch.stall;
     snprintf(last_error, sizeof(last_error), "%s", scratch.why);
     return (int)scratch.updates;
 }

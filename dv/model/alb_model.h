@@ -124,6 +124,30 @@ int alb_model_check_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64
                            uint64_t word1, uint64_t word2, uint64_t word3);
 
 /*
+ * Page requests. A fault is recoverable when a STALL context may stall it
+ * instead of answering it: a page or guest-page fault from a PTE or hashed
+ * entry with V clear, a privilege or permission failure (a first-stage A/D
+ * update through a guest page without W included), A clear, or D clear on a
+ * write, with the stage's update disabled, or a hashed miss on every size.
+ * alb_model_last_recoverable and alb_model_last_stall give the classification
+ * of the last alb_model_expect and the STALL bit (beat 1 bit 71) of its
+ * context. After alb_model_check accepts a fault response,
+ * alb_model_check_stalls returns 1 when every instant whose walk gives that
+ * response has a recoverable fault in a context with STALL set, so that the
+ * block must have stalled the request unless a stall was refused or
+ * suppressed. alb_model_check_prq_record checks a page-request record like a
+ * fault record over the window t_from to t_to, with its PR and STAG fields
+ * left to the caller, and accepts only a recoverable fault of a STALL
+ * context.
+ */
+int alb_model_last_recoverable(void);
+int alb_model_last_stall(void);
+int alb_model_check_stalls(void);
+int alb_model_check_prq_record(uint32_t client, uint32_t tag, uint32_t ctxid, uint64_t va,
+                               uint32_t acc, uint64_t t_from, uint64_t t_to, uint64_t word0,
+                               uint64_t word1, uint64_t word2, uint64_t word3);
+
+/*
  * Invalidation. alb_model_inval logs an INVAL issued at a cycle (the tail
  * write) without the ring, so do not call it for commands that go through
  * the ring. alb_model_shootdown records the handshake of a shootdown on a

@@ -154,7 +154,7 @@ static uint64_t map(space_t *space, uint64_t root, int levels, int wide, uint64_
 
 typedef struct {
     uint64_t v, s1mode, s2mode, s1adue, s2adue, asid, vmid, s1root, s2root, umode, rsvd;
-    uint64_t hbase, hlog2, hbound, hnprobe, horder;
+    uint64_t hbase, hlog2, hbound, hnprobe, horder, stall;
 } context_t;
 
 static void put_context(uint32_t id, const context_t *c)
@@ -165,7 +165,7 @@ static void put_context(uint32_t id, const context_t *c)
                   c->vmid << 24 | c->s1root << 38);
     put(addr + 8, c->s1root >> 26 | c->s2root << 18 | c->umode << 62 | c->rsvd << 63);
     put(addr + 16, c->hbase | c->hlog2 << 44 | c->hbound << 49 | c->hnprobe << 53 | c->horder << 56);
-    put(addr + 24, c->horder >> 8);
+    put(addr + 24, c->horder >> 8 | c->stall << 7);
 }
 
 /* Hashed entry words and bucket index, from the entry layout */
@@ -1233,6 +1233,177 @@ static void test_error_reach_and_amo_need(void)
            "update word of a write to a leaf with D clear", "wrong word");
 }
 
+/* Compare the model's fault and its page-request classification with hand-computed ones */
+static void classify(const char *name, uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t cycle,
+                     uint32_t fault, int recov, int stall)
+{
+    uint32_t got_fault, got_size, got_span, got_perm;
+    uint64_t got_ppn;
+    char detail[512];
+
+    alb_model_expect(ctxid, va, acc, cycle, &got_fault, &got_ppn, &got_size, &got_span, &got_perm);
+    snprintf(detail, sizeof(detail), "expected fault=%u recoverable=%d stall=%d, model gave fault=%u recoverable=%d stall=%d (%s)",
+             fault, recov, stall, got_fault, alb_model_last_recoverable(), alb_model_last_stall(),
+             alb_model_last_error());
+    result(got_fault == fault && alb_model_last_recoverable() == recov && alb_model_last_stall() == stall, name,
+           detail);
+}
+
+/* Check the stall verdict that alb_model_check gives with an accepted fault response */
+static void stall_verdict(const char *name, int stalls, uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t t_accept,
+                          uint64_t t_rsp, uint32_t fault)
+{
+    int rc = alb_model_check(0, ctxid, va, acc, t_accept, t_rsp, fault, 0, 0, 0, 0);
+    char detail[1024];
+
+    snprintf(detail, sizeof(detail), "check %s, stall verdict %d (%s)", rc ? "refused" : "accepted",
+             alb_model_check_stalls(), alb_model_last_error());
+    result(rc == 0 && alb_model_check_stalls() == stalls, name, detail);
+}
+
+static void prq_record(const char *name, int accept, uint32_t ctxid, uint64_t va, uint32_t acc, uint64_t t_from,
+                       uint64_t t_to, uint64_t cause, uint64_t level, uint64_t addr, uint64_t stag)
+{
+    uint64_t word0 = cause | (uint64_t)acc << 4 | 1ull << 7 | 9ull << 8 | level << 12 | 0x42ull << 16 |
+                     (uint64_t)ctxid << 32 | stag << 48;
+    int rc = alb_model_check_prq_record(9, 0x42, ctxid, va, acc, t_from, t_to, word0, va & ~0xFFFull, 0, addr);
+    char detail[1024];
+
+    snprintf(detail, sizeof(detail), "%s: %s", accept ? "refused" : "accepted", alb_model_last_error());
+    result(accept ? rc == 0 : rc != 0, name, detail);
+}
+
+/* Recoverable faults, the STALL bit and the stall verdict of a response */
+static void test_page_requests(void)
+{
+    context_t c;
+    uint64_t leaf;
+    uint64_t va = 0x0000000001300000ull;
+    uint32_t hashed_id = 0x123;
+    uint32_t fault;
+    uint64_t ppn;
+    uint32_t size;
+    uint32_t span;
+    uint32_t perm;
+
+    printf("model: recoverable faults and the STALL bit\n");
+
+    /* Single stage, each cause once */
+    classify("translation is not recoverable", 0, 0x0000001234567000ull, 0, 10, F_NONE, 0, 0);
+    classify("leaf V clear is recoverable", 0, 0x0000000001250000ull, 0, 10, F_PAGE, 1, 0);
+    classify("pointer V clear is recoverable", 2, 0x0000400000000000ull, 0, 10, F_PAGE, 1, 0);
+    classify("U clear with UMODE set is recoverable", 0, 0x00000000012A0000ull, 0, 10, F_PAGE, 1, 0);
+    classify("U set with UMODE clear is recoverable", 1, 0x6000, 0, 10, F_PAGE, 1, 0);
+    classify("read of execute-only is recoverable", 0, 0x00000000012D0000ull, 0, 10, F_PAGE, 1, 0);
+    classify("A clear, update off, is recoverable", 0, 0x00000000012B0000ull, 0, 10, F_PAGE, 1, 0);
+    classify("D clear on a write, update off, is recoverable", 0, 0x00000000012C0000ull, 1, 10, F_PAGE, 1, 0);
+    classify("W without R is not", 0, 0x0000000001260000ull, 0, 10, F_PAGE, 0, 0);
+    classify("reserved bit 54 is not", 0, 0x0000000001270000ull, 0, 10, F_PAGE, 0, 0);
+    classify("PBMT set is not", 0, 0x0000000001280000ull, 0, 10, F_PAGE, 0, 0);
+    classify("pointer at level 0 is not", 0, 0x0000000001290000ull, 0, 10, F_PAGE, 0, 0);
+    classify("pointer with A set is not", 0, 0x0000000003400000ull, 0, 10, F_PAGE, 0, 0);
+    classify("bad Svnapot encoding is not", 0, 0x0000000001240000ull, 0, 10, F_PAGE, 0, 0);
+    classify("misaligned 2 MiB is not", 0, 0x0000000003000000ull, 0, 10, F_PAGE, 0, 0);
+    classify("non-canonical VA is not", 0, 0x0000008000000000ull, 0, 10, F_PAGE, 0, 0);
+    classify("Sv57 level-4 leaf is not", 2, 0x0001000000000000ull, 0, 10, F_PAGE, 0, 0);
+    classify("bare VA above 56 bits is not", 3, 0x0100000000000000ull, 0, 10, F_ACCESS, 0, 0);
+    classify("context V clear is not", 7, 0x1000, 0, 10, F_CONTEXT, 0, 0);
+    classify("context beyond CTX_NUM is not", 0x300, 0x1000, 0, 10, F_CONTEXT, 0, 0);
+    classify("disabled is not", 0, 0x1000, 0, 0, F_DISABLED, 0, 0);
+
+    /* Two stages */
+    classify("second-stage write denied is recoverable", 4, 0x80005000ull, 1, 10, F_GUEST, 1, 0);
+    classify("second-stage U clear is recoverable", 4, 0x80006000ull, 0, 10, F_GUEST, 1, 0);
+    classify("final guest page unmapped is recoverable", 4, 0x80007000ull, 0, 10, F_GUEST, 1, 0);
+    classify("guest table page unmapped is recoverable", 4, 0xC0000000ull, 0, 10, F_GUEST, 1, 0);
+    classify("first-stage update through a page with D clear, update off, is recoverable", 18, 0x00610000ull, 0, 10,
+             F_GUEST, 1, 0);
+    classify("first-stage update through a page without W is recoverable", 17, 0x00810000ull, 0, 10, F_GUEST, 1,
+             0);
+    classify("GPA wider than the second stage is not", 4, 0x100000000ull, 0, 10, F_GUEST, 0, 0);
+    classify("first-stage root GPA too wide is not", 25, 0x1000, 0, 10, F_GUEST, 0, 0);
+    classify("second-stage misaligned 2 MiB is not", 5, 0x66600000ull, 0, 10, F_GUEST, 0, 0);
+    classify("Sv57x4 level-4 leaf is not", 21, 0x0001000000000000ull, 0, 10, F_GUEST, 0, 0);
+    setup_cycle = 20000;
+    map(&host, s2_root39, 3, 1, 0x100008000ull, 0, pte(0x333338, V | R | W | U));
+    classify("second-stage A clear, update off, is recoverable", 4, 0x80008000ull, 0, 20010, F_GUEST, 1, 0);
+
+    /* Hashed */
+    classify("hashed miss on every size is recoverable", hashed_id, 0x000000000DDDD000ull, 0, 10, F_PAGE, 1, 0);
+    classify("hashed wrong access is recoverable", hashed_id, 0x0000001234503000ull, 1, 10, F_PAGE, 1, 0);
+    classify("hashed A clear, update off, is recoverable", hashed_id, 0x0000000066604000ull, 0, 10, F_PAGE, 1, 0);
+    classify("hashed miss over a second stage is recoverable", 19, 0x2000, 0, 10, F_PAGE, 1, 0);
+    classify("hashed bucket page unmapped in the second stage is recoverable", 20, 0x1000, 0, 10, F_GUEST, 1, 0);
+    classify("hashed chain over HBOUND is not", hashed_id, 0x000000000BBBB000ull, 0, 10, F_CHAIN, 0, 0);
+    classify("hashed loop is not", hashed_id, 0x000000000CCCC000ull, 0, 10, F_CHAIN, 0, 0);
+    classify("hashed W without R is not", hashed_id, 0x0000000066601000ull, 0, 10, F_PAGE, 0, 0);
+    classify("hashed reserved bit 11 is not", hashed_id, 0x0000000066602000ull, 0, 10, F_PAGE, 0, 0);
+    classify("hashed misaligned 2 MiB is not", hashed_id, 0x0000000077604000ull, 0, 10, F_PAGE, 0, 0);
+    classify("hashed non-canonical VA is not", hashed_id, 0x0200000000000000ull, 0, 10, F_PAGE, 0, 0);
+
+    /* STALL in every mode: Sv39 sharing context 0's tables, bare, and hashed */
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.s1mode = 1;
+    c.asid = 0x11;
+    c.s1root = sv39_root;
+    c.umode = 1;
+    c.stall = 1;
+    put_context(0x40, &c);
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.umode = 1;
+    c.stall = 1;
+    put_context(0x41, &c);
+    memset(&c, 0, sizeof(c));
+    c.v = 1;
+    c.s1mode = 4;
+    c.umode = 1;
+    c.hbase = HASH_BASE_PPN;
+    c.hlog2 = 10;
+    c.hbound = 3;
+    c.hnprobe = 2;
+    c.horder = 0 | 2 << 3 | 7 << 12;
+    c.stall = 1;
+    put_context(0x42, &c);
+    classify("STALL on a Sv39 context", 0x40, 0x0000000001250000ull, 0, 20010, F_PAGE, 1, 1);
+    classify("STALL with a fault that is not recoverable", 0x40, 0x0000000001270000ull, 0, 20010, F_PAGE, 0, 1);
+    classify("STALL on a bare context, which translates", 0x41, 0x1000, 0, 20010, F_NONE, 0, 1);
+    classify("STALL on a hashed context beside HORDER", 0x42, 0x000000000EEEE000ull, 0, 20010, F_PAGE, 1, 1);
+    classify("STALL clear on context 0", 0, 0x0000000001250000ull, 0, 20010, F_PAGE, 1, 0);
+    c.rsvd = 1;
+    put_context(0x43, &c);
+    classify("STALL with a context fault", 0x43, 0x1000, 0, 20010, F_CONTEXT, 0, 0);
+    alb_model_expect(0x40, 0x0000000001600000ull, 0, 20010, &fault, &ppn, &size, &span, &perm);
+    result(fault == F_NONE && ppn == 0x801, "STALL changes no translation", alb_model_last_error());
+
+    /* Stall verdict of a fault response over a window */
+    leaf = map(&host, sv39_root, 3, 0, va, 0, pte(0x130, R | W | U | A | D));
+    alb_mem_write64(leaf, pte(0x130, V | R | W | U | A | D), 20100);
+    alb_mem_write64(leaf, pte(0x130, V | R | W | U | A | D) | 1ull << 54, 20200);
+    stall_verdict("recoverable fault of a STALL context must stall", 1, 0x40, va, 0, 20010, 20050, F_PAGE);
+    stall_verdict("the same fault of a context without STALL", 0, 0, va, 0, 20010, 20050, F_PAGE);
+    stall_verdict("fault at an instant that is not recoverable", 0, 0x40, va, 0, 20150, 20250, F_PAGE);
+    response("translation after the page is mapped", 1, 0, 0x40, va, 0, 20050, 20150, F_NONE, 0x130, S4K, S4K,
+             0xD7);
+    result(alb_model_check_stalls() == 0, "translation has no stall verdict", "verdict set");
+    alb_mem_write64(CTX_TABLE + 64 * 0x40 + 24, 0, 20300);
+    alb_mem_write64(leaf, pte(0x130, R | W | U | A | D), 20300);
+    alb_mem_write64(CTX_TABLE + 64 * 0x40 + 24, 1ull << 7, 20400);
+    stall_verdict("STALL cleared for part of the window", 0, 0x40, va, 0, 20350, 20450, F_PAGE);
+    stall_verdict("STALL set again", 1, 0x40, va, 0, 20410, 20450, F_PAGE);
+
+    /* Page-request records */
+    prq_record("page-request record of a recoverable fault", 1, 0x40, va, 0, 20010, 20050, F_PAGE, 0, leaf,
+               0x3FFF);
+    prq_record("page-request record with another level", 0, 0x40, va, 0, 20010, 20050, F_PAGE, 1, leaf, 0);
+    prq_record("page-request record of a context without STALL", 0, 0, va, 0, 20010, 20050, F_PAGE, 0, leaf, 0);
+    prq_record("page-request record of a fault that is not recoverable", 0, 0x40, va, 0, 20210, 20250, F_PAGE, 0,
+               leaf, 0);
+    prq_record("page-request record while STALL is clear", 0, 0x40, va, 0, 20150, 20350, F_PAGE, 0, leaf, 0x41);
+    prq_record("page-request record once STALL is set again", 1, 0x40, va, 0, 20150, 20450, F_PAGE, 0, leaf, 0x41);
+}
+
 int main(void)
 {
     alb_model_reset();
@@ -1258,6 +1429,7 @@ int main(void)
     test_ad_strict();
     test_inval();
     test_error_reach_and_amo_need();
+    test_page_requests();
 
     printf("model: %u checks passed, %u failed\n", passed, failed);
     return failed ? 1 : 0;
