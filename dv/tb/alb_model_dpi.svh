@@ -51,3 +51,14 @@ import "DPI-C" function int alb_model_check_record(input int unsigned client, in
                                                    input longint unsigned t_rsp, input longint unsigned word0,
                                                    input longint unsigned word1, input longint unsigned word2,
                                                    input longint unsigned word3);
+
+// Page requests
+import "DPI-C" function int alb_model_last_recoverable();
+import "DPI-C" function int alb_model_last_stall();
+import "DPI-C" function int alb_model_check_stalls();
+import "DPI-C" function int alb_model_check_prq_record(input int unsigned client, input int unsigned tag,
+                                                       input int unsigned ctxid, input longint unsigned va,
+                                                       input int unsigned acc, input longint unsigned t_from,
+                                                       input longint unsigned t_to, input longint unsigned word0,
+                                                       input longint unsigned word1, input longint unsigned word2,
+                                                       input longint unsigned word3);

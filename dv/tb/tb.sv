@@ -94,6 +94,7 @@ module tb;
   logic irq_cmd;
   logic irq_fault;
   logic irq_error;
+  logic irq_prq;
 
   alb_top u_dut (
       .clk(clk),
@@ -465,6 +466,7 @@ module tb;
 `include "tb_tests_joinfault.svh"
 `include "tb_tests_amoerr.svh"
 `include "tb_tests_syncfix.svh"
+`include "tb_tests_prq.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -142,6 +142,15 @@ module tb_clients
   fault_rsp_t fault_log[$];
   bit log_faults;
 
+  // Page requests: a stalled request takes no response, one answered by ABORT or STALL_TERM
+  // carries its stored fault, and one sent to walk again is checked from its release
+  bit prq_watch;
+  bit prq_hold[N][TAGS];
+  bit prq_stored[N][TAGS];
+  bit [3:0] prq_stored_fault[N][TAGS];
+  longint unsigned prq_from[N][TAGS];
+  prq_rsp_t prq_rsp_log[$];
+
   function automatic int unsigned draw(int unsigned n);
     if (n == 0) return 0;
     rng = xs_step(rng);
@@ -284,8 +293,24 @@ module tb_clients
                  cycle_now, i, tag, r.err_line << 6, mem_err_beat.exists(r.err_line) ?
                  mem_err_beat[r.err_line] : 99, exp_fault, fault);
     end
-    rc = use_model ? alb_model_check(i, r.ctxid, r.va, r.acc, out_cycle[i][tag], cycle_now, fault, ppn,
-                                     size, span, perm) : 0;
+    if (prq_hold[i][tag])
+      tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d: response (fault %0d) while its request is stalled",
+                        i, tag, r.ctxid, r.va, r.acc, fault));
+    if (prq_stored[i][tag]) begin
+      use_model = 0;
+      check_fault = 1;
+      exp_fault = prq_stored_fault[i][tag];
+    end
+    rc = use_model ? alb_model_check(i, r.ctxid, r.va, r.acc, prq_from[i][tag] != 0 ? prq_from[i][tag] :
+                                     out_cycle[i][tag], cycle_now, fault, ppn, size, span, perm) : 0;
+    if (prq_watch)
+      prq_rsp_log.push_back('{i, tag, r.ctxid, r.va, r.acc, fault, out_cycle[i][tag],
+                              prq_from[i][tag] != 0 ? prq_from[i][tag] : out_cycle[i][tag], cycle_now,
+                              use_model && rc == 0 && fault != 0 && alb_model_check_stalls() != 0,
+                              prq_stored[i][tag]});
+    prq_hold[i][tag] = 0;
+    prq_stored[i][tag] = 0;
+    prq_from[i][tag] = 0;
     if (rc != 0)
       tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d accepted %0d: %s", i, tag, r.ctxid,
                         r.va, r.acc, out_cycle[i][tag], alb_model_last_error()));
@@ -380,6 +405,9 @@ module tb_clients
                         total_outstanding));
     out_valid[i][tag] = 1;
     out_late[i][tag] = 0;
+    prq_hold[i][tag] = 0;
+    prq_stored[i][tag] = 0;
+    prq_from[i][tag] = 0;
     out_cycle[i][tag] = cycle_now;
     out_count[i]++;
     total_outstanding++;
@@ -452,6 +480,9 @@ module tb_clients
         for (int t = 0; t < TAGS; t++) begin
           if (out_valid[i][t]) dropped_by_reset++;
           out_valid[i][t] = 0;
+          prq_hold[i][t] = 0;
+          prq_stored[i][t] = 0;
+          prq_from[i][t] = 0;
         end
         out_count[i] = 0;
         credits_held[i] = 0;

@@ -48,6 +48,7 @@ package tb_pkg;
     int unsigned hbound;
     int unsigned hnprobe;
     bit [14:0] horder;
+    bit stall;
   } ctx_t;
 
   typedef struct {
@@ -67,6 +68,22 @@ package tb_pkg;
     bit amo_check;
     longint unsigned amo_addr;
   } req_t;
+
+  // Response of a request of the page-request tests: window start, and whether the model's walk
+  // gives a recoverable fault of a STALL context at every instant that matches it
+  typedef struct {
+    int unsigned client;
+    int unsigned tag;
+    bit [15:0] ctxid;
+    bit [63:0] va;
+    bit [1:0] acc;
+    int unsigned fault;
+    longint unsigned t_accept;
+    longint unsigned t_from;
+    longint unsigned t_rsp;
+    bit must_stall;
+    bit stored;
+  } prq_rsp_t;
 
   // Read errors as the memory sent them: per 64-byte line, the first burst beat that carried the
   // error in the latest read of the line, and the number of such reads
@@ -284,6 +301,7 @@ package tb_pkg;
     beat1[ALB_CTX_HBOUND_HI:ALB_CTX_HBOUND_LO] = c.hbound[3:0];
     beat1[ALB_CTX_HNPROBE_HI:ALB_CTX_HNPROBE_LO] = c.hnprobe[2:0];
     beat1[ALB_CTX_HORDER_HI:ALB_CTX_HORDER_LO] = c.horder;
+    beat1[ALB_CTX_STALL] = c.stall;
     addr = CTX_TABLE_BASE + 64 * 64'(id);
     mem_write(addr, beat0[63:0]);
     mem_write(addr + 8, beat0[127:64]);

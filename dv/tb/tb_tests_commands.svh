@@ -190,6 +190,17 @@
             64'(32'hD000_0000 | 32'(done_word_next)) << ALB_CMD_SYNC_DATA_LO, addr);
   endfunction
 
+  // RESUME of a stalled request by its stall tag, RETRY or ABORT
+  function automatic void cmd_page_resume(int unsigned stag, bit abort);
+    cmd_put(64'(ALB_OP_RESUME) | 64'(abort) << ALB_CMD_RESUME_ABORT |
+            64'(stag & ((1 << ALB_STAG_W) - 1)) << ALB_CMD_STAG_LO, 0);
+  endfunction
+
+  // STALL_TERM of every stalled request of a context
+  function automatic void cmd_stall_term(int unsigned ctxid);
+    cmd_put(64'(ALB_OP_STALL_TERM) | 64'(ctxid & 16'hFFFF) << ALB_CMD_CTXID_LO, 0);
+  endfunction
+
   // INVAL of a context's own ASID and VMID
   function automatic void cmd_inval_ctx(int unsigned scope, int unsigned id, longint unsigned va = 0);
     ctx_t c;
@@ -408,6 +419,10 @@
     logic [15:0] strb;
     longint unsigned addr;
     if (fq_own_base != 0 && w.addr >= fq_own_base && w.addr < fq_own_base + (64'd32 << fq_own_log2)) return;
+    if (prq_owns(w.addr)) begin
+      prq_take_data(w);
+      return;
+    end
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       if (w.len != 1 || w.burst != ALB_AXI_BURST_INCR || w.strb0 != 16'hFFFF || w.strb1 != 16'hFFFF)
         tb_fail($sformatf("fault record write at %h: AWLEN %0d AWBURST %0d WSTRB %h %h", w.addr, w.len, w.burst,
@@ -438,6 +453,10 @@
   function automatic void on_write_resp(mon_write_t w, logic [1:0] resp);
     int k;
     if (fq_own_base != 0 && w.addr >= fq_own_base && w.addr < fq_own_base + (64'd32 << fq_own_log2)) return;
+    if (prq_owns(w.addr)) begin
+      prq_take_resp(w, resp);
+      return;
+    end
     if (fq_active && w.addr >= fq_base && w.addr < fq_base + (64'd32 << fq_log2)) begin
       fq_take_record(w, resp);
       return;
