@@ -13,7 +13,8 @@ runs up to 16 walks at once and reads the tables over one AXI master. Another
 agent may rewrite any table while traffic runs. A snoop port tells the block
 when a line that it has read is written, and a command ring in memory carries
 software invalidations, SYNC and the shootdowns that the block forwards to the
-clients.
+clients. A context can ask that its recoverable faults stall until software
+has mapped the page, and the block then reports them on a page-request ring.
 
 ::
 
@@ -33,9 +34,9 @@ None of these caches is visible at the ports except through timing, because
 every line they hold is kept coherent by snoops.
 
 The block has one clock (``clk``, 333 MHz) and one active-low asynchronous
-reset (``rst_n``). It is a single clock and reset domain. Stall and resume of
-recoverable faults, translation prefetch, MSI interrupts, parity and
-performance counters are not part of this release.
+reset (``rst_n``). It is a single clock and reset domain. Translation
+prefetch, MSI interrupts, parity and performance counters are not part of
+this release.
 
 Conventions
 -----------
@@ -471,7 +472,8 @@ never shared by two outstanding transactions, so the memory may return reads
 in any order and interleave the beats of different IDs. At most 32 reads and
 AtomicCompares are outstanding together, and 4 of the IDs are kept for context
 and command fetches. Plain writes all use ID 32 and complete in order. Up to
-16 fault-record writes and one SYNC completion write are outstanding at once.
+16 record writes, of fault and page-request records together, and one SYNC
+completion write are outstanding at once.
 
 .. list-table::
    :header-rows: 1
@@ -521,6 +523,13 @@ and command fetches. Plain writes all use ID 32 and complete in order. Up to
      - 4 bytes at the completion address, ``WSTRB`` set for those 4 bytes only
    * - Fault record write
      - ``FQ_BASE`` + 32 x the record's slot (see `Fault queue`_)
+     - 32
+     - 1
+     - 4
+     - INCR
+     - 32 bytes, every strobe set
+   * - Page-request record write
+     - ``PRQ_BASE`` + 32 x the record's slot (see `Page-request ring`_)
      - 32
      - 1
      - 4
@@ -660,6 +669,10 @@ Interrupts
      - out
      - 1
      - Error interrupt, ``IRQ_STATUS.ERROR`` and ``IRQ_ENABLE.ERROR``.
+   * - ``irq_prq``
+     - out
+     - 1
+     - Page-request interrupt, ``IRQ_STATUS.PRQ`` and ``IRQ_ENABLE.PRQ``.
 
 The interrupts are level signals, driven from registers.
 
@@ -671,18 +684,21 @@ While ``rst_n`` is low, no port accepts or starts a transfer. Every valid and
 every ready output is low (``cl_req_ready``, ``cl_rsp_valid``,
 ``cl_sd_valid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_bready``, ``snp_ac_ready``, ``snp_cr_valid``,
-``apb_pready``), and so are ``apb_pslverr`` and the three interrupts. Inputs
+``apb_pready``), and so are ``apb_pslverr`` and the four interrupts. Inputs
 are ignored, credit pulses and acks included.
 
 Reset returns every register to its reset value and empties every internal
-structure: the pending buffer, the walks, the context cache, the walk cache,
-the line buffer, the command processor, the shootdown queues and the fault
-queue's writes in flight. Response credits are zero. Memory is not touched, so
-the context table, the page tables and both rings keep their contents. After
-reset you program the registers again.
+structure: the pending buffer with its stalled entries, the walks, the
+context cache, the walk cache, the line buffer, the command processor, the
+shootdown queues and the queued and issued record writes of both record
+rings. Response credits are zero and every entry's generation is 0. Memory
+is not touched, so the context table, the page tables and the three rings
+keep their contents. After reset you program the registers again.
 
 A reset in the middle of traffic drops everything in flight without a
-response, a CR, an ack or an AXI completion. The block keeps no record of what
+response, a CR, an ack or an AXI completion, and a stalled request is
+dropped like any other. Page-request records read before the reset name
+stalls that no longer exist, so you must not resume them. The block keeps no record of what
 it had issued, so the agents on its ports (the clients, the AXI interconnect
 and memory, and the snoop source) must drop their outstanding transfers with
 the block, being reset with it or in the same cycles. In particular, an R or B
@@ -707,7 +723,8 @@ usual.
 
 A request accepted before ``CTRL.EN`` is set is answered with a disabled
 fault, so the first useful request follows the APB write that sets
-``CTRL.EN``.
+``CTRL.EN``. No fault stalls before you have programmed the page-request
+ring and set ``PRQ_CTRL.EN``, so until then every fault is answered.
 
 A translation
 =============
@@ -729,7 +746,9 @@ A request goes through these steps:
    checks every PTE, checks the leaf against each attached request and, where
    needed, sets A and D by AtomicCompare.
 #. Each attached request gets its own response as soon as the block holds a
-   credit for its client. Faults are also written to the fault queue.
+   credit for its client. Faults are also written to the fault queue. A
+   recoverable fault of a context with ``STALL`` set can instead stall until
+   software releases it (see `Page-request queue`_).
 
 Joins
 -----
@@ -748,7 +767,8 @@ Device-context table
 The device-context table is an array of 64-byte entries at ``CTX_BASE``.
 Entry ``i`` is at ``CTX_BASE + 64*i`` and describes context ID ``i``. Beat 0
 (bytes 0 to 15) holds every field that a radix walk needs to start, and the
-fetch returns it first. Beat 1 (bytes 16 to 31) holds the hashed-table fields.
+fetch returns it first. Beat 1 (bytes 16 to 31) holds the hashed-table fields
+and ``STALL``.
 Bytes 32 to 63 are reserved and ignored.
 
 .. list-table:: Beat 0 (bit numbers from byte 0)
@@ -819,11 +839,16 @@ Bytes 32 to 63 are reserved and ignored.
      - ``HORDER``
      - Five 3-bit size codes. Code ``k`` is at bits ``56+3k +: 3`` and is
        probed ``k``-th.
-   * - 127:71
+   * - 71
+     - ``STALL``
+     - Recoverable faults of this context stall (see `Page-request queue`_).
+       Read for every ``S1MODE``.
+   * - 127:72
      - reserved
      - Ignored.
 
-Beat 1 is checked only when ``S1MODE`` is hashed.
+The fields of beat 1 are checked only when ``S1MODE`` is hashed, and
+``STALL`` never makes a context fault.
 
 The effective VMID of a context is its ``VMID`` when ``S2MODE`` is not bare,
 and 0 when it is. INVAL commands match contexts by ASID and effective VMID.
@@ -1247,8 +1272,8 @@ executes them one after another in ring order. It reads a command only after
 the tail write that covers it, so you can write a slot of a line that the
 block has already read. It may read slots beyond the tail and ignore them.
 ``CMDQ_HEAD`` moves past an INVAL once the INVAL has been applied inside the
-block and queued for every enabled client, and past a SYNC once the SYNC has
-completed. You may reuse a slot once the head has moved past it.
+block and queued for every enabled client, past a RESUME or STALL_TERM once
+it has been applied, and past a SYNC once the SYNC has completed. You may reuse a slot once the head has moved past it.
 
 Clearing ``CMDQ_CTRL.EN`` stops the fetch of new commands. A command already
 started completes, a SYNC included. Writing ``CMDQ_LOG2`` sets ``CMDQ_HEAD``
@@ -1310,8 +1335,44 @@ command, because they select its walk-cache entries.
      - ``ADDR``
      - Completion address. Bits 1:0 and 63:56 are ignored.
 
+.. list-table:: RESUME (opcode ``0x03``)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``OP``
+     - ``0x03``
+   * - 8
+     - ``ABORT``
+     - 0: RETRY, walk the request again. 1: ABORT, answer it with its stored
+       fault.
+   * - 45:32
+     - ``STAG``
+     - Stall tag from the page-request record
+
+.. list-table:: STALL_TERM (opcode ``0x04``)
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``OP``
+     - ``0x04``
+   * - 31:16
+     - ``CTXID``
+     - Context ID whose stalled requests are answered with their faults
+
 Bits not named in these tables are reserved and ignored. An opcode other than
-``0x01`` and ``0x02``, or an INVAL scope above 4, is an illegal command.
+``0x01`` to ``0x04``, or an INVAL scope above 4, is an illegal command.
+
+RESUME and STALL_TERM are applied in one step, in ring order like an INVAL,
+and send no shootdown. Their effect on stalled entries is given in
+`Releases`_.
 
 INVAL scopes
 ------------
@@ -1372,7 +1433,9 @@ context is issued again, and a filling line hit by INVAL ALL is poisoned (see
 `Snooping and coherence`_). ``G`` is ignored, so an INVAL by VA or ASID also
 removes global translations. A queued context fault or disabled fault has no
 ASID or VMID, so only scopes context and all match it. The block may replay
-more than the scope, never less.
+more than the scope, never less. A stalled entry is not a done entry, and an
+INVAL leaves it stalled. An answer released by ABORT or STALL_TERM is never
+turned back (see `Releases`_).
 
 SYNC
 ----
@@ -1409,7 +1472,9 @@ raised after the write's B response. A SYNC with neither set completes
 silently. The block executes no command after a SYNC until the SYNC has
 completed. A SYNC never waits for a response to be sent, because unsent
 responses in scope were turned back into requests, so a client that holds no
-credits cannot stall it.
+credits cannot stall it. A SYNC never waits for a stalled entry either. A
+SYNC after a RESUME completes once the RESUME has been applied, not when the
+retried request is answered.
 
 Command errors
 --------------
@@ -1441,7 +1506,8 @@ Fault queue
 ===========
 
 Every fault response except a disabled fault is reported by one 32-byte
-record written to the fault ring. The ring has ``2^FQ_LOG2`` slots, and slot
+record written to the fault ring. A stalled fault is not a response, and it is
+reported on the page-request ring instead (see `Page-request queue`_). The ring has ``2^FQ_LOG2`` slots, and slot
 ``i`` is at ``FQ_BASE + 32*i``. The block writes a record after the fault
 response has been sent, into the slot that follows the records still being
 written, without waiting for their B responses. Records are written in the
@@ -1494,6 +1560,9 @@ Fault record
    * - 6
      - ``S2``
      - The fault was found in a second-stage walk. ``GPA`` is valid.
+   * - 7
+     - ``PR``
+     - 1 in a page-request record, 0 in a fault-ring record
    * - 11:8
      - ``CLIENT``
      - Client number
@@ -1506,6 +1575,10 @@ Fault record
    * - 47:32
      - ``CTXID``
      - Context ID of the request
+   * - 61:48
+     - ``STAG``
+     - Stall tag in a page-request record (see `Stall tags`_), 0 in a
+       fault-ring record
    * - 127:64
      - ``VA``
      - VA of the request with bits 11:0 zero
@@ -1570,6 +1643,217 @@ Fault causes
      - disabled fault
      - ``CTRL.EN`` clear at dispatch
      - no
+
+Page-request queue
+==================
+
+A context whose entry has ``STALL`` set can have its recoverable faults
+stalled instead of answered, so that your software can map the page and let
+the request go on, as with PCIe page requests. A stalled request keeps its
+pending-buffer entry and its client's request credit, and the block writes a
+32-byte page-request record to the page-request ring. You read the record,
+resolve the fault and release the entry with a command: RESUME with RETRY
+makes the request walk again, RESUME with ABORT answers it with its fault,
+and STALL_TERM answers every stalled request of one context. A stalled
+request is outstanding until it is answered, so it counts against its
+client's ``LIMIT`` and keeps ``STATUS.BUSY`` set.
+
+The block's caches are kept coherent by snoops, so a retried walk sees every
+table write that completed before the tail write of its RESUME. You need no
+INVAL before a RESUME, because the client has received nothing for the
+request.
+
+Recoverable faults
+------------------
+
+Only a page fault or a guest-page fault that software can resolve by
+writing the tables is recoverable. Every other fault is answered as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 14 26
+
+   * - Fault
+     - Recoverable
+     - Cause sent
+   * - A leaf or pointer PTE, of either stage, with ``V`` clear
+     - yes
+     - page or guest-page fault
+   * - A privilege or permission failure of a leaf or hashed entry, of
+       either stage, including a second-stage leaf of a table address
+       without ``R`` or ``U`` and a first-stage A/D update through a guest
+       page whose second-stage ``W`` is clear
+     - yes
+     - page or guest-page fault
+   * - ``A`` clear, or ``D`` clear on a write, with the stage's ADUE bit
+       clear
+     - yes
+     - page or guest-page fault
+   * - A hashed miss on every probed size
+     - yes
+     - page fault
+   * - ``W`` set with ``R`` clear, a reserved bit or ``PBMT`` set, a bad
+       Svnapot encoding, a pointer PTE at level 0 or with ``A``, ``D``,
+       ``U`` or ``N`` set, a leaf at level 4, a misaligned superpage, or a
+       hashed hit entry that fails its format checks
+     - no
+     - page or guest-page fault
+   * - A non-canonical VA, or a GPA too wide for the second stage
+     - no
+     - page or guest-page fault
+   * - Any access fault, context fault, hashed-chain fault or disabled
+       fault
+     - no
+     - as raised
+
+Each request attached to a walk is classified by its own check. When a leaf
+refuses only a joined write, the write may stall while the read is answered
+with its translation. A fault that ends the walk before the leaf check (a
+pointer PTE with ``V`` clear, for example) is the same for every attached
+request, and each request then stalls in its own entry, with its own tag and
+its own record.
+
+Stall decision
+--------------
+
+The pending buffer decides a stall at the point where it would send a fault
+response, for at most one entry per cycle. The fault is stalled when:
+
+* it is recoverable,
+* the request's context entry, as its walk read it, has ``STALL`` set,
+* stalling is not suppressed for the entry (see `Releases`_),
+* ``PRQ_CTRL.EN`` is set,
+* fewer than ``PRQ_LIMIT`` entries are stalled, and
+* the page-request record finds a free place in the queue of 16 record
+  writes and a free slot in the ring (see `Page-request ring`_).
+
+The decision needs no response credit, so a client that frees no response
+slots cannot hold up its own stalls or those of other clients. A stalled
+entry is not answered. It keeps its request fields, its client's request
+credit and its fault (cause, level, GPA and address), its generation
+advances, and its page-request record is queued in the same cycle. From
+that cycle on the entry counts as stalled. A stalled entry holds no walk
+context, no slot of the record of consumed lines, no walk-cache entry and no
+line, so it does not slow other requests.
+
+A fault that fails any condition is answered with its fault record, once
+its client has a credit, exactly as for a context without ``STALL``. If the
+first four conditions held and only the limit or the room refused the
+stall, ``PRQ_STATUS.OVF`` is set. The limit keeps pending-buffer entries
+free for the traffic of other contexts, because only software releases a
+stalled entry in normal operation.
+
+Stall tags
+----------
+
+Each stall is named by a 14-bit stall tag: bits 5:0 are the pending-buffer
+entry (0 to 63) and bits 13:6 are the entry's generation. Every entry has an
+8-bit generation that is 0 after reset and advances by one, modulo 256, each
+time the entry stalls, and the record carries the new value. The first
+stall of an entry after reset therefore has generation 1. A tag names one
+stall only until the same entry has stalled 256 more times, after which it
+can name a later stall, so you must act on a record before then.
+
+Page-request ring
+-----------------
+
+The ring has ``2^PRQ_LOG2`` slots of 32 bytes, and slot ``i`` is at
+``PRQ_BASE + 32*i``. It works like the fault ring (see `Fault queue`_). The
+block writes a record into the slot that follows the page-request records still queued or being written, and
+each OKAY response advances ``PRQ_TAIL`` by one slot. You read the records
+from ``PRQ_HEAD`` up to ``PRQ_TAIL`` and then write ``PRQ_HEAD`` past them.
+``IRQ_STATUS.PRQ`` is set while the two differ.
+
+The ring has room for a record when the tail, advanced past that record and
+every page-request record queued or being written, would not equal the
+head, so it holds at most ``2^PRQ_LOG2 - 1`` records. Room is checked at the
+stall decision, and a fault that finds none is answered instead of stalled,
+so a page-request record is never dropped for a full ring.
+
+The records of both rings share one queue of 16 record writes. A record
+takes its place when its fault is sent or its entry stalls, and keeps it
+until the B response of its write. Records are written in the order in which
+they took their places. Page-request records can therefore fill places that
+fault records need, and a fault record that finds the queue full is dropped
+with ``FQ_STATUS.OVF`` as before.
+
+A page-request record whose write returns an error is lost, ``PRQ_TAIL`` does
+not move, and ``PRQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set. The later
+page-request records are written again one slot lower, as in the fault ring,
+and the responses to their first writes are ignored. If the lost record's
+entry is still stalled with the record's tag, the entry is released as
+`Releases`_ gives. The slots from ``PRQ_TAIL`` up to ``PRQ_HEAD`` can hold
+copies of records or older data, so you must never read them as records.
+
+Page-request record
+-------------------
+
+A page-request record has the layout of a fault record (see `Fault
+record`_). It carries the stored fault's fields (``CAUSE``, ``ACC``, ``S2``,
+``CLIENT``, ``LEVEL``, ``TAG``, ``CTXID``, ``VA``, ``GPA`` and ``ADDR``), as
+the fault record of the same fault would, with ``PR`` set and the stall tag
+in ``STAG``.
+
+Releases
+--------
+
+A stalled entry leaves the stalled state in one of these ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Release
+     - Outcome
+   * - RESUME with ``ABORT`` clear (RETRY), whose ``STAG`` names the entry
+       and its current generation
+     - The request goes back to dispatch and walks again from the context
+       lookup. It may stall again, with a new generation and a new record.
+   * - RESUME with ``ABORT`` set, whose ``STAG`` names the entry and its
+       current generation
+     - The request is answered with its stored fault, which writes its fault
+       record, and it never stalls again.
+   * - STALL_TERM whose ``CTXID`` equals the request's context ID
+     - Every stalled entry of that context is answered as for ABORT.
+   * - Its page-request record's write returns an error
+     - The request goes back to dispatch with stalling suppressed.
+   * - ``PRQ_CTRL.EN`` is cleared
+     - Every stalled entry goes back to dispatch with stalling suppressed.
+   * - Reset
+     - The entry is dropped without a response (see `Reset`_).
+
+A request with stalling suppressed walks again and any fault it gets is
+answered with its fault record, whatever its context's ``STALL``. The
+suppression lasts until the entry is freed by its response. The releases
+that software did not ask for walk again, so a fault built before an INVAL
+never reaches a client through them. An answer by ABORT or STALL_TERM is
+software's decision to end the request, so it is sent as it stands, whatever
+INVALs were applied since the stall, and an INVAL does not turn it back.
+
+A RESUME or STALL_TERM that names no stalled entry, or a RESUME whose
+generation is not the entry's current one, is ignored without an error.
+
+Enable and moves of the ring
+----------------------------
+
+Writes to ``PRQ_BASE_LO``, ``PRQ_BASE_HI`` and ``PRQ_LOG2`` are ignored,
+without an error, while ``PRQ_CTRL.EN`` or ``PRQ_STATUS.BUSY`` is set.
+``PRQ_STATUS.BUSY`` is set while page-request records are queued or being
+written.
+
+Clearing ``PRQ_CTRL.EN`` releases every stalled entry with stalling
+suppressed, including an entry whose record is still queued, and drops every
+queued page-request record whose write has not been issued. A write already
+issued completes, and its response moves no tail and flags no error.
+``PRQ_STATUS.BUSY`` stays set until that response has arrived. A record
+between ``PRQ_HEAD`` and ``PRQ_TAIL`` can then name an entry that was
+released, and a RESUME for it is ignored.
+
+To move or resize the ring, clear ``PRQ_CTRL.EN``, wait until
+``PRQ_STATUS.BUSY`` is clear, write the base and ``PRQ_LOG2`` (which sets
+``PRQ_HEAD`` and ``PRQ_TAIL`` to 0) and set ``PRQ_CTRL.EN`` again. While it
+is clear, recoverable faults are answered with their fault records and
+``PRQ_STATUS.OVF`` is not set.
 
 Snooping and coherence
 ======================
@@ -1818,6 +2102,38 @@ W1C (read, and writing 1 clears).
      - ``CLIENT_CFG0`` to ``CLIENT_CFG15``
      - RW
      - Request limit and weight of client i
+   * - 0x0C0
+     - ``PRQ_BASE_LO``
+     - RW
+     - Page-request ring base, PA bits 31:6
+   * - 0x0C4
+     - ``PRQ_BASE_HI``
+     - RW
+     - Page-request ring base, PA bits 55:32
+   * - 0x0C8
+     - ``PRQ_LOG2``
+     - RW
+     - Log2 of the page-request ring's slot count
+   * - 0x0CC
+     - ``PRQ_HEAD``
+     - RW
+     - Page-request ring head
+   * - 0x0D0
+     - ``PRQ_TAIL``
+     - RO
+     - Page-request ring tail
+   * - 0x0D4
+     - ``PRQ_CTRL``
+     - RW
+     - Page-request ring enable
+   * - 0x0D8
+     - ``PRQ_STATUS``
+     - RO, W1C
+     - Page-request ring flags
+   * - 0x0DC
+     - ``PRQ_LIMIT``
+     - RW
+     - Most entries stalled at once
 
 Every other offset is unmapped.
 
@@ -1852,7 +2168,8 @@ Fields
      - ``BUSY``
      - RO
      - 0
-     - A request is outstanding, or ``CMDQ_STATUS.BUSY`` is set
+     - A request is outstanding, a stalled one included, or
+       ``CMDQ_STATUS.BUSY`` is set
    * - ``STATUS``
      - 1
      - ``CMDQ_ERR``
@@ -1871,6 +2188,18 @@ Fields
      - RO
      - 0
      - Copy of ``FQ_STATUS.ERR``
+   * - ``STATUS``
+     - 4
+     - ``PRQ_OVF``
+     - RO
+     - 0
+     - Copy of ``PRQ_STATUS.OVF``
+   * - ``STATUS``
+     - 5
+     - ``PRQ_ERR``
+     - RO
+     - 0
+     - Copy of ``PRQ_STATUS.ERR``
    * - ``CTX_BASE_LO``
      - 31:6
      - ``ADDR``
@@ -1890,13 +2219,13 @@ Fields
      - 0
      - Context IDs below ``NUM`` are valid, 0 to 65536. A write of a larger
        value stores 65536.
-   * - ``CMDQ_BASE_LO``, ``FQ_BASE_LO``
+   * - ``CMDQ_BASE_LO``, ``FQ_BASE_LO``, ``PRQ_BASE_LO``
      - 31:6
      - ``ADDR``
      - RW
      - 0
      - PA bits 31:6 of slot 0
-   * - ``CMDQ_BASE_HI``, ``FQ_BASE_HI``
+   * - ``CMDQ_BASE_HI``, ``FQ_BASE_HI``, ``PRQ_BASE_HI``
      - 23:0
      - ``ADDR``
      - RW
@@ -2001,10 +2330,17 @@ Fields
      - ``ERROR``
      - W1C
      - 0
-     - Set when ``CMDQ_STATUS.ERR`` or ``FQ_STATUS.ERR`` is set by an error
+     - Set when ``CMDQ_STATUS.ERR``, ``FQ_STATUS.ERR`` or
+       ``PRQ_STATUS.ERR`` is set by an error
+   * - ``IRQ_STATUS``
+     - 3
+     - ``PRQ``
+     - RO
+     - 0
+     - ``PRQ_HEAD`` differs from ``PRQ_TAIL``
    * - ``IRQ_ENABLE``
-     - 2:0
-     - ``CMD``, ``FAULT``, ``ERROR``
+     - 3:0
+     - ``CMD``, ``FAULT``, ``ERROR``, ``PRQ``
      - RW
      - 0
      - Enable of each interrupt, bit order as in ``IRQ_STATUS``
@@ -2028,6 +2364,58 @@ Fields
      - RW
      - 1
      - Consecutive grants in turn for client i. 0 acts as 1.
+   * - ``PRQ_LOG2``
+     - 4:0
+     - ``LOG2``
+     - RW
+     - 1
+     - Slot count is ``2^LOG2``, 1 to 16. A write outside the range stores
+       the nearest limit. A write sets ``PRQ_HEAD`` and ``PRQ_TAIL`` to 0.
+   * - ``PRQ_HEAD``
+     - 15:0
+     - ``INDEX``
+     - RW
+     - 0
+     - Next record that software reads. The block uses bits ``LOG2-1:0``
+       only.
+   * - ``PRQ_TAIL``
+     - 15:0
+     - ``INDEX``
+     - RO
+     - 0
+     - Next slot that the block writes
+   * - ``PRQ_CTRL``
+     - 0
+     - ``EN``
+     - RW
+     - 0
+     - Stall enable. Clearing it releases every stalled entry.
+   * - ``PRQ_STATUS``
+     - 0
+     - ``OVF``
+     - W1C
+     - 0
+     - A recoverable fault of a ``STALL`` context was answered for lack of
+       room or over the limit
+   * - ``PRQ_STATUS``
+     - 1
+     - ``ERR``
+     - W1C
+     - 0
+     - A page-request record was lost to a write error
+   * - ``PRQ_STATUS``
+     - 2
+     - ``BUSY``
+     - RO
+     - 0
+     - Page-request records are queued or being written
+   * - ``PRQ_LIMIT``
+     - 6:0
+     - ``LIMIT``
+     - RW
+     - 32
+     - Most entries stalled at once, 0 to 64. A write of a larger value
+       stores 64. 0 stalls nothing.
 
 ``CLIENT_EN`` controls shootdowns only. Clearing a bit drops the client's
 queued shootdowns, except one already on its port, and keeps the acks that it
@@ -2036,6 +2424,11 @@ owes, which pay for the oldest shootdowns first when the bit is set again (see
 its ``LIMIT`` to 0 to stop them. Lowering ``LIMIT`` below a client's
 outstanding count keeps its ready low until the count falls below the new
 limit.
+
+The page-request ring's base and size take a write only while the ring is
+disabled and idle (see `Enable and moves of the ring`_). Lowering ``PRQ_LIMIT`` below the number of stalled entries
+releases none of them, and no fault stalls until fewer than the new limit
+are stalled.
 
 Errors
 ======
@@ -2085,6 +2478,19 @@ Errors
    * - AXI error on a fault record write
      - the fault is still answered
      - record lost, ``FQ_STATUS.ERR``, ``irq_error``
+   * - Recoverable fault of a ``STALL`` context, with ``PRQ_CTRL.EN`` set,
+       finding the stall limit reached, the page-request ring without room
+       or the record writes backed up
+     - the fault is answered
+     - fault record, ``PRQ_STATUS.OVF``
+   * - AXI error on a page-request record write
+     - none at first. A request still stalled with the record's tag walks
+       again with stalling suppressed
+     - record lost, ``PRQ_STATUS.ERR``, ``irq_error``
+   * - RESUME or STALL_TERM that names no stalled entry, or a RESUME with a
+       stale generation
+     - none
+     - ignored, no command error
    * - More than 15 response credits returned
      - none
      - the extra credits are ignored
@@ -2147,7 +2553,8 @@ correct.
    * - INVAL against a walk in flight
      - A walk in scope restarts from its context lookup.
    * - INVAL against a queued response (not yet sent)
-     - A response in scope goes back to dispatch and is built again.
+     - A response in scope goes back to dispatch and is built again, except
+       an answer released by ABORT or STALL_TERM.
    * - INVAL against a response already sent
      - The response stands. The client receives it before the shootdown and
        must drop it before it acks.
@@ -2197,6 +2604,63 @@ correct.
      - Both count. A credit returned in a cycle is usable from the next.
    * - Reset against traffic
      - Everything in flight is dropped without an answer (see `Reset`_).
+   * - RESUME against the page-request record of the same stall, still
+       queued or being written
+     - The entry is stalled from the stall decision on, so a RESUME with its
+       tag releases it before the record's write completes. The record is
+       still written.
+   * - RESUME against STALL_TERM for the same entry
+     - Whichever is applied first in ring order releases the entry. The
+       other finds no stalled entry with that tag and is ignored.
+   * - RESUME with a tag of an entry that is not stalled, or that stalled
+       again since
+     - Ignored. A tag is unique only until the entry has stalled 256 more
+       times (see `Stall tags`_).
+   * - STALL_TERM against a request of its context that has not yet reached
+       its stall decision
+     - Not affected. Only entries stalled when the STALL_TERM is applied are
+       answered, and the request may stall later.
+   * - Stall decision against an APB write of ``PRQ_HEAD``
+     - A stall is refused for lack of ring room only if the ring was full
+       when the block checked it.
+   * - Page-request record write error against a release of its entry
+     - If the entry is still stalled with the record's tag, it walks again
+       with stalling suppressed. If a command released it first, only the
+       flag and the interrupt remain. A later RESUME with that tag is
+       ignored.
+   * - Clearing ``PRQ_CTRL.EN`` against stalled entries and queued
+       page-request records
+     - Every stalled entry walks again with stalling suppressed. Records not
+       yet issued are dropped, and an issued one completes with its
+       response ignored.
+   * - APB write of ``PRQ_BASE_LO``, ``PRQ_BASE_HI`` or ``PRQ_LOG2`` against
+       an enabled or busy ring
+     - The write is ignored. Records already queued go to the ring as it
+       was.
+   * - APB write clearing ``CTRL.EN`` against stalled entries
+     - Nothing is released. A request released later walks again and gets a
+       disabled fault at dispatch.
+   * - INVAL against a stalled entry
+     - The entry stays stalled. A later RETRY, record write error or ring
+       disable makes it walk again, so no fault built before the INVAL
+       reaches a client that way. ABORT and STALL_TERM answer with the
+       stored fault, by software's decision.
+   * - INVAL against an answer released by ABORT or STALL_TERM and not yet
+       sent
+     - The answer is sent as it stands.
+   * - SYNC against stalled entries
+     - Independent. The SYNC never waits for a stalled entry, and a SYNC
+       after a RESUME completes once the RESUME has been applied.
+   * - A joined read and write whose leaf refuses only the write
+     - The read gets its translation. Only the write's fault is checked for
+       a stall.
+   * - A retried request that faults again
+     - It may stall again, with a new generation and a new record, unless
+       its stalling is suppressed.
+   * - Stall decision against a client that frees no response slots
+     - A stall needs no response credit, so the client's faults still stall.
+       An answer by ABORT or STALL_TERM waits for a credit like any
+       response.
 
 Invariants
 ==========
@@ -2207,8 +2671,11 @@ Verification checks these properties at the ports.
    the memory image as it stood at some instant between the request's
    acceptance and its response. The image includes the block's own A/D
    updates.
-#. Every accepted request gets exactly one response.
-#. After SYNC, nothing derived from covered state reaches a client. For
+#. Every accepted request gets exactly one response. A stalled request is
+   outstanding until it is released and then answered, and it is answered
+   exactly once however many times it stalls.
+#. After SYNC, nothing derived from covered state reaches a client, except
+   an answer that software chose with ABORT or STALL_TERM. For
    every INVAL that completed before a SYNC, a response in its scope that is
    sent to a client after that client's shootdown handshake equals a walk
    over memory as it stood at some instant after the tail write that issued
@@ -2220,6 +2687,13 @@ Verification checks these properties at the ports.
 #. Every snoop gets exactly one CR, in AC order.
 #. The block holds no more than 15 response credits per client and never
    sends a response without one.
+#. A fault is stalled only when it is recoverable, its context has
+   ``STALL`` set and ``PRQ_CTRL.EN`` is set. An answer by ABORT or
+   STALL_TERM carries the fault stored at the entry's last stall, and every
+   other response to a stalled request comes from a walk made after its
+   release.
+#. A SYNC never waits for a stalled entry, and a fault stalls only while
+   fewer than ``PRQ_LIMIT`` entries are stalled.
 
 Performance targets
 ===================
@@ -2258,7 +2732,8 @@ every ready is held high by the testbench.
        handshake of the completion write's last W beat, or to ``irq_cmd``
        rising for a SYNC with only ``IRQ`` set.
 
-The throughput of nested walks and the figures with A/D updates (tables with
+Every target is measured with no stalls. The throughput of nested walks and
+the figures with A/D updates (tables with
 ``A`` and ``D`` clear) are measured and reported without a target. A nested
 walk makes at least two dependent reads even when both stages hit, so 16 walk
 contexts cannot reach one walk per 8 cycles at this latency.
