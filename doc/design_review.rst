@@ -10,8 +10,9 @@ DR-24 by reviews of a fix of DR-20 and of a change of the replay rule, rows
 DR-25 to DR-27 and DR-29 by reviews of the AtomicCompare rules and of the
 record's size under the replay rule, row DR-28 by the pipeline model with
 restart counts, rows DR-30 to DR-32 by a review of the merged rules, rows
-DR-33 and DR-36 by the random stress test and rows DR-34 and DR-35 by
-reviews of the fix of DR-33. The
+DR-33 and DR-36 by the random stress test, rows DR-34 and DR-35 by
+reviews of the fix of DR-33, and rows DR-37 to DR-42 by a review of the
+page-request queue and of the line buffer's split tag compare. The
 rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
@@ -471,3 +472,79 @@ message model and the pipeline model run by ``make model``.
        set.
      - fault-queue unit test (every eighth record carries the VA as its
        GPA), random stress run ``stress 21``
+   * - DR-37
+     - An entry stalls and software answers it with RESUME ABORT or
+       STALL_TERM. The entry becomes a done fault entry, passes the stall
+       check again at the send point and stalls with a new generation, so
+       the request is never answered. With a ring base whose writes always
+       fail, the release by a record write error loops in the same way
+       without any command.
+     - high
+     - An answer by ABORT or STALL_TERM is sent as it stands, and its entry
+       never stalls again. The releases that software did not ask for (a
+       record write error and a ring disable) send the request back to
+       dispatch with stalling suppressed until its entry is freed, so it
+       walks again and any fault is answered.
+     - top-level tests ``prq_abort``, ``prq_term`` and ``prq_rec_error``
+   * - DR-38
+     - An entry stalls on an unmapped VA. Software maps the page, issues
+       INVAL and SYNC, and the page-request record's write then fails. An
+       answer with the stored fault would send a fault built before the
+       INVAL after the SYNC has completed.
+     - high
+     - A record write error and a ring disable send the entry back to
+       dispatch with stalling suppressed, so it walks again over the new
+       tables. An answer by ABORT or STALL_TERM is software's decision and
+       is sent as it stands, and the specification exempts it from the SYNC
+       invariant.
+     - top-level test ``prq_rec_error_inval``
+   * - DR-39
+     - STALL_TERM answers 20 entries, whose fault records fill the 16 places
+       of the record-write queue. A recoverable fault then finds room in the
+       page-request ring and stalls, but its page-request record has no
+       place in the queue, so software never learns its tag and the request
+       is never answered.
+     - medium
+     - A free place in the record-write queue is a stall condition. Without
+       it the fault is answered with its fault record and
+       ``PRQ_STATUS.OVF`` is set.
+     - top-level test ``prq_queue_full``
+   * - DR-40
+     - Software clears ``PRQ_CTRL.EN``, or moves the ring, while a
+       page-request record is queued. The record is dropped, and its entry
+       stays stalled with no record that software can see, or it is
+       written at the old base after the move.
+     - medium
+     - Writes to the ring's base and size are ignored while
+       ``PRQ_CTRL.EN`` or ``PRQ_STATUS.BUSY`` is set. Clearing
+       ``PRQ_CTRL.EN`` sends every stalled entry, those whose records are
+       still queued included, back to dispatch with stalling suppressed,
+       and drops the queued records.
+     - top-level test ``prq_ring_disable``
+   * - DR-41
+     - A second-stage sub-walk ends on a 2 MiB leaf, so the next first-stage
+       table lies in that leaf's page, with GPA bits 20:12 in place of the
+       low bits of the leaf's PPN. The line buffer's split tag compare in
+       the cycle after the R register matched the beat's raw PPN field and
+       the walk's index alone, so it named the line in the first 4 KiB of
+       the superpage, and the walk took a PTE of another table. A Svnapot
+       leaf failed the same way.
+     - high
+     - The bits that come from the walk's registers (the index, the GPA
+       bits put into a superpage's PPN and a sub-walk's root) are compared
+       apart from the beat's bits and selected by the leaf's level. A case
+       that the split compare cannot serve takes the full compare one cycle
+       later. The cold nested latency stays within its target.
+     - top-level test ``beat_s2_superpage``, and an assertion of the line
+       buffer's checker that compares the split compare with the full
+       compare in every run
+   * - DR-42
+     - The overflow flag was set whenever a fault failed a stall condition.
+       Every fault of a context without ``STALL`` fails one, so the flag
+       was set by ordinary faults and no longer meant that a page request
+       was lost.
+     - low
+     - ``PRQ_STATUS.OVF`` is set only when a recoverable fault of a
+       ``STALL`` context, with ``PRQ_CTRL.EN`` set, is refused by the stall
+       limit, the ring's room or the record-write queue.
+     - top-level tests ``prq_ring_full`` and ``prq_limit``
