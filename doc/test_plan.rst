@@ -960,6 +960,107 @@ second-stage leaf, by the first-stage leaf or by a hashed entry over a
 second stage, ``8`` only the first-stage updates made at once, and
 ``+STRICT_RECORDS=0`` checks only the request fields of the records.
 
+Page-request queue tests
+------------------------
+
+These runs are listed in ``dv/tests/cases/top_prq.txt``. The testbench
+builds contexts with ``STALL`` set and clear, enables the page-request ring
+over APB, and plays the software: it reads each page-request record from
+the ring, checks it field by field against the model's fault with ``PR``
+and ``STAG``, and answers it with a command. The model decides which faults
+are recoverable. Where the ring's room, the record-write queue or the stall
+limit makes the outcome depend on timing, the testbench accepts either a
+stall or an answer with its fault record and ``PRQ_STATUS.OVF``. Every
+response and every fault record is checked as in the other tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``prq_retry``
+     - Each recoverable fault of both stages stalls (``V`` clear at a
+       pointer and at a leaf, privilege, permission, ``A`` or ``D`` clear
+       with update off, a first-stage update refused by the second stage,
+       a hashed miss), while ``STATUS.BUSY`` stays set and ``irq_prq``
+       rises. The testbench maps the page and sends RESUME with RETRY, and
+       the request gets its translation. Faults that are never recoverable
+       are answered at once with their fault records
+   * - ``prq_abort``
+     - RESUME with ABORT answers with the stored fault and its fault
+       record, and the entry does not stall again although the fault is
+       still recoverable and the ring has room (DR-37)
+   * - ``prq_term``
+     - STALL_TERM answers every stalled entry of its context with its
+       stored fault, none of them stalls again, and stalled entries of
+       other contexts stay stalled (DR-37)
+   * - ``prq_stale_tag``
+     - RESUMEs with an older generation, with the index of an entry that is
+       not stalled and with a tag already released, and a STALL_TERM of a
+       context with no stalled entry, are ignored without a command error.
+       A RESUME and a STALL_TERM for one entry take effect in ring order
+   * - ``prq_ring_full``
+     - Rings of 2 and 4 slots with more stalls than room: the extra faults
+       are answered with their fault records and set ``PRQ_STATUS.OVF``,
+       while faults of a context without ``STALL`` never set it (DR-42)
+   * - ``prq_queue_full``
+     - A STALL_TERM of 20 entries, with a long write latency, fills the
+       record-write queue with fault records, and a recoverable fault that
+       comes meanwhile is answered with ``PRQ_STATUS.OVF`` instead of
+       stalling without a record (DR-39)
+   * - ``prq_limit``
+     - ``PRQ_LIMIT`` of 0, 1, 32 and 64, and a write of 100 that reads back
+       64. A fault over the limit is answered and sets ``PRQ_STATUS.OVF``,
+       and lowering the limit below the stalled count releases nothing
+       (DR-42)
+   * - ``prq_rec_error``
+     - A page-request record write answered with SLVERR: the entry walks
+       again with stalling suppressed and gets its fault record or its
+       translation, ``PRQ_STATUS.ERR`` and ``irq_error`` are set, the tail
+       does not move and later records are written one slot lower. With a
+       ring base whose writes always fail, every request is answered
+       (DR-37)
+   * - ``prq_rec_error_inval``
+     - A request stalls on an unmapped page, the testbench maps it and
+       issues INVAL and SYNC, and the record write then fails. The request
+       must get the translation over the new tables (DR-38)
+   * - ``prq_ring_disable``
+     - ``PRQ_CTRL.EN`` cleared with entries stalled and records queued
+       behind a long write latency: every stalled entry walks again with
+       stalling suppressed, queued records are dropped and
+       ``PRQ_STATUS.BUSY`` clears after the issued writes. Writes of the
+       base and ``PRQ_LOG2`` are ignored while the ring is enabled or busy,
+       and the moved ring then takes new records (DR-40)
+   * - ``prq_join_mixed``
+     - A read and a write of one page join a walk whose leaf refuses only
+       the write: the read gets its translation and only the write stalls.
+       A pointer with ``V`` clear stalls each joined request with its own
+       tag and record
+   * - ``prq_refault``
+     - RESUME with RETRY without a fix: the request stalls again, each time
+       with the next generation and a new record
+   * - ``prq_sync``
+     - INVAL and SYNC with entries stalled: the SYNC completes without
+       waiting for them, they stay stalled, a SYNC after a RESUME completes
+       once the RESUME is applied, and an ABORT after an INVAL answers with
+       the stored fault
+   * - ``prq_no_credit``
+     - A client that returns no response credits: its faults still stall
+       and their records are written, other clients go on, and an ABORT
+       answer waits for a credit
+   * - ``prq_ctrl_en``
+     - ``CTRL.EN`` cleared with entries stalled: nothing is released, and a
+       RESUME with RETRY then gets a disabled fault with no record
+   * - ``prq_reset``
+     - Reset with entries stalled and records queued: no response is sent,
+       ``irq_prq`` is low in reset, and the first stall after reset carries
+       generation 1
+   * - ``prq_random``
+     - Random traffic over contexts with and without ``STALL``, with random
+       RETRY, ABORT and STALL_TERM commands, page fixes, INVALs, SYNCs,
+       ring sizes and limits, each response and record checked by the model
+
 Stress test
 -----------
 
@@ -1262,6 +1363,19 @@ report as ``checker.label``.
    * - ``alb_walk_cache_chk.c_cascade_depth3``
      - A cascading invalidation reaches the grandchild of the first entry
        invalidated (three depths)
+   * - ``alb_pending_chk.c_prq_stall``
+     - An entry stalls
+   * - ``alb_pending_chk.c_prq_rel_retry``, ``_abort``, ``_term``,
+       ``_rec_err``, ``_disable``
+     - A stalled entry is released by RESUME with RETRY, RESUME with ABORT,
+       STALL_TERM, a record write error and a ring disable
+   * - ``alb_pending_chk.c_prq_ovf``
+     - A recoverable fault of a ``STALL`` context is refused for lack of
+       room and sets ``PRQ_STATUS.OVF``
+   * - ``alb_pending_chk.c_prq_limit``
+     - A stall is refused because ``PRQ_LIMIT`` entries are stalled
+   * - ``alb_faultq_chk.c_prq_write_err``
+     - A page-request record write returns an error
 
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
