@@ -696,13 +696,15 @@ is not touched, so the context table, the page tables and the three rings
 keep their contents. After reset you program the registers again.
 
 A reset in the middle of traffic drops everything in flight without a
-response, a CR, an ack or an AXI completion, and a stalled request is
-dropped like any other. Page-request records read before the reset name
-stalls that no longer exist, so you must not resume them. The block keeps no record of what
+response, a CR, an ack or an AXI completion. The block keeps no record of what
 it had issued, so the agents on its ports (the clients, the AXI interconnect
 and memory, and the snoop source) must drop their outstanding transfers with
 the block, being reset with it or in the same cycles. In particular, an R or B
 beat for a transaction issued before reset must not reach the block after it.
+
+A stalled request is dropped by reset like any other request. Page-request
+records read before the reset name stalls that no longer exist, so you must
+not resume them.
 
 The ready outputs come from flops that leave reset at the first rising edge
 of ``clk`` after ``rst_n`` rises, so no output depends on the reset net
@@ -1273,7 +1275,8 @@ the tail write that covers it, so you can write a slot of a line that the
 block has already read. It may read slots beyond the tail and ignore them.
 ``CMDQ_HEAD`` moves past an INVAL once the INVAL has been applied inside the
 block and queued for every enabled client, past a RESUME or STALL_TERM once
-it has been applied, and past a SYNC once the SYNC has completed. You may reuse a slot once the head has moved past it.
+it has been applied, and past a SYNC once the SYNC has completed. You may
+reuse a slot once the head has moved past it.
 
 Clearing ``CMDQ_CTRL.EN`` stops the fetch of new commands. A command already
 started completes, a SYNC included. Writing ``CMDQ_LOG2`` sets ``CMDQ_HEAD``
@@ -1506,11 +1509,12 @@ Fault queue
 ===========
 
 Every fault response except a disabled fault is reported by one 32-byte
-record written to the fault ring. A stalled fault is not a response, and it is
-reported on the page-request ring instead (see `Page-request queue`_). The ring has ``2^FQ_LOG2`` slots, and slot
-``i`` is at ``FQ_BASE + 32*i``. The block writes a record after the fault
-response has been sent, into the slot that follows the records still being
-written, without waiting for their B responses. Records are written in the
+record written to the fault ring. A stalled fault is not a response, and it
+is reported on the page-request ring instead (see `Page-request queue`_).
+The ring has ``2^FQ_LOG2`` slots, and slot ``i`` is at ``FQ_BASE + 32*i``.
+The block writes a record after the fault response has been sent, into the
+slot that follows the fault records still being written, without waiting for
+their B responses. Records are written in the
 order in which the responses were sent. Each OKAY response advances
 ``FQ_TAIL`` by one slot, so ``FQ_TAIL`` passes a slot only once the record in
 it has been written. You read the records from ``FQ_HEAD`` up to ``FQ_TAIL``
@@ -1518,9 +1522,10 @@ and then write ``FQ_HEAD`` past them. ``IRQ_STATUS.FAULT`` is set while the
 two differ.
 
 The ring is full for a record when the tail, advanced past that record and
-every record still being written ahead of it, would equal the head. A record
-that finds the ring full, or that arrives while the block's own queue of
-record writes holds 16 records, is dropped and ``FQ_STATUS.OVF`` is set. A
+every fault record still being written ahead of it, would equal the head. A
+record that finds the ring full, or that arrives while the block's own queue
+of record writes holds 16 records of either ring, is dropped and
+``FQ_STATUS.OVF`` is set. A
 record stays in that queue from its fault response until the B response of
 its write. Faults are always answered, so a full fault queue never delays a
 response. While ``FQ_CTRL.EN`` is clear no record
@@ -1531,8 +1536,10 @@ A record whose write returns an error is lost, ``FQ_TAIL`` does not move,
 still written. The later records that were already written went one slot too
 far, because the tail did not move. The block writes each of them again, one
 slot lower, so that the ring has no gap, and it ignores the responses to their
-first writes, errors included. A record can therefore be written more than
-once. The slots from ``FQ_TAIL`` up to ``FQ_HEAD`` can hold such copies,
+first writes, errors included. The later records of the page-request ring
+that were already written are written again too, to the same slots, so that
+the queue is written in one order. A record can therefore be written more
+than once. The slots from ``FQ_TAIL`` up to ``FQ_HEAD`` can hold such copies,
 records whose writes have not been answered, or older data, so you must never
 read them as records. The block never writes a slot from ``FQ_HEAD`` up to
 ``FQ_TAIL``.
@@ -1759,10 +1766,12 @@ Page-request ring
 
 The ring has ``2^PRQ_LOG2`` slots of 32 bytes, and slot ``i`` is at
 ``PRQ_BASE + 32*i``. It works like the fault ring (see `Fault queue`_). The
-block writes a record into the slot that follows the page-request records still queued or being written, and
-each OKAY response advances ``PRQ_TAIL`` by one slot. You read the records
-from ``PRQ_HEAD`` up to ``PRQ_TAIL`` and then write ``PRQ_HEAD`` past them.
-``IRQ_STATUS.PRQ`` is set while the two differ.
+block writes a record into the slot that follows the page-request records
+still queued or being written, and each OKAY response advances ``PRQ_TAIL``
+by one slot. You read the records from ``PRQ_HEAD`` up to ``PRQ_TAIL`` and
+then write ``PRQ_HEAD`` past them. ``IRQ_STATUS.PRQ`` is set while the two
+differ. ``FQ_CTRL`` and ``FQ_LOG2`` have no effect on page-request
+records.
 
 The ring has room for a record when the tail, advanced past that record and
 every page-request record queued or being written, would not equal the
@@ -1780,10 +1789,11 @@ with ``FQ_STATUS.OVF`` as before.
 A page-request record whose write returns an error is lost, ``PRQ_TAIL`` does
 not move, and ``PRQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set. The later
 page-request records are written again one slot lower, as in the fault ring,
-and the responses to their first writes are ignored. If the lost record's
-entry is still stalled with the record's tag, the entry is released as
-`Releases`_ gives. The slots from ``PRQ_TAIL`` up to ``PRQ_HEAD`` can hold
-copies of records or older data, so you must never read them as records.
+and the responses to their first writes are ignored. The later fault records
+are written again to the same slots. If the lost record's entry is still
+stalled with the record's tag, the entry is released as `Releases`_ gives.
+The slots from ``PRQ_TAIL`` up to ``PRQ_HEAD`` can hold copies of records or
+older data, so you must never read them as records.
 
 Page-request record
 -------------------
@@ -1833,7 +1843,7 @@ INVALs were applied since the stall, and an INVAL does not turn it back.
 A RESUME or STALL_TERM that names no stalled entry, or a RESUME whose
 generation is not the entry's current one, is ignored without an error.
 
-Enable and moves of the ring
+Enabling and moving the ring
 ----------------------------
 
 Writes to ``PRQ_BASE_LO``, ``PRQ_BASE_HI`` and ``PRQ_LOG2`` are ignored,
@@ -1845,9 +1855,10 @@ Clearing ``PRQ_CTRL.EN`` releases every stalled entry with stalling
 suppressed, including an entry whose record is still queued, and drops every
 queued page-request record whose write has not been issued. A write already
 issued completes, and its response moves no tail and flags no error.
-``PRQ_STATUS.BUSY`` stays set until that response has arrived. A record
-between ``PRQ_HEAD`` and ``PRQ_TAIL`` can then name an entry that was
-released, and a RESUME for it is ignored.
+``PRQ_STATUS.BUSY`` stays set until the responses of every record write
+issued before the disable, of either ring, have arrived. A record between
+``PRQ_HEAD`` and ``PRQ_TAIL`` can then name an entry that was released, and
+a RESUME for it is ignored.
 
 To move or resize the ring, clear ``PRQ_CTRL.EN``, wait until
 ``PRQ_STATUS.BUSY`` is clear, write the base and ``PRQ_LOG2`` (which sets
@@ -2426,9 +2437,9 @@ outstanding count keeps its ready low until the count falls below the new
 limit.
 
 The page-request ring's base and size take a write only while the ring is
-disabled and idle (see `Enable and moves of the ring`_). Lowering ``PRQ_LIMIT`` below the number of stalled entries
-releases none of them, and no fault stalls until fewer than the new limit
-are stalled.
+disabled and idle (see `Enabling and moving the ring`_). Lowering
+``PRQ_LIMIT`` below the number of stalled entries releases none of them, and
+no fault stalls until fewer than the new limit are stalled.
 
 Errors
 ======
