@@ -2634,6 +2634,18 @@ correct.
    * - Stall decision against an APB write of ``PRQ_HEAD``
      - A stall is refused for lack of ring room only if the ring was full
        when the block checked it.
+   * - Stall decision against a ring slot, a queue place or a stalled entry
+       freed in the same cycle
+     - The order is free. The fault may stall, or be answered with its
+       fault record and ``PRQ_STATUS.OVF``.
+   * - Stall decision against an INVAL applied in the same cycle, with the
+       entry in scope
+     - The order is free. The entry may stall, or go back to dispatch as a
+       done entry in scope.
+   * - STALL_TERM against a stall of its context decided in the cycle in
+       which it is applied
+     - The order is free. The entry may be answered by the STALL_TERM or
+       stay stalled, with its record written in both cases.
    * - Page-request record write error against a release of its entry
      - If the entry is still stalled with the record's tag, it walks again
        with stalling suppressed. If a command released it first, only the
@@ -2668,6 +2680,14 @@ correct.
    * - A retried request that faults again
      - It may stall again, with a new generation and a new record, unless
        its stalling is suppressed.
+   * - Two releases of one entry in the same cycle (a command, a record
+       write error, a ring disable)
+     - The order is free. The entry is released once, by one of them, and
+       the others are ignored.
+   * - Reset against stalled entries and page-request records
+     - Stalled entries are dropped without a response and queued records
+       are not written. Generations restart at 0, so tags from before the
+       reset are meaningless.
    * - Stall decision against a client that frees no response slots
      - A stall needs no response credit, so the client's faults still stall.
        An answer by ABORT or STALL_TERM waits for a credit like any
