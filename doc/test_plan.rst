@@ -1363,19 +1363,21 @@ report as ``checker.label``.
    * - ``alb_walk_cache_chk.c_cascade_depth3``
      - A cascading invalidation reaches the grandchild of the first entry
        invalidated (three depths)
-   * - ``alb_pending_chk.c_prq_stall``
-     - An entry stalls
-   * - ``alb_pending_chk.c_prq_rel_retry``, ``_abort``, ``_term``,
-       ``_rec_err``, ``_disable``
+   * - ``alb_pending_chk.c_stall``
+     - An entry stalls and its page request takes the record path
+   * - ``alb_pending_chk.c_release_retry``, ``_abort``, ``_term``,
+       ``_error``, ``_disable``
      - A stalled entry is released by RESUME with RETRY, RESUME with ABORT,
-       STALL_TERM, a record write error and a ring disable
-   * - ``alb_pending_chk.c_prq_ovf``
-     - A recoverable fault of a ``STALL`` context is refused for lack of
-       room and sets ``PRQ_STATUS.OVF``
+       STALL_TERM, a page-request record write error and a ring disable
+   * - ``alb_pending_chk.c_release_stale``
+     - A RESUME names an entry that is not stalled
+   * - ``alb_pending_chk.c_prq_overflow``
+     - A recoverable fault of a ``STALL`` context is refused and sets
+       ``PRQ_STATUS.OVF``
    * - ``alb_pending_chk.c_prq_limit``
      - A stall is refused because ``PRQ_LIMIT`` entries are stalled
-   * - ``alb_faultq_chk.c_prq_write_err``
-     - A page-request record write returns an error
+   * - ``alb_pending_chk.c_prq_two_gens``
+     - An entry stalls with a generation above 1
 
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
