@@ -2381,7 +2381,8 @@ Fields
      - RW
      - 1
      - Slot count is ``2^LOG2``, 1 to 16. A write outside the range stores
-       the nearest limit. A write sets ``PRQ_HEAD`` and ``PRQ_TAIL`` to 0.
+       the nearest limit. A write that is not ignored sets ``PRQ_HEAD`` and
+       ``PRQ_TAIL`` to 0.
    * - ``PRQ_HEAD``
      - 15:0
      - ``INDEX``
