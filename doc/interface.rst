@@ -2496,7 +2496,7 @@ Errors
      - the fault is answered
      - fault record, ``PRQ_STATUS.OVF``
    * - AXI error on a page-request record write
-     - none at first. A request still stalled with the record's tag walks
+     - none yet. The request, if still stalled with the record's tag, walks
        again with stalling suppressed
      - record lost, ``PRQ_STATUS.ERR``, ``irq_error``
    * - RESUME or STALL_TERM that names no stalled entry, or a RESUME with a
@@ -2678,9 +2678,9 @@ correct.
    * - A joined read and write whose leaf refuses only the write
      - The read gets its translation. Only the write's fault is checked for
        a stall.
-   * - A retried request that faults again
-     - It may stall again, with a new generation and a new record, unless
-       its stalling is suppressed.
+   * - A request retried by RESUME that faults again
+     - It stalls again when the conditions of `Stall decision`_ hold, with a
+       new generation and a new record.
    * - Two releases of one entry in the same cycle (a command, a record
        write error, a ring disable)
      - The order is free. The entry is released once, by one of them, and
