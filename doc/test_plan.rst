@@ -1378,6 +1378,11 @@ report as ``checker.label``.
      - A stall is refused because ``PRQ_LIMIT`` entries are stalled
    * - ``alb_pending_chk.c_prq_two_gens``
      - An entry stalls with a generation above 1
+   * - ``alb_faultq_chk.c_prq_err``
+     - A page-request record write returns an error
+   * - ``alb_faultq_chk.c_prq_disable_queued``
+     - ``PRQ_CTRL.EN`` is cleared while page-request records are queued or
+       being written
 
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
