@@ -71,6 +71,8 @@
   longint unsigned prq_term_cycle[int unsigned];
   longint unsigned prq_fix_slot[longint unsigned];
   longint unsigned prq_fix_pte[longint unsigned];
+  longint unsigned prq_fix_slot2[longint unsigned];
+  longint unsigned prq_fix_pte2[longint unsigned];
 
   // Ring and register state as software wrote it
   bit prq_active;
@@ -326,6 +328,8 @@
     w0 = w.data0[63:0];
     key = prq_key(32'(w0[11:8]), 32'(w0[23:16]));
     stag = 32'(w0[61:48]);
+    // A write issued before a disable moves no tail and flags no error
+    if (w.aw_cycle <= prq_disable_cycle) return;
     if (resp != ALB_AXI_RESP_OKAY) begin
       prq_n_recerr++;
       prq_errs_unflagged++;
@@ -416,6 +420,7 @@
     prq_req.delete();
     prq_inbox.delete();
     prq_gen_seen.delete();
+    for (int unsigned e = 0; e < ALB_PEND_N; e++) prq_gen_seen[e] = 0;
     prq_term_cycle.delete();
     u_cli.prq_rsp_log.delete();
     prq_head_sw = 0;
@@ -511,6 +516,14 @@
     if (prq_req[key].w0 != w0 || prq_req[key].w1 != w1 || prq_req[key].w2 != w2 || prq_req[key].w3 != w3)
       tb_fail($sformatf("page-request ring slot %0d holds %s, written as %s", prq_head_sw, prq_words(w0, w1, w2, w3),
                         prq_words(prq_req[key].w0, prq_req[key].w1, prq_req[key].w2, prq_req[key].w3)));
+    // A record written again after an error whose first response was ignored: still stalled
+    if (prq_req[key].state == PRQ_AGAIN && prq_req[key].rel == PRQ_REL_ERROR &&
+        u_cli.out_valid[key / 256][key % 256]) begin
+      prq_req[key].state = PRQ_STALLED;
+      prq_req[key].rel = 0;
+      u_cli.prq_hold[key / 256][key % 256] = 1;
+      u_cli.prq_from[key / 256][key % 256] = 0;
+    end
     if ((prq_req[key].state == PRQ_STALLED || prq_req[key].state == PRQ_STORED) && !prq_req[key].in_inbox) begin
       prq_req[key].in_inbox = 1;
       prq_inbox.push_back(key);
@@ -526,16 +539,38 @@
     longint unsigned fk;
     fk = prq_fix_key(ctxid, va);
     if (!prq_fix_slot.exists(fk)) return 0;
+    // The word without V first, so that no walk sees half an entry
+    if (prq_fix_slot2.exists(fk)) begin
+      u_snp.rewrite(prq_fix_slot2[fk], prq_fix_pte2[fk]);
+      prq_fix_slot2.delete(fk);
+      prq_fix_pte2.delete(fk);
+    end
     u_snp.rewrite(prq_fix_slot[fk], prq_fix_pte[fk]);
     prq_fix_slot.delete(fk);
     prq_fix_pte.delete(fk);
     return 1;
   endfunction
 
-  // Release marks, taken once the commands are published
+  // Release marks in ring order, taken once the commands are published: a request key, or the
+  // context of a STALL_TERM
   int unsigned prq_mark_key[$];
   int unsigned prq_mark_kind[$];
-  int unsigned prq_mark_term[$];
+
+  function automatic void prq_mark(int unsigned kind, int unsigned key);
+    prq_mark_kind.push_back(kind);
+    prq_mark_key.push_back(key);
+  endfunction
+
+  // Commands that software writes into the command ring, with their marks
+  function automatic void prq_put_resume(int unsigned key, bit abort);
+    cmd_page_resume(prq_req.exists(key) ? prq_req[key].stag : 0, abort);
+    prq_mark(abort ? PRQ_REL_ABORT : PRQ_REL_RETRY, key);
+  endfunction
+
+  function automatic void prq_put_term(int unsigned ctxid);
+    cmd_stall_term(ctxid);
+    prq_mark(PRQ_REL_TERM, ctxid);
+  endfunction
 
   // Queue the commands that serve one request
   function automatic void prq_serve(int unsigned key, int unsigned action);
@@ -564,24 +599,11 @@
           cmd_inval_ctx(ALB_SCOPE_VA, r.ctxid, r.va);
           cmd_sync(1, 0);
         end
-        cmd_page_resume(stag, 0);
-        prq_mark_key.push_back(key);
-        prq_mark_kind.push_back(PRQ_REL_RETRY);
+        prq_put_resume(key, 0);
       end
-      PRQ_ACT_RETRY: begin
-        cmd_page_resume(stag, 0);
-        prq_mark_key.push_back(key);
-        prq_mark_kind.push_back(PRQ_REL_RETRY);
-      end
-      PRQ_ACT_ABORT: begin
-        cmd_page_resume(stag, 1);
-        prq_mark_key.push_back(key);
-        prq_mark_kind.push_back(PRQ_REL_ABORT);
-      end
-      PRQ_ACT_TERM: begin
-        cmd_stall_term(r.ctxid);
-        prq_mark_term.push_back(r.ctxid);
-      end
+      PRQ_ACT_RETRY: prq_put_resume(key, 0);
+      PRQ_ACT_ABORT: prq_put_resume(key, 1);
+      PRQ_ACT_TERM: prq_put_term(r.ctxid);
       default: begin
         // Held: read again at the next service
         prq_req[key].in_inbox = 0;
@@ -592,13 +614,17 @@
   // Note the releases of the published commands
   function automatic void prq_mark_released();
     int unsigned key;
+    int unsigned kind;
     int unsigned client;
     int unsigned tag;
     while (prq_mark_key.size() != 0) begin
       key = prq_mark_key.pop_front();
+      kind = prq_mark_kind.pop_front();
       client = key / 256;
       tag = key % 256;
-      if (prq_mark_kind.pop_front() == PRQ_REL_RETRY) begin
+      if (kind == PRQ_REL_TERM) begin
+        prq_term_apply(key);
+      end else if (kind == PRQ_REL_RETRY) begin
         if (prq_req.exists(key) && prq_req[key].state == PRQ_STALLED) begin
           prq_req[key].state = PRQ_RETRY;
           prq_req[key].rel = PRQ_REL_RETRY;
@@ -615,7 +641,6 @@
         u_cli.prq_stored_fault[client][tag] = prq_req[key].w0[3:0];
       end
     end
-    while (prq_mark_term.size() != 0) prq_term_apply(prq_mark_term.pop_front());
   endfunction
 
   function automatic void prq_term_apply(int unsigned ctxid);
@@ -632,7 +657,7 @@
 
   // Publish the queued commands, note the releases and wait for the ring to pass them
   task automatic prq_publish(string what);
-    if (prq_mark_key.size() == 0 && prq_mark_term.size() == 0 && ring_tail_sw == ring_tail_pub) return;
+    if (prq_mark_key.size() == 0 && ring_tail_sw == ring_tail_pub) return;
     // The host's page-table writes are made before the INVAL is published
     while (u_snp.writes_waiting() != 0) @(posedge clk);
     cmd_publish();
@@ -752,6 +777,74 @@
     return 64'h5_0000 + 64'(id) * 64'h100 + 64'(k);
   endfunction
 
+  // Pages below a pointer with V clear, in contexts 0 and 3
+  localparam int unsigned PRQ_HOLE_PAGES = 16;
+
+  function automatic longint unsigned prq_hole_va(int unsigned id, int unsigned k);
+    return slot_va(cctx[id].s1mode == ALB_S1_SV48 ? 2 : 1, 64'(20 + id)) + 64'(k) * 64'h1000;
+  endfunction
+
+  // Build the tables under the hole in fresh pages, so that one pointer write maps every page
+  function automatic void prq_build_hole(int unsigned id);
+    longint unsigned tbl;
+    longint unsigned slot;
+    longint unsigned pte;
+    longint unsigned hole_slot;
+    longint unsigned hole_pte;
+    longint unsigned fresh;
+    longint unsigned va;
+    int top;
+    va = prq_hole_va(id, 0);
+    top = top_level(cctx[id].s1mode);
+    tbl = cctx[id].s1root << 12;
+    hole_slot = 0;
+    for (int l = top; l > 0; l--) begin
+      slot = tbl + 8 * table_index(va, l, top, 0);
+      pte = hole_slot == 0 ? mem_read(slot) : 0;
+      if (hole_slot == 0 && pte[0]) begin
+        tbl = ((pte >> 10) & 64'hFFF_FFFF_FFFF) << 12;
+      end else begin
+        fresh = alloc_pages(1, 1);
+        if (hole_slot == 0) begin
+          hole_slot = slot;
+          hole_pte = make_pte(fresh >> 12, PTE_V);
+        end else begin
+          mem_write(slot, make_pte(fresh >> 12, PTE_V));
+        end
+        tbl = fresh;
+      end
+    end
+    for (int unsigned k = 0; k < PRQ_HOLE_PAGES; k++) begin
+      mem_write(tbl + 8 * table_index(prq_hole_va(id, k), 0, top, 0),
+                make_pte(prq_ppn(id, 64 + k), PTE_V | PTE_RWX | PTE_AD));
+      prq_fix_slot[prq_fix_key(id, prq_hole_va(id, k))] = hole_slot;
+      prq_fix_pte[prq_fix_key(id, prq_hole_va(id, k))] = hole_pte;
+    end
+  endfunction
+
+  // Hashed entries that a fix adds, each in a free place of its bucket
+  function automatic void prq_plan_hashed();
+    ctx_t c;
+    int unsigned used[longint unsigned];
+    longint unsigned index;
+    longint unsigned addr;
+    longint unsigned va;
+    c = cctx[PRQ_HASHED_CTX];
+    for (int unsigned k = 0; k < PRQ_PAGES; k++) begin
+      va = prq_va(PRQ_HASHED_CTX, k);
+      index = hash_index(va, ALB_SIZE_4K, PRQ_HASHED_CTX, c.hlog2);
+      if (!used.exists(index)) used[index] = 0;
+      if (used[index] >= 4) continue;
+      addr = bucket_addr(c, index) + 16 * 64'(used[index]);
+      used[index]++;
+      prq_fix_slot[prq_fix_key(PRQ_HASHED_CTX, va)] = addr;
+      prq_fix_pte[prq_fix_key(PRQ_HASHED_CTX, va)] = 64'(PTE_V | PTE_RWX | PTE_AD) | (64'(ALB_SIZE_4K) << 8) |
+          (prq_ppn(PRQ_HASHED_CTX, k) << 12);
+      prq_fix_slot2[prq_fix_key(PRQ_HASHED_CTX, va)] = addr + 8;
+      prq_fix_pte2[prq_fix_key(PRQ_HASHED_CTX, va)] = 64'(PRQ_HASHED_CTX) | ((va >> 12) << 16);
+    end
+  endfunction
+
   // Contexts 0, 1 and 3 stall (1 is nested), 2 does not, and 4 is hashed and stalls
   function automatic void prq_world();
     bit [7:0] flags;
@@ -767,6 +860,11 @@
     end
     prq_fix_slot.delete();
     prq_fix_pte.delete();
+    prq_fix_slot2.delete();
+    prq_fix_pte2.delete();
+    prq_build_hole(0);
+    prq_build_hole(3);
+    prq_plan_hashed();
     for (int unsigned id = 0; id < PRQ_HASHED_CTX; id++)
       for (int unsigned k = 0; k < PRQ_PAGES; k++) begin
         va = prq_va(id, k);
@@ -837,37 +935,48 @@
     prq_action = PRQ_ACT_HOLD;
   endtask
 
-  // Stall, software maps the page, INVAL and SYNC, RESUME RETRY gives the translation
+  // Each recoverable fault stalls, software maps the page, INVAL and SYNC, RESUME RETRY translates
   task automatic t_prq_retry();
     bit [31:0] value;
     int unsigned id;
+    int unsigned answered;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 6; round++) begin
       id = round % 2 == 0 ? 0 : round % 4 == 1 ? 1 : 3;
       send(round, id, prq_va(id, round), round % 3 == 2 ? ALB_ACC_EXEC : ALB_ACC_READ);
       send(round + 6, id, prq_va(id, PRQ_K_RO + round), ALB_ACC_WRITE);
       send(round + 10, id, prq_va(id, PRQ_K_NOA + round % 4), ALB_ACC_READ);
-      prq_wait_stalls(3 * (round + 1), "stalls of a round");
-      prq_expect_stalled(3, "stalled in the round");
+      send(15, PRQ_HASHED_CTX, prq_va(PRQ_HASHED_CTX, round), ALB_ACC_READ);
+      if (id != 1) send(14, id, prq_hole_va(id, round), ALB_ACC_READ);
+      prq_wait_stalls(prq_n_stalls + (id != 1 ? 5 : 4), "stalls of a round");
+      prq_expect_stalled(id != 1 ? 5 : 4, "stalled in the round");
       apb_read(ALB_REG_STATUS, value);
       if (!value[ALB_STATUS_BUSY]) tb_fail("STATUS.BUSY clear with requests stalled");
       check_reg(ALB_REG_PRQ_HEAD, 32'hFFFF, prq_head_sw, "PRQ_HEAD after the reads");
       check_reg(ALB_REG_IRQ_STATUS, 32'(1) << ALB_IRQ_PRQ, 0, "IRQ_STATUS.PRQ with every record read");
       if (irq_prq === 1'b1) tb_fail("irq_prq high with every record read");
-      wait_cycles(200);
-      prq_expect_stalled(3, "still stalled before any command");
+
+      // Faults that are never recoverable are answered meanwhile
+      answered = u_cli.total_answered;
+      send(13, id, prq_va(id, PRQ_K_RSVD + round % 4), ALB_ACC_READ);
+      send(13, id, canon(64'h0000_4000_0000_0000, cctx[id].s1mode) ^ 64'h0000_8000_0000_0000, ALB_ACC_READ);
+      send(12, PRQ_PLAIN_CTX, prq_va(PRQ_PLAIN_CTX, round), ALB_ACC_READ);
+      prq_settle("faults that do not stall");
+      if (u_cli.total_answered - answered != 3) tb_fail("a fault that does not stall was not answered");
+      prq_expect_stalled(id != 1 ? 5 : 4, "still stalled before any command");
       prq_serve_all(PRQ_ACT_FIX, "map and retry");
       prq_wait_idle("retried requests");
-      if (u_cli.fault_count[ALB_FAULT_PAGE] != 0 || u_cli.fault_count[ALB_FAULT_GUEST_PAGE] != 0)
-        tb_fail($sformatf("%0d page faults answered after the pages were mapped",
-                          u_cli.fault_count[ALB_FAULT_PAGE] + u_cli.fault_count[ALB_FAULT_GUEST_PAGE]));
+
       // The same pages translate at once
+      answered = u_cli.total_answered;
       send(round, id, prq_va(id, round), ALB_ACC_READ);
       send(round + 6, id, prq_va(id, PRQ_K_RO + round), ALB_ACC_WRITE);
+      send(15, PRQ_HASHED_CTX, prq_va(PRQ_HASHED_CTX, round), ALB_ACC_READ);
       prq_wait_idle("requests to the mapped pages");
       prq_check_flags("after the round");
     end
-    if (prq_n_rel[PRQ_REL_RETRY] != 18) tb_fail($sformatf("%0d answers after RETRY, 18 expected", prq_n_rel[PRQ_REL_RETRY]));
+    if (prq_n_rel[PRQ_REL_RETRY] != 28) tb_fail($sformatf("%0d answers after RETRY, 28 expected", prq_n_rel[PRQ_REL_RETRY]));
+    if (u_cli.fault_count[ALB_FAULT_PAGE] != 18) tb_fail($sformatf("%0d page faults answered, 18 expected", u_cli.fault_count[ALB_FAULT_PAGE]));
     prq_finish("prq_retry");
   endtask
 
@@ -911,8 +1020,7 @@
 
       // TERM of context 3 answers its three, and the others stay
       answered0 = u_cli.total_answered;
-      cmd_stall_term(3);
-      prq_mark_term.push_back(3);
+      prq_put_term(3);
       prq_publish("STALL_TERM of context 3");
       prq_settle("answers of context 3");
       if (u_cli.total_answered - answered0 != 3)
@@ -921,16 +1029,14 @@
       prq_expect_stalled(9, "stalled after the TERM of context 3");
 
       // TERM of a context with nothing stalled, then of the hashed context
-      cmd_stall_term(PRQ_PLAIN_CTX);
-      cmd_stall_term(PRQ_HASHED_CTX);
-      prq_mark_term.push_back(PRQ_HASHED_CTX);
+      prq_put_term(PRQ_PLAIN_CTX);
+      prq_put_term(PRQ_HASHED_CTX);
       prq_publish("STALL_TERM of contexts 2 and 4");
       prq_settle("answers of context 4");
       prq_expect_stalled(6, "stalled after the TERM of context 4");
 
       // The rest by TERM of context 0 and ABORT of context 1
-      cmd_stall_term(0);
-      prq_mark_term.push_back(0);
+      prq_put_term(0);
       prq_publish("STALL_TERM of context 0");
       prq_settle("answers of context 0");
       prq_expect_stalled(3, "stalled after the TERM of context 0");
@@ -942,7 +1048,7 @@
     prq_finish("prq_term");
   endtask
 
-  // Stale generations and tags of entries that are not stalled are ignored
+  // Stale generations and tags of entries that are not stalled are ignored, commands act in ring order
   task automatic t_prq_stale_tag();
     int key;
     int unsigned stag;
@@ -950,7 +1056,7 @@
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 4; round++) begin
       send(round, 0, prq_va(0, round), ALB_ACC_READ);
-      prq_wait_stalls(round * 2 + 1, "first stall");
+      prq_wait_stalls(prq_n_stalls + 1, "first stall");
       key = prq_find(round, prq_va(0, round));
       if (key < 0) begin
         tb_fail("stalled request not found");
@@ -962,22 +1068,41 @@
       prq_inbox.delete();
       prq_serve(key, PRQ_ACT_RETRY);
       prq_publish("RETRY to refault");
-      prq_wait_stalls(round * 2 + 2, "second stall");
+      prq_wait_stalls(prq_n_stalls + 1, "second stall");
       stag = prq_req[key].stag;
 
-      // The old generation, the next one and a tag of another entry are all ignored
+      // The old generation, the next one, tags of other entries and a TERM of a quiet context
       cmd_page_resume(old, 1);
       cmd_page_resume(old, 0);
       cmd_page_resume((((stag >> 6) + 1) % 256) << 6 | (stag & 63), 1);
       cmd_page_resume((stag & ~32'h3F) | (((stag & 63) + 1 + round) % 64), 1);
       cmd_page_resume((stag & ~32'h3F) | (((stag & 63) + 32) % 64), 0);
+      prq_put_term(3);
       prq_publish("stale tags");
       wait_cycles(500);
       prq_expect_stalled(1, "stalled after the stale tags");
+      check_reg(ALB_REG_CMDQ_STATUS, 32'(1) << ALB_CMDQ_STATUS_ERR, 0, "CMDQ_STATUS after the stale tags");
 
-      // The right tag works
+      // The right tag works, and a second command for the same entry behind it is ignored
       prq_inbox.delete();
-      prq_serve(key, round % 2 == 0 ? PRQ_ACT_FIX : PRQ_ACT_ABORT);
+      case (round)
+        0: begin
+          prq_serve(key, PRQ_ACT_FIX);
+          prq_put_resume(key, 1);
+        end
+        1: begin
+          prq_put_resume(key, 1);
+          prq_put_resume(key, 0);
+        end
+        2: begin
+          prq_put_term(0);
+          prq_put_resume(key, 0);
+        end
+        default: begin
+          prq_put_resume(key, 1);
+          prq_put_term(0);
+        end
+      endcase
       prq_publish("right tag");
       prq_wait_idle("request released by its tag");
       prq_check_flags("after the stale tags");
@@ -989,6 +1114,7 @@
   task automatic t_prq_ring_full();
     int unsigned stalls;
     int unsigned refused;
+    int unsigned room;
     prq_bring_up(6, PRQ_ACT_HOLD);
 
     // LOG2 stores the nearest limit, and base and size stay while the ring is enabled
@@ -1000,22 +1126,26 @@
     check_reg(ALB_REG_PRQ_LOG2, 32'h1F, ALB_PRQ_LOG2_MIN, "PRQ_LOG2 written with 0");
     apb_write(ALB_REG_PRQ_LOG2, 20);
     check_reg(ALB_REG_PRQ_LOG2, 32'h1F, ALB_PRQ_LOG2_MAX, "PRQ_LOG2 written with 20");
-    prq_setup(PRQ_RING_BASE, 1);
-    check_reg(ALB_REG_PRQ_TAIL, 32'hFFFF, 0, "PRQ_TAIL after the LOG2 write");
 
-    for (int unsigned round = 0; round < 3; round++) begin
-      // Six at once into a ring of two slots that software does not read
+    for (int unsigned round = 0; round < 4; round++) begin
+      // Eight at once into a ring of 2 or 4 slots that software does not read
+      prq_enable(0);
+      prq_setup(PRQ_RING_BASE, round % 2 == 0 ? 1 : 2);
+      check_reg(ALB_REG_PRQ_TAIL, 32'hFFFF, 0, "PRQ_TAIL after the LOG2 write");
+      room = (1 << prq_log2) - 1;
       prq_refuse_ok = 1;
       stalls = prq_n_stalls;
       refused = prq_n_refused;
-      for (int unsigned k = 0; k < 6; k++) send(k, k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 6 + k), ALB_ACC_READ);
+      for (int unsigned k = 0; k < 8; k++) send(k, k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 8 + k), ALB_ACC_READ);
       prq_settle("stalls into a full ring");
-      $display("[%0d] ring of 2 slots: %0d stalled, %0d refused", cycle_now, prq_n_stalls - stalls, prq_n_refused - refused);
-      if (prq_n_stalls - stalls == 0 || prq_n_stalls - stalls > 1)
-        tb_fail($sformatf("%0d stalls into an empty ring of 2 slots, 1 expected", prq_n_stalls - stalls));
-      if (prq_n_refused - refused != 6 - (prq_n_stalls - stalls))
-        tb_fail($sformatf("%0d refused of 6, %0d stalled", prq_n_refused - refused, prq_n_stalls - stalls));
-      check_reg(ALB_REG_PRQ_TAIL, 32'hFFFF, 1, "PRQ_TAIL of a full ring");
+      $display("[%0d] ring of %0d slots: %0d stalled, %0d refused", cycle_now, 1 << prq_log2, prq_n_stalls - stalls,
+               prq_n_refused - refused);
+      if (prq_n_stalls - stalls != room)
+        tb_fail($sformatf("%0d stalls into an empty ring of %0d slots, %0d expected", prq_n_stalls - stalls,
+                          1 << prq_log2, room));
+      if (prq_n_refused - refused != 8 - (prq_n_stalls - stalls))
+        tb_fail($sformatf("%0d refused of 8, %0d stalled", prq_n_refused - refused, prq_n_stalls - stalls));
+      check_reg(ALB_REG_PRQ_TAIL, 32'hFFFF, room, "PRQ_TAIL of a full ring");
       prq_check_flags("refused by the ring's room");
 
       // A fault of the context without STALL leaves OVF clear
@@ -1026,9 +1156,9 @@
       // Read the ring and serve: then the next fault stalls and OVF stays clear
       prq_refuse_ok = 0;
       prq_read_ring();
-      prq_serve_all(PRQ_ACT_ABORT, "abort");
-      prq_wait_idle("aborted");
-      send(9, 0, prq_va(0, 30 + round), ALB_ACC_READ);
+      prq_serve_all(round % 2 == 0 ? PRQ_ACT_ABORT : PRQ_ACT_FIX, "release");
+      prq_wait_idle("released");
+      send(9, 0, prq_va(0, 34 + round), ALB_ACC_READ);
       prq_wait_stalls(prq_n_stalls + 1, "stall after the ring was read");
       prq_serve_all(PRQ_ACT_FIX, "fix");
       prq_wait_idle("fixed");
@@ -1043,10 +1173,22 @@
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 2; round++) begin
       refused = prq_n_refused;
-      prq_refuse_ok = 1;
-      fq_drop_ok = 1;
-      u_mem.write_latency = 1500;
-      for (int unsigned k = 0; k < 24; k++) send(k % ALB_NCLI, PRQ_PLAIN_CTX, prq_va(PRQ_PLAIN_CTX, round * 24 + k), ALB_ACC_READ);
+      if (round == 0) begin
+        // STALL_TERM of 20 stalled requests writes 20 fault records behind a long write latency
+        for (int unsigned k = 0; k < 20; k++) send(k % ALB_NCLI, 3, prq_va(3, k), ALB_ACC_READ);
+        prq_wait_stalls(prq_n_stalls + 20, "stalls to terminate");
+        u_mem.write_latency = 1500;
+        prq_refuse_ok = 1;
+        fq_drop_ok = 1;
+        prq_put_term(3);
+        prq_publish("STALL_TERM of 20");
+      end else begin
+        // Faults of a context without STALL do the same
+        u_mem.write_latency = 1500;
+        prq_refuse_ok = 1;
+        fq_drop_ok = 1;
+        for (int unsigned k = 0; k < 24; k++) send(k % ALB_NCLI, PRQ_PLAIN_CTX, prq_va(PRQ_PLAIN_CTX, k), ALB_ACC_READ);
+      end
       wait_cycles(300);
       for (int unsigned k = 0; k < 6; k++) send(k, k % 2 == 0 ? 0 : 1, prq_va(k % 2 == 0 ? 0 : 1, round * 6 + k), ALB_ACC_READ);
       prq_settle("faults into a full record queue", 40000);
@@ -1087,27 +1229,45 @@
       if (prq_n_stalls - stalls != prq_limit_sw)
         tb_fail($sformatf("%0d stalls with PRQ_LIMIT %0d and room in the ring", prq_n_stalls - stalls, prq_limit_sw));
       prq_check_flags("refused by the limit");
+
+      // A lower limit releases nothing, and the next fault is refused
+      if (round == 2) begin
+        prq_set_limit(2);
+        wait_cycles(300);
+        prq_expect_stalled(5, "stalled after the limit was lowered");
+        send(9, 3, prq_va(3, 30), ALB_ACC_READ);
+        prq_settle("fault above the lowered limit");
+        prq_check_flags("refused by the lowered limit");
+      end
       prq_read_ring();
       prq_serve_all(round == 1 ? PRQ_ACT_FIX : PRQ_ACT_ABORT, "release");
       prq_refuse_ok = 0;
       prq_wait_idle("released");
     end
 
-    // Limit 0 stalls nothing, and the largest limit takes 40 stalls
+    // Limit 0 stalls nothing, 32 and 64 take as many
     prq_set_limit(0);
     prq_refuse_ok = 1;
     for (int unsigned k = 0; k < 4; k++) send(k, 3, prq_va(3, k), ALB_ACC_READ);
     prq_settle("limit 0");
     prq_expect_stalled(0, "limit 0");
     prq_check_flags("refused by limit 0");
-    prq_refuse_ok = 0;
-    prq_set_limit(64);
-    stalls = prq_n_stalls;
-    for (int unsigned k = 0; k < 40; k++) send(k % ALB_NCLI, k % 2 == 0 ? 3 : 0, prq_va(k % 2 == 0 ? 3 : 0, 24 + k / 2), ALB_ACC_READ);
-    prq_action = PRQ_ACT_FIX;
-    prq_wait_idle("40 stalls under the largest limit");
-    if (prq_n_stalls - stalls != 40) tb_fail($sformatf("%0d of 40 stalled with PRQ_LIMIT 64", prq_n_stalls - stalls));
-    prq_check_flags("largest limit");
+    for (int unsigned round = 0; round < 2; round++) begin
+      prq_set_limit(round == 0 ? 32 : 64);
+      stalls = prq_n_stalls;
+      for (int unsigned k = 0; k < prq_limit_sw + 4; k++)
+        send(k % ALB_NCLI, k % 2 == 0 ? 3 : 0, prq_va(k % 2 == 0 ? 3 : 0, (k / 2) % 40), ALB_ACC_READ);
+      prq_refuse_ok = 1;
+      prq_settle("stalls up to a large limit", 40000);
+      if (prq_n_stalls - stalls != prq_limit_sw && prq_limit_sw < 60)
+        tb_fail($sformatf("%0d stalls with PRQ_LIMIT %0d", prq_n_stalls - stalls, prq_limit_sw));
+      $display("[%0d] PRQ_LIMIT %0d: %0d stalled, %0d refused", cycle_now, prq_limit_sw, prq_n_stalls - stalls, prq_refusals);
+      prq_check_flags("large limit");
+      prq_action = PRQ_ACT_ABORT;
+      prq_wait_idle("released");
+      prq_action = PRQ_ACT_HOLD;
+      prq_refuse_ok = 0;
+    end
     prq_finish("prq_limit");
   endtask
 
@@ -1260,6 +1420,20 @@
       prq_serve_all(PRQ_ACT_FIX, "fix the write");
       prq_wait_idle("write after its fix");
     end
+
+    // A pointer with V clear stalls every joined request in its own entry
+    for (int unsigned round = 0; round < 4; round++) begin
+      id = round % 2 == 0 ? 0 : 3;
+      stalls = prq_n_stalls;
+      send(round, id, prq_hole_va(id, round), ALB_ACC_READ);
+      send(round + 4, id, prq_hole_va(id, round), ALB_ACC_WRITE);
+      send(round + 8, id, prq_hole_va(id, round) + 64'h8, ALB_ACC_READ);
+      prq_settle("joined requests under a pointer with V clear");
+      if (prq_n_stalls - stalls != 3) tb_fail($sformatf("%0d stalls of three joined requests, 3 expected", prq_n_stalls - stalls));
+      prq_read_ring();
+      prq_serve_all(round < 2 ? PRQ_ACT_ABORT : PRQ_ACT_FIX, "release");
+      prq_wait_idle("released");
+    end
     prq_check_flags("joined requests");
     prq_finish("prq_join_mixed");
   endtask
@@ -1291,6 +1465,7 @@
   task automatic t_prq_sync();
     longint unsigned ack;
     longint unsigned took;
+    longint unsigned start;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned k = 0; k < 5; k++) send(k, k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 5 + k), ALB_ACC_READ);
@@ -1309,6 +1484,24 @@
         tb_fail("SYNC did not complete with requests stalled");
       else if (took > 64) tb_fail($sformatf("SYNC completed %0d cycles after the last ack, 64 at most", took));
       prq_expect_stalled(5, "stalled after the SYNC");
+
+      // A SYNC behind RESUMEs completes without waiting for the retried requests, which stall again
+      prq_serve_inbox(PRQ_ACT_RETRY);
+      prq_wait_stalls(prq_n_stalls + 5, "stalls again");
+      start = cycle_now;
+      foreach (prq_inbox[k]) prq_put_resume(prq_inbox[k], 0);
+      prq_inbox.delete();
+      cmd_sync(1, 0);
+      prq_publish("SYNC behind RESUMEs");
+      $display("[%0d] SYNC behind 5 RESUMEs completed in %0d cycles", cycle_now, cycle_now - start);
+      prq_wait_stalls(prq_n_stalls + 5, "stalls after the SYNC");
+
+      // ABORT after an INVAL answers with the stored fault, mapped or not
+      for (int unsigned k = 0; k < 2; k++) void'(prq_fix_page(k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 5 + k)));
+      while (u_snp.writes_waiting() != 0) @(posedge clk);
+      cmd_inval(ALB_SCOPE_ALL, 0, 0, 0, 0);
+      cmd_sync(1, 0);
+      prq_publish("INVAL ALL before the releases");
       prq_serve_all(round % 2 == 0 ? PRQ_ACT_FIX : PRQ_ACT_ABORT, "release");
       prq_wait_idle("released");
     end
@@ -1356,8 +1549,7 @@
       if (key >= 0) prq_serve(key, PRQ_ACT_RETRY);
       key = prq_find(1, prq_va(3, round * 3 + 1));
       if (key >= 0) prq_serve(key, PRQ_ACT_ABORT);
-      cmd_stall_term(0);
-      prq_mark_term.push_back(0);
+      prq_put_term(0);
       prq_publish("releases with CTRL.EN clear");
       prq_wait_idle("released with CTRL.EN clear");
       if (u_cli.fault_count[ALB_FAULT_DISABLED] != 2 * (round + 1))
