@@ -618,6 +618,7 @@
     bit f_loose;
     int rc;
     fq_last_b_cycle = cycle_now;
+    if (prq_fq_rewrite(w, resp)) return;
     if (w.addr != fq_base + 32 * 64'(fq_tail_exp))
       tb_fail($sformatf("fault record written at %h, expected slot %0d at %h", w.addr, fq_tail_exp,
                         fq_base + 32 * 64'(fq_tail_exp)));

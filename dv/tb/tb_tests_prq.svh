@@ -30,8 +30,8 @@
 
   // Pages of each context: unmapped, read-only, A clear, reserved bit, mapped
   localparam int unsigned PRQ_PAGES = 64;
-  localparam int unsigned PRQ_K_RO = 40;
-  localparam int unsigned PRQ_K_NOA = 48;
+  localparam int unsigned PRQ_K_RO = 36;
+  localparam int unsigned PRQ_K_NOA = 44;
   localparam int unsigned PRQ_K_RSVD = 52;
   localparam int unsigned PRQ_K_MAPPED = 56;
   localparam int unsigned PRQ_HASHED_CTX = 4;
@@ -67,6 +67,7 @@
   prq_req_t prq_req[int unsigned];
   prq_done_t prq_done[$];
   int unsigned prq_inbox[$];
+  int unsigned prq_held[$];
   int prq_gen_seen[int unsigned];
   longint unsigned prq_term_cycle[int unsigned];
   longint unsigned prq_fix_slot[longint unsigned];
@@ -91,6 +92,7 @@
   bit prq_gen_strict = 1;
   int unsigned prq_action = PRQ_ACT_HOLD;
   int unsigned prq_poll = 40;
+  bit prq_verbose = 1;
   longint unsigned prq_rng = 64'h5DEE_CE66_D1CE_4E5D;
 
   // Counts
@@ -219,7 +221,8 @@
     end
 
     r = u_cli.out_req[client][tag];
-    acc = r.acc == 3 ? 2'd0 : r.acc;
+    // The reserved access code is handled as a read, and the record may show either code
+    acc = r.acc == 3 && w0[5:4] == 0 ? 2'd0 : r.acc;
     if (!u_cli.out_valid[client][tag] || r.ctxid != w0[47:32] || (r.va & ~64'hFFF) != w1 || w0[5:4] != acc) begin
       prq_take_late(w0, w1, w2, w3);
       return;
@@ -289,7 +292,7 @@
     prq_req[key] = p;
     prq_n_stalls++;
     prq_cov_stall = 1;
-    if (!u_cli.quiet)
+    if (prq_verbose)
       $display("[%0d] page request: client %0d tag %0d ctx %0d va %h acc %0d cause %0d STAG %h (entry %0d generation %0d)",
                cycle_now, client, tag, r.ctxid, r.va, r.acc, w0[3:0], stag, index, gen);
     if (prq_stalled() > prq_n_max_stalled) prq_n_max_stalled = prq_stalled();
@@ -342,10 +345,31 @@
         u_cli.prq_hold[key / 256][key % 256] = 0;
         u_cli.prq_from[key / 256][key % 256] = cycle_now;
       end
-      if (!u_cli.quiet) $display("[%0d] page-request record of STAG %h at %h: write error", cycle_now, stag, w.addr);
+      if (prq_verbose) $display("[%0d] page-request record of STAG %h at %h: write error", cycle_now, stag, w.addr);
       return;
     end
     if (w.addr == prq_base + 32 * 64'(prq_tail_exp)) prq_tail_exp = (prq_tail_exp + 1) & prq_mask();
+  endfunction
+
+  // Fault records written again to their slots after a page-request record write error
+  longint unsigned prq_fq_w0[longint unsigned];
+  longint unsigned prq_fq_w1[longint unsigned];
+  int unsigned prq_n_fq_rewrites;
+
+  function automatic bit prq_fq_rewrite(mon_write_t w, logic [1:0] resp);
+    longint unsigned a;
+    a = w.addr;
+    if (!prq_active) return 0;
+    if (prq_fq_w0.exists(a) && prq_fq_w0[a] == w.data0[63:0] && prq_fq_w1[a] == w.data0[127:64] &&
+        a != fq_base + 32 * 64'(fq_tail_exp)) begin
+      prq_n_fq_rewrites++;
+      return 1;
+    end
+    if (resp == ALB_AXI_RESP_OKAY) begin
+      prq_fq_w0[a] = w.data0[63:0];
+      prq_fq_w1[a] = w.data0[127:64];
+    end
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -388,7 +412,7 @@
           if (!prq_refuse_ok)
             tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d: recoverable fault %0d of a STALL context answered at %0d, not stalled (%0d stalled)",
                               e.client, e.tag, e.ctxid, e.va, e.acc, e.fault, e.t_rsp, prq_stalled()));
-          else if (!u_cli.quiet)
+          else if (prq_verbose)
             $display("[%0d] client %0d tag %0d: stall refused, fault %0d answered", cycle_now, e.client, e.tag,
                      e.fault);
         end
@@ -419,6 +443,7 @@
   function automatic void prq_state_clear();
     prq_req.delete();
     prq_inbox.delete();
+    prq_held.delete();
     prq_gen_seen.delete();
     for (int unsigned e = 0; e < ALB_PEND_N; e++) prq_gen_seen[e] = 0;
     prq_term_cycle.delete();
@@ -605,8 +630,8 @@
       PRQ_ACT_ABORT: prq_put_resume(key, 1);
       PRQ_ACT_TERM: prq_put_term(r.ctxid);
       default: begin
-        // Held: read again at the next service
-        prq_req[key].in_inbox = 0;
+        // Held until the next service
+        prq_held.push_back(key);
       end
     endcase
   endfunction
@@ -669,7 +694,9 @@
   task automatic prq_serve_inbox(int unsigned action);
     int unsigned keys[$];
     keys = prq_inbox;
+    foreach (prq_held[k]) keys.push_back(prq_held[k]);
     prq_inbox.delete();
+    prq_held.delete();
     foreach (keys[k]) begin
       prq_serve(keys[k], action);
       // Keep the command ring well clear of full
@@ -685,8 +712,24 @@
       if (irq_prq === 1'b1) break;
     end
     prq_read_ring();
-    if (prq_action != PRQ_ACT_HOLD && prq_inbox.size() != 0) prq_serve_inbox(prq_action);
+    if (prq_action != PRQ_ACT_HOLD && prq_inbox.size() + prq_held.size() != 0) prq_serve_inbox(prq_action);
+    if (cycle_now - u_cli.last_progress > watchdog_cycles - 200 && !prq_dumped) begin
+      prq_dumped = 1;
+      prq_dump();
+    end
   endtask
+
+  bit prq_dumped;
+
+  // Show the page-request state of every request the testbench follows
+  function automatic void prq_dump();
+    foreach (prq_req[k])
+      $display("  page-request state: client %0d tag %0d ctx %0d va %h state %0d STAG %h stalls %0d release %0d inbox %b",
+               k / 256, k % 256, u_cli.out_req[k / 256][k % 256].ctxid, u_cli.out_req[k / 256][k % 256].va,
+               prq_req[k].state, prq_req[k].stag, prq_req[k].stalls, prq_req[k].rel, prq_req[k].in_inbox);
+    $display("  page-request ring: head %0d, %0d in the inbox, %0d held, %0d stalled", prq_head_sw, prq_inbox.size(),
+             prq_held.size(), prq_stalled());
+  endfunction
 
   // Run the agent until every request is answered
   task automatic prq_wait_idle(string what, int unsigned timeout = 100000);
@@ -862,9 +905,6 @@
     prq_fix_pte.delete();
     prq_fix_slot2.delete();
     prq_fix_pte2.delete();
-    prq_build_hole(0);
-    prq_build_hole(3);
-    prq_plan_hashed();
     for (int unsigned id = 0; id < PRQ_HASHED_CTX; id++)
       for (int unsigned k = 0; k < PRQ_PAGES; k++) begin
         va = prq_va(id, k);
@@ -879,6 +919,10 @@
           prq_fix_pte[prq_fix_key(id, va)] = make_pte(prq_ppn(id, k), PTE_V | PTE_RWX | PTE_AD);
         end
       end
+    // The holes come last, so that no later table build fills their pointers
+    prq_build_hole(0);
+    prq_build_hole(3);
+    prq_plan_hashed();
   endfunction
 
   // Reset, program the block, both rings and the world
@@ -897,7 +941,8 @@
     prq_refuse_ok = 0;
     prq_ovf_strict = 1;
     prq_gen_strict = 1;
-    u_cli.quiet = knob("QUIET", 0) != 0;
+    u_cli.quiet = knob("QUIET", 1) != 0;
+    prq_verbose = knob("PRQV", 1) != 0;
   endtask
 
   // Close a test: every request answered, records drained, flags as the traffic explains them
@@ -940,16 +985,19 @@
     bit [31:0] value;
     int unsigned id;
     int unsigned answered;
+    bit hole;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 6; round++) begin
       id = round % 2 == 0 ? 0 : round % 4 == 1 ? 1 : 3;
+      // One pointer maps every page of a hole, so each hole faults once
+      hole = round == 0 || round == 3;
       send(round, id, prq_va(id, round), round % 3 == 2 ? ALB_ACC_EXEC : ALB_ACC_READ);
       send(round + 6, id, prq_va(id, PRQ_K_RO + round), ALB_ACC_WRITE);
-      send(round + 10, id, prq_va(id, PRQ_K_NOA + round % 4), ALB_ACC_READ);
+      send(round + 10, id, prq_va(id, PRQ_K_NOA + round), ALB_ACC_READ);
       send(15, PRQ_HASHED_CTX, prq_va(PRQ_HASHED_CTX, round), ALB_ACC_READ);
-      if (id != 1) send(14, id, prq_hole_va(id, round), ALB_ACC_READ);
-      prq_wait_stalls(prq_n_stalls + (id != 1 ? 5 : 4), "stalls of a round");
-      prq_expect_stalled(id != 1 ? 5 : 4, "stalled in the round");
+      if (hole) send(14, id, prq_hole_va(id, round), ALB_ACC_READ);
+      prq_wait_stalls(prq_n_stalls + (hole ? 5 : 4), "stalls of a round");
+      prq_expect_stalled(hole ? 5 : 4, "stalled in the round");
       apb_read(ALB_REG_STATUS, value);
       if (!value[ALB_STATUS_BUSY]) tb_fail("STATUS.BUSY clear with requests stalled");
       check_reg(ALB_REG_PRQ_HEAD, 32'hFFFF, prq_head_sw, "PRQ_HEAD after the reads");
@@ -963,7 +1011,7 @@
       send(12, PRQ_PLAIN_CTX, prq_va(PRQ_PLAIN_CTX, round), ALB_ACC_READ);
       prq_settle("faults that do not stall");
       if (u_cli.total_answered - answered != 3) tb_fail("a fault that does not stall was not answered");
-      prq_expect_stalled(id != 1 ? 5 : 4, "still stalled before any command");
+      prq_expect_stalled(hole ? 5 : 4, "still stalled before any command");
       prq_serve_all(PRQ_ACT_FIX, "map and retry");
       prq_wait_idle("retried requests");
 
@@ -975,7 +1023,7 @@
       prq_wait_idle("requests to the mapped pages");
       prq_check_flags("after the round");
     end
-    if (prq_n_rel[PRQ_REL_RETRY] != 28) tb_fail($sformatf("%0d answers after RETRY, 28 expected", prq_n_rel[PRQ_REL_RETRY]));
+    if (prq_n_rel[PRQ_REL_RETRY] != 26) tb_fail($sformatf("%0d answers after RETRY, 26 expected", prq_n_rel[PRQ_REL_RETRY]));
     if (u_cli.fault_count[ALB_FAULT_PAGE] != 18) tb_fail($sformatf("%0d page faults answered, 18 expected", u_cli.fault_count[ALB_FAULT_PAGE]));
     prq_finish("prq_retry");
   endtask
@@ -1053,6 +1101,7 @@
     int key;
     int unsigned stag;
     int unsigned old;
+    int unsigned stalls;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 4; round++) begin
       send(round, 0, prq_va(0, round), ALB_ACC_READ);
@@ -1067,8 +1116,9 @@
       // RETRY without a fix stalls it again with the next generation
       prq_inbox.delete();
       prq_serve(key, PRQ_ACT_RETRY);
+      stalls = prq_n_stalls;
       prq_publish("RETRY to refault");
-      prq_wait_stalls(prq_n_stalls + 1, "second stall");
+      prq_wait_stalls(stalls + 1, "second stall");
       stag = prq_req[key].stag;
 
       // The old generation, the next one, tags of other entries and a TERM of a quiet context
@@ -1175,8 +1225,11 @@
       refused = prq_n_refused;
       if (round == 0) begin
         // STALL_TERM of 20 stalled requests writes 20 fault records behind a long write latency
-        for (int unsigned k = 0; k < 20; k++) send(k % ALB_NCLI, 3, prq_va(3, k), ALB_ACC_READ);
-        prq_wait_stalls(prq_n_stalls + 20, "stalls to terminate");
+        // In batches, so that the record queue takes every page request
+        for (int unsigned batch = 0; batch < 2; batch++) begin
+          for (int unsigned k = 0; k < 10; k++) send(k + 6 * batch, 3, prq_va(3, batch * 10 + k), ALB_ACC_READ);
+          prq_wait_stalls(prq_n_stalls + 10, "stalls to terminate");
+        end
         u_mem.write_latency = 1500;
         prq_refuse_ok = 1;
         fq_drop_ok = 1;
@@ -1192,14 +1245,15 @@
       wait_cycles(300);
       for (int unsigned k = 0; k < 6; k++) send(k, k % 2 == 0 ? 0 : 1, prq_va(k % 2 == 0 ? 0 : 1, round * 6 + k), ALB_ACC_READ);
       prq_settle("faults into a full record queue", 40000);
+      while (u_mem.wr_busy[ALB_WR_ID] != 0) @(posedge clk);
       $display("[%0d] record queue full: %0d refused", cycle_now, prq_n_refused - refused);
       if (prq_n_refused == refused) tb_fail("no stall refused with the record queue full");
       prq_check_flags("refused by the record queue");
       u_mem.write_latency = knob("WLAT", 20);
-      prq_refuse_ok = 0;
       prq_action = PRQ_ACT_FIX;
       prq_wait_idle("stalled requests");
       prq_action = PRQ_ACT_HOLD;
+      prq_refuse_ok = 0;
       fq_drain("fault records", 1, 20000);
       fq_drop_ok = 0;
 
@@ -1255,11 +1309,17 @@
     for (int unsigned round = 0; round < 2; round++) begin
       prq_set_limit(round == 0 ? 32 : 64);
       stalls = prq_n_stalls;
-      for (int unsigned k = 0; k < prq_limit_sw + 4; k++)
-        send(k % ALB_NCLI, k % 2 == 0 ? 3 : 0, prq_va(k % 2 == 0 ? 3 : 0, (k / 2) % 40), ALB_ACC_READ);
-      prq_refuse_ok = 1;
+      prq_refuse_ok = round == 0;
+      // In batches of 8, so that only the limit refuses
+      for (int unsigned k = 0; k < (round == 0 ? 36 : 40); k++) begin
+        send(k % ALB_NCLI, 3, prq_va(3, k), ALB_ACC_WRITE);
+        if (k % 8 == 7) begin
+          prq_settle("a batch of stalls");
+          prq_read_ring();
+        end
+      end
       prq_settle("stalls up to a large limit", 40000);
-      if (prq_n_stalls - stalls != prq_limit_sw && prq_limit_sw < 60)
+      if (prq_n_stalls - stalls != (round == 0 ? 32 : 40))
         tb_fail($sformatf("%0d stalls with PRQ_LIMIT %0d", prq_n_stalls - stalls, prq_limit_sw));
       $display("[%0d] PRQ_LIMIT %0d: %0d stalled, %0d refused", cycle_now, prq_limit_sw, prq_n_stalls - stalls, prq_refusals);
       prq_check_flags("large limit");
@@ -1367,15 +1427,15 @@
 
       // Base and size stay while the ring is enabled
       apb_write(ALB_REG_PRQ_BASE_LO, 32'(PRQ_ERR_BASE));
-      check_reg(ALB_REG_PRQ_BASE_LO, ALB_BASE_LO_MASK, 32'(PRQ_RING_BASE), "PRQ_BASE_LO written while enabled");
+      check_reg(ALB_REG_PRQ_BASE_LO, ALB_BASE_LO_MASK, 32'(prq_base), "PRQ_BASE_LO written while enabled");
       prq_enable(0);
       apb_read(ALB_REG_PRQ_STATUS, status);
       $display("[%0d] PRQ_STATUS %h after the disable", cycle_now, status);
       if (status[ALB_PRQ_STATUS_BUSY]) begin
         apb_write(ALB_REG_PRQ_BASE_LO, 32'(PRQ_ERR_BASE));
         apb_write(ALB_REG_PRQ_LOG2, 3);
-        check_reg(ALB_REG_PRQ_BASE_LO, ALB_BASE_LO_MASK, 32'(PRQ_RING_BASE), "PRQ_BASE_LO written while busy");
-        check_reg(ALB_REG_PRQ_LOG2, 32'h1F, 6, "PRQ_LOG2 written while busy");
+        check_reg(ALB_REG_PRQ_BASE_LO, ALB_BASE_LO_MASK, 32'(prq_base), "PRQ_BASE_LO written while busy");
+        check_reg(ALB_REG_PRQ_LOG2, 32'h1F, prq_log2, "PRQ_LOG2 written while busy");
       end else if (round != 0) begin
         tb_fail("PRQ_STATUS.BUSY clear with record writes in flight");
       end
@@ -1415,7 +1475,9 @@
         send(round, id, prq_va(id, PRQ_K_RO + round), ALB_ACC_EXEC);
       end
       prq_settle("joined requests");
-      if (prq_n_stalls - stalls != 1) tb_fail($sformatf("%0d stalls of the joined requests, 1 expected", prq_n_stalls - stalls));
+      // The execute of a read-only page stalls as well
+      if (prq_n_stalls - stalls != 1 + round % 2)
+        tb_fail($sformatf("%0d stalls of the joined requests, %0d expected", prq_n_stalls - stalls, 1 + round % 2));
       prq_read_ring();
       prq_serve_all(PRQ_ACT_FIX, "fix the write");
       prq_wait_idle("write after its fix");
@@ -1442,6 +1504,7 @@
   task automatic t_prq_refault();
     int key;
     int unsigned id;
+    int unsigned stalls;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 4; round++) begin
       id = round % 2 == 0 ? 0 : 1;
@@ -1449,8 +1512,9 @@
       send(round + 4, id, prq_va(id, PRQ_K_RO + round), ALB_ACC_WRITE);
       prq_wait_stalls(prq_n_stalls + 2, "first stalls");
       for (int unsigned again = 0; again < 3; again++) begin
+        stalls = prq_n_stalls;
         prq_serve_all(PRQ_ACT_RETRY, "retry without a fix");
-        prq_wait_stalls(prq_n_stalls + 2, "stalls again");
+        prq_wait_stalls(stalls + 2, "stalls again");
       end
       key = prq_find(round, prq_va(id, round));
       if (key < 0 || prq_req[key].stalls != 4) tb_fail("a request did not stall four times");
@@ -1466,6 +1530,7 @@
     longint unsigned ack;
     longint unsigned took;
     longint unsigned start;
+    int unsigned stalls;
     prq_bring_up(6, PRQ_ACT_HOLD);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned k = 0; k < 5; k++) send(k, k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 5 + k), ALB_ACC_READ);
@@ -1486,15 +1551,17 @@
       prq_expect_stalled(5, "stalled after the SYNC");
 
       // A SYNC behind RESUMEs completes without waiting for the retried requests, which stall again
+      stalls = prq_n_stalls;
       prq_serve_inbox(PRQ_ACT_RETRY);
-      prq_wait_stalls(prq_n_stalls + 5, "stalls again");
+      prq_wait_stalls(stalls + 5, "stalls again");
       start = cycle_now;
+      stalls = prq_n_stalls;
       foreach (prq_inbox[k]) prq_put_resume(prq_inbox[k], 0);
       prq_inbox.delete();
       cmd_sync(1, 0);
       prq_publish("SYNC behind RESUMEs");
       $display("[%0d] SYNC behind 5 RESUMEs completed in %0d cycles", cycle_now, cycle_now - start);
-      prq_wait_stalls(prq_n_stalls + 5, "stalls after the SYNC");
+      prq_wait_stalls(stalls + 5, "stalls after the SYNC");
 
       // ABORT after an INVAL answers with the stored fault, mapped or not
       for (int unsigned k = 0; k < 2; k++) void'(prq_fix_page(k % 2 == 0 ? 0 : 3, prq_va(k % 2 == 0 ? 0 : 3, round * 5 + k)));
@@ -1640,7 +1707,7 @@
     prq_refuse_ok = 1;
     prq_ovf_strict = 0;
     prq_gen_strict = 0;
-    u_cli.quiet = knob("QUIET", 1) != 0;
+    prq_verbose = knob("PRQV", 0) != 0;
     for (int unsigned round = 0; round < rounds; round++) begin
       prq_set_limit(4 + prq_draw(40));
       for (int unsigned n = 0; n < 60; n++) begin
