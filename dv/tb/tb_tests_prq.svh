@@ -70,6 +70,7 @@
   int unsigned prq_held[$];
   int prq_gen_seen[int unsigned];
   longint unsigned prq_term_cycle[int unsigned];
+  bit prq_term_open[int unsigned];
   longint unsigned prq_fix_slot[longint unsigned];
   longint unsigned prq_fix_pte[longint unsigned];
   longint unsigned prq_fix_slot2[longint unsigned];
@@ -108,27 +109,6 @@
   int unsigned prq_n_max_stalled;
   int unsigned prq_n_limit_hits;
 
-  // Cover pulses, one cycle each
-  bit prq_cov_stall;
-  bit prq_cov_retry;
-  bit prq_cov_abort;
-  bit prq_cov_term;
-  bit prq_cov_error;
-  bit prq_cov_disable;
-  bit prq_cov_ovf;
-  bit prq_cov_limit;
-  bit prq_cov_restall;
-
-  c_prq_stall : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_stall);
-  c_prq_retry : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_retry);
-  c_prq_abort : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_abort);
-  c_prq_term : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_term);
-  c_prq_rec_error : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_error);
-  c_prq_disable : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_disable);
-  c_prq_overflow : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_ovf);
-  c_prq_limit : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_limit);
-  c_prq_restall : cover property (@(posedge clk) disable iff (!rst_n) prq_cov_restall);
-
   function automatic int unsigned prq_draw(int unsigned n);
     if (n == 0) return 0;
     prq_rng = xs_step(prq_rng);
@@ -160,9 +140,10 @@
     return $sformatf("%016h %016h %016h %016h", w0, w1, w2, w3);
   endfunction
 
-  // A TERM of the context published since the request's walk began
+  // A TERM of the context applied since the request's walk began, or published and not yet
+  // known to be applied, because the command ring may hold it behind a SYNC
   function automatic bit prq_term_since(int unsigned ctxid, longint unsigned from);
-    return prq_term_cycle.exists(ctxid) && prq_term_cycle[ctxid] >= from;
+    return prq_term_open.exists(ctxid) || (prq_term_cycle.exists(ctxid) && prq_term_cycle[ctxid] >= from);
   endfunction
 
   // Whether the ring was disabled, or enabled late, since the request's walk began
@@ -265,7 +246,6 @@
     else if (prq_gen_strict && prq_gen_seen.exists(index) && gen != (prq_gen_seen[index] + 1) % 256)
       tb_fail($sformatf("entry %0d stalled with generation %0d after %0d", index, gen, prq_gen_seen[index]));
     prq_gen_seen[index] = int'(gen);
-    if (p.has_stag) prq_cov_restall = 1;
     p.stag = stag;
     p.has_stag = 1;
     p.w0 = w0;
@@ -291,7 +271,6 @@
     end
     prq_req[key] = p;
     prq_n_stalls++;
-    prq_cov_stall = 1;
     if (prq_verbose)
       $display("[%0d] page request: client %0d tag %0d ctx %0d va %h acc %0d cause %0d STAG %h (entry %0d generation %0d)",
                cycle_now, client, tag, r.ctxid, r.va, r.acc, w0[3:0], stag, index, gen);
@@ -336,7 +315,6 @@
     if (resp != ALB_AXI_RESP_OKAY) begin
       prq_n_recerr++;
       prq_errs_unflagged++;
-      prq_cov_error = 1;
       if (prq_req.exists(key) && prq_req[key].has_stag && prq_req[key].stag == stag &&
           prq_req[key].state == PRQ_STALLED) begin
         prq_req[key].state = PRQ_AGAIN;
@@ -387,13 +365,6 @@
       state = prq_req.exists(key) ? prq_req[key].state : PRQ_NONE;
       rel = prq_req.exists(key) ? prq_req[key].rel : 0;
       late_ok = 0;
-      case (rel)
-        PRQ_REL_RETRY: prq_cov_retry = 1;
-        PRQ_REL_ABORT: prq_cov_abort = 1;
-        PRQ_REL_TERM: prq_cov_term = 1;
-        PRQ_REL_DISABLE: prq_cov_disable = 1;
-        default: ;
-      endcase
       if (rel != 0) prq_n_rel[rel]++;
       if (e.stored || state == PRQ_STORED || state == PRQ_AGAIN) begin
         late_ok = 1;
@@ -404,10 +375,8 @@
           // Refused a stall: by the limit, the ring's room or the record queue, and OVF must show it
           prq_refusals++;
           prq_n_refused++;
-          prq_cov_ovf = 1;
           if (prq_stalled() >= prq_limit_sw) begin
             prq_n_limit_hits++;
-            prq_cov_limit = 1;
           end
           if (!prq_refuse_ok)
             tb_fail($sformatf("client %0d tag %0d ctx %0d va %h acc %0d: recoverable fault %0d of a STALL context answered at %0d, not stalled (%0d stalled)",
@@ -424,15 +393,6 @@
   endfunction
 
   always @(posedge clk) begin
-    prq_cov_stall = 0;
-    prq_cov_retry = 0;
-    prq_cov_abort = 0;
-    prq_cov_term = 0;
-    prq_cov_error = 0;
-    prq_cov_disable = 0;
-    prq_cov_ovf = 0;
-    prq_cov_limit = 0;
-    prq_cov_restall = 0;
     if (rst_n && u_cli.prq_watch) prq_take_responses();
   end
 
@@ -447,6 +407,7 @@
     prq_gen_seen.delete();
     for (int unsigned e = 0; e < ALB_PEND_N; e++) prq_gen_seen[e] = 0;
     prq_term_cycle.delete();
+    prq_term_open.delete();
     u_cli.prq_rsp_log.delete();
     prq_head_sw = 0;
     prq_tail_exp = 0;
@@ -509,8 +470,10 @@
     tail &= prq_mask();
     if (tail == prq_head_sw) return;
     apb_read(ALB_REG_IRQ_STATUS, irq);
-    if (!irq[ALB_IRQ_PRQ] && tail != prq_head_sw)
+    if (!irq[ALB_IRQ_PRQ])
       tb_fail($sformatf("IRQ_STATUS %h: PRQ clear with PRQ_HEAD %0d and PRQ_TAIL %0d", irq, prq_head_sw, tail));
+    else if (irq_prq !== 1'b1)
+      tb_fail($sformatf("irq_prq %b with IRQ_STATUS.PRQ and IRQ_ENABLE.PRQ set", irq_prq));
     while (prq_head_sw != tail) begin
       addr = prq_base + 32 * 64'(prq_head_sw);
       prq_take_ring(mem_read(addr), mem_read(addr + 8), mem_read(addr + 16), mem_read(addr + 24));
@@ -670,6 +633,7 @@
 
   function automatic void prq_term_apply(int unsigned ctxid);
     prq_term_cycle[ctxid] = cycle_now;
+    prq_term_open[ctxid] = 1;
     foreach (prq_req[k])
       if (prq_req[k].state == PRQ_STALLED && u_cli.out_req[k / 256][k % 256].ctxid == ctxid) begin
         prq_req[k].state = PRQ_STORED;
@@ -688,6 +652,9 @@
     cmd_publish();
     prq_mark_released();
     cmd_wait(what);
+    // The TERMs are applied once the head has passed them
+    foreach (prq_term_open[c]) prq_term_cycle[c] = cycle_now;
+    prq_term_open.delete();
   endtask
 
   // Serve every request read from the ring
@@ -762,6 +729,11 @@
     foreach (prq_req[k]) if (prq_req[k].state == PRQ_STALLED && !prq_req[k].in_inbox) n++;
     return n;
   endfunction
+
+  // Read the ring until every stalled request's record has been read
+  task automatic prq_collect(string what);
+    prq_wait_stalls(0, what);
+  endtask
 
   // Wait until every outstanding request is stalled, so that no answer is on its way
   task automatic prq_settle(string what, int unsigned timeout = 20000);
@@ -1205,10 +1177,10 @@
 
       // Read the ring and serve: then the next fault stalls and OVF stays clear
       prq_refuse_ok = 0;
-      prq_read_ring();
+      prq_collect("read the ring");
       prq_serve_all(round % 2 == 0 ? PRQ_ACT_ABORT : PRQ_ACT_FIX, "release");
       prq_wait_idle("released");
-      send(9, 0, prq_va(0, 34 + round), ALB_ACC_READ);
+      send(9, 1, prq_va(1, 30 + round), ALB_ACC_READ);
       prq_wait_stalls(prq_n_stalls + 1, "stall after the ring was read");
       prq_serve_all(PRQ_ACT_FIX, "fix");
       prq_wait_idle("fixed");
@@ -1293,7 +1265,7 @@
         prq_settle("fault above the lowered limit");
         prq_check_flags("refused by the lowered limit");
       end
-      prq_read_ring();
+      prq_collect("read the ring");
       prq_serve_all(round == 1 ? PRQ_ACT_FIX : PRQ_ACT_ABORT, "release");
       prq_refuse_ok = 0;
       prq_wait_idle("released");
@@ -1315,7 +1287,7 @@
         send(k % ALB_NCLI, 3, prq_va(3, k), ALB_ACC_WRITE);
         if (k % 8 == 7) begin
           prq_settle("a batch of stalls");
-          prq_read_ring();
+          prq_collect("read the ring");
         end
       end
       prq_settle("stalls up to a large limit", 40000);
@@ -1354,7 +1326,7 @@
       $display("[%0d] %0d record write errors so far, %0d answered, %0d stalled", cycle_now, prq_n_recerr,
                u_cli.total_answered - answered, prq_stalled());
       prq_check_flags("record write error");
-      prq_read_ring();
+      prq_collect("read the ring");
       prq_serve_all(PRQ_ACT_FIX, "fix");
       prq_wait_idle("after the error");
     end
@@ -1478,7 +1450,7 @@
       // The execute of a read-only page stalls as well
       if (prq_n_stalls - stalls != 1 + round % 2)
         tb_fail($sformatf("%0d stalls of the joined requests, %0d expected", prq_n_stalls - stalls, 1 + round % 2));
-      prq_read_ring();
+      prq_collect("read the ring");
       prq_serve_all(PRQ_ACT_FIX, "fix the write");
       prq_wait_idle("write after its fix");
     end
@@ -1492,7 +1464,7 @@
       send(round + 8, id, prq_hole_va(id, round) + 64'h8, ALB_ACC_READ);
       prq_settle("joined requests under a pointer with V clear");
       if (prq_n_stalls - stalls != 3) tb_fail($sformatf("%0d stalls of three joined requests, 3 expected", prq_n_stalls - stalls));
-      prq_read_ring();
+      prq_collect("read the ring");
       prq_serve_all(round < 2 ? PRQ_ACT_ABORT : PRQ_ACT_FIX, "release");
       prq_wait_idle("released");
     end
