@@ -45,6 +45,10 @@ module alb_cmdq (
     cq_inv_va,
     cq_inv_all,
     wc_busy,
+    cq_pb_rel_valid,
+    cq_pb_rel_kind,
+    cq_pb_rel_stag,
+    cq_pb_rel_ctxid,
     cl_sd_valid,
     cl_sd_ready,
     cl_sd_scope,
@@ -77,6 +81,7 @@ module alb_cmdq (
   localparam [CQ_ST_W-1:0] CQ_SYNC_WR = 3'd4;
   localparam [CQ_ST_W-1:0] CQ_SYNC_B = 3'd5;
   localparam [CQ_ST_W-1:0] CQ_STOP = 3'd6;
+  localparam [CQ_ST_W-1:0] CQ_REL = 3'd7;
 
   input wire clk;
   input wire rst_n;
@@ -135,6 +140,12 @@ module alb_cmdq (
   output wire [ALB_VA_W-1:0] cq_inv_va;
   output wire cq_inv_all;
   input wire wc_busy;
+
+  // Releases of stalled entries to the pending buffer
+  output wire cq_pb_rel_valid;
+  output wire [ALB_REL_W-1:0] cq_pb_rel_kind;
+  output wire [ALB_STAG_W-1:0] cq_pb_rel_stag;
+  output wire [ALB_CTXID_W-1:0] cq_pb_rel_ctxid;
 
   // Client shootdown ports
   output wire [ALB_NCLI-1:0] cl_sd_valid;
@@ -327,6 +338,7 @@ module alb_cmdq (
   wire [ALB_SCOPE_W-1:0] cq_cmd_scope;
   wire cq_cmd_inval;
   wire cq_cmd_sync;
+  wire cq_cmd_rel;
 
   assign cq_cmd = cq_buf_data_q[{cq_buf_rd_q, cq_head_q[CQ_SLOT_W-1:0]}];
   assign cq_cmd_ready = cq_buf_busy_q[cq_buf_rd_q] && cq_buf_full_q[cq_buf_rd_q] &&
@@ -336,11 +348,12 @@ module alb_cmdq (
   assign cq_cmd_scope = cq_cmd[ALB_CMD_SCOPE_HI:ALB_CMD_SCOPE_LO];
   assign cq_cmd_inval = (cq_cmd_op == ALB_OP_INVAL) && (cq_cmd_scope <= ALB_SCOPE_ALL);
   assign cq_cmd_sync = cq_cmd_op == ALB_OP_SYNC;
+  assign cq_cmd_rel = (cq_cmd_op == ALB_OP_RESUME) || (cq_cmd_op == ALB_OP_STALL_TERM);
 
   // Start a command only while enabled, and never after an error
   assign cq_start = (cq_state_q == CQ_IDLE) && rg_cq_en && cq_cmd_ready;
   assign cq_err_fetch = cq_start && cq_cmd_err;
-  assign cq_err_cmd = cq_start && !cq_cmd_err && !cq_cmd_inval && !cq_cmd_sync;
+  assign cq_err_cmd = cq_start && !cq_cmd_err && !cq_cmd_inval && !cq_cmd_sync && !cq_cmd_rel;
 
   // Hold the started command
   reg [ALB_CMD_BITS-1:0] cq_cmd_q;
@@ -403,7 +416,7 @@ module alb_cmdq (
   assign cq_sync_ready = (cq_state_q == CQ_SYNC_WAIT) && cq_sd_idle &&
       (cq_amo_owed_q == {ALB_WALK_N{1'b0}});
   assign cq_err_write = (cq_state_q == CQ_SYNC_B) && ax_cq_wr_done && ax_cq_wr_err;
-  assign cq_done = cq_inv_applied || (cq_sync_ready && !cq_sync_wr) ||
+  assign cq_done = cq_inv_applied || (cq_state_q == CQ_REL) || (cq_sync_ready && !cq_sync_wr) ||
       ((cq_state_q == CQ_SYNC_B) && ax_cq_wr_done && !ax_cq_wr_err);
 
   always @(posedge clk or negedge rst_n) begin
@@ -417,7 +430,7 @@ module alb_cmdq (
           if (cq_err_fetch || cq_err_cmd) begin
             cq_state_q <= CQ_STOP;
           end else if (cq_start) begin
-            cq_state_q <= cq_cmd_inval ? CQ_INV_ROOM : CQ_SYNC_WAIT;
+            cq_state_q <= cq_cmd_inval ? CQ_INV_ROOM : cq_cmd_rel ? CQ_REL : CQ_SYNC_WAIT;
           end
         end
         CQ_INV_ROOM: begin
@@ -430,6 +443,9 @@ module alb_cmdq (
           if (cq_inv_applied) begin
             cq_state_q <= CQ_IDLE;
           end
+        end
+        CQ_REL: begin
+          cq_state_q <= CQ_IDLE;
         end
         CQ_SYNC_WAIT: begin
           if (cq_sync_ready) begin
@@ -514,6 +530,16 @@ module alb_cmdq (
     {ALB_AXI_STRB_W{1'b0}},
     {{(ALB_AXI_STRB_W - CQ_WSTRB_W) {1'b0}}, {CQ_WSTRB_W{1'b1}}} << {cq_lane, 2'd0}
   };
+
+  // Release stalled entries from the held command, one cycle in ring order
+  wire cq_rel_term;
+
+  assign cq_rel_term = cq_cmd_q[ALB_CMD_OP_HI:ALB_CMD_OP_LO] == ALB_OP_STALL_TERM;
+  assign cq_pb_rel_valid = cq_state_q == CQ_REL;
+  assign cq_pb_rel_kind = cq_rel_term ? ALB_REL_TERM :
+      cq_cmd_q[ALB_CMD_RESUME_ABORT] ? ALB_REL_ABORT : ALB_REL_RETRY;
+  assign cq_pb_rel_stag = cq_cmd_q[ALB_CMD_STAG_HI:ALB_CMD_STAG_LO];
+  assign cq_pb_rel_ctxid = cq_cmd_q[ALB_CMD_CTXID_HI:ALB_CMD_CTXID_LO];
 
   // ---------------------------------------------------------------------------
   // Shootdowns

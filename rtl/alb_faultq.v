@@ -14,6 +14,12 @@ module alb_faultq (
     pb_fq_rec_s2,
     pb_fq_rec_gpa,
     pb_fq_rec_addr,
+    pb_fq_rec_prq,
+    pb_fq_rec_stag,
+    pb_fq_prq_ovf,
+    fq_pb_prq_room,
+    fq_pb_prq_err_valid,
+    fq_pb_prq_err_stag,
     rg_fq_base,
     rg_fq_log2,
     rg_fq_head,
@@ -22,6 +28,15 @@ module alb_faultq (
     fq_rg_tail,
     fq_rg_ovf,
     fq_rg_err,
+    rg_prq_base,
+    rg_prq_log2,
+    rg_prq_head,
+    rg_prq_en,
+    rg_prq_ring_clr,
+    fq_rg_prq_tail,
+    fq_rg_prq_ovf,
+    fq_rg_prq_err,
+    fq_rg_prq_busy,
     fq_ax_wr_valid,
     ax_fq_wr_ready,
     fq_ax_wr_addr,
@@ -43,6 +58,7 @@ module alb_faultq (
   // Keep the records in flops, because 16 records of 205 bits are below the RAM threshold.
   localparam FQ_N = 16;
   localparam FQ_W = 4;
+  localparam FQ_STAG_PAD_W = ALB_FR_VA_LO - ALB_FR_STAG_LO - ALB_STAG_W;
 
   // Ring index arithmetic, one bit wider to compare occupancy with the ring size
   localparam FQ_IDX_W = ALB_RING_IDX_W;
@@ -68,6 +84,14 @@ module alb_faultq (
   input wire pb_fq_rec_s2;
   input wire [ALB_GPA_W-1:0] pb_fq_rec_gpa;
   input wire [ALB_PA_W-1:0] pb_fq_rec_addr;
+  input wire pb_fq_rec_prq;
+  input wire [ALB_STAG_W-1:0] pb_fq_rec_stag;
+  input wire pb_fq_prq_ovf;
+
+  // Page-request room and write errors, to the pending buffer
+  output wire fq_pb_prq_room;
+  output reg fq_pb_prq_err_valid;
+  output reg [ALB_STAG_W-1:0] fq_pb_prq_err_stag;
 
   // Registers
   input wire [ALB_PA_W-1:0] rg_fq_base;
@@ -78,6 +102,15 @@ module alb_faultq (
   output wire [FQ_IDX_W-1:0] fq_rg_tail;
   output reg fq_rg_ovf;
   output reg fq_rg_err;
+  input wire [ALB_PA_W-1:0] rg_prq_base;
+  input wire [ALB_RING_LOG2_W-1:0] rg_prq_log2;
+  input wire [FQ_IDX_W-1:0] rg_prq_head;
+  input wire rg_prq_en;
+  input wire rg_prq_ring_clr;
+  output wire [FQ_IDX_W-1:0] fq_rg_prq_tail;
+  output reg fq_rg_prq_ovf;
+  output reg fq_rg_prq_err;
+  output wire fq_rg_prq_busy;
 
   // Plain write port of the memory master
   output reg fq_ax_wr_valid;
@@ -91,6 +124,8 @@ module alb_faultq (
 
   // Arriving record
   reg in_valid_q;
+  reg in_prq_q;
+  reg [ALB_STAG_W-1:0] in_stag_q;
   reg [ALB_CLI_W-1:0] in_client_q;
   reg [ALB_TAG_W-1:0] in_tag_q;
   reg [ALB_CTXID_W-1:0] in_ctxid_q;
@@ -103,6 +138,7 @@ module alb_faultq (
   reg [ALB_PA_W-1:0] in_addr_q;
 
   // Record storage
+  reg [ALB_STAG_W-1:0] q_stag[0:FQ_N-1];
   reg [ALB_CLI_W-1:0] q_client[0:FQ_N-1];
   reg [ALB_TAG_W-1:0] q_tag[0:FQ_N-1];
   reg [ALB_CTXID_W-1:0] q_ctxid[0:FQ_N-1];
@@ -114,6 +150,20 @@ module alb_faultq (
   reg [ALB_GPA_W-1:0] q_gpa[0:FQ_N-1];
   reg [ALB_PA_W-1:0] q_addr[0:FQ_N-1];
 
+  // Place flags: holds a record, page-request ring, loaded for writing, dropped
+  reg [FQ_N-1:0] ent_live_q;
+  reg [FQ_N-1:0] ent_prq_q;
+  reg [FQ_N-1:0] ent_iss_q;
+  reg [FQ_N-1:0] ent_kill_q;
+  reg [FQ_N-1:0] ent_live_d;
+  reg [FQ_N-1:0] ent_prq_d;
+  reg [FQ_N-1:0] ent_iss_d;
+  reg [FQ_N-1:0] ent_kill_d;
+  wire [FQ_N-1:0] ent_kill;
+  wire [FQ_N-1:0] take_mask;
+  wire [FQ_N-1:0] load_mask;
+  wire [FQ_N-1:0] retire_mask;
+
   // Queue pointers: accepted (wr), loaded for writing (iss), waiting for B (rd)
   reg [FQ_W:0] q_wr_q;
   reg [FQ_W:0] q_iss_q;
@@ -123,21 +173,38 @@ module alb_faultq (
   reg [FQ_W:0] q_rd_d;
   wire [FQ_W:0] q_live;
   wire [FQ_W:0] q_issued;
+  wire q_full;
+  wire [FQ_W-1:0] rd_slot;
+  wire [FQ_W-1:0] wr_slot;
 
   // B responses still owed for writes that no longer count
   reg [FQ_W:0] stale_q;
   reg [FQ_W:0] stale_d;
 
-  // Ring state
+  // Fault ring state
   reg [FQ_IDX_W-1:0] tail_q;
   reg [FQ_IDX_W-1:0] idx_q;
   reg [FQ_IDX_W-1:0] tail_d;
   reg [FQ_IDX_W-1:0] idx_d;
   wire [FQ_IDX_W-1:0] ring_mask;
   wire [FQ_IDX_W-1:0] ring_used;
+  wire [FQ_W:0] ring_queued;
   wire ring_full;
 
+  // Page-request ring state
+  reg [FQ_IDX_W-1:0] prq_tail_q;
+  reg [FQ_IDX_W-1:0] prq_idx_q;
+  reg [FQ_IDX_W-1:0] prq_tail_d;
+  reg [FQ_IDX_W-1:0] prq_idx_d;
+  wire [FQ_IDX_W-1:0] prq_mask;
+  wire [FQ_IDX_W-1:0] prq_used;
+  wire [FQ_W:0] prq_queued;
+  wire prq_full;
+  wire [FQ_IDX_W:0] prq_claimed;
+
   // Write stage
+  reg out_prq_q;
+  reg [ALB_STAG_W-1:0] out_stag_q;
   reg [ALB_CLI_W-1:0] out_client_q;
   reg [ALB_TAG_W-1:0] out_tag_q;
   reg [ALB_CTXID_W-1:0] out_ctxid_q;
@@ -152,25 +219,50 @@ module alb_faultq (
   reg [ALB_PA_W-1:0] out_addr_q;
 
   // Events of the cycle
+  wire in_fq_on;
+  wire in_prq_on;
   wire in_take;
+  wire in_take_prq;
   wire in_drop;
   wire b_stale;
+  wire b_own;
   wire b_ok;
   wire b_bad;
+  wire rd_prq;
   wire load;
+  wire skip;
+  wire retire;
   wire [FQ_W-1:0] load_slot;
+  wire load_prq;
+  wire [ALB_PA_W-1:0] load_base;
+  wire [FQ_IDX_W-1:0] load_idx;
+
+  // Count the records of one ring that still need a slot
+  function automatic [FQ_W:0] count_ones;
+    input [FQ_N-1:0] bits;
+    integer k;
+    begin
+      count_ones = {(FQ_W + 1) {1'b0}};
+      for (k = 0; k < FQ_N; k = k + 1) begin
+        count_ones = count_ones + {{FQ_W{1'b0}}, bits[k]};
+      end
+    end
+  endfunction
 
   // Register the arriving record
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
+      in_prq_q   <= 1'b0;
     end else begin
       in_valid_q <= pb_fq_rec_valid;
+      in_prq_q   <= pb_fq_rec_valid && pb_fq_rec_prq;
     end
   end
 
   always @(posedge clk) begin
     if (pb_fq_rec_valid) begin
+      in_stag_q <= pb_fq_rec_prq ? pb_fq_rec_stag : {ALB_STAG_W{1'b0}};
       in_client_q <= pb_fq_rec_client;
       in_tag_q <= pb_fq_rec_tag;
       in_ctxid_q <= pb_fq_rec_ctxid;
@@ -184,73 +276,136 @@ module alb_faultq (
     end
   end
 
-  // Check the ring and the queue for room
-  // Every accepted record holds a slot until its write ends, so the ring counts them too.
+  // Drop records of a disabled or cleared ring
+  // A disabled page-request ring loses every record, and its writes already issued are answered
+  // but ignored. A disabled fault ring loses only the records not yet issued.
+  assign ent_kill = ent_kill_q
+      | (ent_live_q & ent_prq_q & {FQ_N{!rg_prq_en || rg_prq_ring_clr}})
+      | (ent_live_q & ~ent_prq_q & {FQ_N{rg_fq_ring_clr}})
+      | (ent_live_q & ~ent_prq_q & ~ent_iss_q & {FQ_N{!rg_fq_en}});
+
+  // Check the queue and both rings for room
+  // Every accepted record holds a slot of its ring until its write ends, so the rings count them.
   assign q_live = q_wr_q - q_rd_q;
   assign q_issued = q_iss_q - q_rd_q;
+  assign q_full = q_live == FQ_N[FQ_W:0];
+  assign rd_slot = q_rd_q[FQ_W-1:0];
+  assign wr_slot = q_wr_q[FQ_W-1:0];
+
   assign ring_mask = ~({FQ_IDX_W{1'b1}} << rg_fq_log2);
   assign ring_used = (tail_q - rg_fq_head) & ring_mask;
-  assign ring_full = ({1'b0, ring_used} + {{(FQ_IDX_W - FQ_W) {1'b0}}, q_live}) >= {1'b0, ring_mask};
+  assign ring_queued = count_ones(ent_live_q & ~ent_prq_q & ~ent_kill_q);
+  assign ring_full = ({1'b0, ring_used} + {{(FQ_IDX_W - FQ_W) {1'b0}}, ring_queued}) >=
+      {1'b0, ring_mask};
 
-  assign in_take = in_valid_q && rg_fq_en && !rg_fq_ring_clr && (q_live != FQ_N[FQ_W:0]) && !ring_full;
-  assign in_drop = in_valid_q && rg_fq_en && !rg_fq_ring_clr && ((q_live == FQ_N[FQ_W:0]) || ring_full);
+  assign prq_mask = ~({FQ_IDX_W{1'b1}} << rg_prq_log2);
+  assign prq_used = (prq_tail_q - rg_prq_head) & prq_mask;
+  assign prq_queued = count_ones(ent_live_q & ent_prq_q & ~ent_kill_q);
+  assign prq_claimed = {1'b0, prq_used} + {{(FQ_IDX_W - FQ_W) {1'b0}}, prq_queued};
+  assign prq_full = prq_claimed >= {1'b0, prq_mask};
+
+  // Take or drop the registered record
+  assign in_fq_on = !in_prq_q && rg_fq_en && !rg_fq_ring_clr;
+  assign in_prq_on = in_prq_q && rg_prq_en && !rg_prq_ring_clr;
+  assign in_take_prq = in_valid_q && in_prq_on && !q_full && !prq_full;
+  assign in_take = (in_valid_q && in_fq_on && !q_full && !ring_full) || in_take_prq;
+  assign in_drop = in_valid_q && in_fq_on && (q_full || ring_full);
+
+  // Report room for a page-request record presented in this cycle
+  // The record reaches the queue a cycle later, behind the record now registered, so that one
+  // is counted as taken. Places and slots freed in this cycle are not counted.
+  assign fq_pb_prq_room = rg_prq_en && !rg_prq_ring_clr
+      && (({1'b0, q_live} + {{FQ_W{1'b0}}, in_take}) < FQ_N[FQ_W+1:0])
+      && ((prq_claimed + {{FQ_IDX_W{1'b0}}, in_take_prq}) < {1'b0, prq_mask});
 
   // Sort the B responses
-  // After a failed write or a ring clear, the B of every write already loaded is owed but ignored.
+  // After a failed write, the B of every later write already loaded is owed but ignored. The B
+  // of a dropped record's write is taken in order and ignored as well.
+  assign rd_prq = ent_prq_q[rd_slot];
   assign b_stale = ax_fq_wr_done && (stale_q != {(FQ_W + 1) {1'b0}});
-  assign b_ok = ax_fq_wr_done && !b_stale && !ax_fq_wr_err;
-  assign b_bad = ax_fq_wr_done && !b_stale && ax_fq_wr_err;
+  assign b_own = ax_fq_wr_done && !b_stale;
+  assign b_ok = b_own && !ent_kill[rd_slot] && !ax_fq_wr_err;
+  assign b_bad = b_own && !ent_kill[rd_slot] && ax_fq_wr_err;
 
-  // Load the next record into the write stage
-  // The stage stays idle in a cycle that rewinds the queue, so a load never meets a rewind.
-  assign load = rg_fq_en && (q_iss_q != q_wr_q) && !fq_ax_wr_valid && !b_bad && !rg_fq_ring_clr
-      && (({1'b0, q_issued} + {1'b0, stale_q}) < FQ_N[FQ_W+1:0]);
+  // Load the next record into the write stage, or pass over a dropped one
+  // A dropped record is passed over only once every earlier write has its B, so that the B
+  // responses keep naming the place at the read pointer.
   assign load_slot = q_iss_q[FQ_W-1:0];
+  assign load_prq = ent_prq_q[load_slot];
+  assign load = (q_iss_q != q_wr_q) && !ent_kill[load_slot] && !fq_ax_wr_valid && !b_bad
+      && (({1'b0, q_issued} + {1'b0, stale_q}) < FQ_N[FQ_W+1:0]);
+  assign skip = (q_iss_q != q_wr_q) && ent_kill[load_slot] && (q_rd_q == q_iss_q);
+  assign retire = b_own || skip;
+  assign load_base = load_prq ? rg_prq_base : rg_fq_base;
+  assign load_idx = load_prq ? prq_idx_q : idx_q;
 
   // Store accepted records
   always @(posedge clk) begin
     if (in_take) begin
-      q_client[q_wr_q[FQ_W-1:0]] <= in_client_q;
-      q_tag[q_wr_q[FQ_W-1:0]] <= in_tag_q;
-      q_ctxid[q_wr_q[FQ_W-1:0]] <= in_ctxid_q;
-      q_vpn[q_wr_q[FQ_W-1:0]] <= in_vpn_q;
-      q_acc[q_wr_q[FQ_W-1:0]] <= in_acc_q;
-      q_cause[q_wr_q[FQ_W-1:0]] <= in_cause_q;
-      q_level[q_wr_q[FQ_W-1:0]] <= in_level_q;
-      q_s2[q_wr_q[FQ_W-1:0]] <= in_s2_q;
-      q_gpa[q_wr_q[FQ_W-1:0]] <= in_gpa_q;
-      q_addr[q_wr_q[FQ_W-1:0]] <= in_addr_q;
+      q_stag[wr_slot] <= in_stag_q;
+      q_client[wr_slot] <= in_client_q;
+      q_tag[wr_slot] <= in_tag_q;
+      q_ctxid[wr_slot] <= in_ctxid_q;
+      q_vpn[wr_slot] <= in_vpn_q;
+      q_acc[wr_slot] <= in_acc_q;
+      q_cause[wr_slot] <= in_cause_q;
+      q_level[wr_slot] <= in_level_q;
+      q_s2[wr_slot] <= in_s2_q;
+      q_gpa[wr_slot] <= in_gpa_q;
+      q_addr[wr_slot] <= in_addr_q;
     end
   end
 
-  // Advance pointers, tail and write index
+  // Update the place flags
+  assign take_mask = {{(FQ_N - 1) {1'b0}}, in_take} << wr_slot;
+  assign load_mask = {{(FQ_N - 1) {1'b0}}, load} << load_slot;
+  assign retire_mask = {{(FQ_N - 1) {1'b0}}, retire} << rd_slot;
+
+  always @(*) begin
+    ent_live_d = (ent_live_q | take_mask) & ~retire_mask;
+    ent_prq_d = in_take ? ((ent_prq_q & ~take_mask) | (in_prq_q ? take_mask : {FQ_N{1'b0}}))
+        : ent_prq_q;
+    ent_iss_d = (ent_iss_q | load_mask) & ~retire_mask;
+    ent_kill_d = ent_kill & ~retire_mask;
+
+    // Every place loaded after a failed write is loaded again
+    if (b_bad) begin
+      ent_iss_d = {FQ_N{1'b0}};
+    end
+  end
+
+  // Advance pointers, tails and write indexes
   always @(*) begin
     q_wr_d = q_wr_q + {{FQ_W{1'b0}}, in_take};
-    q_iss_d = q_iss_q + {{FQ_W{1'b0}}, load};
-    q_rd_d = q_rd_q + {{FQ_W{1'b0}}, b_ok};
+    q_iss_d = q_iss_q + {{FQ_W{1'b0}}, load || skip};
+    q_rd_d = q_rd_q + {{FQ_W{1'b0}}, retire};
     stale_d = stale_q - {{FQ_W{1'b0}}, b_stale};
-    tail_d = (tail_q + {{(FQ_IDX_W - 1) {1'b0}}, b_ok}) & ring_mask;
-    idx_d = (idx_q + {{(FQ_IDX_W - 1) {1'b0}}, load}) & ring_mask;
+    tail_d = (tail_q + {{(FQ_IDX_W - 1) {1'b0}}, b_ok && !rd_prq}) & ring_mask;
+    idx_d = (idx_q + {{(FQ_IDX_W - 1) {1'b0}}, load && !load_prq}) & ring_mask;
+    prq_tail_d = (prq_tail_q + {{(FQ_IDX_W - 1) {1'b0}}, b_ok && rd_prq}) & prq_mask;
+    prq_idx_d = (prq_idx_q + {{(FQ_IDX_W - 1) {1'b0}}, load && load_prq}) & prq_mask;
 
-    // Drop the failed record and write the later ones again from the tail
+    // Lose the failed record and write every later one again from its ring's tail
+    // Records of the other ring are written again as well, to the same slots, so that the
+    // queue is loaded again in one order.
     if (b_bad) begin
-      q_rd_d = q_rd_q + {{FQ_W{1'b0}}, 1'b1};
       q_iss_d = q_rd_q + {{FQ_W{1'b0}}, 1'b1};
       stale_d = q_issued - {{FQ_W{1'b0}}, 1'b1};
       idx_d = tail_q;
+      prq_idx_d = prq_tail_q;
     end
 
-    // Drop every record on a ring clear
+    // Start a cleared ring at slot 0
     if (rg_fq_ring_clr) begin
-      q_wr_d = q_wr_q;
-      q_iss_d = q_wr_q;
-      q_rd_d = q_wr_q;
-      stale_d = stale_q + q_issued - {{FQ_W{1'b0}}, ax_fq_wr_done};
       tail_d = {FQ_IDX_W{1'b0}};
-      idx_d = {FQ_IDX_W{1'b0}};
-    end else if (!rg_fq_en) begin
-      // Discard records not yet loaded while records are disabled
-      q_wr_d = q_iss_d;
+      idx_d  = {FQ_IDX_W{1'b0}};
+    end
+    if (rg_prq_ring_clr) begin
+      prq_tail_d = {FQ_IDX_W{1'b0}};
+      prq_idx_d  = {FQ_IDX_W{1'b0}};
+    end else if (!rg_prq_en) begin
+      // Point a disabled ring's next write at its tail, past the ignored writes
+      prq_idx_d = prq_tail_q;
     end
   end
 
@@ -262,6 +417,12 @@ module alb_faultq (
       stale_q <= {(FQ_W + 1) {1'b0}};
       tail_q <= {FQ_IDX_W{1'b0}};
       idx_q <= {FQ_IDX_W{1'b0}};
+      prq_tail_q <= {FQ_IDX_W{1'b0}};
+      prq_idx_q <= {FQ_IDX_W{1'b0}};
+      ent_live_q <= {FQ_N{1'b0}};
+      ent_prq_q <= {FQ_N{1'b0}};
+      ent_iss_q <= {FQ_N{1'b0}};
+      ent_kill_q <= {FQ_N{1'b0}};
     end else begin
       q_wr_q <= q_wr_d;
       q_iss_q <= q_iss_d;
@@ -269,6 +430,12 @@ module alb_faultq (
       stale_q <= stale_d;
       tail_q <= tail_d;
       idx_q <= idx_d;
+      prq_tail_q <= prq_tail_d;
+      prq_idx_q <= prq_idx_d;
+      ent_live_q <= ent_live_d;
+      ent_prq_q <= ent_prq_d;
+      ent_iss_q <= ent_iss_d;
+      ent_kill_q <= ent_kill_d;
     end
   end
 
@@ -279,7 +446,8 @@ module alb_faultq (
       fq_ax_wr_addr <= {ALB_PA_W{1'b0}};
     end else if (load) begin
       fq_ax_wr_valid <= 1'b1;
-      fq_ax_wr_addr <= rg_fq_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, idx_q, {FQ_REC_SHIFT{1'b0}}};
+      fq_ax_wr_addr <= load_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, load_idx,
+          {FQ_REC_SHIFT{1'b0}}};
     end else if (ax_fq_wr_ready) begin
       fq_ax_wr_valid <= 1'b0;
     end
@@ -287,6 +455,8 @@ module alb_faultq (
 
   always @(posedge clk) begin
     if (load) begin
+      out_prq_q <= load_prq;
+      out_stag_q <= q_stag[load_slot];
       out_client_q <= q_client[load_slot];
       out_tag_q <= q_tag[load_slot];
       out_ctxid_q <= q_ctxid[load_slot];
@@ -317,14 +487,15 @@ module alb_faultq (
     out_gpa_q,
     out_vpn_q,
     {ALB_PAGE_SHIFT{1'b0}},
-    {(ALB_FR_VA_LO - ALB_FR_CTXID_HI - 1) {1'b0}},
+    {FQ_STAG_PAD_W{1'b0}},
+    out_stag_q,
     out_ctxid_q,
     {(ALB_FR_CTXID_LO - ALB_FR_TAG_HI - 1) {1'b0}},
     out_tag_q,
     {(ALB_FR_TAG_LO - ALB_FR_LEVEL_HI - 1) {1'b0}},
     out_level_q,
     out_client_q,
-    {(ALB_FR_CLIENT_LO - ALB_FR_S2 - 1) {1'b0}},
+    out_prq_q,
     out_s2_q,
     out_acc_q,
     out_cause_q
@@ -332,16 +503,33 @@ module alb_faultq (
   assign fq_ax_wr_beats = 1'b1;
   assign fq_ax_wr_strb = {(ALB_WR_BEATS_MAX * ALB_AXI_STRB_W) {1'b1}};
 
-  // Report the tail and the flag events
+  // Report the tails, the busy ring and the flag events
   assign fq_rg_tail = tail_q;
+  assign fq_rg_prq_tail = prq_tail_q;
+  assign fq_rg_prq_busy = ((ent_live_q & ent_prq_q) != {FQ_N{1'b0}}) || in_prq_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_rg_ovf <= 1'b0;
       fq_rg_err <= 1'b0;
+      fq_rg_prq_ovf <= 1'b0;
+      fq_rg_prq_err <= 1'b0;
+      fq_pb_prq_err_valid <= 1'b0;
     end else begin
       fq_rg_ovf <= in_drop;
-      fq_rg_err <= b_bad;
+      fq_rg_err <= b_bad && !rd_prq;
+      fq_rg_prq_ovf <= pb_fq_prq_ovf;
+      fq_rg_prq_err <= b_bad && rd_prq;
+      fq_pb_prq_err_valid <= b_bad && rd_prq;
+    end
+  end
+
+  // Name the stall tag of a failed page-request write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_pb_prq_err_stag <= {ALB_STAG_W{1'b0}};
+    end else if (b_bad && rd_prq) begin
+      fq_pb_prq_err_stag <= q_stag[rd_slot];
     end
   end
 

@@ -16,6 +16,7 @@ module alb_regs (
     irq_cmd,
     irq_fault,
     irq_error,
+    irq_prq,
     rg_pb_en,
     rg_cc_base,
     rg_cc_num,
@@ -31,6 +32,12 @@ module alb_regs (
     rg_fq_head,
     rg_fq_en,
     rg_fq_ring_clr,
+    rg_prq_base,
+    rg_prq_log2,
+    rg_prq_head,
+    rg_prq_en,
+    rg_prq_ring_clr,
+    rg_pb_prq_limit,
     rg_in_limit,
     rg_in_weight,
     pb_rg_busy,
@@ -41,7 +48,11 @@ module alb_regs (
     cq_rg_cmd_irq,
     fq_rg_tail,
     fq_rg_ovf,
-    fq_rg_err
+    fq_rg_err,
+    fq_rg_prq_tail,
+    fq_rg_prq_ovf,
+    fq_rg_prq_err,
+    fq_rg_prq_busy
 );
 
   // The shared include files define more than this unit uses.
@@ -54,7 +65,7 @@ module alb_regs (
   localparam RG_DATA_W = ALB_APB_DATA_W;
   localparam RG_STRB_W = ALB_APB_DATA_W / 8;
   localparam RG_CODE_W = ALB_CMDQ_STATUS_CODE_HI - ALB_CMDQ_STATUS_CODE_LO + 1;
-  localparam RG_IRQ_W = 3;
+  localparam RG_IRQ_W = 4;
   localparam RG_BASE_LO_W = 32 - ALB_LINE_SHIFT;
   localparam RG_BASE_HI_W = ALB_PA_W - 32;
   localparam RG_CFG_IDX_LO = 2;
@@ -63,6 +74,9 @@ module alb_regs (
   localparam [ALB_RING_LOG2_W-1:0] RG_CMDQ_LOG2_MAX = ALB_CMDQ_LOG2_MAX;
   localparam [ALB_RING_LOG2_W-1:0] RG_FQ_LOG2_MIN = ALB_FQ_LOG2_MIN;
   localparam [ALB_RING_LOG2_W-1:0] RG_FQ_LOG2_MAX = ALB_FQ_LOG2_MAX;
+  localparam [ALB_RING_LOG2_W-1:0] RG_PRQ_LOG2_MIN = ALB_PRQ_LOG2_MIN;
+  localparam [ALB_RING_LOG2_W-1:0] RG_PRQ_LOG2_MAX = ALB_PRQ_LOG2_MAX;
+  localparam [ALB_PRQ_LIMIT_W-1:0] RG_PRQ_LIMIT_MAX = ALB_PRQ_LIMIT_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +103,7 @@ module alb_regs (
   output reg irq_cmd;
   output reg irq_fault;
   output reg irq_error;
+  output reg irq_prq;
 
   // Configuration outputs
   output wire rg_pb_en;
@@ -106,6 +121,12 @@ module alb_regs (
   output wire [ALB_RING_IDX_W-1:0] rg_fq_head;
   output wire rg_fq_en;
   output wire rg_fq_ring_clr;
+  output wire [ALB_PA_W-1:0] rg_prq_base;
+  output wire [ALB_RING_LOG2_W-1:0] rg_prq_log2;
+  output wire [ALB_RING_IDX_W-1:0] rg_prq_head;
+  output wire rg_prq_en;
+  output wire rg_prq_ring_clr;
+  output wire [ALB_PRQ_LIMIT_W-1:0] rg_pb_prq_limit;
   output wire [ALB_NCLI*ALB_CRED_W-1:0] rg_in_limit;
   output wire [ALB_NCLI*ALB_WEIGHT_W-1:0] rg_in_weight;
 
@@ -119,6 +140,10 @@ module alb_regs (
   input wire [ALB_RING_IDX_W-1:0] fq_rg_tail;
   input wire fq_rg_ovf;
   input wire fq_rg_err;
+  input wire [ALB_RING_IDX_W-1:0] fq_rg_prq_tail;
+  input wire fq_rg_prq_ovf;
+  input wire fq_rg_prq_err;
+  input wire fq_rg_prq_busy;
 
   integer i;
 
@@ -142,6 +167,14 @@ module alb_regs (
   reg rg_fq_en_q;
   reg rg_fq_ovf;
   reg rg_fq_err;
+  reg [RG_BASE_LO_W-1:0] rg_prq_base_lo;
+  reg [RG_BASE_HI_W-1:0] rg_prq_base_hi;
+  reg [ALB_RING_LOG2_W-1:0] rg_prq_log2_q;
+  reg [ALB_RING_IDX_W-1:0] rg_prq_head_q;
+  reg rg_prq_en_q;
+  reg rg_prq_ovf;
+  reg rg_prq_err;
+  reg [ALB_PRQ_LIMIT_W-1:0] rg_prq_limit;
   reg rg_irq_cmd_q;
   reg rg_irq_error_q;
   reg [RG_IRQ_W-1:0] rg_irq_enable;
@@ -155,6 +188,8 @@ module alb_regs (
   reg [ALB_APB_ADDR_W-1:0] rg_addr_q;
   reg rg_cq_clr_q;
   reg rg_fq_clr_q;
+  reg rg_prq_clr_q;
+  wire rg_prq_open;
   wire rg_access;
   wire [ALB_APB_ADDR_W-1:0] rg_addr;
   // Offset bits below the register index are zero by construction.
@@ -179,6 +214,10 @@ module alb_regs (
   wire [ALB_RING_IDX_W-1:0] rg_fq_idx_mask;
   wire [ALB_RING_LOG2_W-1:0] rg_new_cmdq_log2;
   wire [ALB_RING_LOG2_W-1:0] rg_new_fq_log2;
+  wire [ALB_RING_IDX_W-1:0] rg_prq_idx_mask;
+  wire [ALB_RING_LOG2_W-1:0] rg_new_prq_log2;
+  wire [ALB_PRQ_LIMIT_W-1:0] rg_new_limit;
+  wire [ALB_PRQ_LIMIT_W-1:0] rg_new_prq_limit;
 
   // Register the offset in the setup phase
   // APB4 holds the address and direction from the setup phase through the access phase, so the
@@ -216,7 +255,9 @@ module alb_regs (
       ALB_REG_CMDQ_HEAD, ALB_REG_CMDQ_TAIL, ALB_REG_CMDQ_CTRL, ALB_REG_CMDQ_STATUS,
       ALB_REG_FQ_BASE_LO, ALB_REG_FQ_BASE_HI, ALB_REG_FQ_LOG2, ALB_REG_FQ_HEAD, ALB_REG_FQ_TAIL,
       ALB_REG_FQ_CTRL, ALB_REG_FQ_STATUS, ALB_REG_IRQ_STATUS, ALB_REG_IRQ_ENABLE,
-      ALB_REG_CLIENT_EN:
+      ALB_REG_CLIENT_EN, ALB_REG_PRQ_BASE_LO, ALB_REG_PRQ_BASE_HI, ALB_REG_PRQ_LOG2,
+      ALB_REG_PRQ_HEAD, ALB_REG_PRQ_TAIL, ALB_REG_PRQ_CTRL, ALB_REG_PRQ_STATUS,
+      ALB_REG_PRQ_LIMIT:
       rg_mapped = 1'b1;
       default: rg_mapped = rg_sel_cfg;
     endcase
@@ -245,7 +286,9 @@ module alb_regs (
   assign rg_clear = apb_pwdata & rg_byte_mask;
 
   // Read the selected register
-  assign rg_irq_status = {rg_irq_error_q, (rg_fq_head_q != fq_rg_tail), rg_irq_cmd_q};
+  assign rg_irq_status = {
+    (rg_prq_head_q != fq_rg_prq_tail), rg_irq_error_q, (rg_fq_head_q != fq_rg_tail), rg_irq_cmd_q
+  };
 
   always @(*) begin
     rg_old = {RG_DATA_W{1'b0}};
@@ -257,6 +300,8 @@ module alb_regs (
         rg_old[ALB_STATUS_CMDQ_ERR] = rg_cmdq_err;
         rg_old[ALB_STATUS_FQ_OVF] = rg_fq_ovf;
         rg_old[ALB_STATUS_FQ_ERR] = rg_fq_err;
+        rg_old[ALB_STATUS_PRQ_OVF] = rg_prq_ovf;
+        rg_old[ALB_STATUS_PRQ_ERR] = rg_prq_err;
       end
       ALB_REG_CTX_BASE_LO: rg_old[31:ALB_LINE_SHIFT] = rg_ctx_base_lo;
       ALB_REG_CTX_BASE_HI: rg_old[RG_BASE_HI_W-1:0] = rg_ctx_base_hi;
@@ -282,6 +327,18 @@ module alb_regs (
         rg_old[ALB_FQ_STATUS_OVF] = rg_fq_ovf;
         rg_old[ALB_FQ_STATUS_ERR] = rg_fq_err;
       end
+      ALB_REG_PRQ_BASE_LO: rg_old[31:ALB_LINE_SHIFT] = rg_prq_base_lo;
+      ALB_REG_PRQ_BASE_HI: rg_old[RG_BASE_HI_W-1:0] = rg_prq_base_hi;
+      ALB_REG_PRQ_LOG2: rg_old[ALB_RING_LOG2_W-1:0] = rg_prq_log2_q;
+      ALB_REG_PRQ_HEAD: rg_old[ALB_RING_IDX_W-1:0] = rg_prq_head_q;
+      ALB_REG_PRQ_TAIL: rg_old[ALB_RING_IDX_W-1:0] = fq_rg_prq_tail;
+      ALB_REG_PRQ_CTRL: rg_old[ALB_QCTRL_EN] = rg_prq_en_q;
+      ALB_REG_PRQ_STATUS: begin
+        rg_old[ALB_FQ_STATUS_OVF] = rg_prq_ovf;
+        rg_old[ALB_FQ_STATUS_ERR] = rg_prq_err;
+        rg_old[ALB_PRQ_STATUS_BUSY] = fq_rg_prq_busy;
+      end
+      ALB_REG_PRQ_LIMIT: rg_old[ALB_PRQ_LIMIT_W-1:0] = rg_prq_limit;
       ALB_REG_IRQ_STATUS: rg_old[RG_IRQ_W-1:0] = rg_irq_status;
       ALB_REG_IRQ_ENABLE: rg_old[RG_IRQ_W-1:0] = rg_irq_enable;
       ALB_REG_CLIENT_EN: rg_old[ALB_NCLI-1:0] = rg_client_en;
@@ -305,13 +362,36 @@ module alb_regs (
   assign rg_new_fq_log2 = (rg_new_log2 < RG_FQ_LOG2_MIN) ? RG_FQ_LOG2_MIN :
       (rg_new_log2 > RG_FQ_LOG2_MAX) ? RG_FQ_LOG2_MAX : rg_new_log2;
 
+  assign rg_new_prq_log2 = (rg_new_log2 < RG_PRQ_LOG2_MIN) ? RG_PRQ_LOG2_MIN :
+      (rg_new_log2 > RG_PRQ_LOG2_MAX) ? RG_PRQ_LOG2_MAX : rg_new_log2;
+
+  // Saturate the stall limit
+  assign rg_new_limit = rg_new[ALB_PRQ_LIMIT_W-1:0];
+  assign rg_new_prq_limit = (rg_new_limit > RG_PRQ_LIMIT_MAX) ? RG_PRQ_LIMIT_MAX : rg_new_limit;
+
   // Keep ring indexes inside the ring
   assign rg_cmdq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_cmdq_log2);
   assign rg_fq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_fq_log2_q);
+  assign rg_prq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_prq_log2_q);
 
   // A ring size write empties that ring
   assign rg_cq_ring_clr = rg_cq_clr_q;
   assign rg_fq_ring_clr = rg_fq_clr_q;
+  assign rg_prq_ring_clr = rg_prq_clr_q;
+
+  // Open the page-request ring's base and size to writes only while it is off and idle
+  assign rg_prq_open = !rg_prq_en_q && !fq_rg_prq_busy;
+
+  // Empty the page-request ring in the cycle after an accepted size write
+  // The write is decided in the access phase, where the busy flag is known, and the head and
+  // tail are then cleared together so that IRQ_STATUS.PRQ does not pulse.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_prq_clr_q <= 1'b0;
+    end else begin
+      rg_prq_clr_q <= rg_wr && (rg_addr == ALB_REG_PRQ_LOG2) && rg_prq_open;
+    end
+  end
 
   // Write configuration registers
   always @(posedge clk or negedge rst_n) begin
@@ -330,12 +410,21 @@ module alb_regs (
       rg_fq_log2_q <= RG_FQ_LOG2_MIN;
       rg_fq_head_q <= {ALB_RING_IDX_W{1'b0}};
       rg_fq_en_q <= 1'b0;
+      rg_prq_base_lo <= {RG_BASE_LO_W{1'b0}};
+      rg_prq_base_hi <= {RG_BASE_HI_W{1'b0}};
+      rg_prq_log2_q <= ALB_PRQ_LOG2_RESET;
+      rg_prq_head_q <= {ALB_RING_IDX_W{1'b0}};
+      rg_prq_en_q <= 1'b0;
+      rg_prq_limit <= ALB_PRQ_LIMIT_RESET;
       rg_irq_enable <= {RG_IRQ_W{1'b0}};
       rg_client_en <= {ALB_NCLI{1'b1}};
       for (i = 0; i < ALB_NCLI; i = i + 1) begin
         rg_cfg_limit[i]  <= ALB_CCFG_LIMIT_RESET;
         rg_cfg_weight[i] <= ALB_CCFG_WEIGHT_RESET;
       end
+    end else if (rg_prq_clr_q) begin
+      // No access completes in the cycle after one, so the clear never meets a write.
+      rg_prq_head_q <= {ALB_RING_IDX_W{1'b0}};
     end else if (rg_wr) begin
       case (rg_addr)
         ALB_REG_CTRL: rg_ctrl_en <= rg_new[ALB_CTRL_EN];
@@ -358,6 +447,24 @@ module alb_regs (
         end
         ALB_REG_FQ_HEAD: rg_fq_head_q <= rg_new[ALB_RING_IDX_W-1:0] & rg_fq_idx_mask;
         ALB_REG_FQ_CTRL: rg_fq_en_q <= rg_new[ALB_QCTRL_EN];
+        ALB_REG_PRQ_BASE_LO: begin
+          if (rg_prq_open) begin
+            rg_prq_base_lo <= rg_new[31:ALB_LINE_SHIFT];
+          end
+        end
+        ALB_REG_PRQ_BASE_HI: begin
+          if (rg_prq_open) begin
+            rg_prq_base_hi <= rg_new[RG_BASE_HI_W-1:0];
+          end
+        end
+        ALB_REG_PRQ_LOG2: begin
+          if (rg_prq_open) begin
+            rg_prq_log2_q <= rg_new_prq_log2;
+          end
+        end
+        ALB_REG_PRQ_HEAD: rg_prq_head_q <= rg_new[ALB_RING_IDX_W-1:0] & rg_prq_idx_mask;
+        ALB_REG_PRQ_CTRL: rg_prq_en_q <= rg_new[ALB_QCTRL_EN];
+        ALB_REG_PRQ_LIMIT: rg_prq_limit <= rg_new_prq_limit;
         ALB_REG_IRQ_ENABLE: rg_irq_enable <= rg_new[RG_IRQ_W-1:0];
         ALB_REG_CLIENT_EN: rg_client_en <= rg_new[ALB_NCLI-1:0];
         default: begin
@@ -378,6 +485,8 @@ module alb_regs (
       rg_cmdq_code <= ALB_CMDQ_ERR_NONE;
       rg_fq_ovf <= 1'b0;
       rg_fq_err <= 1'b0;
+      rg_prq_ovf <= 1'b0;
+      rg_prq_err <= 1'b0;
       rg_irq_cmd_q <= 1'b0;
       rg_irq_error_q <= 1'b0;
     end else begin
@@ -404,6 +513,20 @@ module alb_regs (
         rg_fq_err <= 1'b0;
       end
 
+      // Page-request ring overflow
+      if (fq_rg_prq_ovf) begin
+        rg_prq_ovf <= 1'b1;
+      end else if (rg_wr && (rg_addr == ALB_REG_PRQ_STATUS) && rg_clear[ALB_FQ_STATUS_OVF]) begin
+        rg_prq_ovf <= 1'b0;
+      end
+
+      // Page-request ring error
+      if (fq_rg_prq_err) begin
+        rg_prq_err <= 1'b1;
+      end else if (rg_wr && (rg_addr == ALB_REG_PRQ_STATUS) && rg_clear[ALB_FQ_STATUS_ERR]) begin
+        rg_prq_err <= 1'b0;
+      end
+
       // Command interrupt
       if (cq_rg_cmd_irq) begin
         rg_irq_cmd_q <= 1'b1;
@@ -411,8 +534,8 @@ module alb_regs (
         rg_irq_cmd_q <= 1'b0;
       end
 
-      // Error interrupt, set by every error that sets CMDQ_STATUS.ERR or FQ_STATUS.ERR
-      if (cq_rg_err || fq_rg_err) begin
+      // Error interrupt, set by every error that sets a ring's ERR flag
+      if (cq_rg_err || fq_rg_err || fq_rg_prq_err) begin
         rg_irq_error_q <= 1'b1;
       end else if (rg_wr && (rg_addr == ALB_REG_IRQ_STATUS) && rg_clear[ALB_IRQ_ERROR]) begin
         rg_irq_error_q <= 1'b0;
@@ -426,10 +549,12 @@ module alb_regs (
       irq_cmd   <= 1'b0;
       irq_fault <= 1'b0;
       irq_error <= 1'b0;
+      irq_prq   <= 1'b0;
     end else begin
       irq_cmd   <= rg_irq_status[ALB_IRQ_CMD] && rg_irq_enable[ALB_IRQ_CMD];
       irq_fault <= rg_irq_status[ALB_IRQ_FAULT] && rg_irq_enable[ALB_IRQ_FAULT];
       irq_error <= rg_irq_status[ALB_IRQ_ERROR] && rg_irq_enable[ALB_IRQ_ERROR];
+      irq_prq   <= rg_irq_status[ALB_IRQ_PRQ] && rg_irq_enable[ALB_IRQ_PRQ];
     end
   end
 
@@ -447,6 +572,11 @@ module alb_regs (
   assign rg_fq_log2 = rg_fq_log2_q;
   assign rg_fq_head = rg_fq_head_q;
   assign rg_fq_en = rg_fq_en_q;
+  assign rg_prq_base = {rg_prq_base_hi, rg_prq_base_lo, {ALB_LINE_SHIFT{1'b0}}};
+  assign rg_prq_log2 = rg_prq_log2_q;
+  assign rg_prq_head = rg_prq_head_q;
+  assign rg_prq_en = rg_prq_en_q;
+  assign rg_pb_prq_limit = rg_prq_limit;
 
   genvar g;
   generate
