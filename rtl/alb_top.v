@@ -77,7 +77,8 @@ module alb_top (
     apb_pslverr,
     irq_cmd,
     irq_fault,
-    irq_error
+    irq_error,
+    irq_prq
 );
 
   `include "alb_params.vh"
@@ -183,6 +184,7 @@ module alb_top (
   output wire irq_cmd;
   output wire irq_fault;
   output wire irq_error;
+  output wire irq_prq;
 
   // Unit interconnect
   wire [ALB_BEAT_IDX_W-1:0] ax_cc_r_beat;
@@ -385,6 +387,29 @@ module alb_top (
   wire [ALB_LEVEL_W-1:0] we_pb_res_leaf_level;
   wire [ALB_PA_W-1:0] we_pb_res_leaf_addr;
   wire we_pb_res_write_only;
+  wire we_pb_res_recov;
+
+  // Page-request ring
+  wire pb_fq_rec_prq;
+  wire [ALB_STAG_W-1:0] pb_fq_rec_stag;
+  wire pb_fq_prq_ovf;
+  wire fq_pb_prq_room;
+  wire fq_pb_prq_err_valid;
+  wire [ALB_STAG_W-1:0] fq_pb_prq_err_stag;
+  wire [ALB_PA_W-1:0] rg_prq_base;
+  wire [ALB_RING_LOG2_W-1:0] rg_prq_log2;
+  wire [ALB_RING_IDX_W-1:0] rg_prq_head;
+  wire rg_prq_en;
+  wire rg_prq_ring_clr;
+  wire [ALB_PRQ_LIMIT_W-1:0] rg_pb_prq_limit;
+  wire [ALB_RING_IDX_W-1:0] fq_rg_prq_tail;
+  wire fq_rg_prq_ovf;
+  wire fq_rg_prq_err;
+  wire fq_rg_prq_busy;
+  wire cq_pb_rel_valid;
+  wire [ALB_REL_W-1:0] cq_pb_rel_kind;
+  wire [ALB_STAG_W-1:0] cq_pb_rel_stag;
+  wire [ALB_CTXID_W-1:0] cq_pb_rel_ctxid;
 
   // Take the context entry's line for the walk's first restart point. The context ID arrives
   // late from dispatch, so it is added to the low part of the base alone, and its carry
@@ -453,6 +478,7 @@ module alb_top (
       .irq_cmd(irq_cmd),
       .irq_fault(irq_fault),
       .irq_error(irq_error),
+      .irq_prq(irq_prq),
       .rg_pb_en(rg_pb_en),
       .rg_cc_base(rg_cc_base),
       .rg_cc_num(rg_cc_num),
@@ -468,6 +494,12 @@ module alb_top (
       .rg_fq_head(rg_fq_head),
       .rg_fq_en(rg_fq_en),
       .rg_fq_ring_clr(rg_fq_ring_clr),
+      .rg_prq_base(rg_prq_base),
+      .rg_prq_log2(rg_prq_log2),
+      .rg_prq_head(rg_prq_head),
+      .rg_prq_en(rg_prq_en),
+      .rg_prq_ring_clr(rg_prq_ring_clr),
+      .rg_pb_prq_limit(rg_pb_prq_limit),
       .rg_in_limit(rg_in_limit),
       .rg_in_weight(rg_in_weight),
       .pb_rg_busy(pb_rg_busy),
@@ -478,7 +510,11 @@ module alb_top (
       .cq_rg_cmd_irq(cq_rg_cmd_irq),
       .fq_rg_tail(fq_rg_tail),
       .fq_rg_ovf(fq_rg_ovf),
-      .fq_rg_err(fq_rg_err)
+      .fq_rg_err(fq_rg_err),
+      .fq_rg_prq_tail(fq_rg_prq_tail),
+      .fq_rg_prq_ovf(fq_rg_prq_ovf),
+      .fq_rg_prq_err(fq_rg_prq_err),
+      .fq_rg_prq_busy(fq_rg_prq_busy)
   );
 
   alb_intake u_intake (
@@ -583,7 +619,20 @@ module alb_top (
       .pb_fq_rec_level(pb_fq_rec_level),
       .pb_fq_rec_s2(pb_fq_rec_s2),
       .pb_fq_rec_gpa(pb_fq_rec_gpa),
-      .pb_fq_rec_addr(pb_fq_rec_addr)
+      .pb_fq_rec_addr(pb_fq_rec_addr),
+      .pb_fq_rec_prq(pb_fq_rec_prq),
+      .pb_fq_rec_stag(pb_fq_rec_stag),
+      .pb_fq_prq_ovf(pb_fq_prq_ovf),
+      .we_pb_res_recov(we_pb_res_recov),
+      .rg_prq_en(rg_prq_en),
+      .rg_pb_prq_limit(rg_pb_prq_limit),
+      .cq_pb_rel_valid(cq_pb_rel_valid),
+      .cq_pb_rel_kind(cq_pb_rel_kind),
+      .cq_pb_rel_stag(cq_pb_rel_stag),
+      .cq_pb_rel_ctxid(cq_pb_rel_ctxid),
+      .fq_pb_prq_room(fq_pb_prq_room),
+      .fq_pb_prq_err_valid(fq_pb_prq_err_valid),
+      .fq_pb_prq_err_stag(fq_pb_prq_err_stag)
   );
 
   alb_faultq u_faultq (
@@ -600,6 +649,12 @@ module alb_top (
       .pb_fq_rec_s2(pb_fq_rec_s2),
       .pb_fq_rec_gpa(pb_fq_rec_gpa),
       .pb_fq_rec_addr(pb_fq_rec_addr),
+      .pb_fq_rec_prq(pb_fq_rec_prq),
+      .pb_fq_rec_stag(pb_fq_rec_stag),
+      .pb_fq_prq_ovf(pb_fq_prq_ovf),
+      .fq_pb_prq_room(fq_pb_prq_room),
+      .fq_pb_prq_err_valid(fq_pb_prq_err_valid),
+      .fq_pb_prq_err_stag(fq_pb_prq_err_stag),
       .rg_fq_base(rg_fq_base),
       .rg_fq_log2(rg_fq_log2),
       .rg_fq_head(rg_fq_head),
@@ -608,6 +663,15 @@ module alb_top (
       .fq_rg_tail(fq_rg_tail),
       .fq_rg_ovf(fq_rg_ovf),
       .fq_rg_err(fq_rg_err),
+      .rg_prq_base(rg_prq_base),
+      .rg_prq_log2(rg_prq_log2),
+      .rg_prq_head(rg_prq_head),
+      .rg_prq_en(rg_prq_en),
+      .rg_prq_ring_clr(rg_prq_ring_clr),
+      .fq_rg_prq_tail(fq_rg_prq_tail),
+      .fq_rg_prq_ovf(fq_rg_prq_ovf),
+      .fq_rg_prq_err(fq_rg_prq_err),
+      .fq_rg_prq_busy(fq_rg_prq_busy),
       .fq_ax_wr_valid(fq_ax_wr_valid),
       .ax_fq_wr_ready(ax_fq_wr_ready),
       .fq_ax_wr_addr(fq_ax_wr_addr),
@@ -684,6 +748,7 @@ module alb_top (
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
       .we_pb_res_write_only(we_pb_res_write_only),
+      .we_pb_res_recov(we_pb_res_recov),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
@@ -1018,6 +1083,10 @@ module alb_top (
       .cq_inv_va(cq_inv_va),
       .cq_inv_all(cq_inv_all),
       .wc_busy(wc_busy),
+      .cq_pb_rel_valid(cq_pb_rel_valid),
+      .cq_pb_rel_kind(cq_pb_rel_kind),
+      .cq_pb_rel_stag(cq_pb_rel_stag),
+      .cq_pb_rel_ctxid(cq_pb_rel_ctxid),
       .cl_sd_valid(cl_sd_valid),
       .cl_sd_ready(cl_sd_ready),
       .cl_sd_scope(cl_sd_scope),

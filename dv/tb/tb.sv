@@ -94,6 +94,7 @@ module tb;
   logic irq_cmd;
   logic irq_fault;
   logic irq_error;
+  logic irq_prq;
 
   alb_top u_dut (
       .clk(clk),
@@ -172,7 +173,8 @@ module tb;
       .apb_pslverr(apb_pslverr),
       .irq_cmd(irq_cmd),
       .irq_fault(irq_fault),
-      .irq_error(irq_error)
+      .irq_error(irq_error),
+      .irq_prq(irq_prq)
   );
 
   tb_axi_mem u_mem (
@@ -314,8 +316,10 @@ module tb;
       if (m_axi_rready !== 1'b0 || m_axi_bready !== 1'b0) tb_fail_kind("AXI ready not low in reset", "AXI ready not low in reset");
       if (snp_ac_ready !== 1'b0 || snp_cr_valid !== 1'b0) tb_fail_kind("snoop outputs not low in reset", "snoop outputs not low in reset");
       if (apb_pready !== 1'b0 || apb_pslverr !== 1'b0) tb_fail_kind("APB outputs not low in reset", "APB outputs not low in reset");
-      if (irq_cmd !== 1'b0 || irq_fault !== 1'b0 || irq_error !== 1'b0)
+      if (irq_cmd !== 1'b0 || irq_fault !== 1'b0 || irq_error !== 1'b0 || irq_prq !== 1'b0)
         tb_fail_kind("interrupts not low in reset", "interrupts not low in reset");
+    end else if ($isunknown(irq_prq)) begin
+      tb_fail_kind("page-request interrupt unknown", "page-request interrupt unknown");
     end
   end
 

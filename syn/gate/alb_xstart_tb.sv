@@ -90,13 +90,14 @@ module alb_xstart_tb;
   logic irq_cmd;
   logic irq_fault;
   logic irq_error;
+  logic irq_prq;
 
   alb_top u_dut (.*);
 
   always #0.5 clk = ~clk;
 
   // Gather the handshake and interrupt outputs
-  wire [ALB_NCLI*3+11-1:0] control = {
+  wire [ALB_NCLI*3+12-1:0] control = {
     cl_req_ready,
     cl_rsp_valid,
     cl_sd_valid,
@@ -110,7 +111,8 @@ module alb_xstart_tb;
     apb_pready,
     irq_cmd,
     irq_fault,
-    irq_error
+    irq_error,
+    irq_prq
   };
   int errors = 0;
 
