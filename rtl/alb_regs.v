@@ -170,6 +170,7 @@ module alb_regs (
   reg [RG_BASE_LO_W-1:0] rg_prq_base_lo;
   reg [RG_BASE_HI_W-1:0] rg_prq_base_hi;
   reg [ALB_RING_LOG2_W-1:0] rg_prq_log2_q;
+  reg [ALB_RING_LOG2_W-1:0] rg_prq_log2_wr;
   reg [ALB_RING_IDX_W-1:0] rg_prq_head_q;
   reg rg_prq_en_q;
   reg rg_prq_ovf;
@@ -382,14 +383,19 @@ module alb_regs (
   // Open the page-request ring's base and size to writes only while it is off and idle
   assign rg_prq_open = !rg_prq_en_q && !fq_rg_prq_busy;
 
-  // Empty the page-request ring in the cycle after an accepted size write
-  // The write is decided in the access phase, where the busy flag is known, and the head and
-  // tail are then cleared together so that IRQ_STATUS.PRQ does not pulse.
+  // Resize and empty the page-request ring in the cycle after an accepted size write
+  // The write is decided in the access phase, where the busy flag is known. The size, head and
+  // tail then change together, so that IRQ_STATUS.PRQ does not pulse and the tail never
+  // meets the new size before it is cleared.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_prq_clr_q <= 1'b0;
+      rg_prq_clr_q   <= 1'b0;
+      rg_prq_log2_wr <= ALB_PRQ_LOG2_RESET;
     end else begin
       rg_prq_clr_q <= rg_wr && (rg_addr == ALB_REG_PRQ_LOG2) && rg_prq_open;
+      if (rg_wr && (rg_addr == ALB_REG_PRQ_LOG2)) begin
+        rg_prq_log2_wr <= rg_new_prq_log2;
+      end
     end
   end
 
@@ -424,6 +430,7 @@ module alb_regs (
       end
     end else if (rg_prq_clr_q) begin
       // No access completes in the cycle after one, so the clear never meets a write.
+      rg_prq_log2_q <= rg_prq_log2_wr;
       rg_prq_head_q <= {ALB_RING_IDX_W{1'b0}};
     end else if (rg_wr) begin
       case (rg_addr)
@@ -455,11 +462,6 @@ module alb_regs (
         ALB_REG_PRQ_BASE_HI: begin
           if (rg_prq_open) begin
             rg_prq_base_hi <= rg_new[RG_BASE_HI_W-1:0];
-          end
-        end
-        ALB_REG_PRQ_LOG2: begin
-          if (rg_prq_open) begin
-            rg_prq_log2_q <= rg_new_prq_log2;
           end
         end
         ALB_REG_PRQ_HEAD: rg_prq_head_q <= rg_new[ALB_RING_IDX_W-1:0] & rg_prq_idx_mask;

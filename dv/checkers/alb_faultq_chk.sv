@@ -7,7 +7,8 @@ module alb_faultq_chk #(
     parameter int DATA_W = 256,
     parameter int STRB_W = 32,
     parameter int Q_N = 16,
-    parameter int Q_W = 4
+    parameter int Q_W = 4,
+    parameter int STAG_W = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +30,26 @@ module alb_faultq_chk #(
     input logic in_valid,
     input logic in_take,
     input logic [Q_W:0] q_live,
-    input logic [Q_W:0] stale
+    input logic [Q_W:0] stale,
+    input logic pb_fq_rec_valid,
+    input logic pb_fq_rec_prq,
+    input logic pb_fq_prq_ovf,
+    input logic fq_pb_prq_room,
+    input logic fq_pb_prq_err_valid,
+    input logic [STAG_W-1:0] fq_pb_prq_err_stag,
+    input logic [PA_W-1:0] rg_fq_base,
+    input logic [PA_W-1:0] rg_prq_base,
+    input logic [LOG2_W-1:0] rg_prq_log2,
+    input logic [IDX_W-1:0] rg_prq_head,
+    input logic rg_prq_en,
+    input logic rg_prq_ring_clr,
+    input logic [IDX_W-1:0] fq_rg_prq_tail,
+    input logic fq_rg_prq_ovf,
+    input logic fq_rg_prq_err,
+    input logic fq_rg_prq_busy,
+    input logic in_prq,
+    input logic rd_prq,
+    input logic rd_kill
 );
 
   logic wr_take;
@@ -38,8 +58,16 @@ module alb_faultq_chk #(
   int writes_out;
 
   assign wr_take = fq_ax_wr_valid && ax_fq_wr_ready;
-  assign b_ok = ax_fq_wr_done && !ax_fq_wr_err && (stale == '0);
+  logic b_own;
+  logic prq_b_ok;
+  logic [IDX_W-1:0] prq_mask;
+
+  // Sort the B responses by the place at the read pointer
+  assign b_own = ax_fq_wr_done && (stale == '0);
+  assign b_ok = b_own && !ax_fq_wr_err && !rd_kill && !rd_prq;
+  assign prq_b_ok = b_own && !ax_fq_wr_err && !rd_kill && rd_prq;
   assign mask = ~({IDX_W{1'b1}} << rg_fq_log2);
+  assign prq_mask = ~({IDX_W{1'b1}} << rg_prq_log2);
 
   // Count writes handed to the memory master and not yet answered
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,17 +155,120 @@ module alb_faultq_chk #(
     $error;
   end
 
-  // Flag a dropped record, and only then
+  // Move the page-request tail by the same rules
+  a_prq_tail_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) (prq_b_ok && !rg_prq_ring_clr) |=>
+      (fq_rg_prq_tail == (($past(fq_rg_prq_tail) + 1'b1) & $past(prq_mask))))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_tail_clr :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_prq_ring_clr |=> (fq_rg_prq_tail == '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_tail_still :
+  assert property (@(posedge clk) disable iff (!rst_n) (!prq_b_ok && !rg_prq_ring_clr) |=> $stable(
+      fq_rg_prq_tail
+  ))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_tail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (fq_rg_prq_tail & ~prq_mask) == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Flag a dropped fault record, and only then
   a_ovf :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |=> fq_rg_ovf)
+      (in_valid && !in_prq && rg_fq_en && !rg_fq_ring_clr && !in_take) |=> fq_rg_ovf)
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
   a_ovf_only :
   assert property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf |->
-      $past(in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take))
+      $past(in_valid && !in_prq && rg_fq_en && !rg_fq_ring_clr && !in_take))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Pass the pending buffer's page-request overflow to its flag
+  a_prq_ovf :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_rg_prq_ovf == $past(pb_fq_prq_ovf))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Take a page-request record presented while room was reported, unless its ring is turned off
+  a_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pb_fq_rec_valid && pb_fq_rec_prq && fq_pb_prq_room) |=>
+      (in_take || !rg_prq_en || rg_prq_ring_clr))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Report room only while the ring is on
+  a_room_on :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_pb_prq_room |-> rg_prq_en)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Send each new write to the ring that its PR bit names, and give fault records no stall tag
+  logic wr_new;
+  logic [PA_W-1:0] wr_base;
+  logic [LOG2_W-1:0] wr_log2;
+  logic [PA_W:0] wr_off;
+
+  logic wr_held_q;
+  logic [PA_W-1:0] fq_base_q;
+  logic [PA_W-1:0] prq_base_q;
+  logic [LOG2_W-1:0] fq_log2_q;
+  logic [LOG2_W-1:0] prq_log2_q;
+
+  // Keep the ring setup of the load cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_held_q <= 1'b0;
+    end else begin
+      wr_held_q <= fq_ax_wr_valid && !ax_fq_wr_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fq_base_q  <= rg_fq_base;
+    prq_base_q <= rg_prq_base;
+    fq_log2_q  <= rg_fq_log2;
+    prq_log2_q <= rg_prq_log2;
+  end
+
+  assign wr_new = fq_ax_wr_valid && !wr_held_q;
+  assign wr_base = fq_ax_wr_data[7] ? prq_base_q : fq_base_q;
+  assign wr_log2 = fq_ax_wr_data[7] ? prq_log2_q : fq_log2_q;
+  assign wr_off = {1'b0, fq_ax_wr_addr} - {1'b0, wr_base};
+
+  a_wr_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(rst_n) && wr_new) |->
+      ((wr_off >> 5) < ((PA_W + 1)'(1) << wr_log2)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_fault_no_stag :
+  assert property (@(posedge clk) disable iff (!rst_n) (fq_ax_wr_valid && !fq_ax_wr_data[7]) |->
+      (fq_ax_wr_data[61:48] == '0))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -150,7 +281,7 @@ module alb_faultq_chk #(
 
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
+      (in_valid && !in_prq && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
       ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))))
   else begin
     alb_chk_pkg::note_failure();
@@ -160,7 +291,28 @@ module alb_faultq_chk #(
   // Flag an error on a write that counts, and ignore one on a write that is redone or cleared
   a_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fq_rg_err == $past(ax_fq_wr_done && ax_fq_wr_err && (stale == '0)))
+      fq_rg_err == $past(b_own && ax_fq_wr_err && !rd_kill && !rd_prq))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_rg_prq_err == $past(b_own && ax_fq_wr_err && !rd_kill && rd_prq))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_pb_prq_err_valid == fq_rg_prq_err)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Keep the page-request ring busy while one of its records is registered or queued
+  a_prq_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_prq) |-> fq_rg_prq_busy)
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -171,7 +323,8 @@ module alb_faultq_chk #(
   always_ff @(posedge clk) in_reset_q <= !rst_n;
 
   a_reset_quiet :
-  assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf && !fq_rg_err))
+  assert property (@(posedge clk) (!rst_n && in_reset_q) |-> (!fq_ax_wr_valid && !fq_rg_ovf &&
+      !fq_rg_err && !fq_rg_prq_ovf && !fq_rg_prq_err && !fq_pb_prq_err_valid && !fq_pb_prq_room))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -181,5 +334,22 @@ module alb_faultq_chk #(
   // Fault-ring overflow
   c_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) fq_rg_ovf);
+
+  // Page-request record written, its write error and its report, and its overflow
+  c_prq_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fq_ax_wr_valid && ax_fq_wr_ready && fq_ax_wr_data[7]);
+  c_prq_err :
+  cover property (@(posedge clk) disable iff (!rst_n) fq_pb_prq_err_valid);
+  c_prq_ovf :
+  cover property (@(posedge clk) disable iff (!rst_n) fq_rg_prq_ovf);
+
+  // Room refused while the ring is on
+  c_prq_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n) rg_prq_en && !fq_pb_prq_room);
+
+  // Ring turned off with page-request records queued
+  c_prq_disable_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(rg_prq_en) && fq_rg_prq_busy);
 
 endmodule
