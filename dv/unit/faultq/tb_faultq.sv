@@ -419,8 +419,10 @@ module tb_faultq;
     end
   endtask
 
+  bit prq_setup = 1'b0;
+
   task automatic read_step(int r);
-    if (consume && head[r] != tail_seen[r] && $urandom_range(1, 100) <= consume_rate) begin
+    if (consume && !(r == PRQ && prq_setup) && head[r] != tail_seen[r] && $urandom_range(1, 100) <= consume_rate) begin
       automatic longint a = longint'(base[r]) + 32 * longint'(head[r]);
       automatic int n = (r == PRQ) ? committed_q1.size() : committed_q0.size();
       check(mem.exists(a) && n != 0, $sformatf("ring %0d slot %0d readable", r, head[r]));
@@ -548,6 +550,7 @@ module tb_faultq;
   // size, head and tail together a cycle later
   task automatic prq_ring(logic [55:0] b, int l2, bit en_after);
     @(negedge clk);
+    prq_setup = 1'b1;
     rg_prq_en = 1'b0;
     @(negedge clk);
     while (fq_rg_prq_busy) @(negedge clk);
@@ -562,6 +565,7 @@ module tb_faultq;
     head[PRQ] = 0;
     committed_q1.delete();
     rg_prq_en = en_after;
+    prq_setup = 1'b0;
   endtask
 
   // Wait until every accepted record has been written and answered
