@@ -54,7 +54,9 @@ module alb_cmdq_chk #(
     input logic [NCLI*VMID_W-1:0] cl_sd_vmid,
     input logic [NCLI*VA_W-1:0] cl_sd_va,
     input logic [NCLI-1:0] cl_sd_ack,
-    input logic [2:0] cq_state_q
+    input logic [2:0] cq_state_q,
+    input logic cq_pb_rel_valid,
+    input logic [1:0] cq_pb_rel_kind
 );
 
   // Model each client's queued shootdowns and owed acks from the ports
@@ -339,12 +341,41 @@ module alb_cmdq_chk #(
 
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n && in_reset_q) |->
-      (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid))
+      (cl_sd_valid == '0 && !cq_ax_rd_valid && !cq_ax_wr_valid && !cq_inv_valid &&
+       !cq_pb_rel_valid))
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
 
+  // Release a stalled entry with a one-cycle pulse of a known kind, and send no shootdown for it
+  a_rel_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid |=> !cq_pb_rel_valid)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_rel_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid |-> (cq_pb_rel_kind <= 2'd2))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_rel_no_inval :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid |->
+      (!cq_inv_valid && !cq_sd_arm && !cq_sd_push))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Releases of each kind
+  c_rel_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid && cq_pb_rel_kind == 2'd0);
+  c_rel_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid && cq_pb_rel_kind == 2'd1);
+  c_rel_term :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_pb_rel_valid && cq_pb_rel_kind == 2'd2);
 
   // SYNC waiting while a client holds off a shootdown
   localparam logic [2:0] CQ_SYNC_WAIT = 3'd3;

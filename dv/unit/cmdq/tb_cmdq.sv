@@ -64,6 +64,10 @@ module tb_cmdq;
   logic ax_cq_r_last = 1'b0;
   logic ax_cq_r_err = 1'b0;
   logic cq_ax_wr_valid;
+  logic cq_pb_rel_valid;
+  logic [ALB_REL_W-1:0] cq_pb_rel_kind;
+  logic [ALB_STAG_W-1:0] cq_pb_rel_stag;
+  logic [ALB_CTXID_W-1:0] cq_pb_rel_ctxid;
   logic ax_cq_wr_ready = 1'b0;
   logic [ALB_PA_W-1:0] cq_ax_wr_addr;
   logic [ALB_WR_BEATS_MAX*ALB_AXI_DATA_W-1:0] cq_ax_wr_data;
@@ -110,6 +114,7 @@ module tb_cmdq;
       .irq_cmd(irq_cmd),
       .irq_fault(irq_fault),
       .irq_error(irq_error),
+      .irq_prq(),
       .rg_pb_en(rg_pb_en),
       .rg_cc_base(rg_cc_base),
       .rg_cc_num(rg_cc_num),
@@ -125,6 +130,12 @@ module tb_cmdq;
       .rg_fq_head(rg_fq_head),
       .rg_fq_en(rg_fq_en),
       .rg_fq_ring_clr(rg_fq_ring_clr),
+      .rg_prq_base(),
+      .rg_prq_log2(),
+      .rg_prq_head(),
+      .rg_prq_en(),
+      .rg_prq_ring_clr(),
+      .rg_pb_prq_limit(),
       .rg_in_limit(rg_in_limit),
       .rg_in_weight(rg_in_weight),
       .pb_rg_busy(1'b0),
@@ -135,7 +146,11 @@ module tb_cmdq;
       .cq_rg_cmd_irq(cq_rg_cmd_irq),
       .fq_rg_tail({ALB_RING_IDX_W{1'b0}}),
       .fq_rg_ovf(1'b0),
-      .fq_rg_err(1'b0)
+      .fq_rg_err(1'b0),
+      .fq_rg_prq_tail({ALB_RING_IDX_W{1'b0}}),
+      .fq_rg_prq_ovf(1'b0),
+      .fq_rg_prq_err(1'b0),
+      .fq_rg_prq_busy(1'b0)
   );
 
   alb_cmdq u_dut (
@@ -183,6 +198,10 @@ module tb_cmdq;
       .cq_inv_va(cq_inv_va),
       .cq_inv_all(cq_inv_all),
       .wc_busy(wc_busy),
+      .cq_pb_rel_valid(cq_pb_rel_valid),
+      .cq_pb_rel_kind(cq_pb_rel_kind),
+      .cq_pb_rel_stag(cq_pb_rel_stag),
+      .cq_pb_rel_ctxid(cq_pb_rel_ctxid),
       .cl_sd_valid(cl_sd_valid),
       .cl_sd_ready(cl_sd_ready),
       .cl_sd_scope(cl_sd_scope),
@@ -487,6 +506,7 @@ module tb_cmdq;
   localparam int K_INVAL = 0;
   localparam int K_SYNC = 1;
   localparam int K_BAD = 2;
+  localparam int K_REL = 3;
 
   typedef struct {
     int slot;
@@ -505,6 +525,9 @@ module tb_cmdq;
   int prev_head = 0;
   int done_inval = 0;
   int done_sync = 0;
+  int done_rel = 0;
+  int done_rel_kind[3];
+  bit rel_seen = 1'b0;
   int errors_seen[4];
   int sw_size = 4;
   longint sw_base = 0;
@@ -522,6 +545,7 @@ module tb_cmdq;
     wr_taken = 1'b0;
     wr_ok = 1'b0;
     irq_seen = 1'b0;
+    rel_seen = 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -554,6 +578,9 @@ module tb_cmdq;
               if (lat_last > lat_max) lat_max = lat_last;
             end
             done_sync++;
+          end else if (e.kind == K_REL) begin
+            check(rel_seen, "RESUME or STALL_TERM applied before the head moves");
+            done_rel++;
           end else begin
             check(1'b0, "illegal command never completes");
           end
@@ -580,12 +607,29 @@ module tb_cmdq;
         inv_seen = 1'b1;
       end
 
+      // The release pulse carries the RESUME or STALL_TERM at the head
+      if (cq_pb_rel_valid) begin
+        check(have && e.kind == K_REL, "release for a RESUME or STALL_TERM at the head");
+        if (have) begin
+          automatic int kind = (e.cmd[7:0] == ALB_OP_STALL_TERM) ? int'(ALB_REL_TERM) :
+              e.cmd[ALB_CMD_RESUME_ABORT] ? int'(ALB_REL_ABORT) : int'(ALB_REL_RETRY);
+          check(int'(cq_pb_rel_kind) == kind, $sformatf("release kind %0d, expected %0d",
+                                                        cq_pb_rel_kind, kind));
+          check(cq_pb_rel_stag == e.cmd[ALB_CMD_STAG_HI:ALB_CMD_STAG_LO], "release stall tag");
+          check(cq_pb_rel_ctxid == e.cmd[ALB_CMD_CTXID_HI:ALB_CMD_CTXID_LO], "release context ID");
+          if (kind < 3) done_rel_kind[kind]++;
+        end
+        check(!rel_seen, "one release pulse per command");
+        rel_seen = 1'b1;
+      end
+
       // Queue the shootdowns for the clients enabled from the room check to the push
       // A client enabled while an INVAL is applied may miss it, so the test follows the
       // room check of the design.
       if (u_dut.cq_sd_push) begin
         check(inv_seen && !cq_inv_valid && !wc_busy,
               "shootdowns queued after the INVAL is applied");
+        check(have && e.kind == K_INVAL, "shootdowns queued only for an INVAL");
         for (int c = 0; c < NCLI; c++) begin
           if (rg_cq_client_en[c] && cl_armed[c] && have) cl_exp[c].push_back(sd_of_cmd(e.cmd));
         end
@@ -723,11 +767,21 @@ module tb_cmdq;
     e.cmd  = c;
     if (c[7:0] == ALB_OP_INVAL && c[10:8] <= 3'd4) e.kind = K_INVAL;
     else if (c[7:0] == ALB_OP_SYNC) e.kind = K_SYNC;
+    else if (c[7:0] == ALB_OP_RESUME || c[7:0] == ALB_OP_STALL_TERM) e.kind = K_REL;
     else e.kind = K_BAD;
     mem[(sw_base>>4)+sw_tail] = c;
     exp_q.push_back(e);
     sw_tail = (sw_tail + 1) % sw_size;
   endtask
+
+  // RESUME or STALL_TERM with random reserved bits
+  function automatic logic [127:0] make_rel(int kind);
+    logic [127:0] c;
+    c = {$urandom, $urandom, $urandom, $urandom};
+    c[7:0] = (kind == ALB_REL_TERM) ? ALB_OP_STALL_TERM : ALB_OP_RESUME;
+    c[ALB_CMD_RESUME_ABORT] = kind == ALB_REL_ABORT;
+    return c;
+  endfunction
 
   function automatic logic [127:0] random_cmd(int bad_pct);
     int pick;
@@ -739,11 +793,14 @@ module tb_cmdq;
         c[7:0]  = ALB_OP_INVAL;
         c[10:8] = 3'($urandom_range(5, 7));
       end else begin
-        c[7:0] = 8'($urandom_range(3, 255));
+        c[7:0] = $urandom_range(0, 3) == 0 ? 8'h05 : 8'($urandom_range(5, 255));
+        if ($urandom_range(0, 7) == 0) c[7:0] = 8'h00;
       end
       return c;
-    end else if (pick < 60) begin
+    end else if (pick < 45) begin
       return make_inval($urandom_range(0, 4));
+    end else if (pick < 65) begin
+      return make_rel($urandom_range(0, 2));
     end
     return make_sync($urandom_range(0, 1), $urandom_range(0, 1));
   endfunction
@@ -1113,8 +1170,51 @@ module tb_cmdq;
         "cmdq: worst SYNC latency %0d cycles from the last ack to the write request or interrupt, over %0d SYNCs",
         lat_max, lat_samples);
 
+    // RESUME and STALL_TERM between INVALs and SYNCs, then an opcode just past them
+    rd_ready_pct = 70;
+    wr_ready_pct = 70;
+    sd_ready_pct = 60;
+    rd_lat_min = 2;
+    rd_lat_max = 30;
+    wr_lat_min = 2;
+    wr_lat_max = 30;
+    setup_ring(64'h200_0000, 4);
+    put_cmd(make_inval(ALB_SCOPE_ALL));
+    put_cmd(make_rel(ALB_REL_RETRY));
+    put_cmd(make_sync(1'b1, 1'b1));
+    put_cmd(make_rel(ALB_REL_ABORT));
+    put_cmd(make_rel(ALB_REL_TERM));
+    put_cmd(make_inval(ALB_SCOPE_CTX));
+    put_cmd(make_sync(1'b0, 1'b1));
+    put_cmd(make_rel(ALB_REL_TERM));
+    put_cmd(make_rel(ALB_REL_RETRY));
+    put_cmd(make_sync(1'b1, 1'b0));
+    begin
+      logic [127:0] c;
+      c = {$urandom, $urandom, $urandom, $urandom};
+      c[7:0] = 8'h05;
+      put_cmd(c);
+    end
+    apb_write(ALB_REG_CMDQ_TAIL, 32'(sw_tail));
+    begin
+      int guard = 0;
+      while (!stopped && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(stopped && stop_code == 2, "opcode 0x05 stops the queue as an illegal command");
+    end
+    check(exp_q.size() == 1 && int'(cq_rg_head) == 10, $sformatf(
+          "every command before opcode 0x05 completed, head %0d", cq_rg_head));
+    recover();
+    run_traffic(0, 0, 0);
+    $display("cmdq: directed releases done");
+
     check(done_inval > 100 && done_sync > 100, "enough commands completed");
-    $display("cmdq: %0d INVALs and %0d SYNCs completed", done_inval, done_sync);
+    check(done_rel > 50 && done_rel_kind[0] > 0 && done_rel_kind[1] > 0 && done_rel_kind[2] > 0,
+          $sformatf("releases of every kind: %0d, %0d, %0d", done_rel_kind[0], done_rel_kind[1],
+                    done_rel_kind[2]));
+    $display("cmdq: %0d INVALs, %0d SYNCs and %0d releases completed", done_inval, done_sync, done_rel);
     // Count the failed assertions of the bound checkers
     failed += alb_chk_pkg::failures();
     $display("cmdq: %0d checks passed, %0d failed", passed, failed);
