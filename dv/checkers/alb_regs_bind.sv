@@ -11,5 +11,14 @@ bind alb_regs alb_regs_chk u_chk (
     .apb_pslverr(apb_pslverr),
     .irq_cmd    (irq_cmd),
     .irq_fault  (irq_fault),
-    .irq_error  (irq_error)
+    .irq_error  (irq_error),
+    .irq_prq    (irq_prq),
+    .rg_prq_base(rg_prq_base),
+    .rg_prq_log2(rg_prq_log2),
+    .rg_prq_head(rg_prq_head),
+    .fq_rg_prq_tail(fq_rg_prq_tail),
+    .rg_prq_en  (rg_prq_en),
+    .rg_prq_ring_clr(rg_prq_ring_clr),
+    .rg_pb_prq_limit(rg_pb_prq_limit),
+    .fq_rg_prq_busy(fq_rg_prq_busy)
 );

@@ -28,6 +28,7 @@ module tb_regs;
   logic irq_cmd;
   logic irq_fault;
   logic irq_error;
+  logic irq_prq;
 
   // Configuration outputs
   logic rg_pb_en;
@@ -45,6 +46,12 @@ module tb_regs;
   logic [ALB_RING_IDX_W-1:0] rg_fq_head;
   logic rg_fq_en;
   logic rg_fq_ring_clr;
+  logic [ALB_PA_W-1:0] rg_prq_base;
+  logic [ALB_RING_LOG2_W-1:0] rg_prq_log2;
+  logic [ALB_RING_IDX_W-1:0] rg_prq_head;
+  logic rg_prq_en;
+  logic rg_prq_ring_clr;
+  logic [ALB_PRQ_LIMIT_W-1:0] rg_pb_prq_limit;
   logic [NCLI*ALB_CRED_W-1:0] rg_in_limit;
   logic [NCLI*ALB_WEIGHT_W-1:0] rg_in_weight;
 
@@ -58,6 +65,10 @@ module tb_regs;
   logic [ALB_RING_IDX_W-1:0] fq_rg_tail;
   logic fq_rg_ovf;
   logic fq_rg_err;
+  logic [ALB_RING_IDX_W-1:0] fq_rg_prq_tail;
+  logic fq_rg_prq_ovf;
+  logic fq_rg_prq_err;
+  logic fq_rg_prq_busy;
 
   always #5 clk = ~clk;
 
@@ -77,6 +88,7 @@ module tb_regs;
       .irq_cmd        (irq_cmd),
       .irq_fault      (irq_fault),
       .irq_error      (irq_error),
+      .irq_prq        (irq_prq),
       .rg_pb_en       (rg_pb_en),
       .rg_cc_base     (rg_cc_base),
       .rg_cc_num      (rg_cc_num),
@@ -92,6 +104,12 @@ module tb_regs;
       .rg_fq_head     (rg_fq_head),
       .rg_fq_en       (rg_fq_en),
       .rg_fq_ring_clr (rg_fq_ring_clr),
+      .rg_prq_base    (rg_prq_base),
+      .rg_prq_log2    (rg_prq_log2),
+      .rg_prq_head    (rg_prq_head),
+      .rg_prq_en      (rg_prq_en),
+      .rg_prq_ring_clr(rg_prq_ring_clr),
+      .rg_pb_prq_limit(rg_pb_prq_limit),
       .rg_in_limit    (rg_in_limit),
       .rg_in_weight   (rg_in_weight),
       .pb_rg_busy     (pb_rg_busy),
@@ -102,7 +120,11 @@ module tb_regs;
       .cq_rg_cmd_irq  (cq_rg_cmd_irq),
       .fq_rg_tail     (fq_rg_tail),
       .fq_rg_ovf      (fq_rg_ovf),
-      .fq_rg_err      (fq_rg_err)
+      .fq_rg_err      (fq_rg_err),
+      .fq_rg_prq_tail (fq_rg_prq_tail),
+      .fq_rg_prq_ovf  (fq_rg_prq_ovf),
+      .fq_rg_prq_err  (fq_rg_prq_err),
+      .fq_rg_prq_busy (fq_rg_prq_busy)
   );
 
 
@@ -138,13 +160,25 @@ module tb_regs;
   bit m_fq_en;
   bit m_fq_ovf;
   bit m_fq_err;
+  logic [25:0] m_prq_lo;
+  logic [23:0] m_prq_hi;
+  logic [4:0] m_prq_log2;
+  logic [4:0] m_prq_log2_wr;
+  logic [15:0] m_prq_head;
+  bit m_prq_en;
+  bit m_prq_ovf;
+  bit m_prq_err;
+  logic [6:0] m_prq_limit;
+  bit m_prq_clr;
+  int prq_cfg_taken = 0;
+  int prq_cfg_ignored = 0;
   bit m_irq_cmd;
   bit m_irq_err;
-  logic [2:0] m_irq_en;
+  logic [3:0] m_irq_en;
   logic [15:0] m_client_en;
   logic [3:0] m_limit[NCLI];
   logic [3:0] m_weight[NCLI];
-  logic [2:0] m_irq_out;
+  logic [3:0] m_irq_out;
 
   function automatic void model_reset();
     m_en = 0;
@@ -165,6 +199,16 @@ module tb_regs;
     m_fq_en = 0;
     m_fq_ovf = 0;
     m_fq_err = 0;
+    m_prq_lo = 0;
+    m_prq_hi = 0;
+    m_prq_log2 = 1;
+    m_prq_log2_wr = 1;
+    m_prq_head = 0;
+    m_prq_en = 0;
+    m_prq_ovf = 0;
+    m_prq_err = 0;
+    m_prq_limit = 7'd32;
+    m_prq_clr = 0;
     m_irq_cmd = 0;
     m_irq_err = 0;
     m_irq_en = 0;
@@ -201,14 +245,22 @@ module tb_regs;
         'h058,
         'h060,
         'h064,
-        'h070
+        'h070,
+        'h0C0,
+        'h0C4,
+        'h0C8,
+        'h0CC,
+        'h0D0,
+        'h0D4,
+        'h0D8,
+        'h0DC
     };
     foreach (list[i]) if (int'(a) == list[i]) return 1'b1;
     return (a >= 12'h080) && (a <= 12'h0BC);
   endfunction
 
-  function automatic logic [2:0] irq_status();
-    return {m_irq_err, m_fq_head != fq_rg_tail, m_irq_cmd};
+  function automatic logic [3:0] irq_status();
+    return {m_prq_head != fq_rg_prq_tail, m_irq_err, m_fq_head != fq_rg_tail, m_irq_cmd};
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] addr);
@@ -216,7 +268,7 @@ module tb_regs;
     case (a)
       12'h000: return 32'h414C4201;
       12'h004: return {31'b0, m_en};
-      12'h008: return {28'b0, m_fq_err, m_fq_ovf, m_cq_err, pb_rg_busy || cq_rg_busy};
+      12'h008: return {26'b0, m_prq_err, m_prq_ovf, m_fq_err, m_fq_ovf, m_cq_err, pb_rg_busy || cq_rg_busy};
       12'h010: return {m_ctx_lo, 6'b0};
       12'h014: return {8'b0, m_ctx_hi};
       12'h018: return {15'b0, m_ctx_num};
@@ -234,9 +286,17 @@ module tb_regs;
       12'h050: return {16'b0, fq_rg_tail};
       12'h054: return {31'b0, m_fq_en};
       12'h058: return {30'b0, m_fq_err, m_fq_ovf};
-      12'h060: return {29'b0, irq_status()};
-      12'h064: return {29'b0, m_irq_en};
+      12'h060: return {28'b0, irq_status()};
+      12'h064: return {28'b0, m_irq_en};
       12'h070: return {16'b0, m_client_en};
+      12'h0C0: return {m_prq_lo, 6'b0};
+      12'h0C4: return {8'b0, m_prq_hi};
+      12'h0C8: return {27'b0, m_prq_log2};
+      12'h0CC: return {16'b0, m_prq_head};
+      12'h0D0: return {16'b0, fq_rg_prq_tail};
+      12'h0D4: return {31'b0, m_prq_en};
+      12'h0D8: return {29'b0, fq_rg_prq_busy, m_prq_err, m_prq_ovf};
+      12'h0DC: return {25'b0, m_prq_limit};
       default: begin
         if ((a >= 12'h080) && (a <= 12'h0BC)) begin
           int i = int'((a - 12'h080) >> 2);
@@ -293,8 +353,30 @@ module tb_regs;
         if (c[0]) m_irq_cmd = 0;
         if (c[2]) m_irq_err = 0;
       end
-      12'h064: m_irq_en = v[2:0];
+      12'h064: m_irq_en = v[3:0];
       12'h070: m_client_en = v[15:0];
+
+      // The page-request ring's base and size are open only while it is off and idle
+      12'h0C0, 12'h0C4, 12'h0C8: begin
+        if (!m_prq_en && !fq_rg_prq_busy) begin
+          prq_cfg_taken++;
+          if (a == 12'h0C0) m_prq_lo = v[31:6];
+          else if (a == 12'h0C4) m_prq_hi = v[23:0];
+          else begin
+            m_prq_log2_wr = clamp(v[4:0], 1, 16);
+            m_prq_clr = 1;
+          end
+        end else begin
+          prq_cfg_ignored++;
+        end
+      end
+      12'h0CC: m_prq_head = v[15:0] & 16'((32'd1 << m_prq_log2) - 1);
+      12'h0D4: m_prq_en = v[0];
+      12'h0D8: begin
+        if (c[0]) m_prq_ovf = 0;
+        if (c[1]) m_prq_err = 0;
+      end
+      12'h0DC: m_prq_limit = (v[6:0] > 7'd64) ? 7'd64 : v[6:0];
       default: begin
         if ((a >= 12'h080) && (a <= 12'h0BC)) begin
           int i = int'((a - 12'h080) >> 2);
@@ -333,8 +415,15 @@ module tb_regs;
         check(rg_in_limit[i*4+:4] == m_limit[i], $sformatf("rg_in_limit %0d", i));
         check(rg_in_weight[i*4+:4] == m_weight[i], $sformatf("rg_in_weight %0d", i));
       end
-      check({irq_error, irq_fault, irq_cmd} == m_irq_out, $sformatf(
-            "interrupts %b, expected %b", {irq_error, irq_fault, irq_cmd}, m_irq_out));
+      check(rg_prq_base == {m_prq_hi, m_prq_lo, 6'b0}, "rg_prq_base");
+      check(rg_prq_log2 == m_prq_log2, "rg_prq_log2");
+      check(rg_prq_head == m_prq_head, "rg_prq_head");
+      check(rg_prq_en == m_prq_en, "rg_prq_en");
+      check(rg_pb_prq_limit == m_prq_limit, $sformatf("rg_pb_prq_limit %0d, expected %0d",
+                                                      rg_pb_prq_limit, m_prq_limit));
+      check(rg_prq_ring_clr == m_prq_clr, "rg_prq_ring_clr a cycle after an accepted PRQ_LOG2 write");
+      check({irq_prq, irq_error, irq_fault, irq_cmd} == m_irq_out, $sformatf(
+            "interrupts %b, expected %b", {irq_prq, irq_error, irq_fault, irq_cmd}, m_irq_out));
       check(rg_cq_ring_clr == (wr && ({apb_paddr[11:2], 2'b00} == 12'h028)), "rg_cq_ring_clr");
       check(rg_fq_ring_clr == (wr && ({apb_paddr[11:2], 2'b00} == 12'h048)), "rg_fq_ring_clr");
 
@@ -351,6 +440,13 @@ module tb_regs;
       // Interrupt outputs follow status and enable one cycle later
       m_irq_out = irq_status() & m_irq_en;
 
+      // Resize and empty the page-request ring a cycle after its size write
+      if (m_prq_clr) begin
+        m_prq_log2 = m_prq_log2_wr;
+        m_prq_head = 0;
+        m_prq_clr = 0;
+      end
+
       // Write, then events, which win over a clear in the same cycle
       if (wr) model_write(apb_paddr, apb_pwdata, apb_pstrb);
       if (cq_rg_err) begin
@@ -359,8 +455,10 @@ module tb_regs;
       end
       if (fq_rg_ovf) m_fq_ovf = 1;
       if (fq_rg_err) m_fq_err = 1;
+      if (fq_rg_prq_ovf) m_prq_ovf = 1;
+      if (fq_rg_prq_err) m_prq_err = 1;
       if (cq_rg_cmd_irq) m_irq_cmd = 1;
-      if (cq_rg_err || fq_rg_err) m_irq_err = 1;
+      if (cq_rg_err || fq_rg_err || fq_rg_prq_err) m_irq_err = 1;
       was_reset = 1'b0;
     end
   end
@@ -417,7 +515,7 @@ module tb_regs;
     logic [31:0] v;
     logic [31:0] want;
     $display("test: reset values");
-    for (int a = 0; a < 12'h0C0; a += 4) begin
+    for (int a = 0; a < 12'h0E0; a += 4) begin
       rd(12'(a), v);
       want = 32'h0;
       case (a)
@@ -425,7 +523,9 @@ module tb_regs;
         'h028:   want = 32'd2;
         'h048:   want = 32'd1;
         'h070:   want = 32'hFFFF;
-        default: if (a >= 'h080) want = 32'h0000_0104;
+        'h0C8:   want = 32'd1;
+        'h0DC:   want = 32'd32;
+        default: if (a >= 'h080 && a < 'h0C0) want = 32'h0000_0104;
       endcase
       check(v == want, $sformatf("reset value at %h: %h, expected %h", a, v, want));
     end
@@ -449,7 +549,7 @@ module tb_regs;
     int sizes[] = '{0, 1, 2, 9, 16, 17, 31, 32, 255};
     $display("test: access types");
     for (int pass = 0; pass < 6; pass++) begin
-      for (int a = 0; a < 12'h0C0; a += 4) begin
+      for (int a = 0; a < 12'h0E0; a += 4) begin
         if (is_mapped(12'(a))) begin
           wr(12'(a), (pass % 2) ? 32'h0 : 32'hFFFF_FFFF, (pass < 2) ? 4'hF : 4'($urandom));
           rd(12'(a), v);
@@ -597,7 +697,7 @@ module tb_regs;
           logic [11:0] a = ($urandom_range(
               0, 9
           ) == 0) ? 12'($urandom) : 12'($urandom_range(
-              0, 'h0BF
+              0, 'h0DF
           ));
           apb($urandom_range(0, 1), a, $urandom, 4'($urandom), v, err);
           if ($urandom_range(0, 3) == 0) @(negedge clk);
@@ -610,6 +710,10 @@ module tb_regs;
           cq_rg_busy = 1'($urandom);
           cq_rg_head = 16'($urandom);
           if ($urandom_range(0, 7) == 0) fq_rg_tail = 16'($urandom_range(0, 3));
+          if ($urandom_range(0, 7) == 0) fq_rg_prq_tail = 16'($urandom_range(0, 3));
+          if ($urandom_range(0, 15) == 0) fq_rg_prq_busy = !fq_rg_prq_busy;
+          fq_rg_prq_ovf = ($urandom_range(0, 15) == 0);
+          fq_rg_prq_err = ($urandom_range(0, 15) == 0);
           cq_rg_cmd_irq = ($urandom_range(0, 15) == 0);
           cq_rg_err = ($urandom_range(0, 15) == 0);
           cq_rg_err_code = 4'($urandom_range(1, 3));
@@ -620,8 +724,137 @@ module tb_regs;
         cq_rg_err = 1'b0;
         fq_rg_ovf = 1'b0;
         fq_rg_err = 1'b0;
+        fq_rg_prq_ovf = 1'b0;
+        fq_rg_prq_err = 1'b0;
+        fq_rg_prq_busy = 1'b0;
       end
     join
+  endtask
+
+  // Page-request ring registers: the write rule, the stall limit, flags and the interrupt
+  task automatic test_prq();
+    logic [31:0] v;
+    int limits[] = '{0, 1, 31, 32, 63, 64, 65, 100, 127, 128, 200};
+    int sizes[] = '{0, 1, 2, 9, 16, 17, 31, 32, 255};
+    $display("test: page-request ring registers");
+
+    // Base and size written while idle and off
+    wr(ALB_REG_PRQ_CTRL, 32'h0);
+    wr(ALB_REG_PRQ_BASE_LO, 32'h1234_5678);
+    wr(ALB_REG_PRQ_BASE_HI, 32'hAB_CDEF);
+    rd(ALB_REG_PRQ_BASE_LO, v);
+    check(v == 32'h1234_5640, $sformatf("PRQ_BASE_LO %h", v));
+    rd(ALB_REG_PRQ_BASE_HI, v);
+    check(v == 32'hAB_CDEF, $sformatf("PRQ_BASE_HI %h", v));
+    foreach (sizes[k]) begin
+      wr(ALB_REG_PRQ_HEAD, 32'hFFFF);
+      wr(ALB_REG_PRQ_LOG2, sizes[k]);
+      rd(ALB_REG_PRQ_LOG2, v);
+      check(v == 32'(clamp(5'(sizes[k]), 1, 16)), $sformatf("PRQ_LOG2 %0d after writing %0d", v, sizes[k]));
+      rd(ALB_REG_PRQ_HEAD, v);
+      check(v == 0, "PRQ_LOG2 write empties the ring");
+    end
+
+    // Base and size ignored while the ring is on
+    wr(ALB_REG_PRQ_LOG2, 32'd4);
+    wr(ALB_REG_PRQ_CTRL, 32'h1);
+    wr(ALB_REG_PRQ_HEAD, 32'd5);
+    wr(ALB_REG_PRQ_BASE_LO, 32'hFFFF_FFC0);
+    wr(ALB_REG_PRQ_BASE_HI, 32'h0);
+    wr(ALB_REG_PRQ_LOG2, 32'd9);
+    rd(ALB_REG_PRQ_BASE_LO, v);
+    check(v == 32'h1234_5640, "PRQ_BASE_LO write ignored while PRQ_CTRL.EN is set");
+    rd(ALB_REG_PRQ_BASE_HI, v);
+    check(v == 32'hAB_CDEF, "PRQ_BASE_HI write ignored while PRQ_CTRL.EN is set");
+    rd(ALB_REG_PRQ_LOG2, v);
+    check(v == 32'd4, "PRQ_LOG2 write ignored while PRQ_CTRL.EN is set");
+    rd(ALB_REG_PRQ_HEAD, v);
+    check(v == 32'd5, "head kept by an ignored PRQ_LOG2 write");
+
+    // Base and size ignored while the ring is off but busy
+    wr(ALB_REG_PRQ_CTRL, 32'h0);
+    fq_rg_prq_busy = 1'b1;
+    wr(ALB_REG_PRQ_BASE_LO, 32'hFFFF_FFC0);
+    wr(ALB_REG_PRQ_LOG2, 32'd9);
+    rd(ALB_REG_PRQ_STATUS, v);
+    check(v[ALB_PRQ_STATUS_BUSY], "PRQ_STATUS.BUSY");
+    rd(ALB_REG_PRQ_BASE_LO, v);
+    check(v == 32'h1234_5640, "PRQ_BASE_LO write ignored while PRQ_STATUS.BUSY is set");
+    rd(ALB_REG_PRQ_LOG2, v);
+    check(v == 32'd4, "PRQ_LOG2 write ignored while PRQ_STATUS.BUSY is set");
+    fq_rg_prq_busy = 1'b0;
+    wr(ALB_REG_PRQ_LOG2, 32'd9);
+    rd(ALB_REG_PRQ_LOG2, v);
+    check(v == 32'd9, "PRQ_LOG2 taken once idle");
+    rd(ALB_REG_PRQ_HEAD, v);
+    check(v == 32'd0, "head cleared by the PRQ_LOG2 write");
+
+    // Stall limit saturates at 64
+    foreach (limits[k]) begin
+      wr(ALB_REG_PRQ_LIMIT, limits[k]);
+      rd(ALB_REG_PRQ_LIMIT, v);
+    end
+
+    // Overflow and error flags, their STATUS copies and the error interrupt
+    wr(ALB_REG_IRQ_ENABLE, 32'hF);
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
+    @(negedge clk);
+    fq_rg_prq_ovf = 1'b1;
+    @(negedge clk);
+    fq_rg_prq_ovf = 1'b0;
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(!v[ALB_IRQ_ERROR], "page-request overflow raises no error interrupt");
+    @(negedge clk);
+    fq_rg_prq_err = 1'b1;
+    @(negedge clk);
+    fq_rg_prq_err = 1'b0;
+    rd(ALB_REG_PRQ_STATUS, v);
+    check(v[1:0] == 2'b11, "page-request overflow and error set");
+    rd(ALB_REG_STATUS, v);
+    check(v[5:4] == 2'b11, "STATUS copies of the page-request overflow and error");
+    @(negedge clk);
+    check(irq_error, "error interrupt from a page-request write error");
+    wr(ALB_REG_PRQ_STATUS, 32'h3);
+    rd(ALB_REG_PRQ_STATUS, v);
+    check(v[1:0] == 2'b00, "page-request flags cleared");
+    wr(ALB_REG_IRQ_STATUS, 32'h4);
+
+    // Page-request interrupt while head differs from tail
+    fq_rg_prq_tail = 16'd2;
+    repeat (2) @(negedge clk);
+    check(irq_prq, "irq_prq while PRQ_HEAD differs from PRQ_TAIL");
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(v[ALB_IRQ_PRQ], "IRQ_STATUS.PRQ");
+    wr(ALB_REG_IRQ_STATUS, 32'h8);
+    rd(ALB_REG_IRQ_STATUS, v);
+    check(v[ALB_IRQ_PRQ], "IRQ_STATUS.PRQ is not cleared by a write");
+    wr(ALB_REG_IRQ_ENABLE, 32'h7);
+    @(negedge clk);
+    check(!irq_prq, "irq_prq masked by IRQ_ENABLE.PRQ");
+    wr(ALB_REG_IRQ_ENABLE, 32'hF);
+    wr(ALB_REG_PRQ_HEAD, 32'd2);
+    @(negedge clk);
+    check(!irq_prq, "irq_prq drops when the head reaches the tail");
+
+    // A PRQ_LOG2 write moves head and tail together, so irq_prq stays low
+    fq_rg_prq_tail = 16'd6;
+    wr(ALB_REG_PRQ_HEAD, 32'd6);
+    @(negedge clk);
+    fork
+      wr(ALB_REG_PRQ_LOG2, 32'd3);
+      begin
+        bit clr_seen = 1'b0;
+        repeat (8) begin
+          @(negedge clk);
+          if (clr_seen) fq_rg_prq_tail = 16'd0;
+          clr_seen = rg_prq_ring_clr;
+          check(!irq_prq, "no irq_prq pulse around a PRQ_LOG2 write");
+        end
+      end
+    join
+    fq_rg_prq_tail = '0;
+    wr(ALB_REG_IRQ_ENABLE, 32'h0);
+    $display("regs: page-request ring writes taken %0d, ignored %0d", prq_cfg_taken, prq_cfg_ignored);
   endtask
 
   initial begin
@@ -646,6 +879,10 @@ module tb_regs;
     fq_rg_tail = '0;
     fq_rg_ovf = 1'b0;
     fq_rg_err = 1'b0;
+    fq_rg_prq_tail = '0;
+    fq_rg_prq_ovf = 1'b0;
+    fq_rg_prq_err = 1'b0;
+    fq_rg_prq_busy = 1'b0;
 
     // Reset, with the setup phase of a write in the first cycle after it
     repeat (3) @(negedge clk);
@@ -653,6 +890,15 @@ module tb_regs;
     wr(ALB_REG_CTRL, 32'h1);
     rd(ALB_REG_CTRL, v);
     check(v == 32'h1, "write right after reset");
+
+    // A page-request size write right after reset is taken and empties the ring
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wr(ALB_REG_PRQ_LOG2, 32'd5);
+    rd(ALB_REG_PRQ_LOG2, v);
+    check(v == 32'd5, "PRQ_LOG2 write right after reset");
 
     // Reset again so that the reset values are seen
     @(negedge clk);
@@ -663,6 +909,7 @@ module tb_regs;
     test_decode();
     test_access();
     test_interrupts();
+    test_prq();
     test_random(4000);
 
     // Reset in the middle of traffic
@@ -683,6 +930,7 @@ module tb_regs;
     cq_rg_busy = 1'b0;
     cq_rg_head = '0;
     fq_rg_tail = '0;
+    fq_rg_prq_tail = '0;
     fork
       wr(ALB_REG_CLIENT_EN, 32'h0);
       begin
