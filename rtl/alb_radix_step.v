@@ -21,6 +21,7 @@ module alb_radix_step (
     rs_next_addr,
     rs_fill_part,
     rs_pass,
+    rs_recov,
     cn_va,
     cn_mode,
     cn_ok
@@ -61,6 +62,7 @@ module alb_radix_step (
   output wire [ALB_PA_W-1:0] rs_next_addr;
   output reg [ALB_WC_PART_W-1:0] rs_fill_part;
   output wire rs_pass;
+  output wire rs_recov;
   input wire [ALB_VA_W-1:0] cn_va;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_S1MODE_W-1:0] cn_mode;
@@ -141,6 +143,10 @@ module alb_radix_step (
       rs_fault = ALB_FAULT_PAGE;
     end
   end
+
+  // Mark a fault that software can fix by mapping the page: V clear, or a well-formed guest
+  // table leaf that refuses the read or lacks A with update off
+  assign rs_recov = !rs_err && (!pte_v || (leaf_form && table_bad));
 
   // Decide the A/D update from the attached accesses that pass; the second stage needs U
   assign user_ok = rs_stage2 ? pte_u : (pte_u == rs_umode);

@@ -47,6 +47,7 @@ module alb_walk_check (
     chk_next,
     chk_leaf,
     chk_fault,
+    chk_recov,
     chk_update,
     chk_perm,
     chk_ppn,
@@ -129,6 +130,7 @@ module alb_walk_check (
   output wire chk_next;
   output wire chk_leaf;
   output wire [ALB_FAULT_W-1:0] chk_fault;
+  output wire chk_recov;
   output wire chk_update;
   output wire [ALB_PERM_W-1:0] chk_perm;
   output wire [ALB_PPN_W-1:0] chk_ppn;
@@ -203,6 +205,8 @@ module alb_walk_check (
   wire radix_next;
   wire radix_leaf;
   wire [ALB_FAULT_W-1:0] radix_fault;
+  wire radix_recov;
+  wire hash_recov;
   wire radix_update;
   wire [ALB_PERM_W-1:0] radix_perm;
   wire [ALB_PPN_W-1:0] radix_ppn;
@@ -391,6 +395,7 @@ module alb_walk_check (
       .rs_next_addr (chk_next_addr),
       .rs_fill_part (chk_part),
       .rs_pass      (radix_pass),
+      .rs_recov     (radix_recov),
       .cn_va        (pb_we_start_va),
       .cn_mode      (start_mode),
       .cn_ok        (start_canon)
@@ -416,6 +421,11 @@ module alb_walk_check (
   assign chk_size   = chk_hashed ? hash_size : radix_size;
   assign chk_next_level = chk_hashed ? wk_level[hash_turn_walk] : radix_next_level;
   assign chk_pass   = chk_hashed ? hash_pass : radix_pass;
+
+  // Mark the recoverable faults; a hashed page fault is recoverable only as a miss, because a
+  // hit entry that faults is misformed and a chain fault has its own cause
+  assign hash_recov = (hash_fault == ALB_FAULT_PAGE) && !hash_chk_hit;
+  assign chk_recov  = chk_hashed ? hash_recov : radix_recov;
 
   // Name the hit entry in a hashed record, the last bucket for a chain fault or a read error,
   // and nothing for a miss

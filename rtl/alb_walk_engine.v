@@ -20,6 +20,7 @@ module alb_walk_engine (
     we_pb_res_walk,
     we_pb_res_kind,
     we_pb_res_fault,
+    we_pb_res_recov,
     we_pb_res_ppn,
     we_pb_res_size,
     we_pb_res_span,
@@ -154,6 +155,7 @@ module alb_walk_engine (
   output wire [ALB_WALK_W-1:0] we_pb_res_walk;
   output wire we_pb_res_kind;
   output wire [ALB_FAULT_W-1:0] we_pb_res_fault;
+  output wire we_pb_res_recov;
   output wire [ALB_PPN_W-1:0] we_pb_res_ppn;
   output wire [ALB_SIZE_W-1:0] we_pb_res_size;
   output wire [ALB_SIZE_W-1:0] we_pb_res_span;
@@ -340,6 +342,7 @@ module alb_walk_engine (
   wire chk_next;
   wire chk_leaf;
   wire [ALB_FAULT_W-1:0] chk_fault;
+  wire chk_recov;
   wire chk_update;
   wire [ALB_PERM_W-1:0] chk_perm;
   wire [ALB_PPN_W-1:0] chk_ppn;
@@ -647,6 +650,7 @@ module alb_walk_engine (
       .chk_next         (chk_next),
       .chk_leaf         (chk_leaf),
       .chk_fault        (chk_fault),
+      .chk_recov        (chk_recov),
       .chk_update       (chk_update),
       .chk_perm         (chk_perm),
       .chk_ppn          (chk_ppn),
@@ -900,6 +904,7 @@ module alb_walk_engine (
       .chk_idx             (chk_idx),
       .out_req             (out_req),
       .chk_fault           (chk_fault),
+      .chk_recov           (chk_recov),
       .chk_perm            (chk_perm),
       .chk_ppn             (chk_ppn),
       .chk_size            (chk_size),
@@ -924,6 +929,7 @@ module alb_walk_engine (
       .we_pb_res_walk      (we_pb_res_walk),
       .we_pb_res_kind      (we_pb_res_kind),
       .we_pb_res_fault     (we_pb_res_fault),
+      .we_pb_res_recov     (we_pb_res_recov),
       .we_pb_res_ppn       (we_pb_res_ppn),
       .we_pb_res_size      (we_pb_res_size),
       .we_pb_res_span      (we_pb_res_span),

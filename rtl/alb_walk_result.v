@@ -38,6 +38,7 @@ module alb_walk_result (
     chk_idx,
     out_req,
     chk_fault,
+    chk_recov,
     chk_perm,
     chk_ppn,
     chk_size,
@@ -62,6 +63,7 @@ module alb_walk_result (
     we_pb_res_walk,
     we_pb_res_kind,
     we_pb_res_fault,
+    we_pb_res_recov,
     we_pb_res_ppn,
     we_pb_res_size,
     we_pb_res_span,
@@ -105,6 +107,7 @@ module alb_walk_result (
   output wire [ALB_WALK_W-1:0] we_pb_res_walk;
   output wire we_pb_res_kind;
   output wire [ALB_FAULT_W-1:0] we_pb_res_fault;
+  output wire we_pb_res_recov;
   output wire [ALB_PPN_W-1:0] we_pb_res_ppn;
   output wire [ALB_SIZE_W-1:0] we_pb_res_size;
   output wire [ALB_SIZE_W-1:0] we_pb_res_span;
@@ -168,6 +171,7 @@ module alb_walk_result (
   // Check stage
   input wire [ALB_WALK_W-1:0] chk_idx;
   input wire [ALB_FAULT_W-1:0] chk_fault;
+  input wire chk_recov;
   input wire [ALB_PERM_W-1:0] chk_perm;
   input wire [ALB_PPN_W-1:0] chk_ppn;
   input wire [ALB_SIZE_W-1:0] chk_size;
@@ -194,6 +198,7 @@ module alb_walk_result (
   wire [ALB_WALK_W-1:0] out_idx;
   wire [ALB_WALK_N-1:0] wk_write_only;
   wire [ALB_FAULT_W-1:0] dir_fault;
+  wire dir_recov;
   wire dir_final;
   wire dir_wide;
   wire [ALB_SIZE_W-1:0] dir_size;
@@ -205,6 +210,7 @@ module alb_walk_result (
   reg [ALB_WALK_W-1:0] out_walk_q;
   reg out_kind_q;
   reg [ALB_FAULT_W-1:0] out_fault_q;
+  reg out_recov_q;
   reg [ALB_PPN_W-1:0] out_ppn_q;
   reg [ALB_SIZE_W-1:0] out_size_q;
   reg [ALB_PERM_W-1:0] out_perm_q;
@@ -334,6 +340,9 @@ module alb_walk_result (
   assign dir_wide = chk_gpa_bad;
   assign dir_fault = (dir_wide || chk_rewalk_bad) ? ALB_FAULT_GUEST_PAGE : chk_fault;
   assign dir_final = chk_s2 && chk_final;
+  // A guest table page that refuses the write of a first-stage update can be fixed by software,
+  // a GPA too wide for the second stage cannot
+  assign dir_recov = !dir_wide && (chk_rewalk_bad || chk_recov);
   assign dir_size = !dir_final || wk_s1_bare[chk_idx] || (chk_size < wk_s1_size[chk_idx]) ?
                     chk_size : wk_s1_size[chk_idx];
   assign dir_span = (dir_final && !wk_s1_bare[chk_idx]) ? wk_s1_size[chk_idx] : chk_size;
@@ -369,6 +378,7 @@ module alb_walk_result (
       out_walk_q  <= {ALB_WALK_W{1'b0}};
       out_kind_q  <= KIND_DONE;
       out_fault_q <= ALB_FAULT_NONE;
+      out_recov_q <= 1'b0;
       out_ppn_q   <= {ALB_PPN_W{1'b0}};
       out_size_q  <= ALB_SIZE_4K;
       out_perm_q  <= {ALB_PERM_W{1'b0}};
@@ -387,6 +397,7 @@ module alb_walk_result (
       out_walk_q  <= chk_idx;
       out_kind_q  <= KIND_DONE;
       out_fault_q <= dir_fault;
+      out_recov_q <= dir_recov;
       out_ppn_q   <= (dir_fault != ALB_FAULT_NONE) ? {ALB_PPN_W{1'b0}} : chk_ppn;
       out_size_q  <= dir_size;
       out_perm_q  <= dir_perm;
@@ -406,6 +417,8 @@ module alb_walk_result (
       out_walk_q  <= out_idx;
       out_kind_q  <= wk_kind[out_idx];
       out_fault_q <= wk_res_fault[out_idx];
+      // Faults kept in a walk come from its start, a wide GPA or an AXI error, none recoverable
+      out_recov_q <= 1'b0;
       out_ppn_q   <= wk_res_ppn[out_idx];
       out_size_q  <= wk_res_size[out_idx];
       out_perm_q  <= wk_res_perm[out_idx];
@@ -437,6 +450,7 @@ module alb_walk_result (
   assign we_pb_res_kind = out_kind_q || inv_prev[out_walk_q] ||
                           (cq_inv_valid && inv_scope[out_walk_q]);
   assign we_pb_res_fault = out_fault_q;
+  assign we_pb_res_recov = out_recov_q && (out_fault_q != ALB_FAULT_NONE);
   assign we_pb_res_ppn = out_ppn_q;
   assign we_pb_res_size = out_size_q;
   assign we_pb_res_span = out_span_q;
