@@ -12,6 +12,7 @@ rtl/alb_intake.v
 rtl/alb_rsp_port.v
 rtl/alb_pb_dispatch.v
 rtl/alb_pb_entries.v
+rtl/alb_pb_stall.v
 rtl/alb_pending.v
 rtl/alb_faultq.v
 rtl/alb_ctx_cache.v

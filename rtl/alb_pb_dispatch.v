@@ -67,7 +67,8 @@ module alb_pb_dispatch (
     c_started,
     c_walk,
     c_fault,
-    c_bare_perm
+    c_bare_perm,
+    c_stall
 );
 
   // The shared include files define more than this unit uses.
@@ -176,6 +177,7 @@ module alb_pb_dispatch (
   output wire [ALB_WALK_W-1:0] c_walk;
   output wire [ALB_FAULT_W-1:0] c_fault;
   output wire [ALB_PERM_W-1:0] c_bare_perm;
+  output wire c_stall;
 
   // Dispatch queue
   reg [ALB_PEND_W-1:0] dq_mem[0:ALB_PEND_N-1];
@@ -421,6 +423,7 @@ module alb_pb_dispatch (
   assign c_s1mode = c_ctx[ALB_CTX_S1MODE_HI:ALB_CTX_S1MODE_LO];
   assign c_s2mode = c_ctx[ALB_CTX_S2MODE_HI:ALB_CTX_S2MODE_LO];
   assign c_umode = c_ctx[ALB_CTX_UMODE];
+  assign c_stall = c_ctx[ALB_CTXB_STALL];
   assign c_asid = c_ctx[ALB_CTX_ASID_HI:ALB_CTX_ASID_LO];
   assign c_vmid = (c_s2mode == ALB_S2_BARE) ? {ALB_VMID_W{1'b0}} : c_ctx[ALB_CTX_VMID_HI:ALB_CTX_VMID_LO];
 

@@ -44,10 +44,12 @@ module alb_pb_entries (
     c_walk,
     c_fault,
     c_bare_perm,
+    c_stall,
     we_pb_res_valid,
     we_pb_res_walk,
     we_pb_res_kind,
     we_pb_res_fault,
+    we_pb_res_recov,
     we_pb_res_ppn,
     we_pb_res_size,
     we_pb_res_span,
@@ -68,6 +70,17 @@ module alb_pb_entries (
     cq_inv_va,
     rp_pick_valid,
     rp_pick_entry,
+    cq_pb_rel_ctxid,
+    sd_busy,
+    sd_stall,
+    sd_refuse,
+    sd_entry,
+    rl_retry,
+    rl_answer,
+    rl_suppress,
+    st_cand,
+    st_stalled,
+    rl_ctx_match,
     pb_is_free,
     rt_req,
     fl_match,
@@ -90,7 +103,17 @@ module alb_pb_entries (
     pick_level,
     pick_s2,
     pick_gpa,
-    pick_addr
+    pick_addr,
+    stall_client,
+    stall_tag,
+    stall_fault,
+    stall_ctxid,
+    stall_vpn,
+    stall_acc,
+    stall_level,
+    stall_s2,
+    stall_gpa,
+    stall_addr
 );
 
   // Shared definitions, of which this unit uses a part
@@ -100,15 +123,16 @@ module alb_pb_entries (
   /* verilator lint_on UNUSEDPARAM */
 
   // Entry states
-  localparam PB_ST_W = 3;
-  localparam PB_ST_FREE = 3'd0;
-  localparam PB_ST_QUEUED = 3'd1;
-  localparam PB_ST_LOOKUP = 3'd2;
-  localparam PB_ST_CTXQ = 3'd3;
-  localparam PB_ST_PARKED = 3'd4;
-  localparam PB_ST_WALK = 3'd5;
-  localparam PB_ST_DONE = 3'd6;
-  localparam PB_ST_RETURN = 3'd7;
+  localparam PB_ST_W = 4;
+  localparam PB_ST_FREE = 4'd0;
+  localparam PB_ST_QUEUED = 4'd1;
+  localparam PB_ST_LOOKUP = 4'd2;
+  localparam PB_ST_CTXQ = 4'd3;
+  localparam PB_ST_PARKED = 4'd4;
+  localparam PB_ST_WALK = 4'd5;
+  localparam PB_ST_DONE = 4'd6;
+  localparam PB_ST_RETURN = 4'd7;
+  localparam PB_ST_STALLED = 4'd8;
 
   // Result kinds
   localparam PB_RES_DONE = 1'b0;
@@ -177,12 +201,14 @@ module alb_pb_entries (
   input wire [ALB_WALK_W-1:0] c_walk;
   input wire [ALB_FAULT_W-1:0] c_fault;
   input wire [ALB_PERM_W-1:0] c_bare_perm;
+  input wire c_stall;
 
   // Walk results
   input wire we_pb_res_valid;
   input wire [ALB_WALK_W-1:0] we_pb_res_walk;
   input wire we_pb_res_kind;
   input wire [ALB_FAULT_W-1:0] we_pb_res_fault;
+  input wire we_pb_res_recov;
   input wire [ALB_PPN_W-1:0] we_pb_res_ppn;
   input wire [ALB_SIZE_W-1:0] we_pb_res_size;
   input wire [ALB_SIZE_W-1:0] we_pb_res_span;
@@ -209,6 +235,19 @@ module alb_pb_entries (
   // Response pick
   input wire rp_pick_valid;
   input wire [ALB_PEND_W-1:0] rp_pick_entry;
+
+  // Stall decision and releases
+  input wire [ALB_CTXID_W-1:0] cq_pb_rel_ctxid;
+  input wire sd_busy;
+  input wire sd_stall;
+  input wire sd_refuse;
+  input wire [ALB_PEND_W-1:0] sd_entry;
+  input wire [ALB_PEND_N-1:0] rl_retry;
+  input wire [ALB_PEND_N-1:0] rl_answer;
+  input wire [ALB_PEND_N-1:0] rl_suppress;
+  output wire [ALB_PEND_N-1:0] st_cand;
+  output wire [ALB_PEND_N-1:0] st_stalled;
+  output wire [ALB_PEND_N-1:0] rl_ctx_match;
 
   // Entry requests
   output wire [ALB_PEND_N-1:0] pb_is_free;
@@ -239,6 +278,18 @@ module alb_pb_entries (
   output wire [ALB_GPA_W-1:0] pick_gpa;
   output wire [ALB_PA_W-1:0] pick_addr;
 
+  // Fields of the entry under stall decision
+  output wire [ALB_CLI_W-1:0] stall_client;
+  output wire [ALB_TAG_W-1:0] stall_tag;
+  output wire [ALB_FAULT_W-1:0] stall_fault;
+  output wire [ALB_CTXID_W-1:0] stall_ctxid;
+  output wire [ALB_VPN_W-1:0] stall_vpn;
+  output wire [ALB_ACC_W-1:0] stall_acc;
+  output wire [ALB_LEVEL_W-1:0] stall_level;
+  output wire stall_s2;
+  output wire [ALB_GPA_W-1:0] stall_gpa;
+  output wire [ALB_PA_W-1:0] stall_addr;
+
   // Entry state, matched in parallel
   reg [PB_ST_W-1:0] pb_state_q[0:ALB_PEND_N-1];
   reg [ALB_CTXID_W-1:0] pb_ctxid_q[0:ALB_PEND_N-1];
@@ -264,6 +315,13 @@ module alb_pb_entries (
   reg [ALB_PEND_N-1:0] pb_fs2_q;
   reg [ALB_GPA_W-1:0] pb_fgpa_q[0:ALB_PEND_N-1];
   reg [ALB_PA_W-1:0] pb_faddr_q[0:ALB_PEND_N-1];
+
+  // Stall state: context STALL bit, fault awaiting its stall decision, stalling suppressed,
+  // and answered by ABORT or STALL_TERM
+  reg [ALB_PEND_N-1:0] pb_stall_ctx_q;
+  reg [ALB_PEND_N-1:0] pb_cand_q;
+  reg [ALB_PEND_N-1:0] pb_nostall_q;
+  reg [ALB_PEND_N-1:0] pb_abort_q;
 
   // Results
   wire res_back;
@@ -321,6 +379,16 @@ module alb_pb_entries (
   assign pick_s2 = pb_fs2_q[rp_pick_entry];
   assign pick_gpa = pb_fgpa_q[rp_pick_entry];
   assign pick_addr = pb_faddr_q[rp_pick_entry];
+  assign stall_client = pb_client_q[sd_entry*ALB_CLI_W+:ALB_CLI_W];
+  assign stall_tag = pb_tag_q[sd_entry];
+  assign stall_fault = pb_fault_q[sd_entry];
+  assign stall_ctxid = pb_ctxid_q[sd_entry];
+  assign stall_vpn = pb_vpn_q[sd_entry];
+  assign stall_acc = pb_acc_q[sd_entry];
+  assign stall_level = pb_flevel_q[sd_entry];
+  assign stall_s2 = pb_fs2_q[sd_entry];
+  assign stall_gpa = pb_fgpa_q[sd_entry];
+  assign stall_addr = pb_faddr_q[sd_entry];
 
   // Walk results, checked per attached request
 
@@ -378,6 +446,10 @@ module alb_pb_entries (
       wire vmid_eq;
       wire inv_scope_hit;
       wire inv_hit;
+      wire res_recov_e;
+      wire stallable;
+      wire rec_fault;
+      wire sd_here;
       reg [PB_ST_W-1:0] st_d;
 
       assign st = pb_state_q[e];
@@ -386,7 +458,14 @@ module alb_pb_entries (
       assign rt_req[e] = (st == PB_ST_RETURN)
           || ((st == PB_ST_PARKED) && parked_fill && !cc_pb_fill_fault && !fl_try);
       assign fl_match[e] = (st == PB_ST_PARKED) && parked_fill;
-      assign rp_ready[e] = st == PB_ST_DONE;
+      // Hold a fault awaiting its stall decision, and while a decision waits, every response
+      // that would take the record path in the next cycle
+      assign rec_fault = (pb_fault_q[e] != ALB_FAULT_NONE) && (pb_fault_q[e] != ALB_FAULT_DISABLED);
+      assign rp_ready[e] = (st == PB_ST_DONE) && !pb_cand_q[e] && !(sd_busy && rec_fault);
+      assign st_cand[e] = (st == PB_ST_DONE) && pb_cand_q[e];
+      assign st_stalled[e] = st == PB_ST_STALLED;
+      assign rl_ctx_match[e] = pb_ctxid_q[e] == cq_pb_rel_ctxid;
+      assign sd_here = (sd_stall || sd_refuse) && (sd_entry == e);
 
       assign alloc_here = in_pb_valid && (pb_alloc_entry == e);
       assign pop_here = lk_accept && (dq_head == e);
@@ -418,6 +497,12 @@ module alb_pb_entries (
           : !(acc_ok1 && umode_ok) ? ALB_FAULT_PAGE
           : !acc_ok2 ? ALB_FAULT_GUEST_PAGE : ALB_FAULT_NONE;
 
+      // Classify the request's own fault: the walk's mark, or recoverable when its own
+      // permission, privilege or A/D check failed
+      assign res_recov_e = ((we_pb_res_fault != ALB_FAULT_NONE) && !res_s1_fail && !res_s2_fail) ?
+          we_pb_res_recov : (res_fault_e != ALB_FAULT_NONE);
+      assign stallable = res_recov_e && pb_stall_ctx_q[e] && !pb_nostall_q[e];
+
       // Match the INVAL scope, by VA within the entry's page
       assign va_diff = pb_vpn_q[e] ^ inv_vpn;
       assign isz = pb_inv_size_q[e];
@@ -433,7 +518,8 @@ module alb_pb_entries (
           : (cq_inv_scope == ALB_SCOPE_VMID) ? (pb_known_q[e] && vmid_eq)
           : (cq_inv_scope == ALB_SCOPE_CTX) ? (pb_ctxid_q[e] == cq_inv_ctxid)
           : 1'b1;
-      assign inv_hit = cq_inv_valid && inv_scope_hit;
+      // An answer that software chose by ABORT or STALL_TERM is sent as it stands
+      assign inv_hit = cq_inv_valid && inv_scope_hit && !pb_abort_q[e];
 
       // Next state
       always @(*) begin
@@ -497,8 +583,17 @@ module alb_pb_entries (
           PB_ST_DONE: begin
             if (inv_hit) begin
               st_d = PB_ST_RETURN;
+            end else if (sd_stall && (sd_entry == e)) begin
+              st_d = PB_ST_STALLED;
             end else if (rp_pick_valid && (rp_pick_entry == e)) begin
               st_d = PB_ST_FREE;
+            end
+          end
+          PB_ST_STALLED: begin
+            if (rl_answer[e]) begin
+              st_d = PB_ST_DONE;
+            end else if (rl_retry[e] || rl_suppress[e]) begin
+              st_d = PB_ST_RETURN;
             end
           end
           default: begin
@@ -514,8 +609,30 @@ module alb_pb_entries (
           pb_state_q[e] <= PB_ST_FREE;
           pb_known_q[e] <= 1'b0;
           pb_umode_q[e] <= 1'b0;
+          pb_stall_ctx_q[e] <= 1'b0;
+          pb_cand_q[e] <= 1'b0;
+          pb_nostall_q[e] <= 1'b0;
+          pb_abort_q[e] <= 1'b0;
         end else begin
           pb_state_q[e] <= st_d;
+
+          // Await the stall decision of a stallable walk fault
+          if ((st != PB_ST_DONE) && (st_d == PB_ST_DONE)) begin
+            pb_cand_q[e] <= (st == PB_ST_WALK) && stallable;
+          end else if (sd_here) begin
+            pb_cand_q[e] <= 1'b0;
+          end
+
+          // Suppress stalling after a release that software did not ask for, until freed
+          if (st_d == PB_ST_FREE) begin
+            pb_nostall_q[e] <= 1'b0;
+            pb_abort_q[e] <= 1'b0;
+          end else if ((st == PB_ST_STALLED) && rl_answer[e]) begin
+            pb_abort_q[e] <= 1'b1;
+          end else if ((st == PB_ST_STALLED) && rl_suppress[e]) begin
+            pb_nostall_q[e] <= 1'b1;
+          end
+
           if ((st == PB_ST_LOOKUP) && (st_d == PB_ST_DONE)) begin
             pb_known_q[e] <= 1'b0;
           end else if ((st == PB_ST_PARKED) && (st_d == PB_ST_DONE)) begin
@@ -523,6 +640,7 @@ module alb_pb_entries (
           end else if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
             pb_known_q[e] <= !c_disabled;
             pb_umode_q[e] <= c_umode;
+            pb_stall_ctx_q[e] <= c_stall;
           end
         end
       end

@@ -81,7 +81,20 @@ module alb_pending (
     pb_fq_rec_level,
     pb_fq_rec_s2,
     pb_fq_rec_gpa,
-    pb_fq_rec_addr
+    pb_fq_rec_addr,
+    we_pb_res_recov,
+    rg_prq_en,
+    rg_pb_prq_limit,
+    cq_pb_rel_valid,
+    cq_pb_rel_kind,
+    cq_pb_rel_stag,
+    cq_pb_rel_ctxid,
+    fq_pb_prq_room,
+    fq_pb_prq_err_valid,
+    fq_pb_prq_err_stag,
+    pb_fq_rec_prq,
+    pb_fq_rec_stag,
+    pb_fq_prq_ovf
 );
 
   // Shared definitions, of which this unit uses a part
@@ -191,6 +204,21 @@ module alb_pending (
   output wire [ALB_GPA_W-1:0] pb_fq_rec_gpa;
   output wire [ALB_PA_W-1:0] pb_fq_rec_addr;
 
+  // Stalls and page requests
+  input wire we_pb_res_recov;
+  input wire rg_prq_en;
+  input wire [ALB_PRQ_LIMIT_W-1:0] rg_pb_prq_limit;
+  input wire cq_pb_rel_valid;
+  input wire [ALB_REL_W-1:0] cq_pb_rel_kind;
+  input wire [ALB_STAG_W-1:0] cq_pb_rel_stag;
+  input wire [ALB_CTXID_W-1:0] cq_pb_rel_ctxid;
+  input wire fq_pb_prq_room;
+  input wire fq_pb_prq_err_valid;
+  input wire [ALB_STAG_W-1:0] fq_pb_prq_err_stag;
+  output wire pb_fq_rec_prq;
+  output wire [ALB_STAG_W-1:0] pb_fq_rec_stag;
+  output wire pb_fq_prq_ovf;
+
   // Free count and full flag
   reg [ALB_PEND_W:0] pb_free_count_q;
   wire [ALB_PEND_W:0] pb_free_count_d;
@@ -233,6 +261,7 @@ module alb_pending (
   wire [ALB_WALK_W-1:0] c_walk;
   wire [ALB_FAULT_W-1:0] c_fault;
   wire [ALB_PERM_W-1:0] c_bare_perm;
+  wire c_stall;
 
   // Fields of the queue head and of the fill bypass
   wire [ALB_CTXID_W-1:0] head_ctxid;
@@ -265,6 +294,34 @@ module alb_pending (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ALB_NCLI*ALB_CRED_W-1:0] rp_credit_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stall decision and releases
+  wire [ALB_PEND_N-1:0] st_cand;
+  wire [ALB_PEND_N-1:0] st_stalled;
+  wire [ALB_PEND_N-1:0] rl_ctx_match;
+  wire [ALB_PEND_N-1:0] rl_retry;
+  wire [ALB_PEND_N-1:0] rl_answer;
+  wire [ALB_PEND_N-1:0] rl_suppress;
+  wire sd_busy;
+  wire sd_stall;
+  wire sd_refuse;
+  wire [ALB_PEND_W-1:0] sd_entry;
+  wire [ALB_STAG_W-1:0] sd_stag;
+  // The stall count is observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ALB_PRQ_LIMIT_W-1:0] sc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ALB_CLI_W-1:0] stall_client;
+  wire [ALB_TAG_W-1:0] stall_tag;
+  wire [ALB_FAULT_W-1:0] stall_fault;
+  wire [ALB_CTXID_W-1:0] stall_ctxid;
+  wire [ALB_VPN_W-1:0] stall_vpn;
+  wire [ALB_ACC_W-1:0] stall_acc;
+  wire [ALB_LEVEL_W-1:0] stall_level;
+  wire stall_s2;
+  wire [ALB_GPA_W-1:0] stall_gpa;
+  wire [ALB_PA_W-1:0] stall_addr;
+  wire rec_fault_now;
 
   integer i;
 
@@ -367,7 +424,8 @@ module alb_pending (
       .c_started          (c_started),
       .c_walk             (c_walk),
       .c_fault            (c_fault),
-      .c_bare_perm        (c_bare_perm)
+      .c_bare_perm        (c_bare_perm),
+      .c_stall            (c_stall)
   );
 
   // Entry state machines and fields
@@ -416,10 +474,12 @@ module alb_pending (
       .c_walk              (c_walk),
       .c_fault             (c_fault),
       .c_bare_perm         (c_bare_perm),
+      .c_stall             (c_stall),
       .we_pb_res_valid     (we_pb_res_valid),
       .we_pb_res_walk      (we_pb_res_walk),
       .we_pb_res_kind      (we_pb_res_kind),
       .we_pb_res_fault     (we_pb_res_fault),
+      .we_pb_res_recov     (we_pb_res_recov),
       .we_pb_res_ppn       (we_pb_res_ppn),
       .we_pb_res_size      (we_pb_res_size),
       .we_pb_res_span      (we_pb_res_span),
@@ -440,6 +500,17 @@ module alb_pending (
       .cq_inv_va           (cq_inv_va),
       .rp_pick_valid       (rp_pick_valid),
       .rp_pick_entry       (rp_pick_entry),
+      .cq_pb_rel_ctxid     (cq_pb_rel_ctxid),
+      .sd_busy             (sd_busy),
+      .sd_stall            (sd_stall),
+      .sd_refuse           (sd_refuse),
+      .sd_entry            (sd_entry),
+      .rl_retry            (rl_retry),
+      .rl_answer           (rl_answer),
+      .rl_suppress         (rl_suppress),
+      .st_cand             (st_cand),
+      .st_stalled          (st_stalled),
+      .rl_ctx_match        (rl_ctx_match),
       .pb_is_free          (pb_is_free),
       .rt_req              (rt_req),
       .fl_match            (fl_match),
@@ -462,7 +533,47 @@ module alb_pending (
       .pick_level          (pick_level),
       .pick_s2             (pick_s2),
       .pick_gpa            (pick_gpa),
-      .pick_addr           (pick_addr)
+      .pick_addr           (pick_addr),
+      .stall_client        (stall_client),
+      .stall_tag           (stall_tag),
+      .stall_fault         (stall_fault),
+      .stall_ctxid         (stall_ctxid),
+      .stall_vpn           (stall_vpn),
+      .stall_acc           (stall_acc),
+      .stall_level         (stall_level),
+      .stall_s2            (stall_s2),
+      .stall_gpa           (stall_gpa),
+      .stall_addr          (stall_addr)
+  );
+
+  // Stall decision and releases
+
+  alb_pb_stall u_stall (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rg_prq_en          (rg_prq_en),
+      .rg_pb_prq_limit    (rg_pb_prq_limit),
+      .cq_inv_valid       (cq_inv_valid),
+      .cq_pb_rel_valid    (cq_pb_rel_valid),
+      .cq_pb_rel_kind     (cq_pb_rel_kind),
+      .cq_pb_rel_stag     (cq_pb_rel_stag),
+      .fq_pb_prq_room     (fq_pb_prq_room),
+      .fq_pb_prq_err_valid(fq_pb_prq_err_valid),
+      .fq_pb_prq_err_stag (fq_pb_prq_err_stag),
+      .st_cand            (st_cand),
+      .st_stalled         (st_stalled),
+      .rl_ctx_match       (rl_ctx_match),
+      .rec_fault_now      (rec_fault_now),
+      .sd_busy            (sd_busy),
+      .sd_stall           (sd_stall),
+      .sd_refuse          (sd_refuse),
+      .sd_entry           (sd_entry),
+      .sd_stag            (sd_stag),
+      .rl_retry           (rl_retry),
+      .rl_answer          (rl_answer),
+      .rl_suppress        (rl_suppress),
+      .sc_count           (sc_count),
+      .pb_fq_prq_ovf      (pb_fq_prq_ovf)
   );
 
   // Response ports
@@ -536,20 +647,27 @@ module alb_pending (
   assign rec_ctx_addr = rg_pb_ctx_base
       + {{(ALB_PA_W - ALB_CTXID_W - ALB_LINE_SHIFT) {1'b0}}, rec_ctxid_q, {ALB_LINE_SHIFT{1'b0}}};
 
-  // Report every fault but the disabled one
+  // Report every fault sent but the disabled one
   assign rec_sent = cl_rsp_valid != {ALB_NCLI{1'b0}};
-  assign pb_fq_rec_valid = rec_sent && (pb_fq_rec_cause != ALB_FAULT_NONE)
-      && (pb_fq_rec_cause != ALB_FAULT_DISABLED);
-  assign pb_fq_rec_client = rec_client_q;
-  assign pb_fq_rec_tag = cl_rsp_tag[ALB_TAG_W-1:0];
-  assign pb_fq_rec_ctxid = rec_ctxid_q;
-  assign pb_fq_rec_va = {rec_vpn_q, {ALB_PAGE_SHIFT{1'b0}}};
-  assign pb_fq_rec_acc = rec_acc_q;
-  assign pb_fq_rec_cause = cl_rsp_fault[ALB_FAULT_W-1:0];
-  assign pb_fq_rec_level = rec_level_q;
-  assign pb_fq_rec_s2 = rec_s2_q;
-  assign pb_fq_rec_gpa = rec_gpa_q;
-  assign pb_fq_rec_addr = (pb_fq_rec_cause != ALB_FAULT_CONTEXT) ? rec_addr_q
+  assign rec_fault_now = rec_sent && (cl_rsp_fault[ALB_FAULT_W-1:0] != ALB_FAULT_NONE)
+      && (cl_rsp_fault[ALB_FAULT_W-1:0] != ALB_FAULT_DISABLED);
+
+  // Share the record path with the page request of a stall, which never meets a fault record
+  assign pb_fq_rec_valid = rec_fault_now || sd_stall;
+  assign pb_fq_rec_prq = sd_stall;
+  assign pb_fq_rec_stag = sd_stall ? sd_stag : {ALB_STAG_W{1'b0}};
+  assign pb_fq_rec_client = sd_stall ? stall_client : rec_client_q;
+  assign pb_fq_rec_tag = sd_stall ? stall_tag : cl_rsp_tag[ALB_TAG_W-1:0];
+  assign pb_fq_rec_ctxid = sd_stall ? stall_ctxid : rec_ctxid_q;
+  assign pb_fq_rec_va = {sd_stall ? stall_vpn : rec_vpn_q, {ALB_PAGE_SHIFT{1'b0}}};
+  assign pb_fq_rec_acc = sd_stall ? stall_acc : rec_acc_q;
+  assign pb_fq_rec_cause = sd_stall ? stall_fault : cl_rsp_fault[ALB_FAULT_W-1:0];
+  assign pb_fq_rec_level = sd_stall ? stall_level : rec_level_q;
+  assign pb_fq_rec_s2 = sd_stall ? stall_s2 : rec_s2_q;
+  assign pb_fq_rec_gpa = sd_stall ? stall_gpa : rec_gpa_q;
+  // A stall is never a context fault
+  assign pb_fq_rec_addr = sd_stall ? stall_addr
+      : (pb_fq_rec_cause != ALB_FAULT_CONTEXT) ? rec_addr_q
       : rec_ctx_known ? rec_ctx_addr : {ALB_PA_W{1'b0}};
 
 endmodule

@@ -3,6 +3,7 @@ rtl/alb_rr_tree.v
 rtl/alb_rsp_port.v
 rtl/alb_pb_dispatch.v
 rtl/alb_pb_entries.v
+rtl/alb_pb_stall.v
 rtl/alb_pending.v
 dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_pending_chk.sv
