@@ -18,11 +18,20 @@ module alb_pending_chk #(
     parameter int PERM_W = 8,
     parameter int ACC_W = 2,
     parameter logic [ACC_W-1:0] ACC_WRITE = 2'd1,
-    parameter logic [2:0] ST_LOOKUP = 3'd2,
-    parameter logic [2:0] ST_CTXQ = 3'd3,
-    parameter logic [2:0] ST_DONE = 3'd6,
-    parameter logic [2:0] ST_RETURN = 3'd7,
-    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2
+    parameter int ST_W = 4,
+    parameter logic [ST_W-1:0] ST_LOOKUP = 4'd2,
+    parameter logic [ST_W-1:0] ST_CTXQ = 4'd3,
+    parameter logic [ST_W-1:0] ST_DONE = 4'd6,
+    parameter logic [ST_W-1:0] ST_RETURN = 4'd7,
+    parameter logic [ST_W-1:0] ST_STALLED = 4'd8,
+    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2,
+    parameter logic [FAULT_W-1:0] FAULT_NONE = 4'd0,
+    parameter int GEN_W = 8,
+    parameter int STAG_W = 14,
+    parameter int LIMIT_W = 7,
+    parameter logic [1:0] REL_RETRY = 2'd0,
+    parameter logic [1:0] REL_ABORT = 2'd1,
+    parameter logic [1:0] REL_TERM = 2'd2
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,10 +53,10 @@ module alb_pending_chk #(
     input logic pb_we_start_valid,
     input logic [WALK_W-1:0] pb_we_start_walk,
     input logic pb_we_join_valid,
-    input logic [2:0] lk2_state,
+    input logic [ST_W-1:0] lk2_state,
     input logic c_valid,
-    input logic [2:0] c_state,
-    input logic [2:0] state[PEND_N],
+    input logic [ST_W-1:0] c_state,
+    input logic [ST_W-1:0] state[PEND_N],
     input logic rp_pick_valid,
     input logic [PEND_W-1:0] rp_pick_entry,
     input logic [NCLI*CRED_W-1:0] rp_credit_count,
@@ -56,7 +65,7 @@ module alb_pending_chk #(
     input logic [NCLI-1:0] pb_in_rsp_sent,
     input logic cq_inv_valid,
     input logic [2:0] cq_inv_scope,
-    input logic [2:0] pb_state[PEND_N],
+    input logic [ST_W-1:0] pb_state[PEND_N],
     input logic [CLI_W-1:0] in_pb_client,
     input logic [TAG_W-1:0] in_pb_tag,
     input logic [NCLI*TAG_W-1:0] cl_rsp_tag,
@@ -77,7 +86,25 @@ module alb_pending_chk #(
     input logic [PERM_W-1:0] we_pb_res_perm,
     input logic [PERM_W-1:0] we_pb_res_perm2,
     input logic we_pb_res_write_only,
-    input logic [ACC_W-1:0] in_pb_acc
+    input logic [ACC_W-1:0] in_pb_acc,
+    input logic pb_rg_busy,
+    input logic rg_prq_en,
+    input logic [LIMIT_W-1:0] rg_pb_prq_limit,
+    input logic cq_pb_rel_valid,
+    input logic [1:0] cq_pb_rel_kind,
+    input logic [STAG_W-1:0] cq_pb_rel_stag,
+    input logic [CTXID_W-1:0] cq_pb_rel_ctxid,
+    input logic fq_pb_prq_room,
+    input logic fq_pb_prq_err_valid,
+    input logic [STAG_W-1:0] fq_pb_prq_err_stag,
+    input logic pb_fq_rec_valid,
+    input logic pb_fq_rec_prq,
+    input logic [STAG_W-1:0] pb_fq_rec_stag,
+    input logic pb_fq_prq_ovf,
+    input logic [LIMIT_W-1:0] stall_count,
+    input logic [GEN_W-1:0] gen[PEND_N],
+    input logic [CTXID_W-1:0] entry_ctxid[PEND_N],
+    input logic [PEND_N-1:0] entry_cand
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -424,5 +451,207 @@ module alb_pending_chk #(
       $error;
     end
   end
+
+  // Stalls and their releases
+
+  logic [PEND_N-1:0] stalled;
+  logic [PEND_N-1:0] stalled_q;
+  logic [PEND_N-1:0] release_ok_q;
+  logic [PEND_N-1:0] release_answer_q;
+  logic [PEND_N-1:0] chk_suppressed;
+  logic [PEND_N-1:0] chk_answered;
+  logic prq_rec;
+  logic [PEND_W-1:0] prq_entry;
+  logic [GEN_W-1:0] prq_gen;
+  logic prq_rec_q;
+  logic [PEND_W-1:0] prq_entry_q;
+  logic [GEN_W-1:0] prq_gen_q;
+  logic cmd_stale;
+
+  always_comb begin
+    for (int e = 0; e < PEND_N; e++) stalled[e] = pb_state[e] == ST_STALLED;
+  end
+
+  assign prq_rec = pb_fq_rec_valid && pb_fq_rec_prq;
+  assign prq_entry = pb_fq_rec_stag[PEND_W-1:0];
+  assign prq_gen = pb_fq_rec_stag[STAG_W-1:PEND_W];
+
+  // Model the releases allowed in each cycle, and the entries whose stalling is suppressed or
+  // that software answered, from the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= '0;
+      release_ok_q <= '0;
+      release_answer_q <= '0;
+      chk_suppressed <= '0;
+      chk_answered <= '0;
+      prq_rec_q <= 1'b0;
+      prq_entry_q <= '0;
+      prq_gen_q <= '0;
+    end else begin
+      stalled_q <= stalled;
+      prq_rec_q <= prq_rec;
+      prq_entry_q <= prq_entry;
+      prq_gen_q <= prq_gen;
+      for (int e = 0; e < PEND_N; e++) begin
+        logic tag_cmd;
+        logic tag_err;
+        logic answer;
+        logic suppress;
+        tag_cmd = cq_pb_rel_stag == {gen[e], PEND_W'(e)};
+        tag_err = fq_pb_prq_err_valid && fq_pb_prq_err_stag == {gen[e], PEND_W'(e)};
+        answer = cq_pb_rel_valid && ((cq_pb_rel_kind == REL_ABORT && tag_cmd) ||
+                                     (cq_pb_rel_kind == REL_TERM && cq_pb_rel_ctxid == entry_ctxid[e]));
+        suppress = !rg_prq_en || tag_err;
+        release_ok_q[e] <= answer || suppress || (cq_pb_rel_valid && cq_pb_rel_kind == REL_RETRY && tag_cmd);
+        release_answer_q[e] <= answer;
+        if (rp_pick_valid && rp_pick_entry == e) begin
+          chk_suppressed[e] <= 1'b0;
+          chk_answered[e] <= 1'b0;
+        end else if (stalled[e] && answer) begin
+          chk_answered[e] <= 1'b1;
+        end else if (stalled[e] && suppress) begin
+          chk_suppressed[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count every stalled entry, and stall only within the limit, with the ring enabled and room
+  a_stall_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(stalled) == int'(stall_count))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_stall_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prq_rec |-> stall_count < rg_pb_prq_limit && rg_prq_en && fq_pb_prq_room)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_stall_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prq_rec |=> $countones(stalled) <= int'($past(rg_pb_prq_limit)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Send the page request of a stall on the record path, exactly one per stall
+  a_prq_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prq_rec |=> stalled[prq_entry_q] && !stalled_q[prq_entry_q] && gen[prq_entry_q] == prq_gen_q)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_prq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_fq_prq_ovf |-> rg_prq_en && !prq_rec)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Keep a request outstanding while it is stalled
+  a_stall_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled != '0 |-> pb_rg_busy)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Send no fault that waits for its stall decision
+  a_stall_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_pick_valid |-> !entry_cand[rp_pick_entry])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  for (genvar e = 0; e < PEND_N; e++) begin : gen_stall
+    // Enter the stalled state only with its page request
+    a_stall_enter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stalled[e] && !stalled_q[e] |-> prq_rec_q && prq_entry_q == PEND_W'(e))
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+
+    // Hold no walk and no response while stalled, and stay in use
+    a_stall_no_walk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stalled[e] |-> !(req_joined[e] && !req_res[e]) && chk_used[e] &&
+        !(c_valid && c_entry == PEND_W'(e)) && !(rp_pick_valid && rp_pick_entry == PEND_W'(e)))
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+
+    // Leave the stalled state only by a release, to dispatch or, by ABORT or STALL_TERM, answered
+    a_stall_leave :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stalled_q[e] && !stalled[e] |-> release_ok_q[e] &&
+        pb_state[e] == (release_answer_q[e] ? ST_DONE : ST_RETURN))
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+    a_stall_disable :
+    assert property (@(posedge clk) disable iff (!rst_n) stalled[e] && !rg_prq_en |=> !stalled[e])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+
+    // Never stall an entry whose stalling is suppressed or that software answered
+    a_stall_suppressed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prq_rec && prq_entry == PEND_W'(e) |-> !chk_suppressed[e] && !chk_answered[e])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+    a_answered_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_answered[e] |-> !stalled[e] && (pb_state[e] == ST_DONE || !chk_used[e]))
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+  // Cover a stall, each release, a stale tag, an overflow and the limit
+  assign cmd_stale = cq_pb_rel_valid && cq_pb_rel_kind != REL_TERM &&
+      !stalled[cq_pb_rel_stag[PEND_W-1:0]];
+
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) prq_rec);
+  c_release_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stalled_q & ~stalled) != '0 && $past(cq_pb_rel_valid && cq_pb_rel_kind == REL_RETRY));
+  c_release_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stalled_q & ~stalled) != '0 && $past(cq_pb_rel_valid && cq_pb_rel_kind == REL_ABORT));
+  c_release_term :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stalled_q & ~stalled) != '0 && $past(cq_pb_rel_valid && cq_pb_rel_kind == REL_TERM));
+  c_release_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stalled_q & ~stalled) != '0 && $past(fq_pb_prq_err_valid));
+  c_release_disable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stalled_q & ~stalled) != '0 && $past(!rg_prq_en));
+  c_release_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_stale);
+  c_prq_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) pb_fq_prq_ovf);
+  c_prq_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pb_fq_prq_ovf && stall_count >= rg_pb_prq_limit);
+  c_prq_two_gens :
+  cover property (@(posedge clk) disable iff (!rst_n) prq_rec && prq_gen > 1);
 
 endmodule

@@ -175,7 +175,20 @@ module tb_mut_pending;
       .pb_fq_rec_level    (pb_fq_rec_level),
       .pb_fq_rec_s2       (pb_fq_rec_s2),
       .pb_fq_rec_gpa      (pb_fq_rec_gpa),
-      .pb_fq_rec_addr     (pb_fq_rec_addr)
+      .pb_fq_rec_addr     (pb_fq_rec_addr),
+      .we_pb_res_recov    (1'b0),
+      .rg_prq_en          (1'b0),
+      .rg_pb_prq_limit    (7'd32),
+      .cq_pb_rel_valid    (1'b0),
+      .cq_pb_rel_kind     (ALB_REL_RETRY),
+      .cq_pb_rel_stag     ({ALB_STAG_W{1'b0}}),
+      .cq_pb_rel_ctxid    ({ALB_CTXID_W{1'b0}}),
+      .fq_pb_prq_room     (1'b0),
+      .fq_pb_prq_err_valid(1'b0),
+      .fq_pb_prq_err_stag ({ALB_STAG_W{1'b0}}),
+      .pb_fq_rec_prq      (),
+      .pb_fq_rec_stag     (),
+      .pb_fq_prq_ovf      ()
   );
 
 
