@@ -686,7 +686,7 @@ module alb_pb_entries (
           pb_fs2_q[e] <= we_pb_res_s2 || (res_fault_e == ALB_FAULT_GUEST_PAGE);
           pb_fgpa_q[e] <= we_pb_res_gpa;
           pb_faddr_q[e] <= we_pb_res_addr;
-        end else if ((st != PB_ST_DONE) && (st_d == PB_ST_DONE)) begin
+        end else if ((st != PB_ST_DONE) && (st != PB_ST_STALLED) && (st_d == PB_ST_DONE)) begin
           pb_flevel_q[e] <= {ALB_LEVEL_W{1'b0}};
           pb_fs2_q[e] <= 1'b0;
           pb_fgpa_q[e] <= {ALB_GPA_W{1'b0}};

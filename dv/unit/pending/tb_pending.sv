@@ -12,7 +12,7 @@ module tb_pending;
   localparam int PEND_W = 6;
   localparam int WALK_N = 16;
   localparam int WALK_W = 4;
-  localparam int CTXB_W = 199;
+  localparam int CTXB_W = 200;
   localparam int FAULT_W = 4;
   localparam int PPN_W = 44;
   localparam int SIZE_W = 3;
@@ -23,6 +23,9 @@ module tb_pending;
   localparam int ASID_W = 16;
   localparam int VMID_W = 14;
   localparam int CRED_MAX = 15;
+  localparam int STAG_W = 14;
+  localparam int GEN_W = 8;
+  localparam int PEND_N = 64;
 
   // Encodings
   localparam logic [1:0] ACC_R = 2'd0;
@@ -47,6 +50,9 @@ module tb_pending;
   localparam logic [1:0] LK_MISS = 2'd1;
   localparam logic [1:0] LK_FAULT = 2'd2;
   localparam logic [1:0] LK_RETRY = 2'd3;
+  localparam logic [1:0] REL_RETRY = 2'd0;
+  localparam logic [1:0] REL_ABORT = 2'd1;
+  localparam logic [1:0] REL_TERM = 2'd2;
   localparam int P_V = 0;
   localparam int P_R = 1;
   localparam int P_W = 2;
@@ -151,6 +157,19 @@ module tb_pending;
   logic pb_fq_rec_s2;
   logic [GPA_W-1:0] pb_fq_rec_gpa;
   logic [55:0] pb_fq_rec_addr;
+  logic we_pb_res_recov;
+  logic rg_prq_en;
+  logic [6:0] rg_pb_prq_limit;
+  logic cq_pb_rel_valid;
+  logic [1:0] cq_pb_rel_kind;
+  logic [STAG_W-1:0] cq_pb_rel_stag;
+  logic [CTXID_W-1:0] cq_pb_rel_ctxid;
+  logic fq_pb_prq_room;
+  logic fq_pb_prq_err_valid;
+  logic [STAG_W-1:0] fq_pb_prq_err_stag;
+  logic pb_fq_rec_prq;
+  logic [STAG_W-1:0] pb_fq_rec_stag;
+  logic pb_fq_prq_ovf;
 
   alb_pending u_dut (
       .clk                (clk),
@@ -233,7 +252,20 @@ module tb_pending;
       .pb_fq_rec_level    (pb_fq_rec_level),
       .pb_fq_rec_s2       (pb_fq_rec_s2),
       .pb_fq_rec_gpa      (pb_fq_rec_gpa),
-      .pb_fq_rec_addr     (pb_fq_rec_addr)
+      .pb_fq_rec_addr     (pb_fq_rec_addr),
+      .we_pb_res_recov    (we_pb_res_recov),
+      .rg_prq_en          (rg_prq_en),
+      .rg_pb_prq_limit    (rg_pb_prq_limit),
+      .cq_pb_rel_valid    (cq_pb_rel_valid),
+      .cq_pb_rel_kind     (cq_pb_rel_kind),
+      .cq_pb_rel_stag     (cq_pb_rel_stag),
+      .cq_pb_rel_ctxid    (cq_pb_rel_ctxid),
+      .fq_pb_prq_room     (fq_pb_prq_room),
+      .fq_pb_prq_err_valid(fq_pb_prq_err_valid),
+      .fq_pb_prq_err_stag (fq_pb_prq_err_stag),
+      .pb_fq_rec_prq      (pb_fq_rec_prq),
+      .pb_fq_rec_stag     (pb_fq_rec_stag),
+      .pb_fq_prq_ovf      (pb_fq_prq_ovf)
   );
 
 
@@ -269,6 +301,7 @@ module tb_pending;
     logic [2:0]  span;
     logic [7:0]  perm;
     logic [7:0]  perm2;
+    logic        recov;
   } walk_res_t;
 
   typedef struct {
@@ -280,6 +313,12 @@ module tb_pending;
     bit fixed;
     rsp_t exp;
     int sent_cycle;
+    bit stalled;
+    logic [STAG_W-1:0] stag;
+    rsp_t stall_exp;
+    bit nostall;
+    bit answered;
+    bit stall_leaf_fails;
   } req_t;
 
   req_t outstanding[NCLI][$];
@@ -295,6 +334,7 @@ module tb_pending;
   logic [ASID_W-1:0] ctx_asid[NCTX];
   logic [VMID_W-1:0] ctx_vmid[NCTX];
   int ctx_kind[NCTX];
+  bit ctx_stall[NCTX];
 
   // Directed page results, else a hash of the page
   walk_res_t page_over[logic [CTXID_W+51:0]];
@@ -312,6 +352,7 @@ module tb_pending;
     b[81:38] = 44'h123_4567_89AB + 44'(id);
     b[125:82] = 44'h0FE_DCBA_9876 + 44'(id);
     b[126] = ctx_umode[id];
+    b[199] = ctx_stall[id];
     return b;
   endfunction
 
@@ -351,6 +392,7 @@ module tb_pending;
     r.perm[P_A] = g[9:8] != 2'b00;
     r.perm[P_D] = g[11:10] != 2'b00;
     r.perm2 = (g[14:12] != 3'b000) ? 8'hFF : (8'h01 | 8'(g[22:15]));
+    r.recov = (r.fault == F_PAGE) && h[20];
     return r;
   endfunction
 
@@ -396,6 +438,7 @@ module tb_pending;
   // which this bench gives the walk's level and address
   task automatic check_record(int c, req_t q, rsp_t exp);
     bit want;
+    bit fault_rec;
     detail_t d;
     int id;
     logic [2:0] level;
@@ -404,9 +447,11 @@ module tb_pending;
     logic [55:0] addr;
     id = int'(q.ctxid);
     want = exp.fault != F_NONE && exp.fault != F_DISABLED;
-    check(pb_fq_rec_valid == want, $sformatf(
-          "client %0d tag %0d fault %0d: record valid %0d", c, q.tag, exp.fault, pb_fq_rec_valid));
-    if (!want || !pb_fq_rec_valid) return;
+    fault_rec = pb_fq_rec_valid && !pb_fq_rec_prq;
+    check(fault_rec == want, $sformatf(
+          "client %0d tag %0d fault %0d: record valid %0d", c, q.tag, exp.fault, fault_rec));
+    if (!want || !fault_rec) return;
+    check(pb_fq_rec_stag == '0, "fault record carries no stall tag");
     level = '0;
     s2 = 1'b0;
     gpa = '0;
@@ -419,7 +464,7 @@ module tb_pending;
       s2 = d.s2 || (exp.fault == F_GUEST);
       gpa = d.gpa;
       addr = d.addr;
-      if (leaf_fails(q)) begin
+      if (q.answered ? q.stall_leaf_fails : leaf_fails(q)) begin
         s2  = 1'b0;
         gpa = '0;
       end
@@ -521,6 +566,47 @@ module tb_pending;
       1'b1
     };
     return x;
+  endfunction
+
+  // Whether the expected fault is recoverable: the walk's own mark when its fault reaches the
+  // request, else any fault of the request's own check
+  function automatic bit expect_recov(req_t q);
+    rsp_t x;
+    walk_res_t r;
+    bit ok1;
+    bit allow2;
+    int id;
+    x = expect_rsp(q);
+    id = int'(q.ctxid);
+    if (x.fault == F_NONE || x.fault == F_DISABLED || x.fault == F_CONTEXT) return 1'b0;
+    if (ctx_s1[id] == 3'd0 && ctx_s2[id] == 2'd0) return 1'b0;
+    r = page_result(q.ctxid, q.va[63:12]);
+    case (q.acc)
+      ACC_R:   ok1 = r.perm[P_R];
+      ACC_W_:  ok1 = r.perm[P_W] && r.perm[P_D];
+      ACC_X:   ok1 = r.perm[P_X];
+      default: ok1 = 1'b0;
+    endcase
+    ok1 = ok1 && r.perm[P_A] && (r.perm[P_U] == ctx_umode[id]);
+    case (q.acc)
+      ACC_R:   allow2 = r.perm2[P_R];
+      ACC_W_:  allow2 = r.perm2[P_W];
+      ACC_X:   allow2 = r.perm2[P_X];
+      default: allow2 = 1'b0;
+    endcase
+    allow2 = allow2 && r.perm2[P_U];
+    if (r.fault != F_NONE && !(r.perm[P_V] && !ok1) && !(r.perm2[P_V] && ok1 && !allow2)) begin
+      return r.recov;
+    end
+    return 1'b1;
+  endfunction
+
+  // Whether the request's fault must go to a stall decision
+  function automatic bit stallable(req_t q);
+    int id;
+    id = int'(q.ctxid);
+    if (id >= NCTX || q.nostall || q.answered) return 1'b0;
+    return ctx_stall[id] && expect_recov(q);
   endfunction
 
   function automatic int total_outstanding();
@@ -633,6 +719,13 @@ module tb_pending;
             rsp_t exp;
             q   = outstanding[c][found];
             exp = q.fixed ? q.exp : expect_rsp(q);
+            check(!q.stalled, $sformatf("client %0d tag %0d: response while stalled", c, q.tag));
+            if (stallable(q)) begin
+              stall_answered++;
+              check(!stall_sure, $sformatf(
+                    "client %0d tag %0d ctx %0d va %h: stallable fault answered", c, q.tag,
+                    q.ctxid, q.va));
+            end
             check(got == exp, $sformatf(
                   "client %0d tag %0d ctx %0d va %h acc %0d: got f%0d ppn %h sz %0d sp %0d p %h, expected f%0d ppn %h sz %0d sp %0d p %h",
                   c,
@@ -664,6 +757,189 @@ module tb_pending;
       cl_rsp_credit <= credit;
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Stall model: releases, page-request records and overflows
+  // ---------------------------------------------------------------------
+
+  bit stall_sure = 1'b0;
+  int stall_answered = 0;
+  int stalls = 0;
+  int ovf_count = 0;
+  int rel_retries = 0;
+  int rel_answers = 0;
+  int rel_suppressed = 0;
+  int stalled_now = 0;
+  logic [GEN_W-1:0] gen_model[PEND_N];
+  int room_rate = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < PEND_N; e++) gen_model[e] = '0;
+      stalled_now = 0;
+      fq_pb_prq_room <= 1'b0;
+    end else begin
+      int found_c;
+      int found_i;
+      int stalled_before;
+      logic [PEND_W-1:0] idx;
+      stalled_before = stalled_now;
+
+      // Apply the releases of the cycle to the entries stalled before it
+      for (int c = 0; c < NCLI; c++) begin
+        for (int i = 0; i < outstanding[c].size(); i++) begin
+          if (outstanding[c][i].stalled) begin
+            bit tag_hit;
+            bit answer;
+            bit retry;
+            bit suppress;
+            tag_hit = cq_pb_rel_valid && cq_pb_rel_stag == outstanding[c][i].stag;
+            answer = (tag_hit && cq_pb_rel_kind == REL_ABORT) ||
+                (cq_pb_rel_valid && cq_pb_rel_kind == REL_TERM &&
+                 cq_pb_rel_ctxid == outstanding[c][i].ctxid);
+            retry = tag_hit && cq_pb_rel_kind == REL_RETRY;
+            suppress = !rg_prq_en ||
+                (fq_pb_prq_err_valid && fq_pb_prq_err_stag == outstanding[c][i].stag);
+            if (answer) begin
+              outstanding[c][i].stalled = 1'b0;
+              outstanding[c][i].fixed = 1'b1;
+              outstanding[c][i].exp = outstanding[c][i].stall_exp;
+              outstanding[c][i].answered = 1'b1;
+              rel_answers++;
+              stalled_now--;
+            end else if (retry) begin
+              outstanding[c][i].stalled = 1'b0;
+              rel_retries++;
+              stalled_now--;
+            end else if (suppress) begin
+              outstanding[c][i].stalled = 1'b0;
+              outstanding[c][i].nostall = 1'b1;
+              rel_suppressed++;
+              stalled_now--;
+            end
+          end
+        end
+      end
+
+      // Take the page request of a new stall
+      if (pb_fq_rec_valid && pb_fq_rec_prq) begin
+        found_c = -1;
+        found_i = -1;
+        idx = pb_fq_rec_stag[PEND_W-1:0];
+        for (int i = 0; i < outstanding[pb_fq_rec_client].size(); i++) begin
+          if (outstanding[pb_fq_rec_client][i].tag == pb_fq_rec_tag) begin
+            found_c = int'(pb_fq_rec_client);
+            found_i = i;
+          end
+        end
+        check(found_i >= 0, $sformatf("page request for unknown client %0d tag %0d",
+                                      pb_fq_rec_client, pb_fq_rec_tag));
+        check(rg_prq_en && fq_pb_prq_room && stalled_before < int'(rg_pb_prq_limit),
+              $sformatf("stall with enable %0d room %0d, %0d stalled, limit %0d", rg_prq_en,
+                        fq_pb_prq_room, stalled_before, rg_pb_prq_limit));
+        check(pb_fq_rec_stag[STAG_W-1:PEND_W] == gen_model[idx] + 1'b1, $sformatf(
+              "entry %0d stalls with generation %0d after %0d", idx,
+              pb_fq_rec_stag[STAG_W-1:PEND_W], gen_model[idx]));
+        gen_model[idx] = pb_fq_rec_stag[STAG_W-1:PEND_W];
+        if (found_i >= 0) begin
+          req_t q;
+          rsp_t x;
+          detail_t d;
+          bit s2;
+          q = outstanding[found_c][found_i];
+          x = expect_rsp(q);
+          check(!q.stalled && stallable(q), $sformatf(
+                "client %0d tag %0d ctx %0d va %h acc %0d: stalled, stallable %0d", found_c,
+                q.tag, q.ctxid, q.va, q.acc, stallable(q)));
+          for (int c = 0; c < NCLI; c++) begin
+            for (int i = 0; i < outstanding[c].size(); i++) begin
+              check(!(outstanding[c][i].stalled && outstanding[c][i].stag[PEND_W-1:0] == idx),
+                    $sformatf("entry %0d stalled twice", idx));
+            end
+          end
+          d = walk_detail(q.ctxid, q.va[63:12]);
+          s2 = leaf_fails(q) ? 1'b0 : (d.s2 || x.fault == F_GUEST);
+          check(pb_fq_rec_ctxid == q.ctxid && pb_fq_rec_va == {q.va[63:12], 12'h000} &&
+                pb_fq_rec_acc == q.acc && pb_fq_rec_cause == x.fault &&
+                pb_fq_rec_level == d.level && pb_fq_rec_s2 == s2 &&
+                pb_fq_rec_gpa == (leaf_fails(q) ? '0 : d.gpa) && pb_fq_rec_addr == d.addr,
+                $sformatf("client %0d tag %0d: page request fields cause %0d expected %0d",
+                          found_c, q.tag, pb_fq_rec_cause, x.fault));
+          outstanding[found_c][found_i].stalled = 1'b1;
+          outstanding[found_c][found_i].stag = pb_fq_rec_stag;
+          outstanding[found_c][found_i].stall_exp = x;
+          outstanding[found_c][found_i].stall_leaf_fails = leaf_fails(q);
+          stalls++;
+          stalled_now++;
+        end
+      end
+
+      if (pb_fq_prq_ovf) ovf_count++;
+      check(!(pb_fq_prq_ovf && !rg_prq_en), "overflow with the ring disabled");
+      check(!pb_fq_rec_prq || pb_fq_rec_valid, "page request flag without a record");
+      check(stalled_before == int'(u_dut.u_stall.sc_count), $sformatf(
+            "%0d entries stalled, %0d modelled", u_dut.u_stall.sc_count, stalled_before));
+      fq_pb_prq_room <= $urandom_range(1, 100) <= room_rate;
+    end
+  end
+
+  // Release by command or by record error, for one cycle
+  task automatic release_cmd(logic [1:0] kind, logic [STAG_W-1:0] stag, int ctxid);
+    @(posedge clk);
+    cq_pb_rel_valid <= 1'b1;
+    cq_pb_rel_kind <= kind;
+    cq_pb_rel_stag <= stag;
+    cq_pb_rel_ctxid <= CTXID_W'(ctxid);
+    @(posedge clk);
+    cq_pb_rel_valid <= 1'b0;
+  endtask
+
+  task automatic release_err(logic [STAG_W-1:0] stag);
+    @(posedge clk);
+    fq_pb_prq_err_valid <= 1'b1;
+    fq_pb_prq_err_stag <= stag;
+    @(posedge clk);
+    fq_pb_prq_err_valid <= 1'b0;
+  endtask
+
+  // Find the stall tag of a stalled request, or -1
+  function automatic int stag_of(int c, int ctxid, logic [63:0] va);
+    for (int i = 0; i < outstanding[c].size(); i++) begin
+      if (outstanding[c][i].stalled && outstanding[c][i].ctxid == CTXID_W'(ctxid) &&
+          outstanding[c][i].va[63:12] == va[63:12]) begin
+        return int'(outstanding[c][i].stag);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Whether a request other than stalled ones is outstanding for a page, so that its page may
+  // not change
+  function automatic bit page_live(logic [CTXID_W-1:0] ctxid, logic [63:0] va);
+    for (int c = 0; c < NCLI; c++) begin
+      foreach (outstanding[c][i]) begin
+        if (!outstanding[c][i].stalled && outstanding[c][i].ctxid == ctxid &&
+            outstanding[c][i].va[63:12] == va[63:12]) begin
+          return 1'b1;
+        end
+      end
+    end
+    foreach (send_q[i]) begin
+      if (send_q[i].ctxid == ctxid && send_q[i].va[63:12] == va[63:12]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_stalled(int n, string name);
+    int t;
+    t = 0;
+    while (stalled_now != n && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    wait_cycles(2);
+    check(stalled_now == n, $sformatf("%s: %0d stalled, expected %0d", name, stalled_now, n));
+  endtask
 
   // ---------------------------------------------------------------------
   // Context-cache model
@@ -846,6 +1122,7 @@ module tb_pending;
               write_only_once = 1'b0;
             end
             we_pb_res_fault <= r.fault;
+            we_pb_res_recov <= r.recov && (r.fault != F_NONE);
             we_pb_res_ppn   <= r.ppn;
             we_pb_res_size  <= r.size;
             we_pb_res_span  <= r.span;
@@ -983,6 +1260,7 @@ module tb_pending;
     r.span  = size;
     r.perm  = perm;
     r.perm2 = 8'hFF;
+    r.recov = 1'b0;
     return r;
   endfunction
 
@@ -994,6 +1272,13 @@ module tb_pending;
     return r;
   endfunction
 
+  function automatic walk_res_t recov_fault(logic [3:0] f);
+    walk_res_t r;
+    r = walk_fault(f);
+    r.recov = 1'b1;
+    return r;
+  endfunction
+
   task automatic set_page(int ctxid, logic [63:0] va, walk_res_t r);
     page_over[{CTXID_W'(ctxid), va[63:12]}] = r;
   endtask
@@ -1002,6 +1287,7 @@ module tb_pending;
   task automatic setup_contexts();
     for (int i = 0; i < NCTX; i++) begin
       ctx_kind[i] = K_OK;
+      ctx_stall[i] = 1'b0;
       ctx_umode[i] = i[0];
       ctx_asid[i] = 16'(16'h100 + i);
       ctx_vmid[i] = 14'(14'h20 + i);
@@ -1150,6 +1436,336 @@ module tb_pending;
   localparam logic [7:0] PERM_RWXUAD = 8'hDF;
   localparam logic [7:0] PERM_RWXAD = 8'hCF;
 
+  // ---------------------------------------------------------------------
+  // Stall tests
+  // ---------------------------------------------------------------------
+
+  localparam logic [63:0] STALL_VA = 64'h0000_0000_9000_0000;
+
+  function automatic logic [63:0] stall_va(int i);
+    return STALL_VA + 64'(i) * 64'h1000;
+  endfunction
+
+  // Tag of a stalled request, checked to exist
+  function automatic logic [STAG_W-1:0] tag_of(int c, int ctxid, logic [63:0] va);
+    int t;
+    t = stag_of(c, ctxid, va);
+    check(t >= 0, $sformatf("client %0d ctx %0d va %h stalled", c, ctxid, va));
+    return STAG_W'(t);
+  endfunction
+
+  task automatic stall_setup();
+    for (int i = 0; i < NCTX; i++) ctx_stall[i] = 1'b0;
+    ctx_stall[2] = 1'b1;
+    ctx_stall[3] = 1'b1;
+    close_min = 4;
+    close_max = 10;
+    room_rate = 100;
+    @(posedge clk);
+    rg_prq_en <= 1'b1;
+    rg_pb_prq_limit <= 7'd64;
+    stall_sure = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic stall_directed();
+    int n;
+    int ovf0;
+    int answered0;
+    logic [STAG_W-1:0] t;
+    logic [STAG_W-1:0] t2;
+
+    stall_setup();
+
+    // Stall walk faults and own-check faults; answer the others
+    $display("pending: stall and RESUME RETRY");
+    set_page(2, stall_va(0), recov_fault(F_PAGE));
+    set_page(2, stall_va(1), leaf(44'h501, SZ_4K, 8'hC3));
+    set_page(2, stall_va(2), walk_fault(F_PAGE));
+    set_page(2, stall_va(3), walk_fault(F_ACCESS));
+    send(1, 2, stall_va(0), ACC_R);
+    send(2, 2, stall_va(1), ACC_W_);
+    send(3, 2, stall_va(2), ACC_R);
+    send(4, 2, stall_va(3), ACC_R);
+    wait_stalled(2, "stall");
+    wait_cycles(100);
+    check(outstanding[1].size() == 1 && outstanding[2].size() == 1, "stalled requests wait");
+    check(outstanding[3].size() == 0 && outstanding[4].size() == 0,
+          "unrecoverable faults answered");
+    check(pb_rg_busy, "busy while stalled");
+    check(ovf_count == 0, "no overflow");
+    set_page(2, stall_va(0), leaf(44'h600, SZ_4K, PERM_RWXAD));
+    set_page(2, stall_va(1), leaf(44'h601, SZ_4K, PERM_RWXAD));
+    n = starts;
+    release_cmd(REL_RETRY, tag_of(1, 2, stall_va(0)), 0);
+    release_cmd(REL_RETRY, tag_of(2, 2, stall_va(1)), 0);
+    drain("retry");
+    check(starts == n + 2, "retried requests walk again");
+
+    // ABORT sends the stored fault, whatever INVALs come around it
+    $display("pending: RESUME ABORT around INVALs");
+    set_page(3, stall_va(4), recov_fault(F_GUEST));
+    send(5, 3, stall_va(4), ACC_R);
+    wait_stalled(1, "abort");
+    inval(SC_CTX, 3, '0, '0, '0);
+    inval(SC_ALL, 0, '0, '0, '0);
+    wait_cycles(20);
+    check(stalled_now == 1 && outstanding[5].size() == 1, "INVAL leaves a stalled entry alone");
+    set_page(3, stall_va(4), leaf(44'h700, SZ_4K, PERM_RWXUAD));
+    n = starts;
+    release_cmd(REL_ABORT, tag_of(5, 3, stall_va(4)), 0);
+    inval(SC_ALL, 0, '0, '0, '0);
+    drain("abort");
+    check(starts == n, "an aborted request does not walk again");
+
+    // STALL_TERM answers every stalled entry of its context
+    $display("pending: STALL_TERM");
+    for (int i = 5; i < 9; i++) set_page((i < 8) ? 3 : 2, stall_va(i), recov_fault(F_PAGE));
+    send(6, 3, stall_va(5), ACC_R);
+    send(7, 3, stall_va(6), ACC_W_);
+    send(8, 3, stall_va(7), ACC_X);
+    send(9, 2, stall_va(8), ACC_R);
+    wait_stalled(4, "term");
+    release_cmd(REL_TERM, '0, 3);
+    wait_cycles(60);
+    check(outstanding[6].size() == 0 && outstanding[7].size() == 0 &&
+          outstanding[8].size() == 0, "context's stalled entries answered");
+    check(outstanding[9].size() == 1 && stalled_now == 1, "other context still stalled");
+    set_page(2, stall_va(8), leaf(44'h608, SZ_4K, PERM_RWXAD));
+    release_cmd(REL_RETRY, tag_of(9, 2, stall_va(8)), 0);
+    drain("term");
+
+    // Stale tags are ignored, and a retry that faults again stalls with a new generation
+    $display("pending: stale tags and generations");
+    set_page(2, stall_va(9), recov_fault(F_PAGE));
+    send(10, 2, stall_va(9), ACC_R);
+    wait_stalled(1, "stale");
+    t = tag_of(10, 2, stall_va(9));
+    release_cmd(REL_RETRY, t ^ (STAG_W'(1) << PEND_W), 0);
+    release_cmd(REL_ABORT, t ^ STAG_W'(1), 0);
+    release_cmd(REL_TERM, t, 5);
+    release_cmd(2'd3, t, 2);
+    release_err(t + (STAG_W'(1) << PEND_W));
+    wait_cycles(50);
+    check(stalled_now == 1 && outstanding[10].size() == 1, "stale tags ignored");
+    n = stalls;
+    release_cmd(REL_RETRY, t, 0);
+    wait_cycles(100);
+    check(stalls == n + 1 && stalled_now == 1, "retry that faults again stalls again");
+    t2 = tag_of(10, 2, stall_va(9));
+    check(t2[PEND_W-1:0] == t[PEND_W-1:0] && t2 != t, "same entry, new generation");
+    release_cmd(REL_ABORT, t, 0);
+    release_err(t);
+    wait_cycles(30);
+    check(stalled_now == 1, "old generation ignored");
+    release_cmd(REL_ABORT, t2, 0);
+    drain("stale");
+
+    // A page request's write error walks the entry again with stalling suppressed
+    $display("pending: record error");
+    set_page(2, stall_va(10), recov_fault(F_PAGE));
+    send(11, 2, stall_va(10), ACC_R);
+    wait_stalled(1, "record error");
+    n = stalls;
+    ovf0 = ovf_count;
+    release_err(tag_of(11, 2, stall_va(10)));
+    drain("record error");
+    check(stalls == n && ovf_count == ovf0, "suppressed entry answered, not stalled");
+
+    // Disabling the ring walks every stalled entry again with stalling suppressed
+    $display("pending: ring disable");
+    for (int i = 11; i < 14; i++) set_page(2 + i % 2, stall_va(i), recov_fault(F_PAGE));
+    send(12, 2 + 11 % 2, stall_va(11), ACC_R);
+    send(13, 2, stall_va(12), ACC_R);
+    send(14, 3, stall_va(13), ACC_W_);
+    wait_stalled(3, "disable");
+    n = rel_suppressed;
+    ovf0 = ovf_count;
+    @(posedge clk);
+    rg_prq_en <= 1'b0;
+    drain("disable");
+    check(rel_suppressed == n + 3 && ovf_count == ovf0, "disable releases without overflow");
+    @(posedge clk);
+    rg_prq_en <= 1'b1;
+
+    // The limit refuses stalls, answered with the overflow flag
+    $display("pending: stall limit");
+    stall_sure = 1'b0;
+    ovf0 = ovf_count;
+    answered0 = stall_answered;
+    @(posedge clk);
+    rg_pb_prq_limit <= 7'd2;
+    for (int i = 14; i < 19; i++) begin
+      set_page(2, stall_va(i), recov_fault(F_PAGE));
+      send(i - 14, 2, stall_va(i), ACC_R);
+    end
+    wait_stalled(2, "limit");
+    wait_cycles(100);
+    check(total_outstanding() == 2, "requests over the limit answered");
+    check(ovf_count == ovf0 + 3 && stall_answered == answered0 + 3, $sformatf(
+          "three overflows at the limit (%0d, %0d)", ovf_count - ovf0, stall_answered - answered0));
+    release_cmd(REL_TERM, '0, 2);
+    drain("limit");
+    @(posedge clk);
+    rg_pb_prq_limit <= 7'd64;
+
+    // No room refuses stalls
+    $display("pending: no room");
+    room_rate = 0;
+    ovf0 = ovf_count;
+    for (int i = 19; i < 22; i++) begin
+      set_page(3, stall_va(i), recov_fault(F_PAGE));
+      send(i - 19, 3, stall_va(i), ACC_R);
+    end
+    drain("room");
+    check(ovf_count == ovf0 + 3 && stalled_now == 0, "three overflows without room");
+    room_rate = 100;
+    stall_sure = 1'b1;
+
+    // A client without response credits stalls all the same
+    $display("pending: stalls of a client without credits");
+    starve(12);
+    for (int i = 22; i < 26; i++) begin
+      set_page(2, stall_va(i), recov_fault(F_PAGE));
+      send(12, 2, stall_va(i), ACC_R);
+    end
+    send(12, 6, 64'h0000_0000_7300_0000, ACC_R);
+    wait_stalled(4, "no credits");
+    check(outstanding[12].size() == 5, "no response without credits");
+    release_cmd(REL_TERM, '0, 2);
+    cap[12] = 15;
+    drain("no credits");
+    stall_sure = 1'b0;
+  endtask
+
+  // Random stalls and releases among other traffic
+  task automatic stall_random(int ncycles);
+    close_min = 2;
+    close_max = 30;
+    redo_rate = 3;
+    lk_retry_rate = 3;
+    fill_kill_rate = 0;
+    snoop_rate = 0;
+    room_rate = 80;
+    for (int i = 0; i < NCTX; i++) ctx_stall[i] = (i < 6) && $urandom_range(0, 2) != 0;
+    for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
+    stall_sure = 1'b0;
+    @(posedge clk);
+    rg_prq_en <= 1'b1;
+    rg_pb_prq_limit <= 7'($urandom_range(1, 64));
+    for (int k = 0; k < ncycles; k++) begin
+      int id;
+      int pick;
+      @(posedge clk);
+      cq_pb_rel_valid <= 1'b0;
+      fq_pb_prq_err_valid <= 1'b0;
+      cq_inv_valid <= 1'b0;
+      rg_prq_en <= 1'b1;
+      if (send_q.size() < 4 && $urandom_range(1, 100) <= 60) begin
+        id = $urandom_range(0, 7);
+        send($urandom_range(0, NCLI - 1), id, 64'h0000_0000_0040_0000 +
+             64'($urandom_range(0, 23)) * 64'h1000, 2'($urandom_range(0, 2)));
+      end
+      pick = $urandom_range(1, 1000);
+      if (pick <= 40) begin
+        // Release a stalled request by its tag
+        for (int c = 0; c < NCLI; c++) begin
+          foreach (outstanding[c][i]) begin
+            if (outstanding[c][i].stalled && $urandom_range(0, 3) == 0) begin
+              cq_pb_rel_valid <= 1'b1;
+              cq_pb_rel_kind <= ($urandom_range(0, 2) != 0) ? REL_RETRY : REL_ABORT;
+              cq_pb_rel_stag <= outstanding[c][i].stag;
+              if ($urandom_range(0, 1) &&
+                  !page_live(outstanding[c][i].ctxid, outstanding[c][i].va)) begin
+                set_page(int'(outstanding[c][i].ctxid), outstanding[c][i].va,
+                         leaf(44'($urandom), SZ_4K, ctx_umode[int'(outstanding[c][i].ctxid)] ?
+                              PERM_RWXUAD : PERM_RWXAD));
+              end
+            end
+          end
+        end
+      end else if (pick <= 45) begin
+        cq_pb_rel_valid <= 1'b1;
+        cq_pb_rel_kind <= REL_TERM;
+        cq_pb_rel_ctxid <= CTXID_W'($urandom_range(0, 7));
+      end else if (pick <= 55) begin
+        // A stale or random tag
+        cq_pb_rel_valid <= 1'b1;
+        cq_pb_rel_kind <= 2'($urandom_range(0, 3));
+        cq_pb_rel_stag <= STAG_W'($urandom);
+        cq_pb_rel_ctxid <= CTXID_W'($urandom_range(0, 7));
+      end
+      if ($urandom_range(1, 1000) <= 10) begin
+        for (int c = 0; c < NCLI; c++) begin
+          foreach (outstanding[c][i]) begin
+            if (outstanding[c][i].stalled) begin
+              fq_pb_prq_err_valid <= 1'b1;
+              fq_pb_prq_err_stag <= outstanding[c][i].stag;
+            end
+          end
+        end
+      end
+      if ($urandom_range(1, 1000) <= 3) rg_prq_en <= 1'b0;
+      if ($urandom_range(1, 1000) <= 5) begin
+        cq_inv_valid <= 1'b1;
+        cq_inv_scope <= 3'($urandom_range(0, 4));
+        cq_inv_ctxid <= CTXID_W'($urandom_range(0, 7));
+        cq_inv_asid <= 16'(16'h100 + $urandom_range(0, 7));
+        cq_inv_vmid <= 14'($urandom_range(0, 1) ? 0 : $urandom_range(0, 63));
+        cq_inv_va <= 64'h0000_0000_0040_0000 + 64'($urandom_range(0, 23)) * 64'h1000;
+      end
+      if ($urandom_range(1, 1000) <= 2) rg_pb_prq_limit <= 7'($urandom_range(1, 64));
+      if (k % 500 == 499) begin
+        for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
+        $display("pending: stall cycle %0d, %0d stalls, %0d stalled, %0d overflows", k + 1,
+                 stalls, stalled_now, ovf_count);
+      end
+    end
+    @(posedge clk);
+    cq_pb_rel_valid <= 1'b0;
+    fq_pb_prq_err_valid <= 1'b0;
+    cq_inv_valid <= 1'b0;
+    // Disable the ring to release every stalled entry, and drain
+    rg_prq_en <= 1'b0;
+    set_caps(15);
+    drain("stall random", 40000);
+    for (int i = 0; i < NCTX; i++) ctx_stall[i] = 1'b0;
+  endtask
+
+  // Reset while entries are stalled; generations start again from zero
+  task automatic stall_reset();
+    $display("pending: reset in mid-stall");
+    stall_setup();
+    set_page(2, stall_va(30), recov_fault(F_PAGE));
+    set_page(3, stall_va(31), recov_fault(F_PAGE));
+    send(1, 2, stall_va(30), ACC_R);
+    send(2, 3, stall_va(31), ACC_R);
+    wait_stalled(2, "before reset");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    dropped += total_outstanding();
+    for (int c = 0; c < NCLI; c++) begin
+      outstanding[c].delete();
+      tag_next[c] = 0;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    cl_rsp_credit = '1;
+    for (int c = 0; c < NCLI; c++) held[c] = 1;
+    wait_cycles(2);
+    check(!pb_rg_busy && stalled_now == 0, "nothing stalled after reset");
+    send(1, 2, stall_va(30), ACC_R);
+    wait_stalled(1, "after reset");
+    check(tag_of(1, 2, stall_va(30))[STAG_W-1:PEND_W] == 8'd1, "generation restarts at reset");
+    release_cmd(REL_TERM, '0, 2);
+    drain("after reset stall");
+    stall_sure = 1'b0;
+    @(posedge clk);
+    rg_prq_en <= 1'b0;
+  endtask
+
+
   initial begin
     int   seed;
     int   n;
@@ -1169,6 +1785,14 @@ module tb_pending;
     cq_inv_vmid = '0;
     cq_inv_va = '0;
     in_pb_valid = 1'b0;
+    rg_prq_en = 1'b0;
+    rg_pb_prq_limit = 7'd32;
+    cq_pb_rel_valid = 1'b0;
+    cq_pb_rel_kind = REL_RETRY;
+    cq_pb_rel_stag = '0;
+    cq_pb_rel_ctxid = '0;
+    fq_pb_prq_err_valid = 1'b0;
+    fq_pb_prq_err_stag = '0;
     for (int c = 0; c < NCLI; c++) tag_next[c] = 0;
     set_caps(15);
     repeat (4) @(posedge clk);
@@ -1379,6 +2003,12 @@ module tb_pending;
     send(3, 6, 64'h8000_0000_0000_1000, ACC_R);
     drain("bare");
 
+    // Stalls and their releases
+    stall_directed();
+    @(posedge clk);
+    rg_prq_en <= 1'b0;
+    for (int i = 0; i < NCTX; i++) ctx_stall[i] = 1'b0;
+
     // Random traffic with INVALs, retries, redos and backpressure
     $display("pending: random traffic");
     random_traffic(6000);
@@ -1393,10 +2023,18 @@ module tb_pending;
     check(records > 0, $sformatf("%0d fault records checked", records));
     $display("pending: %0d fault records checked", records);
 
+    $display("pending: random stalls");
+    stall_random(5000);
+    $display("pending: %0d stalls, %0d retries, %0d answers, %0d suppressed, %0d overflows",
+             stalls, rel_retries, rel_answers, rel_suppressed, ovf_count);
+    check(stalls > 0 && rel_retries > 0 && rel_answers > 0 && rel_suppressed > 0,
+          "random stalls released every way");
+
     $display("pending: reset in mid-traffic");
     reset_mid();
     set_caps(15);
     drain("reset", 40000);
+    stall_reset();
     check(requests == responses + dropped, "one response per request after reset");
     $display("pending: %0d dropped by reset, %0d cycles full", dropped, full_cycles);
 
