@@ -323,6 +323,9 @@ module alb_pb_entries (
   reg [ALB_PEND_N-1:0] pb_nostall_q;
   reg [ALB_PEND_N-1:0] pb_abort_q;
 
+  // Fault that writes a record when sent, kept apart from the payload array for the response pick
+  reg [ALB_PEND_N-1:0] pb_frec_q;
+
   // Results
   wire res_back;
   wire res_done;
@@ -448,7 +451,8 @@ module alb_pb_entries (
       wire inv_hit;
       wire res_recov_e;
       wire stallable;
-      wire rec_fault;
+      wire c_frec;
+      wire res_frec;
       wire sd_here;
       reg [PB_ST_W-1:0] st_d;
 
@@ -460,8 +464,7 @@ module alb_pb_entries (
       assign fl_match[e] = (st == PB_ST_PARKED) && parked_fill;
       // Hold a fault awaiting its stall decision, and while a decision waits, every response
       // that would take the record path in the next cycle
-      assign rec_fault = (pb_fault_q[e] != ALB_FAULT_NONE) && (pb_fault_q[e] != ALB_FAULT_DISABLED);
-      assign rp_ready[e] = (st == PB_ST_DONE) && !pb_cand_q[e] && !(sd_busy && rec_fault);
+      assign rp_ready[e] = (st == PB_ST_DONE) && !pb_cand_q[e] && !(sd_busy && pb_frec_q[e]);
       assign st_cand[e] = (st == PB_ST_DONE) && pb_cand_q[e];
       assign st_stalled[e] = st == PB_ST_STALLED;
       assign rl_ctx_match[e] = pb_ctxid_q[e] == cq_pb_rel_ctxid;
@@ -502,6 +505,8 @@ module alb_pb_entries (
       assign res_recov_e = ((we_pb_res_fault != ALB_FAULT_NONE) && !res_s1_fail && !res_s2_fail) ?
           we_pb_res_recov : (res_fault_e != ALB_FAULT_NONE);
       assign stallable = res_recov_e && pb_stall_ctx_q[e] && !pb_nostall_q[e];
+      assign c_frec = (c_fault != ALB_FAULT_NONE) && (c_fault != ALB_FAULT_DISABLED);
+      assign res_frec = res_fault_e != ALB_FAULT_NONE;
 
       // Match the INVAL scope, by VA within the entry's page
       assign va_diff = pb_vpn_q[e] ^ inv_vpn;
@@ -613,8 +618,18 @@ module alb_pb_entries (
           pb_cand_q[e] <= 1'b0;
           pb_nostall_q[e] <= 1'b0;
           pb_abort_q[e] <= 1'b0;
+          pb_frec_q[e] <= 1'b0;
         end else begin
           pb_state_q[e] <= st_d;
+
+          // Follow the fault written below
+          if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+            pb_frec_q[e] <= c_frec;
+          end else if (((st == PB_ST_LOOKUP) || (st == PB_ST_PARKED)) && (st_d == PB_ST_DONE)) begin
+            pb_frec_q[e] <= rg_pb_en;
+          end else if ((st == PB_ST_WALK) && (st_d == PB_ST_DONE)) begin
+            pb_frec_q[e] <= res_frec;
+          end
 
           // Await the stall decision of a stallable walk fault
           if ((st != PB_ST_DONE) && (st_d == PB_ST_DONE)) begin

@@ -467,6 +467,7 @@ module alb_pending_chk #(
   logic [PEND_W-1:0] prq_entry_q;
   logic [GEN_W-1:0] prq_gen_q;
   logic cmd_stale;
+  logic rsp_answered;
 
   always_comb begin
     for (int e = 0; e < PEND_N; e++) stalled[e] = pb_state[e] == ST_STALLED;
@@ -488,7 +489,9 @@ module alb_pending_chk #(
       prq_rec_q <= 1'b0;
       prq_entry_q <= '0;
       prq_gen_q <= '0;
+      rsp_answered <= 1'b0;
     end else begin
+      rsp_answered <= rp_pick_valid && chk_answered[rp_pick_entry];
       stalled_q <= stalled;
       prq_rec_q <= prq_rec;
       prq_entry_q <= prq_entry;
@@ -621,6 +624,15 @@ module alb_pending_chk #(
       alb_chk_pkg::note_failure();
       $error;
     end
+  end
+
+  // Answer an entry released by ABORT or STALL_TERM with its fault
+  a_answered_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_answered |-> cl_rsp_fault[rsp_client*FAULT_W+:FAULT_W] != FAULT_NONE)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
   end
 
   // Cover a stall, each release, a stale tag, an overflow and the limit

@@ -15,7 +15,9 @@ module alb_pending_prop #(
     parameter int PERM_W = 8,
     parameter logic [FAULT_W-1:0] FAULT_NONE = '0,
     parameter int PTE_V = 0,
-    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2
+    parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2,
+    parameter int STAG_W = 14,
+    parameter int LIMIT_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,14 +58,20 @@ module alb_pending_prop #(
     input logic [FAULT_W-1:0] entry_fault,
     input logic [PPN_W-1:0] entry_ppn,
     input logic [SIZE_W-1:0] entry_size,
-    input logic [SIZE_W-1:0] entry_span
+    input logic [SIZE_W-1:0] entry_span,
+    input logic rg_prq_en,
+    input logic pb_fq_rec_valid,
+    input logic pb_fq_rec_prq,
+    input logic [STAG_W-1:0] pb_fq_rec_stag,
+    input logic [LIMIT_W-1:0] stall_count
 );
 
-  localparam logic [2:0] ST_FREE = 3'd0;
-  localparam logic [2:0] ST_CTXQ = 3'd3;
-  localparam logic [2:0] ST_WALK = 3'd5;
-  localparam logic [2:0] ST_DONE = 3'd6;
-  localparam logic [2:0] ST_RETURN = 3'd7;
+  localparam logic [3:0] ST_FREE = 4'd0;
+  localparam logic [3:0] ST_CTXQ = 4'd3;
+  localparam logic [3:0] ST_WALK = 4'd5;
+  localparam logic [3:0] ST_DONE = 4'd6;
+  localparam logic [3:0] ST_RETURN = 4'd7;
+  localparam logic [3:0] ST_STALLED = 4'd8;
 
   // Start in reset
   logic f_init_q = 1'b1;
@@ -91,7 +99,7 @@ module alb_pending_prop #(
 
   always @(posedge clk) f_entry_q <= f_entry_q;
 
-  logic [2:0] f_state;
+  logic [3:0] f_state;
   logic f_alloc;
   logic f_pick;
   logic f_dispatch;
@@ -250,16 +258,82 @@ module alb_pending_prop #(
                      entry_tag == f_tag_q))));
   a_entry_walk :
   assert property (@(posedge clk) !rst_n || !f_joined_q ||
-      (f_res_q ? (f_state == ST_DONE || f_state == ST_RETURN || f_state == ST_FREE) :
+      (f_res_q ? (f_state == ST_DONE || f_state == ST_RETURN || f_state == ST_FREE ||
+                  f_state == ST_STALLED) :
                  (f_state == ST_WALK && entry_walk == f_walk_q)));
   a_entry_result :
-  assert property (@(posedge clk) !rst_n || !f_joined_q || !f_res_q || f_state != ST_DONE ||
+  assert property (@(posedge clk) !rst_n || !f_joined_q || !f_res_q ||
+      (f_state != ST_DONE && f_state != ST_STALLED) ||
       ((entry_fault != FAULT_NONE ||
         (entry_ppn == f_ppn_q && entry_size == f_size_q &&
          entry_span == f_span_q)) &&
        (f_fault_q == FAULT_NONE || entry_fault != FAULT_NONE) &&
        (f_fault_q == FAULT_NONE || f_leaf_q || entry_fault == f_fault_q ||
         (f_leaf2_q && entry_fault == FAULT_GUEST_PAGE))));
+
+  // Stalls: a stalled request stays outstanding and is answered once, after a release
+
+  logic [3:0] f_state_q;
+  logic f_prq_q;
+  logic f_off_q;
+  logic f_answered_q;
+  logic f_answered;
+  logic f_answer_check_q;
+
+  assign f_answered = f_answered_q || (f_state_q == ST_STALLED && f_state == ST_DONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_state_q <= ST_FREE;
+      f_prq_q <= 1'b0;
+      f_off_q <= 1'b0;
+      f_answered_q <= 1'b0;
+      f_answer_check_q <= 1'b0;
+    end else begin
+      f_state_q <= f_state;
+      f_prq_q <= pb_fq_rec_valid && pb_fq_rec_prq && pb_fq_rec_stag[PEND_W-1:0] == f_entry_q;
+      f_off_q <= f_state == ST_STALLED && !rg_prq_en;
+      f_answer_check_q <= f_pick && f_answered;
+      f_answered_q <= f_answered && !f_alloc && !f_pick;
+    end
+  end
+
+  // Stall only with a page request, answer no stalled entry, release every one when the ring is
+  // disabled, never stall an answered entry again, and answer it with its fault
+  a_stall_record :
+  assert property (@(posedge clk) !rst_n || f_state != ST_STALLED || f_state_q == ST_STALLED ||
+      f_prq_q);
+  a_stall_pick :
+  assert property (@(posedge clk) !rst_n || !f_pick || f_state == ST_DONE);
+  a_stall_disable :
+  assert property (@(posedge clk) !rst_n || !f_off_q || f_state != ST_STALLED);
+  a_answered :
+  assert property (@(posedge clk) !rst_n || !f_answered || f_state == ST_DONE);
+  a_answered_fault :
+  assert property (@(posedge clk) !rst_n || !f_answer_check_q || f_rsp_fault != FAULT_NONE);
+
+  // Tie the stall count and the stalled entry's fault to the unit's registers, for the induction
+  // step
+  logic [PEND_W:0] f_stalled_n;
+
+  always @(*) begin
+    f_stalled_n = '0;
+    for (int e = 0; e < PEND_N; e++) f_stalled_n = f_stalled_n + (alb_pending.u_entries.pb_state_q[e] == ST_STALLED);
+  end
+
+  a_stall_count :
+  assert property (@(posedge clk) !rst_n || stall_count == LIMIT_W'(f_stalled_n));
+  a_stall_fault :
+  assert property (@(posedge clk) !rst_n ||
+      (f_state != ST_STALLED && !alb_pending.u_entries.pb_abort_q[f_entry_q] &&
+       !(f_state == ST_DONE && alb_pending.u_entries.pb_cand_q[f_entry_q])) ||
+      entry_fault != FAULT_NONE);
+  a_answered_cand :
+  assert property (@(posedge clk) !rst_n || !alb_pending.u_entries.pb_abort_q[f_entry_q] ||
+      (f_state == ST_DONE && !alb_pending.u_entries.pb_cand_q[f_entry_q]));
+  a_answered_state :
+  assert property (@(posedge clk) !rst_n ||
+      f_answered == alb_pending.u_entries.pb_abort_q[f_entry_q]);
 
 endmodule
 
@@ -278,7 +352,9 @@ bind alb_pending alb_pending_prop #(
     .PERM_W(ALB_PERM_W),
     .FAULT_NONE(ALB_FAULT_NONE),
     .PTE_V(ALB_PTE_V),
-    .FAULT_GUEST_PAGE(ALB_FAULT_GUEST_PAGE)
+    .FAULT_GUEST_PAGE(ALB_FAULT_GUEST_PAGE),
+    .STAG_W(ALB_STAG_W),
+    .LIMIT_W(ALB_PRQ_LIMIT_W)
 ) u_prop (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -319,5 +395,10 @@ bind alb_pending alb_pending_prop #(
     .entry_fault      (u_entries.pb_fault_q[u_prop.f_entry_q]),
     .entry_ppn        (u_entries.pb_ppn_q[u_prop.f_entry_q]),
     .entry_size       (u_entries.pb_size_q[u_prop.f_entry_q]),
-    .entry_span       (u_entries.pb_span_q[u_prop.f_entry_q])
+    .entry_span       (u_entries.pb_span_q[u_prop.f_entry_q]),
+    .rg_prq_en        (rg_prq_en),
+    .pb_fq_rec_valid  (pb_fq_rec_valid),
+    .pb_fq_rec_prq    (pb_fq_rec_prq),
+    .pb_fq_rec_stag   (pb_fq_rec_stag),
+    .stall_count      (u_stall.sc_count)
 );

@@ -277,14 +277,14 @@ module tb_pending;
   int failed = 0;
   int cycle = 0;
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed < 40) $display("FAIL %0t (cycle %0d): %s", $time, cycle, what);
     end
-  endtask
+  endfunction
 
   typedef struct packed {
     logic [3:0]  fault;
