@@ -56,6 +56,7 @@ module walk_env #(
     logic [7:0]  perm2;
     bit          s2;
     logic [58:0] gpa;
+    bit          recov;
   } ref_t;
 
   typedef struct {
@@ -103,6 +104,7 @@ module walk_env #(
   logic [2:0] we_pb_res_leaf_level;
   logic [55:0] we_pb_res_leaf_addr;
   logic we_pb_res_write_only;
+  logic we_pb_res_recov;
   logic we_lb_req_valid;
   logic [3:0] we_lb_req_walk;
   logic [55:0] we_lb_req_addr;
@@ -220,6 +222,7 @@ module walk_env #(
       .we_pb_res_leaf_level(we_pb_res_leaf_level),
       .we_pb_res_leaf_addr(we_pb_res_leaf_addr),
       .we_pb_res_write_only(we_pb_res_write_only),
+      .we_pb_res_recov(we_pb_res_recov),
       .we_lb_req_valid(we_lb_req_valid),
       .we_lb_req_walk(we_lb_req_walk),
       .we_lb_req_addr(we_lb_req_addr),
@@ -421,7 +424,8 @@ module walk_env #(
         span: 0,
         perm2: 8'hff,
         s2: 0,
-        gpa: 0
+        gpa: 0,
+        recov: 0
     };
     // Report a non-canonical VA at level 0, since no PTE failed
     for (int b = sign_bit + 1; b < 64; b++) begin
@@ -439,6 +443,8 @@ module walk_env #(
       end
       pte = mem_rd(addr);
       ppn = pte[53:10];
+      // Only a clear V is recoverable; a misformed PTE is not
+      r.recov = !pte[0];
       if (!pte[0] || pte[60:54] != 0 || pte[62:61] != 0) return r;
       if (pte[3:1] == 3'b000) begin
         if (pte[7] || pte[6] || pte[4] || pte[63] || level == 0) return r;
@@ -604,7 +610,8 @@ module walk_env #(
         span: 0,
         perm2: 8'hff,
         s2: 1,
-        gpa: 0
+        gpa: 0,
+        recov: 0
     };
     if (c.mode == 0) begin
       r.perm = {1'b1, 1'b1, 1'b0, c.umode, 4'b1111};
@@ -812,6 +819,7 @@ module walk_env #(
   int s2_lookups;
   int gt_fills;
   int nested_by_fault[16];
+  int recov_by_kind[2];
   logic fl1_valid;
   logic [3:0] fl1_walk;
   logic [2:0] fl1_level;
@@ -1118,6 +1126,10 @@ module walk_env #(
               r.level
               ));
           check(!r.ad_missing, $sformatf("walk %0d A/D updated before the result", w));
+          check(we_pb_res_recov == (r.fault != FAULT_NONE && r.recov), $sformatf(
+                "walk %0d va %h: recoverable %0d, expected %0d for fault %0d", w, w_va[w],
+                we_pb_res_recov, r.fault != FAULT_NONE && r.recov, r.fault));
+          if (r.fault != FAULT_NONE) recov_by_kind[r.recov]++;
           if (r.fault == FAULT_NONE && !w_dropped[w]) begin
             check(w_fills[w] >= w_start_level[w] - int'(r.level), $sformatf(
                   "walk %0d filled every pointer it read (%0d from level %0d to %0d)",
@@ -2102,6 +2114,12 @@ module tb_walk_engine;
     end
     // Count the failed assertions of the bound checkers
     main_failed += alb_chk_pkg::failures();
+    $display("walk_engine: %0d recoverable and %0d unrecoverable single-stage faults checked",
+             u_main.recov_by_kind[1], u_main.recov_by_kind[0]);
+    if (u_main.recov_by_kind[1] == 0 || u_main.recov_by_kind[0] == 0) begin
+      $display("walk_engine: both kinds of fault must be seen");
+      main_failed++;
+    end
     $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed,
              main_failed + pool_failed + timeouts);
     if (main_failed + pool_failed + timeouts != 0) $fatal(1, "walk_engine: failures");
