@@ -205,6 +205,39 @@ The pending buffer records the leaf fields, with ``S2`` and ``GPA`` zero, for
 a request that fails its first-stage check, and the fault fields for every
 other request.
 
+``we_pb_res_recov`` is valid with the result and is set when the walk's own
+fault is recoverable, that is when a stalling context may hold it for
+software. The check stage decides it together with the fault:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault found by the walk
+     - ``we_pb_res_recov``
+   * - PTE (leaf or pointer) with ``V`` clear, in either stage
+     - 1
+   * - Well-formed guest-table leaf that refuses the read, or has ``A``
+       clear with update disabled
+     - 1
+   * - Guest-table page walked again as a write whose second-stage leaf
+       lacks ``W``, or ``D`` with update disabled
+     - 1
+   * - Hashed miss on every probed size (an entry with ``V`` clear never
+       matches)
+     - 1
+   * - Reserved bits, ``W`` without ``R``, bad Svnapot, pointer at level 0
+       or with ``A``, ``D`` or ``U``, Sv57 level-4 leaf, misaligned superpage,
+       misformed hashed hit entry
+     - 0
+   * - Non-canonical VA, GPA outside the second-stage width, AXI error on a
+       read or AtomicCompare, hashed-chain fault
+     - 0
+
+A fault of the request's own check in the pending buffer (permission,
+privilege, or ``A`` or ``D`` clear with update disabled) is always
+recoverable, and a request that gets the walk's fault takes the walk's mark.
+
 Walk engine to walk cache
 -------------------------
 
@@ -250,6 +283,15 @@ A fault found without a walk carries level 0 and address 0, except a context
 fault, whose address is ``CTX_BASE`` + 64 x context ID when the ID is below
 ``CTX_NUM``. Both registers are read when the response is sent, which is safe
 because they change only while no request is outstanding.
+
+The same path carries the page-request record of a stall, with
+``pb_fq_rec_prq`` set and the stall tag on ``pb_fq_rec_stag`` (entry index in
+bits 5:0, the entry's new generation in bits 13:6). Fault records have both
+zero. At most one record leaves per cycle. The pending buffer stalls only in
+a cycle with ``fq_pb_prq_room`` high, and expects that signal to come from
+the fault queue's registers, not from the record in the same cycle.
+``pb_fq_prq_ovf`` pulses for a stallable fault that was answered because of
+the stall limit or the room while ``PRQ_CTRL.EN`` was set.
 
 Memory master
 -------------
@@ -313,12 +355,71 @@ the context buffer and that cycle's result, starts and joins nothing in its
 cycle, and sends every done entry in scope back to the queue, where it keeps
 its request credit.
 
-The unit is built from three modules. ``alb_pb_entries`` holds the 64 entries
+The unit is built from four modules. ``alb_pb_entries`` holds the 64 entries
 with their state machines, fields, per-request checks and INVAL match.
 ``alb_pb_dispatch`` holds the dispatch queue with the return picker, the
 lookup pipeline, the fill bypass, the context buffer, the dispatch decision and
-the walk copies. ``alb_pending`` allocates entries, counts the free ones and
-holds the response ports and the fault record.
+the walk copies. ``alb_pb_stall`` holds the stall decision, the generations,
+the stall count and the release decode. ``alb_pending`` allocates entries,
+counts the free ones and holds the response ports and the record path.
+
+Stalls
+~~~~~~
+
+Dispatch latches the context's ``STALL`` bit in the entry. When a walk result
+makes an entry done with a recoverable fault, the entry's context has
+``STALL`` set and its stalling is not suppressed, the entry waits for its
+stall decision and is not offered to the response picker. A round-robin over
+the waiting entries (``alb_rr_tree``) loads one into the decision register per
+cycle, and the decision is made there in the next cycle. It needs no response
+credit, so a client that frees no response slots holds up no stalls. The
+entry stalls when ``PRQ_CTRL.EN`` is set, the stall count is below
+``PRQ_LIMIT`` and ``fq_pb_prq_room`` is high. It then moves to the stalled
+state, its 8-bit generation advances, and its page-request record leaves on
+the record path in the decision cycle. Otherwise the entry becomes an ordinary
+done entry and is answered with its fault record, and ``pb_fq_prq_ovf``
+pulses when the ring was enabled.
+
+Fault records leave in the cycle after their response is picked, so a
+decision waits in a cycle in which a fault record leaves, and while the
+decision register holds an entry the response picker passes over done
+entries whose response writes a record. A decision therefore waits at most
+one cycle, responses without a record go on in every cycle, and at most one
+record leaves per cycle. No decision is made in an INVAL cycle, because the
+INVAL may turn the entry back into a request.
+
+A stalled entry keeps its request fields, its client's request credit and
+its fault fields, holds no walk, and is left alone by INVALs. It leaves the
+stalled state only by these releases, several of which may come in one
+cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Release
+     - Outcome
+   * - RESUME RETRY with the entry's index and generation
+     - Back to the dispatch queue, through the return picker, to walk again
+       from the context lookup. It may stall again.
+   * - RESUME ABORT with the entry's tag, or STALL_TERM of its context ID
+     - Done with its stored fault. The entry is marked answered, which keeps
+       it out of every INVAL and every stall decision until it is freed.
+   * - ``fq_pb_prq_err_*`` with the entry's tag
+     - Back to the dispatch queue with stalling suppressed
+   * - ``PRQ_CTRL.EN`` low in any cycle
+     - Every stalled entry back to the dispatch queue with stalling
+       suppressed
+   * - Reset
+     - Dropped. Generations restart at 0.
+
+A tag of another generation names no stalled entry and is ignored. When a
+command and a suppressing release name the same entry in one cycle, ABORT and
+STALL_TERM win. Suppression and the answered mark are cleared when the entry
+is freed. The stall count follows the entries in the stalled state, adding
+the decision and subtracting the count of entries released in the cycle.
+``pb_rg_busy`` stays set while any entry is stalled, because a stalled entry
+is not free.
 
 Walk cache
 ----------
@@ -415,7 +516,13 @@ check stage, a WAIT parks the walk until a beat names it, and a RETRY parks
 it until the retry wake.
 
 The check stage picks one walk per cycle among those with a PTE and runs
-``alb_radix_step`` on it. A pointer sends its next line-buffer request in the
+``alb_radix_step`` on it. ``alb_radix_step`` also marks a fault recoverable
+when the PTE's ``V`` is clear or a well-formed guest-table leaf refuses the
+read, and ``alb_walk_check`` marks a hashed page fault recoverable when no
+entry matched. The result stage adds the refused write of a guest-table page
+and clears the mark for a wide GPA and for every fault kept in a walk's
+result registers (non-canonical VA, wide GPA, AXI error), none of which is
+recoverable. A pointer sends its next line-buffer request in the
 same cycle, which holds the 3-cycle budget from R beat to AR, and registers
 its walk-cache fill for the next cycle. A leaf without an A/D update, or a
 fault, loads the result register and is valid in the next cycle. A leaf that
