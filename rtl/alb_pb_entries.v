@@ -641,7 +641,7 @@ module alb_pb_entries (
           // Suppress stalling after a release that software did not ask for, until freed
           if (st_d == PB_ST_FREE) begin
             pb_nostall_q[e] <= 1'b0;
-            pb_abort_q[e] <= 1'b0;
+            pb_abort_q[e]   <= 1'b0;
           end else if ((st == PB_ST_STALLED) && rl_answer[e]) begin
             pb_abort_q[e] <= 1'b1;
           end else if ((st == PB_ST_STALLED) && rl_suppress[e]) begin

@@ -166,11 +166,11 @@ module alb_pb_stall (
   // Split the tags of the command and of the record error
   assign rl_cmd_retry = cq_pb_rel_valid && (cq_pb_rel_kind == ALB_REL_RETRY);
   assign rl_cmd_abort = cq_pb_rel_valid && (cq_pb_rel_kind == ALB_REL_ABORT);
-  assign rl_cmd_term = cq_pb_rel_valid && (cq_pb_rel_kind == ALB_REL_TERM);
+  assign rl_cmd_term  = cq_pb_rel_valid && (cq_pb_rel_kind == ALB_REL_TERM);
   assign rl_cmd_entry = cq_pb_rel_stag[ALB_PEND_W-1:0];
-  assign rl_cmd_gen = cq_pb_rel_stag[ALB_STAG_W-1:ALB_PEND_W];
+  assign rl_cmd_gen   = cq_pb_rel_stag[ALB_STAG_W-1:ALB_PEND_W];
   assign rl_err_entry = fq_pb_prq_err_stag[ALB_PEND_W-1:0];
-  assign rl_err_gen = fq_pb_prq_err_stag[ALB_STAG_W-1:ALB_PEND_W];
+  assign rl_err_gen   = fq_pb_prq_err_stag[ALB_STAG_W-1:ALB_PEND_W];
 
   // Match each stalled entry; a tag of another generation names no stalled entry
   generate

@@ -425,7 +425,7 @@ module alb_walk_check (
   // Mark the recoverable faults; a hashed page fault is recoverable only as a miss, because a
   // hit entry that faults is misformed and a chain fault has its own cause
   assign hash_recov = (hash_fault == ALB_FAULT_PAGE) && !hash_chk_hit;
-  assign chk_recov  = chk_hashed ? hash_recov : radix_recov;
+  assign chk_recov = chk_hashed ? hash_recov : radix_recov;
 
   // Name the hit entry in a hashed record, the last bucket for a chain fault or a read error,
   // and nothing for a miss
