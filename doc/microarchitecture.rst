@@ -958,44 +958,80 @@ on their lines and on the snoop windows are in ``alb_ax_amo``.
 Fault queue
 -----------
 
+The fault queue writes the records of two rings, the fault ring and the
+page-request ring, through one write engine and one 16-place queue of record
+writes. Records are taken in the order in which they arrive on
+``pb_fq_rec_*``, and ``pb_fq_rec_prq`` names the ring. Each ring has its own
+base, size, head, tail, write index, enable and flags, and the same rules
+apply to both. The queue holds 16 records of 219 bits (3,504 bits), which is
+below the RAM threshold, so it is built from flops. Each place also has four
+flag bits: it holds a record, the record is a page request, the record has
+been loaded for writing, and the record has been dropped.
+
 A record from the pending buffer is registered on arrival and checked in the
-next cycle. With ``FQ_CTRL.EN`` clear it is ignored. Otherwise it takes a
-slot of the 16-entry record queue, or it is dropped and ``fq_rg_ovf`` pulses
-when the queue is full or when the ring has no free slot. The ring check
-counts every record in the queue as if its write had already moved the tail,
-so it drops a record exactly when the tail, advanced past every queued record,
-would reach ``FQ_HEAD``. A record keeps its queue slot until its write's B
-response arrives. The queue holds 16 records of 205 bits (3,280 bits), which
-is below the RAM threshold, so it is built from flops.
+next cycle. A fault record is ignored with ``FQ_CTRL.EN`` clear. Otherwise it
+takes a place in the queue, or it is dropped and ``fq_rg_ovf`` pulses when
+the queue is full or when the fault ring has no free slot. A page-request
+record is taken in the same way, but it is never dropped with an overflow,
+because the pending buffer stalls only when the fault queue reports room. The
+ring check counts every record of that ring in the queue as if its write had
+already moved the tail, so it drops a record exactly when the tail, advanced
+past every queued record, would reach the head. A record keeps its place
+until its write's B response arrives.
+
+``fq_pb_prq_room`` is high when a page-request record presented in this cycle
+will be taken in the next. It counts the record in the input register as
+taken when it will be, so that a record presented while room was reported is
+never dropped. Places and slots that are freed in the current cycle are not
+counted, which keeps the B channel off the stall decision. The signal is
+built from flops and register outputs only, and it is low while
+``PRQ_CTRL.EN`` is clear.
 
 The oldest record not yet written is loaded into the write stage, which holds
-the address ``FQ_BASE`` + 32 x slot index and the record until the memory
-master takes it. The slot index runs ahead of ``FQ_TAIL`` by the writes in
-flight. The memory master keeps up to 16 plain writes outstanding and takes
-a two-beat record every 3 cycles, so the writes of a burst of 16 faults are
-all issued within 48 cycles. Faults that arrive faster than one per 3 cycles
-for longer fill the queue, and records are then dropped even though the ring
-has room. Because plain writes complete in order, each B response belongs to
-the oldest write. An OKAY response advances ``FQ_TAIL`` and frees the slot.
+the address (the ring's base + 32 x the ring's write index) and the record
+until the memory master takes it. Each ring's write index runs ahead of its
+tail by its writes in flight. The memory master keeps up to 16 plain writes
+outstanding and takes a two-beat record every 3 cycles, so the writes of a
+burst of 16 faults are all issued within 48 cycles. Faults that arrive faster
+than one per 3 cycles for longer fill the queue, and fault records are then
+dropped even though the ring has room. Because plain writes complete in
+order, each B response belongs to the oldest write. An OKAY response advances
+the tail of that record's ring and frees the place.
 
-An error response pulses ``fq_rg_err`` and drops the record. The later writes
-already issued, the one in the write stage included, were addressed one slot
+An error response drops the record and pulses ``fq_rg_err`` or, for a page
+request, ``fq_rg_prq_err`` together with ``fq_pb_prq_err_valid`` and the
+record's stall tag on ``fq_pb_prq_err_stag``. The later writes already
+issued, the one in the write stage included, may have been addressed one slot
 too far. A count of stale responses is loaded with their number, and their B
-responses are ignored, errors included. The issue pointer and the slot index
-are rewound to the record after the failed one and to the unchanged tail, so
-those records are written again, each one slot lower. The write stage stays
-idle in the cycle of the rewind. Holding every write until the B of the one
-before would avoid the second write, but it would allow only one record per
-write latency. The rewrite costs bandwidth only after an error.
+responses are ignored, errors included, so no stall tag is reported for them.
+The issue pointer is rewound to the record after the failed one and both
+write indexes to their unchanged tails, so those records are written again.
+The records of the failed ring land one slot lower, and the records of the
+other ring land again in the slots they were first written to. The write
+stage stays idle in the cycle of the rewind. Holding every write until the B
+of the one before would avoid the second write, but it would allow only one
+record per write latency. The rewrite costs bandwidth only after an error.
 
-A write of ``FQ_LOG2`` (``rg_fq_ring_clr``) sets the tail to zero and drops
-every queued record, and the B responses of the writes still in flight are
-added to the stale count. Clearing ``FQ_CTRL.EN`` drops the records that have
-not reached the write stage. A record already in the write stage is still
-written, because the write port holds its valid until the handshake. The unit
-never has more than 16 writes in flight, stale ones included. With 16 in
-flight it holds every entry of the master's FIFO, and a SYNC completion write
-waits for the next B response.
+A record is dropped in its place, because the queue is kept in arrival order:
+
+* Clearing ``PRQ_CTRL.EN`` drops every page-request record. The writes
+  already issued complete, and their B responses are ignored, so the tail
+  stays where it was and the next page request is written at it.
+* Clearing ``FQ_CTRL.EN`` drops the fault records that have not been loaded.
+  A record already loaded is still written and moves the tail.
+* A write of ``FQ_LOG2`` (``rg_fq_ring_clr``) drops every fault record and
+  sets the fault ring's tail and write index to zero. ``rg_prq_ring_clr``
+  does the same for the page-request ring.
+
+The B response of a dropped record that was written is taken in order and
+ignored. A dropped record that was not loaded is passed over by the issue
+pointer once every earlier write has its B response, so that the responses
+keep naming the place at the read pointer. Records of the other ring are not
+touched. ``fq_rg_prq_busy`` is high while a page-request record is in the
+input register or holds a place, dropped ones included. The unit never has
+more than 16 writes in flight, stale ones included. With 16 in flight it
+holds every entry of the master's FIFO, and a SYNC completion write waits
+for the next B response.
 
 Snoop unit
 ----------
@@ -1046,10 +1082,22 @@ in its access phase, and no APB input reaches the pointers of the command
 queue or the fault queue. ``pready`` comes from a flop, so it is low in reset.
 Status bits are set by event pulses from the units, and an event wins over a
 write-one-to-clear in the same cycle. ``IRQ_STATUS.ERROR`` is a bit of its
-own, set by every error pulse from the command queue or the fault queue, so
-clearing ``CMDQ_STATUS.ERR`` or ``FQ_STATUS.ERR`` leaves it set.
-``IRQ_STATUS.FAULT`` is the comparison of ``FQ_HEAD`` with the tail. The
-interrupt outputs are registered.
+own, set by every error pulse from the command queue or either ring of the
+fault queue, so clearing a ring's ``ERR`` flag leaves it set.
+``IRQ_STATUS.FAULT`` and ``IRQ_STATUS.PRQ`` are the comparisons of each ring's
+head with its tail. The interrupt outputs, ``irq_prq`` included, are
+registered.
+
+Writes of ``PRQ_BASE_LO``, ``PRQ_BASE_HI`` and ``PRQ_LOG2`` are taken only
+while ``PRQ_CTRL.EN`` is clear and the fault queue reports
+``fq_rg_prq_busy`` low, and are otherwise ignored without an error. The busy
+flag is known only in the access phase, so an accepted ``PRQ_LOG2`` write
+sets ``rg_prq_ring_clr`` for the following cycle. At the end of that cycle the
+new size is loaded and ``PRQ_HEAD`` and the fault queue's tail are set to zero
+together, so the tail never meets the new size and ``irq_prq`` does not pulse.
+No access completes in that cycle, because every APB transfer takes two.
+``PRQ_LIMIT`` stores bits 6:0 of the written value, or 64 when they are above
+64.
 
 Command queue
 -------------
@@ -1098,6 +1146,14 @@ ack, and the owed set is empty. With
 ``WR`` set it then presents the completion write, one beat with the four
 strobes of the completion word, and waits for its B. ``IRQ_STATUS.CMD`` is set
 by a pulse at completion, after the B when both flags are set.
+
+RESUME and STALL_TERM are applied in one cycle after they start, as an INVAL
+is applied: ``cq_pb_rel_valid`` pulses for that cycle with the release kind
+(RETRY, ABORT or TERM), the stall tag and the context ID taken from the
+command, and the head then moves past the command. They send no shootdown and
+wait for nothing, so a SYNC behind them completes as before, once they have
+been applied. The pending buffer acts on the pulse in the cycle it arrives.
+An opcode other than 0x01 to 0x04 is an illegal command.
 
 A fetch error, an illegal command or a completion write error pulses
 ``cq_rg_err`` with its code. The executor stops with the head at the command,
