@@ -181,6 +181,10 @@ module alb_faultq (
   reg [FQ_W:0] stale_q;
   reg [FQ_W:0] stale_d;
 
+  // B responses owed for writes issued before the page-request ring was turned off
+  reg prq_en_q;
+  reg [FQ_W:0] drain_q;
+
   // Fault ring state
   reg [FQ_IDX_W-1:0] tail_q;
   reg [FQ_IDX_W-1:0] idx_q;
@@ -503,10 +507,28 @@ module alb_faultq (
   assign fq_ax_wr_beats = 1'b1;
   assign fq_ax_wr_strb = {(ALB_WR_BEATS_MAX * ALB_AXI_STRB_W) {1'b1}};
 
+  // Count down the writes issued before the ring was turned off
+  // The ring stays busy until their responses are in, so that no write of the old setup is
+  // answered after software has moved the ring.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prq_en_q <= 1'b0;
+      drain_q  <= {(FQ_W + 1) {1'b0}};
+    end else begin
+      prq_en_q <= rg_prq_en;
+      if (prq_en_q && !rg_prq_en) begin
+        drain_q <= (q_iss_d - q_rd_d) + stale_d;
+      end else if (ax_fq_wr_done && (drain_q != {(FQ_W + 1) {1'b0}})) begin
+        drain_q <= drain_q - {{FQ_W{1'b0}}, 1'b1};
+      end
+    end
+  end
+
   // Report the tails, the busy ring and the flag events
   assign fq_rg_tail = tail_q;
   assign fq_rg_prq_tail = prq_tail_q;
-  assign fq_rg_prq_busy = ((ent_live_q & ent_prq_q) != {FQ_N{1'b0}}) || in_prq_q;
+  assign fq_rg_prq_busy = ((ent_live_q & ent_prq_q) != {FQ_N{1'b0}}) || in_prq_q
+      || (drain_q != {(FQ_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

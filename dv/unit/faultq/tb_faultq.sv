@@ -945,6 +945,27 @@ module tb_faultq;
     check(commits[PRQ] == 0, $sformatf("%0d page requests committed after the ring was turned off",
                                        commits[PRQ]));
     account("page-request ring off, in flight", 1);
+
+    // Fault-ring writes issued before the page-request ring is turned off keep it busy until
+    // their responses are in
+    $display("test: page-request ring busy until earlier writes are answered");
+    prq_rate = 0;
+    run(6);
+    repeat (20) @(negedge clk);
+    check(!fq_rg_prq_busy && wq.size() != 0, "fault-ring writes alone leave the ring idle");
+    rg_prq_en = 1'b0;
+    repeat (2) @(negedge clk);
+    check(fq_rg_prq_busy, "busy after the ring is turned off with writes in flight");
+    while (wq.size() != 0 || ax_fq_wr_done) begin
+      check(fq_rg_prq_busy, "busy until every earlier write is answered");
+      @(negedge clk);
+    end
+    @(negedge clk);
+    check(!fq_rg_prq_busy, "idle once every earlier write is answered");
+    rg_prq_en = 1'b1;
+    drain();
+    account("page-request ring busy after the disable", 1);
+    prq_rate = 100;
     b_min = 1;
     b_max = 20;
     send_rate = 30;
