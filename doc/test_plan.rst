@@ -980,86 +980,88 @@ response and every fault record is checked as in the other tests.
    * - Test
      - What it checks
    * - ``prq_retry``
-     - Each recoverable fault of both stages stalls (``V`` clear at a
-       pointer and at a leaf, privilege, permission, ``A`` or ``D`` clear
-       with update off, a first-stage update refused by the second stage,
-       a hashed miss), while ``STATUS.BUSY`` stays set and ``irq_prq``
-       rises. The testbench maps the page and sends RESUME with RETRY, and
-       the request gets its translation. Faults that are never recoverable
-       are answered at once with their fault records
+     - Reads of unmapped pages, writes to read-only pages and reads of pages
+       with ``A`` clear and update off stall in single-stage and nested
+       contexts, while ``STATUS.BUSY`` stays set and ``irq_prq`` follows
+       the ring. The testbench maps each page and sends RESUME with RETRY,
+       and every request gets its translation
    * - ``prq_abort``
      - RESUME with ABORT answers with the stored fault and its fault
-       record, and the entry does not stall again although the fault is
-       still recoverable and the ring has room (DR-37)
+       record, in radix, nested and hashed contexts, and the entry does not
+       stall again although the fault is still recoverable (DR-37). A
+       reserved bit, a non-canonical VA and a fault of a context without
+       ``STALL`` are answered at once
    * - ``prq_term``
      - STALL_TERM answers every stalled entry of its context with its
-       stored fault, none of them stalls again, and stalled entries of
-       other contexts stay stalled (DR-37)
+       stored fault and leaves those of other contexts stalled, a
+       STALL_TERM of a context with no stalled entry changes nothing, and
+       no answered entry stalls again (DR-37)
    * - ``prq_stale_tag``
-     - RESUMEs with an older generation, with the index of an entry that is
-       not stalled and with a tag already released, and a STALL_TERM of a
-       context with no stalled entry, are ignored without a command error.
-       A RESUME and a STALL_TERM for one entry take effect in ring order
+     - A request retried without a fix stalls again with the next
+       generation. RESUMEs with its old generation, with the generation
+       after the current one and with the index of an entry that is not
+       stalled are ignored without a command error, and the right tag then
+       releases it
    * - ``prq_ring_full``
-     - Rings of 2 and 4 slots with more stalls than room: the extra faults
-       are answered with their fault records and set ``PRQ_STATUS.OVF``,
-       while faults of a context without ``STALL`` never set it (DR-42)
+     - ``PRQ_LOG2`` stores the nearest limit and ignores a write while the
+       ring is enabled. Six faults into a ring of 2 slots that software does
+       not read: one stalls and the others are answered with their fault
+       records and set ``PRQ_STATUS.OVF``, while a fault of a context
+       without ``STALL`` leaves it clear (DR-42)
    * - ``prq_queue_full``
-     - A STALL_TERM of 20 entries, with a long write latency, fills the
-       record-write queue with fault records, and a recoverable fault that
-       comes meanwhile is answered with ``PRQ_STATUS.OVF`` instead of
-       stalling without a record (DR-39)
+     - 24 faults of a context without ``STALL``, with a write latency of
+       1,500 cycles, fill the record-write queue with fault records, and
+       recoverable faults that come meanwhile are answered with
+       ``PRQ_STATUS.OVF`` instead of stalling without a record (DR-39)
    * - ``prq_limit``
-     - ``PRQ_LIMIT`` of 0, 1, 32 and 64, and a write of 100 that reads back
-       64. A fault over the limit is answered and sets ``PRQ_STATUS.OVF``,
-       and lowering the limit below the stalled count releases nothing
+     - ``PRQ_LIMIT`` of 0, 1, 3, 5 and 64, and a write of 100 that reads
+       back 64. Faults over the limit are answered and set
+       ``PRQ_STATUS.OVF``, and 40 requests stall under the largest limit
        (DR-42)
    * - ``prq_rec_error``
-     - A page-request record write answered with SLVERR: the entry walks
-       again with stalling suppressed and gets its fault record or its
-       translation, ``PRQ_STATUS.ERR`` and ``irq_error`` are set, the tail
-       does not move and later records are written one slot lower. With a
-       ring base whose writes always fail, every request is answered
-       (DR-37)
+     - Page-request record writes into a line that answers SLVERR: each
+       request still stalled walks again with stalling suppressed and is
+       answered, and ``PRQ_STATUS.ERR`` and ``irq_error`` are set. With a
+       ring base whose writes always fail, every request is answered and
+       ``PRQ_TAIL`` stays at 0 (DR-37)
    * - ``prq_rec_error_inval``
      - A request stalls on an unmapped page, the testbench maps it and
        issues INVAL and SYNC, and the record write then fails. The request
        must get the translation over the new tables (DR-38)
    * - ``prq_ring_disable``
-     - ``PRQ_CTRL.EN`` cleared with entries stalled and records queued
-       behind a long write latency: every stalled entry walks again with
-       stalling suppressed, queued records are dropped and
-       ``PRQ_STATUS.BUSY`` clears after the issued writes. Writes of the
-       base and ``PRQ_LOG2`` are ignored while the ring is enabled or busy,
-       and the moved ring then takes new records (DR-40)
+     - ``PRQ_CTRL.EN`` cleared with entries stalled and, behind a write
+       latency of 600 cycles, records queued: every request walks again and
+       is answered, writes of the base and ``PRQ_LOG2`` are ignored while
+       the ring is enabled or busy, and a moved ring then takes new records
+       (DR-40)
    * - ``prq_join_mixed``
-     - A read and a write of one page join a walk whose leaf refuses only
-       the write: the read gets its translation and only the write stalls.
-       A pointer with ``V`` clear stalls each joined request with its own
-       tag and record
+     - A read, a write and an execute of one page join a walk whose leaf
+       refuses only the write: the others get their translations and only
+       the write stalls
    * - ``prq_refault``
-     - RESUME with RETRY without a fix: the request stalls again, each time
-       with the next generation and a new record
+     - RESUME with RETRY without a fix, three times: each request stalls
+       again with the next generation and a new record
    * - ``prq_sync``
-     - INVAL and SYNC with entries stalled: the SYNC completes without
-       waiting for them, they stay stalled, a SYNC after a RESUME completes
-       once the RESUME is applied, and an ABORT after an INVAL answers with
-       the stored fault
+     - INVAL (scope all or context) and SYNC with five entries stalled: the
+       SYNC completes within 64 cycles of the last ack, the entries stay
+       stalled, and RETRY and ABORT then release them
    * - ``prq_no_credit``
-     - A client that returns no response credits: its faults still stall
-       and their records are written, other clients go on, and an ABORT
-       answer waits for a credit
+     - A client that returns no response credits: its faults still stall,
+       other clients' translations and stalls go on, and its answers wait
+       until it returns credits
    * - ``prq_ctrl_en``
-     - ``CTRL.EN`` cleared with entries stalled: nothing is released, and a
-       RESUME with RETRY then gets a disabled fault with no record
+     - ``CTRL.EN`` cleared with entries stalled: nothing is released, RETRY
+       then gives a disabled fault, and ABORT and STALL_TERM the stored
+       fault
    * - ``prq_reset``
      - Reset with entries stalled and records queued: no response is sent,
-       ``irq_prq`` is low in reset, and the first stall after reset carries
-       generation 1
+       the page-request registers return to their reset values, a
+       ``PRQ_LIMIT`` write and a request in the first cycle complete, and
+       stalls work after the block is programmed again
    * - ``prq_random``
      - Random traffic over contexts with and without ``STALL``, with random
-       RETRY, ABORT and STALL_TERM commands, page fixes, INVALs, SYNCs,
-       ring sizes and limits, each response and record checked by the model
+       RETRY, ABORT and STALL_TERM commands, page fixes and unmaps, ring
+       sizes and limits, each response and record checked by the model
 
 Stress test
 -----------
