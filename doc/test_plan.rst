@@ -963,15 +963,21 @@ second stage, ``8`` only the first-stage updates made at once, and
 Page-request queue tests
 ------------------------
 
-These runs are listed in ``dv/tests/cases/top_prq.txt``. The testbench
-builds contexts with ``STALL`` set and clear, enables the page-request ring
-over APB, and plays the software: it reads each page-request record from
-the ring, checks it field by field against the model's fault with ``PR``
-and ``STAG``, and answers it with a command. The model decides which faults
-are recoverable. Where the ring's room, the record-write queue or the stall
-limit makes the outcome depend on timing, the testbench accepts either a
-stall or an answer with its fault record and ``PRQ_STATUS.OVF``. Every
-response and every fault record is checked as in the other tests.
+These runs are listed in ``dv/tests/cases/top_prq.txt``. Each builds five
+contexts: three radix contexts with ``STALL`` set (one of them over Sv39x4),
+a hashed context with ``STALL`` set and a radix context without it. Their
+pages are unmapped, read-only, mapped with ``A`` clear and update off,
+mapped with a reserved bit set, or mapped. The testbench checks each
+page-request record as the block writes it, field by field against the
+model's fault, with ``PR`` set and a tag whose entry no other stalled
+request holds and whose generation has moved by one. It plays the software
+as well: it reads the ring from ``PRQ_HEAD`` to ``PRQ_TAIL``, maps pages
+through the snoop agent, and releases requests with commands. The model
+decides which faults are recoverable. Where the ring's room, the
+record-write queue or the stall limit makes the outcome depend on timing,
+the testbench accepts either a stall or an answer with its fault record and
+``PRQ_STATUS.OVF``. Every response and every fault record is checked as in
+the other tests.
 
 .. list-table::
    :header-rows: 1
