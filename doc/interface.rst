@@ -1731,8 +1731,8 @@ response, for at most one entry per cycle. The fault is stalled when:
 * stalling is not suppressed for the entry (see `Releases`_),
 * ``PRQ_CTRL.EN`` is set,
 * fewer than ``PRQ_LIMIT`` entries are stalled, and
-* the page-request record finds a free place in the queue of 16 record
-  writes and a free slot in the ring (see `Page-request ring`_).
+* the page-request record finds a free place in the record-write queue and
+  a free slot in the ring (see `Page-request ring`_).
 
 The decision needs no response credit, so a client that frees no response
 slots cannot hold up its own stalls or those of other clients. A stalled
@@ -2626,8 +2626,8 @@ correct.
        other finds no stalled entry with that tag and is ignored.
    * - RESUME with a tag of an entry that is not stalled, or that stalled
        again since
-     - Ignored. A tag is unique only until the entry has stalled 256 more
-       times (see `Stall tags`_).
+     - Ignored, as long as the tag has not come round again (see `Stall
+       tags`_).
    * - STALL_TERM against a request of its context that has not yet reached
        its stall decision
      - Not affected. Only entries stalled when the STALL_TERM is applied are
