@@ -1659,7 +1659,7 @@ stalled instead of answered, so that your software can map the page and let
 the request go on, as with PCIe page requests. A stalled request keeps its
 pending-buffer entry and its client's request credit, and the block writes a
 32-byte page-request record to the page-request ring. You read the record,
-resolve the fault and release the entry with a command: RESUME with RETRY
+resolve the fault and release the entry with a command. RESUME with RETRY
 makes the request walk again, RESUME with ABORT answers it with its fault,
 and STALL_TERM answers every stalled request of one context. A stalled
 request is outstanding until it is answered, so it counts against its
@@ -1753,7 +1753,7 @@ stalled entry in normal operation.
 Stall tags
 ----------
 
-Each stall is named by a 14-bit stall tag: bits 5:0 are the pending-buffer
+Each stall is named by a 14-bit stall tag. Bits 5:0 are the pending-buffer
 entry (0 to 63) and bits 13:6 are the entry's generation. Every entry has an
 8-bit generation that is 0 after reset and advances by one, modulo 256, each
 time the entry stalls, and the record carries the new value. The first
