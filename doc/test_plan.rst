@@ -960,6 +960,115 @@ second-stage leaf, by the first-stage leaf or by a hashed entry over a
 second stage, ``8`` only the first-stage updates made at once, and
 ``+STRICT_RECORDS=0`` checks only the request fields of the records.
 
+Page-request queue tests
+------------------------
+
+These runs are listed in ``dv/tests/cases/top_prq.txt``. Each builds five
+contexts: three radix contexts with ``STALL`` set (one of them over Sv39x4),
+a hashed context with ``STALL`` set and a radix context without it. Their
+pages are unmapped, read-only, mapped with ``A`` clear and update off,
+mapped with a reserved bit set, or mapped. The testbench checks each
+page-request record as the block writes it, field by field against the
+model's fault, with ``PR`` set and a tag whose entry no other stalled
+request holds and whose generation has moved by one. It plays the software
+as well: it reads the ring from ``PRQ_HEAD`` to ``PRQ_TAIL``, maps pages
+through the snoop agent, and releases requests with commands. The model
+decides which faults are recoverable. Where the ring's room, the
+record-write queue or the stall limit makes the outcome depend on timing,
+the testbench accepts either a stall or an answer with its fault record and
+``PRQ_STATUS.OVF``. Every response and every fault record is checked as in
+the other tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``prq_retry``
+     - Reads of unmapped pages, writes to read-only pages and reads of pages
+       with ``A`` clear and update off stall in single-stage and nested
+       contexts, while ``STATUS.BUSY`` stays set and ``irq_prq`` follows
+       the ring. The testbench maps each page and sends RESUME with RETRY,
+       and every request gets its translation
+   * - ``prq_abort``
+     - RESUME with ABORT answers with the stored fault and its fault
+       record, in radix, nested and hashed contexts, and the entry does not
+       stall again although the fault is still recoverable (DR-37). A
+       reserved bit, a non-canonical VA and a fault of a context without
+       ``STALL`` are answered at once
+   * - ``prq_term``
+     - STALL_TERM answers every stalled entry of its context with its
+       stored fault and leaves those of other contexts stalled, a
+       STALL_TERM of a context with no stalled entry changes nothing, and
+       no answered entry stalls again (DR-37)
+   * - ``prq_stale_tag``
+     - A request retried without a fix stalls again with the next
+       generation. RESUMEs with its old generation, with the generation
+       after the current one and with the index of an entry that is not
+       stalled are ignored without a command error, and the right tag then
+       releases it
+   * - ``prq_ring_full``
+     - ``PRQ_LOG2`` stores the nearest limit and ignores a write while the
+       ring is enabled. Six faults into a ring of 2 slots that software does
+       not read: one stalls and the others are answered with their fault
+       records and set ``PRQ_STATUS.OVF``, while a fault of a context
+       without ``STALL`` leaves it clear (DR-42)
+   * - ``prq_queue_full``
+     - 24 faults of a context without ``STALL``, with a write latency of
+       1,500 cycles, fill the record-write queue with fault records, and
+       recoverable faults that come meanwhile are answered with
+       ``PRQ_STATUS.OVF`` instead of stalling without a record (DR-39)
+   * - ``prq_limit``
+     - ``PRQ_LIMIT`` of 0, 1, 3, 5 and 64, and a write of 100 that reads
+       back 64. Faults over the limit are answered and set
+       ``PRQ_STATUS.OVF``, and 40 requests stall under the largest limit
+       (DR-42)
+   * - ``prq_rec_error``
+     - Page-request record writes into a line that answers SLVERR: each
+       request still stalled walks again with stalling suppressed and is
+       answered, and ``PRQ_STATUS.ERR`` and ``irq_error`` are set. With a
+       ring base whose writes always fail, every request is answered and
+       ``PRQ_TAIL`` stays at 0 (DR-37)
+   * - ``prq_rec_error_inval``
+     - A request stalls on an unmapped page, the testbench maps it and
+       issues INVAL and SYNC, and the record write then fails. The request
+       must get the translation over the new tables (DR-38)
+   * - ``prq_ring_disable``
+     - ``PRQ_CTRL.EN`` cleared with entries stalled and, behind a write
+       latency of 600 cycles, records queued: every request walks again and
+       is answered, writes of the base and ``PRQ_LOG2`` are ignored while
+       the ring is enabled or busy, and a moved ring then takes new records
+       (DR-40)
+   * - ``prq_join_mixed``
+     - A read, a write and an execute of one page join a walk whose leaf
+       refuses only the write: the others get their translations and only
+       the write stalls
+   * - ``prq_refault``
+     - RESUME with RETRY without a fix, three times: each request stalls
+       again with the next generation and a new record
+   * - ``prq_sync``
+     - INVAL (scope all or context) and SYNC with five entries stalled: the
+       SYNC completes within 64 cycles of the last ack, the entries stay
+       stalled, and RETRY and ABORT then release them
+   * - ``prq_no_credit``
+     - A client that returns no response credits: its faults still stall,
+       other clients' translations and stalls go on, and its answers wait
+       until it returns credits
+   * - ``prq_ctrl_en``
+     - ``CTRL.EN`` cleared with entries stalled: nothing is released, RETRY
+       then gives a disabled fault, and ABORT and STALL_TERM the stored
+       fault
+   * - ``prq_reset``
+     - Reset with entries stalled and records queued: no response is sent,
+       the page-request registers return to their reset values, a
+       ``PRQ_LIMIT`` write and a request in the first cycle complete, and
+       stalls work after the block is programmed again
+   * - ``prq_random``
+     - Random traffic over contexts with and without ``STALL``, with random
+       RETRY, ABORT and STALL_TERM commands, page fixes and unmaps, ring
+       sizes and limits, each response and record checked by the model
+
 Stress test
 -----------
 
@@ -1262,6 +1371,26 @@ report as ``checker.label``.
    * - ``alb_walk_cache_chk.c_cascade_depth3``
      - A cascading invalidation reaches the grandchild of the first entry
        invalidated (three depths)
+   * - ``alb_pending_chk.c_stall``
+     - An entry stalls and its page request takes the record path
+   * - ``alb_pending_chk.c_release_retry``, ``_abort``, ``_term``,
+       ``_error``, ``_disable``
+     - A stalled entry is released by RESUME with RETRY, RESUME with ABORT,
+       STALL_TERM, a page-request record write error and a ring disable
+   * - ``alb_pending_chk.c_release_stale``
+     - A RESUME names an entry that is not stalled
+   * - ``alb_pending_chk.c_prq_overflow``
+     - A recoverable fault of a ``STALL`` context is refused and sets
+       ``PRQ_STATUS.OVF``
+   * - ``alb_pending_chk.c_prq_limit``
+     - A stall is refused because ``PRQ_LIMIT`` entries are stalled
+   * - ``alb_pending_chk.c_prq_two_gens``
+     - An entry stalls with a generation above 1
+   * - ``alb_faultq_chk.c_prq_err``
+     - A page-request record write returns an error
+   * - ``alb_faultq_chk.c_prq_disable_queued``
+     - ``PRQ_CTRL.EN`` is cleared while page-request records are queued or
+       being written
 
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
