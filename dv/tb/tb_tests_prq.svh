@@ -446,10 +446,19 @@
 
   // Program the ring while it is disabled and idle
   task automatic prq_setup(longint unsigned base, int unsigned log2, bit enable = 1);
+    bit [31:0] status;
+    longint unsigned start;
+    // Base and size are taken only once the writes of a disabled ring are answered
+    start = cycle_now;
+    do apb_read(ALB_REG_PRQ_STATUS, status);
+    while (status[ALB_PRQ_STATUS_BUSY] && cycle_now - start < 10000);
+    if (status[ALB_PRQ_STATUS_BUSY]) tb_fail("PRQ_STATUS.BUSY still set 10000 cycles after the ring was disabled");
     for (int unsigned k = 0; k < (4 << log2); k++) mem_write(base + 8 * k, 0);
     apb_write(ALB_REG_PRQ_BASE_LO, 32'(base) & ALB_BASE_LO_MASK);
     apb_write(ALB_REG_PRQ_BASE_HI, 32'(base >> 32) & ALB_BASE_HI_MASK);
     apb_write(ALB_REG_PRQ_LOG2, log2);
+    check_reg(ALB_REG_PRQ_BASE_LO, ALB_BASE_LO_MASK, 32'(base), "PRQ_BASE_LO written while disabled and idle");
+    check_reg(ALB_REG_PRQ_LOG2, 32'h1F, log2, "PRQ_LOG2 written while disabled and idle");
     apb_write(ALB_REG_IRQ_ENABLE, 32'hF);
     prq_base = base;
     prq_log2 = log2;
