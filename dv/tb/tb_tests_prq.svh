@@ -513,9 +513,9 @@
     if (prq_req[key].w0 != w0 || prq_req[key].w1 != w1 || prq_req[key].w2 != w2 || prq_req[key].w3 != w3)
       tb_fail($sformatf("page-request ring slot %0d holds %s, written as %s", prq_head_sw, prq_words(w0, w1, w2, w3),
                         prq_words(prq_req[key].w0, prq_req[key].w1, prq_req[key].w2, prq_req[key].w3)));
-    // A record written again after an error whose first response was ignored: still stalled
-    if (prq_req[key].state == PRQ_AGAIN && prq_req[key].rel == PRQ_REL_ERROR &&
-        u_cli.out_valid[key / 256][key % 256]) begin
+    // A record in the ring names a request still stalled: one written again after an error whose
+    // first response was ignored, or one that stalled after the ring was enabled again
+    if (prq_req[key].state == PRQ_AGAIN && u_cli.out_valid[key / 256][key % 256]) begin
       prq_req[key].state = PRQ_STALLED;
       prq_req[key].rel = 0;
       u_cli.prq_hold[key / 256][key % 256] = 1;
@@ -1683,6 +1683,7 @@
     int unsigned id;
     int unsigned k;
     int unsigned rounds;
+    longint unsigned line;
     prq_bring_up(3 + prq_draw(4), PRQ_ACT_RANDOM);
     rounds = knob("ROUNDS", 6);
     prq_refuse_ok = 1;
@@ -1697,6 +1698,19 @@
         send(prq_draw(ALB_NCLI), id, prq_va(id, k), prq_draw(4));
         if (prq_draw(8) == 0) repeat (prq_draw(3)) prq_step();
       end
+      // Now and then a record write error at the tail, or the ring disabled for a while
+      if (knob("PRQERR", 1) != 0 && prq_draw(3) == 0) begin
+        line = (prq_base + 32 * 64'(prq_tail_exp)) >> 6;
+        u_mem.write_error[line] = 1;
+        repeat (10) prq_step();
+        u_mem.write_error.delete(line);
+      end
+      if (knob("PRQDIS", 1) != 0 && prq_draw(3) == 0) begin
+        prq_enable(0);
+        wait_cycles(prq_draw(300));
+        prq_enable(1);
+      end
+
       // Unmap some fixed pages again, so that faults keep coming
       for (int unsigned n = 0; n < 8; n++) begin
         id = prq_draw(4);
