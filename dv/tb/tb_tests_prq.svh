@@ -334,10 +334,28 @@
   longint unsigned prq_fq_w1[longint unsigned];
   int unsigned prq_n_fq_rewrites;
 
+  // Fault records of answers by ABORT or STALL_TERM: the page-request record without PR and STAG
+  longint unsigned prq_stored_w0[int unsigned];
+  longint unsigned prq_stored_w1[int unsigned];
+  longint unsigned prq_stored_w2[int unsigned];
+  longint unsigned prq_stored_w3[int unsigned];
+  int unsigned prq_n_stored_records;
+
   function automatic bit prq_fq_rewrite(mon_write_t w, logic [1:0] resp);
     longint unsigned a;
+    int unsigned key;
     a = w.addr;
     if (!prq_active) return 0;
+    key = prq_key(32'(w.data0[11:8]), 32'(w.data0[23:16]));
+    if (prq_stored_w0.exists(key) && prq_stored_w1[key] == w.data0[127:64]) begin
+      if (prq_stored_w0[key] != w.data0[63:0] || prq_stored_w2[key] != w.data1[63:0] ||
+          prq_stored_w3[key] != w.data1[127:64])
+        tb_fail($sformatf("fault record %s of an answer by ABORT or STALL_TERM, the stored fault is %s",
+                          prq_words(w.data0[63:0], w.data0[127:64], w.data1[63:0], w.data1[127:64]),
+                          prq_words(prq_stored_w0[key], prq_stored_w1[key], prq_stored_w2[key], prq_stored_w3[key])));
+      prq_n_stored_records++;
+      prq_stored_w0.delete(key);
+    end
     if (prq_fq_w0.exists(a) && prq_fq_w0[a] == w.data0[63:0] && prq_fq_w1[a] == w.data0[127:64] &&
         a != fq_base + 32 * 64'(fq_tail_exp)) begin
       prq_n_fq_rewrites++;
@@ -366,6 +384,12 @@
       rel = prq_req.exists(key) ? prq_req[key].rel : 0;
       late_ok = 0;
       if (rel != 0) prq_n_rel[rel]++;
+      if (e.stored && prq_req.exists(key) && prq_req[key].has_stag && e.fault != ALB_FAULT_NONE) begin
+        prq_stored_w0[key] = prq_req[key].w0 & ~(64'h3FFF << 48) & ~64'h80;
+        prq_stored_w1[key] = prq_req[key].w1;
+        prq_stored_w2[key] = prq_req[key].w2;
+        prq_stored_w3[key] = prq_req[key].w3;
+      end
       if (e.stored || state == PRQ_STORED || state == PRQ_AGAIN) begin
         late_ok = 1;
       end else if (e.must_stall) begin
@@ -408,6 +432,7 @@
     for (int unsigned e = 0; e < ALB_PEND_N; e++) prq_gen_seen[e] = 0;
     prq_term_cycle.delete();
     prq_term_open.delete();
+    prq_stored_w0.delete();
     u_cli.prq_rsp_log.delete();
     prq_head_sw = 0;
     prq_tail_exp = 0;
@@ -717,6 +742,8 @@
     if (u_cli.total_outstanding != 0 || u_cli.pending_requests() != 0)
       tb_fail($sformatf("%s: %0d requests outstanding after %0d cycles, %0d stalled", what,
                         u_cli.total_outstanding, timeout, prq_stalled()));
+    // Let the response log of the last edge be taken
+    wait_cycles(2);
     $display("[%0d] %s: done, %0d responses so far, %0d stalls, %0d refused, %0d errors", cycle_now, what,
              u_cli.total_answered, prq_n_stalls, prq_n_refused, errors);
   endtask
@@ -935,9 +962,9 @@
     $display("[%0d] %s: %0d stalls (%0d read from the ring), %0d refused, %0d record write errors, %0d late records, %0d rewritten, at most %0d stalled",
              cycle_now, what, prq_n_stalls, prq_n_ring, prq_n_refused, prq_n_recerr, prq_n_late, prq_n_rewrites,
              prq_n_max_stalled);
-    $display("[%0d] %s: answers after RETRY %0d, ABORT %0d, STALL_TERM %0d, record write error %0d, ring disable %0d",
+    $display("[%0d] %s: answers after RETRY %0d, ABORT %0d, STALL_TERM %0d, record write error %0d, ring disable %0d, %0d stored-fault records checked",
              cycle_now, what, prq_n_rel[PRQ_REL_RETRY], prq_n_rel[PRQ_REL_ABORT], prq_n_rel[PRQ_REL_TERM],
-             prq_n_rel[PRQ_REL_ERROR], prq_n_rel[PRQ_REL_DISABLE]);
+             prq_n_rel[PRQ_REL_ERROR], prq_n_rel[PRQ_REL_DISABLE], prq_n_stored_records);
   endtask
 
   // Key of the stalled request of a client and VA, or -1
