@@ -47,6 +47,7 @@
     longint unsigned w3;
     longint unsigned walk_from;
     longint unsigned accept;
+    longint unsigned aw_cycle;
     int unsigned stalls;
     int unsigned rel;
     bit in_inbox;
@@ -167,12 +168,12 @@
     w1 = w.data0[127:64];
     w2 = w.data1[63:0];
     w3 = w.data1[127:64];
-    prq_take_written(w0, w1, w2, w3);
+    prq_take_written(w0, w1, w2, w3, w.aw_cycle);
   endfunction
 
   // Check a record as the block wrote it and note its request stalled
   function automatic void prq_take_written(longint unsigned w0, longint unsigned w1, longint unsigned w2,
-                                           longint unsigned w3);
+                                           longint unsigned w3, longint unsigned aw_cycle);
     int unsigned client;
     int unsigned tag;
     int unsigned key;
@@ -254,6 +255,7 @@
     p.w3 = w3;
     p.stalls++;
     p.in_inbox = 0;
+    p.aw_cycle = aw_cycle;
 
     // A stall that a TERM or a ring disable may already have released
     if (prq_term_since(r.ctxid, p.walk_from)) begin
@@ -446,6 +448,7 @@
 
   task automatic prq_enable(bit on);
     apb_write(ALB_REG_PRQ_CTRL, 32'(on));
+    if (prq_verbose) $display("[%0d] PRQ_CTRL.EN written with %0d, %0d stalled", cycle_now, on, prq_stalled());
     if (!on && prq_en_sw) begin
       prq_disable_cycle = cycle_now;
       prq_gen_seen.delete();
@@ -538,9 +541,12 @@
     if (prq_req[key].w0 != w0 || prq_req[key].w1 != w1 || prq_req[key].w2 != w2 || prq_req[key].w3 != w3)
       tb_fail($sformatf("page-request ring slot %0d holds %s, written as %s", prq_head_sw, prq_words(w0, w1, w2, w3),
                         prq_words(prq_req[key].w0, prq_req[key].w1, prq_req[key].w2, prq_req[key].w3)));
-    // A record in the ring names a request still stalled: one written again after an error whose
-    // first response was ignored, or one that stalled after the ring was enabled again
-    if (prq_req[key].state == PRQ_AGAIN && u_cli.out_valid[key / 256][key % 256]) begin
+    // A record in the ring names a request still stalled when it was written again after an error
+    // whose first response was ignored, or written after the ring was enabled again. One written
+    // before a disable names a released request.
+    if (prq_req[key].state == PRQ_AGAIN && u_cli.out_valid[key / 256][key % 256] &&
+        (prq_req[key].rel == PRQ_REL_ERROR ||
+         (prq_req[key].rel == PRQ_REL_DISABLE && prq_req[key].aw_cycle > prq_disable_cycle))) begin
       prq_req[key].state = PRQ_STALLED;
       prq_req[key].rel = 0;
       u_cli.prq_hold[key / 256][key % 256] = 1;
@@ -666,6 +672,7 @@
   endfunction
 
   function automatic void prq_term_apply(int unsigned ctxid);
+    if (prq_verbose) $display("[%0d] STALL_TERM of context %0d published", cycle_now, ctxid);
     prq_term_cycle[ctxid] = cycle_now;
     prq_term_open[ctxid] = 1;
     foreach (prq_req[k])
