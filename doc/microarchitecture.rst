@@ -1028,7 +1028,10 @@ ignored. A dropped record that was not loaded is passed over by the issue
 pointer once every earlier write has its B response, so that the responses
 keep naming the place at the read pointer. Records of the other ring are not
 touched. ``fq_rg_prq_busy`` is high while a page-request record is in the
-input register or holds a place, dropped ones included. The unit never has
+input register or holds a place, dropped ones included. It also stays high
+after ``PRQ_CTRL.EN`` is cleared until the B responses of every write issued
+before that, of either ring, have arrived. A counter is loaded with the
+number of responses owed when the enable falls and counts them down. The unit never has
 more than 16 writes in flight, stale ones included. With 16 in flight it
 holds every entry of the master's FIFO, and a SYNC completion write waits
 for the next B response.

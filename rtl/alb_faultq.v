@@ -361,8 +361,8 @@ module alb_faultq (
   end
 
   // Update the place flags
-  assign take_mask = {{(FQ_N - 1) {1'b0}}, in_take} << wr_slot;
-  assign load_mask = {{(FQ_N - 1) {1'b0}}, load} << load_slot;
+  assign take_mask   = {{(FQ_N - 1) {1'b0}}, in_take} << wr_slot;
+  assign load_mask   = {{(FQ_N - 1) {1'b0}}, load} << load_slot;
   assign retire_mask = {{(FQ_N - 1) {1'b0}}, retire} << rd_slot;
 
   always @(*) begin
@@ -447,7 +447,7 @@ module alb_faultq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_ax_wr_valid <= 1'b0;
-      fq_ax_wr_addr <= {ALB_PA_W{1'b0}};
+      fq_ax_wr_addr  <= {ALB_PA_W{1'b0}};
     end else if (load) begin
       fq_ax_wr_valid <= 1'b1;
       fq_ax_wr_addr <= load_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, load_idx,

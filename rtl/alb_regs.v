@@ -335,8 +335,8 @@ module alb_regs (
       ALB_REG_PRQ_TAIL: rg_old[ALB_RING_IDX_W-1:0] = fq_rg_prq_tail;
       ALB_REG_PRQ_CTRL: rg_old[ALB_QCTRL_EN] = rg_prq_en_q;
       ALB_REG_PRQ_STATUS: begin
-        rg_old[ALB_FQ_STATUS_OVF] = rg_prq_ovf;
-        rg_old[ALB_FQ_STATUS_ERR] = rg_prq_err;
+        rg_old[ALB_FQ_STATUS_OVF]   = rg_prq_ovf;
+        rg_old[ALB_FQ_STATUS_ERR]   = rg_prq_err;
         rg_old[ALB_PRQ_STATUS_BUSY] = fq_rg_prq_busy;
       end
       ALB_REG_PRQ_LIMIT: rg_old[ALB_PRQ_LIMIT_W-1:0] = rg_prq_limit;
