@@ -196,6 +196,7 @@ module tb_faultq;
   int err_seq_redone = 0;
   bit slot_check = 1'b1;
   bit room_model = 1'b0;
+  bit room_ignored = 1'b0;
   int prq_refused = 0;
 
   // Record driver, deciding each page request on the room of the same cycle as the pending
@@ -226,7 +227,7 @@ module tb_faultq;
       r.prq = $urandom_range(1, 100) <= prq_rate;
       r.stag = 14'(s);
       // Answer a page request refused for room as a fault, with the page-request overflow
-      if (r.prq && !fq_pb_prq_room) begin
+      if (r.prq && !fq_pb_prq_room && !room_ignored) begin
         r.prq = 1'b0;
         pb_fq_prq_ovf = 1'b1;
         prq_refused++;
@@ -553,7 +554,12 @@ module tb_faultq;
     prq_setup = 1'b1;
     rg_prq_en = 1'b0;
     @(negedge clk);
-    while (fq_rg_prq_busy) @(negedge clk);
+    for (int k = 0; k < 50000 && fq_rg_prq_busy; k++) @(negedge clk);
+    if (fq_rg_prq_busy) begin
+      n_fail += alb_chk_pkg::failures() + 1;
+      $fatal(1, "faultq: page-request ring busy for 50000 cycles, %0d checks passed, %0d failed", n_pass,
+             n_fail);
+    end
     base[PRQ] = b;
     rg_prq_base = b;
     @(negedge clk);
@@ -571,10 +577,17 @@ module tb_faultq;
   // Wait until every accepted record has been written and answered
   task automatic drain();
     int idle = 0;
-    while (idle < 60) begin
+    int waited = 0;
+    while (idle < 60 && waited < 50000) begin
       @(posedge clk);
+      waited++;
       if (fq_ax_wr_valid || wq.size() != 0 || pb_fq_rec_valid) idle = 0;
       else idle++;
+    end
+    check(idle >= 60, "queue drains within 50000 cycles");
+    if (idle < 60) begin
+      n_fail += alb_chk_pkg::failures();
+      $fatal(1, "faultq: queue stuck, %0d checks passed, %0d failed", n_pass, n_fail);
     end
   endtask
 
@@ -620,7 +633,7 @@ module tb_faultq;
     $display("%s: page-request ring %0d committed %0d lost %0d not written %0d off, %0d refused, %0d OVF %0d ERR, %0d writes",
              phase, n_done[PRQ], n_lost[PRQ], n_never[PRQ], n_off[PRQ], prq_refused, prq_ovf_seen,
              prq_err_seen, writes);
-    check(n_never[PRQ] == 0, $sformatf("%s: %0d page-request records taken with room and never written",
+    check(room_ignored || n_never[PRQ] == 0, $sformatf("%s: %0d page-request records taken with room and never written",
                                        phase, n_never[PRQ]));
     check(prq_ovf_seen == prq_refused, $sformatf("%s: %0d PRQ OVF events for %0d refused page requests",
                                                  phase, prq_ovf_seen, prq_refused));
@@ -969,10 +982,47 @@ module tb_faultq;
     b_min = 1;
     b_max = 20;
     send_rate = 30;
+    commits = '{0, 0};
     run(600);
     drain();
     check(commits[PRQ] > 0, "page requests committed again after the ring is back on");
     account("page-request ring back on", 1);
+
+    // Dropped page requests still in flight take no room once the ring is back on
+    $display("test: room after a disable with dropped writes in flight");
+    prq_ring(56'h00_0E80_0002_0000, 3, 1'b1);
+    b_min = 60;
+    b_max = 60;
+    prq_rate = 100;
+    send_rate = 100;
+    run(7);
+    repeat (20) @(negedge clk);
+    check(!fq_pb_prq_room, "no room with the ring of 8 slots holding 7 records");
+    rg_prq_en = 1'b0;
+    repeat (3) @(negedge clk);
+    rg_prq_en = 1'b1;
+    #1;
+    check(fq_pb_prq_room && wq.size() != 0, "room at once, with the dropped writes still in flight");
+    drain();
+    account("room after a disable", 1);
+
+    // Page requests presented without room: a full ring takes no more than its free slots
+    $display("test: page requests presented without room");
+    consume = 1'b0;
+    b_min = 1;
+    b_max = 20;
+    room_ignored = 1'b1;
+    prq_ring(56'h00_0E80_0003_0000, 2, 1'b1);
+    send_rate = 30;
+    commits = '{0, 0};
+    run(200);
+    drain();
+    check(commits[PRQ] == 3 && fq_rg_prq_tail == 3, $sformatf(
+          "ring of 4 slots takes 3 page requests, took %0d", commits[PRQ]));
+    consume = 1'b1;
+    repeat (200) @(posedge clk);
+    account("page requests without room", 0);
+    room_ignored = 1'b0;
 
     // Enable toggling of both rings under traffic
     $display("test: enable toggling");
