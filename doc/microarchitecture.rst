@@ -384,9 +384,9 @@ Fault records leave in the cycle after their response is picked, so a
 decision waits in a cycle in which a fault record leaves, and while the
 decision register holds an entry the response picker passes over done
 entries whose response writes a record. A decision therefore waits at most
-one cycle, responses without a record go on in every cycle, and at most one
-record leaves per cycle. No decision is made in an INVAL cycle, because the
-INVAL may turn the entry back into a request.
+one cycle besides INVAL cycles, responses without a record go on in every
+cycle, and at most one record leaves per cycle. No decision is made in an
+INVAL cycle, because the INVAL may turn the entry back into a request.
 
 A stalled entry keeps its request fields, its client's request credit and
 its fault fields, holds no walk, and is left alone by INVALs. It leaves the
