@@ -52,6 +52,7 @@ add() {
 # the other simulator, in dv/scripts/run_times.txt, and jobs that it does not list before them
 start_queue() {
   local line
+  [ ${#queue[@]} -eq 0 ] && return
   while read -r _ line; do
     eval "start_one $line"
   done < <(printf '%s\n' "${queue[@]}" |
