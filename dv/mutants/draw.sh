@@ -5,7 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 
-# Take the number of rows to add and the seed, as in draw.sh 30 alberta-ptw-mutants
+# Take the number of rows to add and the seed, as in draw.sh 30 alberta-ptw-mutants, and in
+# DRAW_SINCE a commit whose later lines alone are drawn from
 count=${1:-30}
 seed=${2:-alberta-ptw-mutants}
 work=$(mktemp -d)
@@ -79,6 +80,17 @@ awk -v OFS='\t' '
       print FILENAME, FNR, kind, line, "index", substr(line, 1, RSTART + RLENGTH - 2) " + 1" substr(line, RSTART + RLENGTH - 1)
   }
 ' $(for file in $files; do echo "$file $file"; done) >"$work/faults"
+
+# Keep only the lines added since DRAW_SINCE, when it names a commit, so that a new feature's
+# rows fall on its own lines
+if [ -n "${DRAW_SINCE:-}" ]; then
+  git diff -U0 "$DRAW_SINCE" -- $files | awk -v OFS='\t' '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ { split($3, add, ","); first = substr(add[1], 2) + 0; n = add[2] == "" ? 1 : add[2] + 0
+      for (k = 0; k < n; k++) print file, first + k }' >"$work/added"
+  awk -F'\t' 'FNR == NR { added[$1 "\t" $2]; next } ($1 "\t" $2) in added' "$work/added" "$work/faults" >"$work/faults_new"
+  mv "$work/faults_new" "$work/faults"
+fi
 
 # Draw half of the free lines from control and half from data, across the units
 awk -F'\t' 'FNR == NR { if (!/^#/) taken[$2 "\t" $3]; next } !(($1 "\t" $4) in taken)' "$table" "$work/faults" >"$work/free"
