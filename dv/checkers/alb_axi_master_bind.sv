@@ -1,3 +1,8 @@
 // Bind of the axi master checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_axi_master alb_axi_master_chk u_chk (.*);
+
+`default_nettype wire

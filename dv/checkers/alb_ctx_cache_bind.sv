@@ -1,5 +1,8 @@
 // Bind of the ctx cache checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_ctx_cache alb_ctx_cache_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -28,3 +31,5 @@ bind alb_ctx_cache alb_ctx_cache_chk u_chk (
     .cc_slot_state      (cc_slot_state),
     .cc_slot_ctxid      (cc_slot_ctxid)
 );
+
+`default_nettype wire

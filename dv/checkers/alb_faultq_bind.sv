@@ -1,5 +1,8 @@
 // Bind of the fault queue checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_faultq alb_faultq_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -23,3 +26,5 @@ bind alb_faultq alb_faultq_chk u_chk (
     .q_live        (q_live),
     .stale         (stale_q)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the FIFO checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_fifo alb_fifo_chk #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
@@ -15,3 +18,5 @@ bind alb_fifo alb_fifo_chk #(
     .pop_data  (pop_data),
     .count     (count)
 );
+
+`default_nettype wire

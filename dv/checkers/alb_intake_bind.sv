@@ -1,5 +1,8 @@
 // Bind of the intake checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_intake alb_intake_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -13,3 +16,5 @@ bind alb_intake alb_intake_chk u_chk (
     .pb_in_full    (pb_in_full),
     .pb_in_rsp_sent(pb_in_rsp_sent)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the pending checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_pending alb_pending_chk u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -56,3 +59,5 @@ bind alb_pending alb_pending_chk u_chk (
     .we_pb_res_write_only(we_pb_res_write_only),
     .in_pb_acc         (in_pb_acc)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the regs checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_regs alb_regs_chk u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -13,3 +16,5 @@ bind alb_regs alb_regs_chk u_chk (
     .irq_fault  (irq_fault),
     .irq_error  (irq_error)
 );
+
+`default_nettype wire

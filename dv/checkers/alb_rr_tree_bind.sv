@@ -1,5 +1,8 @@
 // Bind of the round-robin tree checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_rr_tree alb_rr_tree_chk #(
     .N  (N),
     .N_W(N_W)
@@ -11,3 +14,5 @@ bind alb_rr_tree alb_rr_tree_chk #(
     .grant_valid(grant_valid),
     .grant_idx  (grant_idx)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the response port checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_rsp_port alb_rsp_port_chk #(
     .NCLI    (ALB_NCLI),
     .CLI_W   (ALB_CLI_W),
@@ -18,3 +21,5 @@ bind alb_rsp_port alb_rsp_port_chk #(
     .cl_rsp_valid (cl_rsp_valid),
     .cl_rsp_credit(cl_rsp_credit)
 );
+
+`default_nettype wire

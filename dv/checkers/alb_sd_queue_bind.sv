@@ -1,5 +1,8 @@
 // Bind of the shootdown queue checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_sd_queue alb_sd_queue_chk #(
     .NCLI   (ALB_NCLI),
     .SCOPE_W(ALB_SCOPE_W),
@@ -26,3 +29,5 @@ bind alb_sd_queue alb_sd_queue_chk #(
     .sd_vmid   (cl_sd_vmid),
     .sd_va     (cl_sd_va)
 );
+
+`default_nettype wire

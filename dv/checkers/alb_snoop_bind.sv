@@ -1,5 +1,8 @@
 // Bind of the snoop checker at the top, where the read address port is seen
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_top alb_snoop_chk u_snoop_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -21,3 +24,5 @@ bind alb_top alb_snoop_chk u_snoop_chk (
     .ar_ready    (m_axi_arready),
     .ar_addr     (m_axi_araddr)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the snoop descent checker at the top, where both the CR and the walk cache are seen
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_top alb_snoop_wc_chk u_snoop_wc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -20,3 +23,5 @@ bind alb_top alb_snoop_wc_chk u_snoop_wc_chk (
     .wc_valid     (u_walk_cache.wc_valid),
     .wc_pins      (u_walk_cache.wc_pins)
 );
+
+`default_nettype wire

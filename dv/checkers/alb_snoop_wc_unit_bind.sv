@@ -1,5 +1,8 @@
 // Bind of the snoop descent checker in the walk-cache unit test, whose testbench answers each snoop
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind tb_walk_cache alb_snoop_wc_chk #(
     .FRESH_AFTER_SNOOP(1'b1)
 ) u_snoop_wc_chk (
@@ -22,3 +25,5 @@ bind tb_walk_cache alb_snoop_wc_chk #(
     .wc_valid     (dut.wc_valid),
     .wc_pins      (dut.wc_pins)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the walk cache checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_walk_cache alb_walk_cache_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -37,3 +40,5 @@ bind alb_walk_cache alb_walk_cache_chk u_chk (
     .wc_pins(wc_pins),
     .wc_tag(wc_tag)
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the walk engine checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_walk_engine alb_walk_engine_chk #(
     .WALK_N(16),
     .WALK_W(4),
@@ -47,7 +50,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .chk_lk(chk_lk),
     .chk_fast(chk_fast),
     .chk_spec(chk_spec),
-    .chk_dr19(chk_dr19),
+    .chk_rewalk(chk_rewalk),
     .chk_fault(chk_fault),
     .chk_issue_addr(chk_issue_addr),
     .chk_table_read(u_check.chk_table_read),
@@ -73,3 +76,5 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .we_cq_amo_new(we_cq_amo_new),
     .we_cq_amo_new_walk(we_cq_amo_new_walk)
 );
+
+`default_nettype wire

@@ -47,7 +47,7 @@ module alb_walk_engine_chk #(
     input logic chk_lk,
     input logic chk_fast,
     input logic chk_spec,
-    input logic chk_dr19,
+    input logic chk_rewalk,
     input logic [3:0] chk_fault,
     input logic [55:0] chk_issue_addr,
     input logic chk_table_read,
@@ -304,7 +304,7 @@ module alb_walk_engine_chk #(
   // walk of a guest table page again as a write
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_dr19 |->
+    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_rewalk |->
         chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx)
   else begin
     alb_chk_pkg::note_failure();

@@ -1,5 +1,8 @@
 // Bind of the record checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_walk_record alb_walk_record_chk #(
     .WALK_N(ALB_WALK_N),
     .WALK_W(ALB_WALK_W),
@@ -33,3 +36,5 @@ bind alb_walk_record alb_walk_record_chk #(
     .rec_hit_line   (rec_hit_line),
     .rec_holds      (rec_holds)
 );
+
+`default_nettype wire

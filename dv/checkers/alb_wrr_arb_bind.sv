@@ -1,5 +1,8 @@
 // Bind of the weighted round-robin arbiter checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_wrr_arb alb_wrr_arb_chk #(
     .N       (N),
     .N_W     (N_W),
@@ -13,3 +16,5 @@ bind alb_wrr_arb alb_wrr_arb_chk #(
     .grant    (grant),
     .grant_idx(grant_idx)
 );
+
+`default_nettype wire
