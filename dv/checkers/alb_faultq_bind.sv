@@ -1,5 +1,8 @@
 // Bind of the fault queue checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_faultq alb_faultq_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -42,3 +45,5 @@ bind alb_faultq alb_faultq_chk u_chk (
     .rd_prq        (rd_prq),
     .rd_kill       (ent_kill[rd_slot])
 );
+
+`default_nettype wire

@@ -1,5 +1,8 @@
 // Bind of the pending checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_pending alb_pending_chk u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -74,3 +77,5 @@ bind alb_pending alb_pending_chk u_chk (
     .entry_ctxid       (u_entries.pb_ctxid_q),
     .entry_cand        (u_entries.pb_cand_q)
 );
+
+`default_nettype wire
