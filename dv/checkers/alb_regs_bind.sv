@@ -1,5 +1,8 @@
 // Bind of the regs checker
 
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
 bind alb_regs alb_regs_chk u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -22,3 +25,5 @@ bind alb_regs alb_regs_chk u_chk (
     .rg_pb_prq_limit(rg_pb_prq_limit),
     .fq_rg_prq_busy(fq_rg_prq_busy)
 );
+
+`default_nettype wire
