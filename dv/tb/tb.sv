@@ -470,6 +470,7 @@ module tb;
 `include "tb_tests_amoerr.svh"
 `include "tb_tests_syncfix.svh"
 `include "tb_tests_prq.svh"
+`include "tb_tests_prq_probe.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
