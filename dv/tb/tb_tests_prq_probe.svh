@@ -1,49 +1,5 @@
 // Page-request queue: directed cases where operations meet on one entry
 
-  // Trace the releases and stall decisions of the pending buffer
-  bit probe_trace;
-  bit probe_en_q;
-  int unsigned probe_state_q[ALB_PEND_N];
-  bit probe_watch[ALB_PEND_N];
-
-  always @(posedge clk) begin
-    if (rst_n && probe_trace) begin
-      if (u_dut.u_pending.cq_pb_rel_valid)
-        $display("[%0d] probe: release kind %0d STAG %h ctx %0d, answer %h retry %h suppress %h", cycle_now,
-                 u_dut.u_pending.cq_pb_rel_kind, u_dut.u_pending.cq_pb_rel_stag, u_dut.u_pending.cq_pb_rel_ctxid,
-                 u_dut.u_pending.rl_answer, u_dut.u_pending.rl_retry, u_dut.u_pending.rl_suppress);
-      if (u_dut.u_pending.fq_pb_prq_err_valid)
-        $display("[%0d] probe: record error STAG %h, suppress %h", cycle_now, u_dut.u_pending.fq_pb_prq_err_stag,
-                 u_dut.u_pending.rl_suppress);
-      if (u_dut.u_pending.sd_stall || u_dut.u_pending.sd_refuse)
-        $display("[%0d] probe: decision entry %0d stall %b STAG %h", cycle_now, u_dut.u_pending.sd_entry,
-                 u_dut.u_pending.sd_stall, u_dut.u_pending.sd_stag);
-      if (u_dut.u_pending.sd_refuse)
-        $display("[%0d] probe: refused with %0d places live, %0d issued, dropped places %h, room %b", cycle_now,
-                 u_dut.u_faultq.q_live, u_dut.u_faultq.q_issued, u_dut.u_faultq.ent_kill_q,
-                 u_dut.u_faultq.fq_pb_prq_room);
-      if (u_dut.u_pending.cq_inv_valid) $display("[%0d] probe: INVAL applied", cycle_now);
-      if (u_dut.u_pending.rg_prq_en != probe_en_q)
-        $display("[%0d] probe: PRQ_CTRL.EN %b", cycle_now, u_dut.u_pending.rg_prq_en);
-      if (u_dut.u_pending.rl_suppress != 0)
-        $display("[%0d] probe: suppress %h, EN %b, error %b STAG %h", cycle_now, u_dut.u_pending.rl_suppress,
-                 u_dut.u_pending.rg_prq_en, u_dut.u_pending.fq_pb_prq_err_valid, u_dut.u_pending.fq_pb_prq_err_stag);
-      for (int e = 0; e < ALB_PEND_N; e++)
-        if (probe_state_q[e] != u_dut.u_pending.u_entries.pb_state_q[e] && (probe_state_q[e] == 8 ||
-            u_dut.u_pending.u_entries.pb_state_q[e] == 8 || probe_watch[e]))
-          $display("[%0d] probe: entry %0d state %0d -> %0d", cycle_now, e, probe_state_q[e],
-                   u_dut.u_pending.u_entries.pb_state_q[e]);
-    end
-    probe_en_q = u_dut.u_pending.rg_prq_en;
-    for (int e = 0; e < ALB_PEND_N; e++) begin
-      if (u_dut.u_pending.u_entries.pb_state_q[e] == 8) probe_watch[e] = 1;
-      if (u_dut.u_pending.u_entries.pb_state_q[e] == 0) probe_watch[e] = 0;
-      probe_state_q[e] = u_dut.u_pending.u_entries.pb_state_q[e];
-    end
-  end
-
-  initial probe_trace = $test$plusargs("PROBE_TRACE");
-
   // Wait until a number of requests are outstanding and none is answered, or time out
   task automatic probe_wait_held(int unsigned n, int unsigned answered, string what, int unsigned cycles);
     wait_cycles(cycles);
