@@ -986,11 +986,13 @@ the other tests.
    * - Test
      - What it checks
    * - ``prq_retry``
-     - Reads of unmapped pages, writes to read-only pages and reads of pages
-       with ``A`` clear and update off stall in single-stage and nested
-       contexts, while ``STATUS.BUSY`` stays set and ``irq_prq`` follows
-       the ring. The testbench maps each page and sends RESUME with RETRY,
-       and every request gets its translation
+     - Reads of unmapped pages, pointers with ``V`` clear, writes to
+       read-only pages, reads of pages with ``A`` clear and update off, and
+       hashed misses stall in single-stage and nested contexts, while
+       ``STATUS.BUSY`` stays set and ``irq_prq`` follows the ring. Faults
+       that never stall are answered meanwhile. The testbench maps each
+       page and sends RESUME with RETRY, and every request gets its
+       translation
    * - ``prq_abort``
      - RESUME with ABORT answers with the stored fault and its fault
        record, in radix, nested and hashed contexts, and the entry does not
@@ -1007,21 +1009,26 @@ the other tests.
        generation. RESUMEs with its old generation, with the generation
        after the current one and with the index of an entry that is not
        stalled are ignored without a command error, and the right tag then
-       releases it
+       releases it. Two commands for one entry in ring order (ABORT then
+       RETRY, STALL_TERM then RETRY, RETRY then ABORT) take the first, and
+       a STALL_TERM of a context with nothing stalled changes nothing
    * - ``prq_ring_full``
      - ``PRQ_LOG2`` stores the nearest limit and ignores a write while the
-       ring is enabled. Six faults into a ring of 2 slots that software does
-       not read: one stalls and the others are answered with their fault
-       records and set ``PRQ_STATUS.OVF``, while a fault of a context
-       without ``STALL`` leaves it clear (DR-42)
+       ring is enabled. Eight faults into rings of 2 and 4 slots that
+       software does not read: exactly one slot fewer than the ring holds
+       stall, and the others are answered with their fault records and set
+       ``PRQ_STATUS.OVF``, while a fault of a context without ``STALL``
+       leaves it clear (DR-42)
    * - ``prq_queue_full``
-     - 24 faults of a context without ``STALL``, with a write latency of
+     - A STALL_TERM of 20 stalled entries behind a long write latency, and
+       then 24 faults of a context without ``STALL`` with a write latency of
        1,500 cycles, fill the record-write queue with fault records, and
        recoverable faults that come meanwhile are answered with
        ``PRQ_STATUS.OVF`` instead of stalling without a record (DR-39)
    * - ``prq_limit``
-     - ``PRQ_LIMIT`` of 0, 1, 3, 5 and 64, and a write of 100 that reads
-       back 64. Faults over the limit are answered and set
+     - ``PRQ_LIMIT`` of 3, 1 and 5, lowered to 2 with more entries stalled
+       (nothing is released), then 0, 32 and 64, and a write of 100 that
+       reads back 64. Faults over the limit are answered and set
        ``PRQ_STATUS.OVF``, and 40 requests stall under the largest limit
        (DR-42)
    * - ``prq_rec_error``
@@ -1042,15 +1049,19 @@ the other tests.
        (DR-40)
    * - ``prq_join_mixed``
      - A read, a write and an execute of one page join a walk whose leaf
-       refuses only the write: the others get their translations and only
-       the write stalls
+       refuses only the write: the read gets its translation and only the
+       write stalls, with the execute stalling too where the page is not
+       executable. A pointer with ``V`` clear stalls all three joined
+       requests, each in its own entry
    * - ``prq_refault``
      - RESUME with RETRY without a fix, three times: each request stalls
        again with the next generation and a new record
    * - ``prq_sync``
      - INVAL (scope all or context) and SYNC with five entries stalled: the
        SYNC completes within 64 cycles of the last ack, the entries stay
-       stalled, and RETRY and ABORT then release them
+       stalled, and RETRY and ABORT then release them. A SYNC behind RESUMEs
+       completes while the retried requests stall again, and ABORT and
+       RETRY after an INVAL ALL
    * - ``prq_no_credit``
      - A client that returns no response credits: its faults still stall,
        other clients' translations and stalls go on, and its answers wait
@@ -1067,7 +1078,10 @@ the other tests.
    * - ``prq_random``
      - Random traffic over contexts with and without ``STALL``, with random
        RETRY, ABORT and STALL_TERM commands, page fixes and unmaps, ring
-       sizes and limits, each response and record checked by the model
+       sizes and limits, record write errors and ring disables, each
+       response and record checked by the model. The fault record of every
+       ABORT and STALL_TERM answer, here and in the tests above, is checked
+       against the stored fault
 
 Stress test
 -----------
