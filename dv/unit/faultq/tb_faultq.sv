@@ -1087,6 +1087,8 @@ module tb_faultq;
         repeat (3) @(negedge clk);
         check(!fq_ax_wr_valid && fq_rg_tail == 0 && fq_rg_prq_tail == 0, "no write and tails zero in reset");
         check(!fq_pb_prq_room && !fq_rg_prq_busy && !fq_pb_prq_err_valid, "no room, busy or error in reset");
+        check(fq_pb_prq_err_stag == '0, $sformatf("error stall tag %h in reset, zero expected",
+                                                  fq_pb_prq_err_stag));
         rst_n = 1'b1;
       end
     join
