@@ -96,7 +96,6 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_valid_q;
   reg [ALB_LB_N-1:0] lb_fill_q;
   reg [ALB_LB_N-1:0] lb_poison;
-  reg [ALB_LINE_W-1:0] lb_tag_mem[0:ALB_LB_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_crit[0:ALB_LB_N-1];
   reg [ALB_BEATS-1:0] lb_done[0:ALB_LB_N-1];
 
@@ -183,38 +182,72 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
-  // See each line with the allocation decided in this cycle
-  wire [ALB_LB_N-1:0] lb_new_at;
+  // Compare the line tags
+  wire [ALB_LB_N*ALB_LINE_W-1:0] lb_tag_flat;
+  wire [ALB_LB_N*ALB_BEATS-1:0] lb_done_flat;
   wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+  wire [ALB_LB_N-1:0] lb_new_at;
   wire [ALB_LB_N-1:0] lb_valid;
   wire [ALB_LB_N-1:0] lb_fill;
-
-  generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_tag
-      assign lb_new_at[g] = lb_new_valid && lb_new_oh[g];
-      assign lb_tag[g] = lb_new_at[g] ? lb_new_line : lb_tag_mem[g];
-    end
-  endgenerate
-
-  assign lb_valid = lb_valid_q & ~lb_new_at;
-  assign lb_fill  = lb_fill_q | lb_new_at | lb_again_oh;
-
-  // Match invalidations against every line and the request. The line state takes a match one
-  // cycle later to keep the tag compare off the beat and allocation paths, and a line allocated
-  // in the match cycle is spared because its read leaves after the invalidation.
   wire [ALB_LB_N-1:0] lb_inv_hit;
   wire [ALB_LB_N-1:0] lb_inv_apply;
   wire lb_inv_req_s0;
   wire lb_inv_s1;
+  wire [ALB_LB_W-1:0] lb_match_idx_s0;
+  wire lb_match_valid_s0;
+  wire lb_match_fill_s0;
+  wire lb_part_hit_s0;
+  wire lb_attach_r_s0;
+  wire lb_r_good;
+  wire [ALB_LB_N-1:0] lb_r_line_oh;
 
   generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_inv
-      assign lb_inv_hit[g] = (lb_valid[g] || lb_fill[g]) &&
-          (cq_inv_all || (ax_lb_inv_valid && (lb_tag[g] == ax_lb_inv_line)) ||
-           (sn_lb_inv_valid && (lb_tag[g] == sn_lb_inv_line)));
-      assign lb_inv_apply[g] = lb_inv_hit_q[g] && !lb_new_at[g];
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_line
+      assign lb_tag[g] = lb_tag_flat[g*ALB_LINE_W+:ALB_LINE_W];
+      assign lb_done_flat[g*ALB_BEATS+:ALB_BEATS] = lb_done[g];
     end
   endgenerate
+
+  alb_lb_match u_match (
+      .clk              (clk),
+      .lb_valid_q       (lb_valid_q),
+      .lb_fill_q        (lb_fill_q),
+      .lb_poison        (lb_poison),
+      .lb_done_flat     (lb_done_flat),
+      .lb_again_oh      (lb_again_oh),
+      .lb_inv_hit_q     (lb_inv_hit_q),
+      .lb_new_valid     (lb_new_valid),
+      .lb_new_idx       (lb_new_idx),
+      .lb_new_oh        (lb_new_oh),
+      .lb_new_line      (lb_new_line),
+      .we_lb_req_valid  (we_lb_req_valid),
+      .we_lb_req_bucket (we_lb_req_bucket),
+      .lb_req_line_s0   (lb_req_line_s0),
+      .lb_req_beat_s0   (lb_req_beat_s0),
+      .lb_line_s1       (lb_line_s1),
+      .ax_lb_r_tag      (ax_lb_r_tag),
+      .ax_lb_r_beat     (ax_lb_r_beat),
+      .lb_r_good        (lb_r_good),
+      .lb_r_line_oh     (lb_r_line_oh),
+      .ax_lb_inv_valid  (ax_lb_inv_valid),
+      .ax_lb_inv_line   (ax_lb_inv_line),
+      .sn_lb_inv_valid  (sn_lb_inv_valid),
+      .sn_lb_inv_line   (sn_lb_inv_line),
+      .cq_inv_all       (cq_inv_all),
+      .lb_tag_flat      (lb_tag_flat),
+      .lb_new_at        (lb_new_at),
+      .lb_valid         (lb_valid),
+      .lb_fill          (lb_fill),
+      .lb_inv_hit       (lb_inv_hit),
+      .lb_inv_apply     (lb_inv_apply),
+      .lb_inv_req_s0    (lb_inv_req_s0),
+      .lb_inv_s1        (lb_inv_s1),
+      .lb_match_idx_s0  (lb_match_idx_s0),
+      .lb_match_valid_s0(lb_match_valid_s0),
+      .lb_match_fill_s0 (lb_match_fill_s0),
+      .lb_part_hit_s0   (lb_part_hit_s0),
+      .lb_attach_r_s0   (lb_attach_r_s0)
+  );
 
   // Spare from poisoning a filling line whose read is not yet issued, because the read is held
   // until the invalidation is over and returns the new data
@@ -240,16 +273,9 @@ module alb_line_buf (
     end
   end
 
-  assign lb_inv_req_s0 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_req_line_s0)) ||
-      (sn_lb_inv_valid && (sn_lb_inv_line == lb_req_line_s0));
-  assign lb_inv_s1 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_line_s1)) ||
-      (sn_lb_inv_valid && (sn_lb_inv_line == lb_line_s1));
-
   // Classify the arriving beat
   wire lb_r_poison;
-  wire lb_r_good;
   wire lb_r_bad;
-  wire [ALB_LB_N-1:0] lb_r_line_oh;
 
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
@@ -259,38 +285,6 @@ module alb_line_buf (
       (lb_inv_hit_q[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
   assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
-
-  // Compare tags and pick the answer; a valid line whose invalidation is being applied no longer
-  // matches, while a filling one still takes waiters for its read again
-  wire [ALB_LB_N-1:0] lb_match_s0;
-  wire [ALB_LB_N-1:0] lb_part_s0;
-  reg [ALB_LB_W-1:0] lb_match_idx_s0;
-  wire lb_match_valid_s0;
-  wire lb_match_fill_s0;
-  wire lb_part_hit_s0;
-
-  generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_match
-      assign lb_match_s0[g] = ((lb_valid[g] && !lb_inv_apply[g]) || lb_fill[g]) &&
-          (lb_tag[g] == lb_req_line_s0);
-      assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] && !lb_inv_apply[g] &&
-          (lb_done[g][lb_req_beat_s0] ||
-           (lb_r_good && lb_r_line_oh[g] && (ax_lb_r_beat == lb_req_beat_s0)));
-    end
-  endgenerate
-
-  always @(*) begin
-    lb_match_idx_s0 = {ALB_LB_W{1'b0}};
-    for (i = 0; i < ALB_LB_N; i = i + 1) begin
-      lb_match_idx_s0 = lb_match_idx_s0 | (lb_match_s0[i] ? i[ALB_LB_W-1:0] : {ALB_LB_W{1'b0}});
-    end
-  end
-
-  // Reduce the matches in the request cycle and decide the answer and the allocation from them
-  // in the next, which keeps the decision off the end of the path from the R beat
-  assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
-  assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
-  assign lb_part_hit_s0 = |(lb_match_s0 & lb_part_s0);
 
   // Choose a victim round-robin, free lines first. The victim is registered with every request,
   // and the pointer moves past it only once the allocation is decided in the next cycle.
@@ -398,14 +392,6 @@ module alb_line_buf (
     end
   end
 
-  // Find a request attaching to the line of the arriving beat by selecting that line's match,
-  // which keeps the match index off the read queue. A beat's line is filling, so no other line
-  // can match and the request is a hit only through this line's beats.
-  wire lb_attach_r_s0;
-
-  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
-      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
-
   assign lb_r_done_next = lb_done[ax_lb_r_tag] |
       (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
   assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
@@ -503,16 +489,12 @@ module alb_line_buf (
     end
   end
 
-  // Register the victim and the line of every request, and write the tag of an allocation at
-  // the end of its decision cycle
+  // Register the victim and the line of every request
   always @(posedge clk) begin
     lb_new_idx  <= lb_victim_idx;
     lb_new_oh   <= lb_victim_oh;
     lb_new_line <= lb_req_line_s0;
     lb_new_beat <= lb_req_beat_s0;
-    if (lb_new_valid) begin
-      lb_tag_mem[lb_new_idx] <= lb_new_line;
-    end
   end
 
   // Register and release waiters
