@@ -780,7 +780,9 @@ walks. A filling line counts as a hit when the beat holding the PTE is
 already written. On a miss a victim is chosen round-robin among free lines
 and then among valid lines that are not filling. In the next cycle the hit
 beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
-the answer leaves with an 8:1 PTE select. A beat from the memory master is written to its bank and broadcast to
+the answer leaves with an 8:1 PTE select. The tag registers, the request's
+tag compare and the invalidation compare are in ``alb_lb_match``, and the
+rest of the buffer is in ``alb_line_buf``. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a
@@ -810,6 +812,15 @@ request, and the answer stands in for it until then. When the only walk left
 for a poisoned or failed line is a request attaching in the cycle of the last
 beat, the line is read again one cycle later and counts as filling in
 between.
+
+The rare decisions that join a request to the beat of its own request cycle
+are taken in the decision cycle from registers, not from the request cycle's
+tag compare. The last beat's line, whether it completed the line, and whether
+any waiter was left on it are registered with the beat. In the decision
+cycle, a request attached to that line when its registered match index names
+it. Tags are unique among the lines that can match, so the index names
+exactly the line that the compare matched. That attachment decides the read
+made again and the bucket handed over in the cycle of the last beat.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line

@@ -33,6 +33,7 @@ module alb_line_buf_chk (
     input logic lb_valid_s1,
     input logic lb_req_s1,
     input logic lb_again,
+    input logic lb_dlv_now_s1,
     input logic [1:0] lb_status_s1,
     input logic lb_we_line_valid,
     input logic [3:0] lb_we_line_walk,
@@ -329,6 +330,10 @@ module alb_line_buf_chk (
   // Record what happened
   c_line :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_line_valid);
+  c_again :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_again);
+  c_line_now :
+  cover property (@(posedge clk) disable iff (!rst_n) lb_valid_s1 && lb_dlv_now_s1);
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_rsp_valid && (lb_we_rsp_status == 2'd2));
   c_poisoned_fill :
