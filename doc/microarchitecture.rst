@@ -405,6 +405,11 @@ walk-cache lookup in the same cycle. Two cycles later the walk takes the
 deepest hit or the root. One line-buffer request leaves per cycle: the step
 just checked goes first, then the oldest walk in flight, then a round-robin
 over waiting walks, and each request takes a record slot in its cycle. A
+sub-walk that is granted its walk-cache lookup can also step in that cycle
+when no other walk asks to step or when it is the oldest walk. Its request
+is kept out of the step arbiter and its address is formed beside the
+arbiter's, so that the late lookup grant only selects between the two. A
+sub-walk that loses steps from the arbiter in a later cycle. A
 redirected walk that reads with a restart pending takes no slot, because it
 never checks that read and a slot taken after the restart's release would
 stay to replay it later from a point it has not reached again. The
@@ -423,6 +428,33 @@ needs an update goes to the AtomicCompare stage, where success sends the
 result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
+
+The loop from an R beat to the next dependent read takes the three cycles in
+the table below, in either stage and across a change of stage. The cycle
+count is that of ``perf_cold_nested``, which has 24 such gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - The R beat is accepted at the port, and the memory master looks up
+       its owner and registers the beat.
+   * - 1
+     - The line buffer writes the beat to its bank and broadcasts it to the
+       walks waiting for it. The check stage checks the PTE and sends the
+       next line-buffer request, formed from the raw PTE, which the line
+       buffer compares with its 32 tags. The match of every line is
+       registered.
+   * - 2
+     - The line buffer reduces the matches and decides the answer and the
+       allocation. The registered check result keeps or drops the request
+       (``we_lb_req_keep``). A new line's read is offered to the memory
+       master straight from the allocation registers.
+   * - 3
+     - The memory master drives ``ARVALID`` from its AR register.
 
 The request leaves before the check is done, so that the checks stay off the
 line buffer's tag compare. Its address is formed from the raw PTE by
@@ -792,8 +824,9 @@ returns the new data. An AtomicCompare's invalidation arrives in the cycle
 after its issue, when its hold has started.
 
 The request cycle ends a path that starts at the R beat, so it only
-reduces the tag matches and chooses the victim, and the answer and the
-allocation are decided from registers in the next cycle. A request from the
+registers the match of every line and chooses the victim. The matches are
+reduced, and the answer and the allocation decided, from registers in the
+next cycle. A request from the
 check stage is tentative, and the decision cycle drops it unless
 ``we_lb_req_keep`` is asserted. A dropped request neither answers, allocates,
 attaches nor reads a line again. Its waiter updates in the request cycle
