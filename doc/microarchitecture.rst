@@ -405,11 +405,6 @@ walk-cache lookup in the same cycle. Two cycles later the walk takes the
 deepest hit or the root. One line-buffer request leaves per cycle: the step
 just checked goes first, then the oldest walk in flight, then a round-robin
 over waiting walks, and each request takes a record slot in its cycle. A
-sub-walk that is granted its walk-cache lookup can also step in that cycle
-when no other walk asks to step or when it is the oldest walk. Its request
-is kept out of the step arbiter and its address is formed beside the
-arbiter's, so that the late lookup grant only selects between the two. A
-sub-walk that loses steps from the arbiter in a later cycle. A
 redirected walk that reads with a restart pending takes no slot, because it
 never checks that read and a slot taken after the restart's release would
 stay to replay it later from a point it has not reached again. The
@@ -446,11 +441,11 @@ count is that of ``perf_cold_nested``, which has 24 such gaps.
      - The line buffer writes the beat to its bank and broadcasts it to the
        walks waiting for it. The check stage checks the PTE and sends the
        next line-buffer request, formed from the raw PTE, which the line
-       buffer compares with its 32 tags. The match of every line is
+       buffer compares with its 32 tags. The matches are reduced and
        registered.
    * - 2
-     - The line buffer reduces the matches and decides the answer and the
-       allocation. The registered check result keeps or drops the request
+     - The line buffer decides the answer and the allocation from the
+       registered matches. The registered check result keeps or drops the request
        (``we_lb_req_keep``). A new line's read is offered to the memory
        master straight from the allocation registers.
    * - 3
@@ -812,9 +807,7 @@ walks. A filling line counts as a hit when the beat holding the PTE is
 already written. On a miss a victim is chosen round-robin among free lines
 and then among valid lines that are not filling. In the next cycle the hit
 beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
-the answer leaves with an 8:1 PTE select. The tag registers, the request's
-tag compare and the invalidation compare are in ``alb_lb_match``, and the
-rest of the buffer is in ``alb_line_buf``. A beat from the memory master is written to its bank and broadcast to
+the answer leaves with an 8:1 PTE select. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a
@@ -824,9 +817,8 @@ returns the new data. An AtomicCompare's invalidation arrives in the cycle
 after its issue, when its hold has started.
 
 The request cycle ends a path that starts at the R beat, so it only
-registers the match of every line and chooses the victim. The matches are
-reduced, and the answer and the allocation decided, from registers in the
-next cycle. A request from the
+reduces the tag matches and chooses the victim, and the answer and the
+allocation are decided from registers in the next cycle. A request from the
 check stage is tentative, and the decision cycle drops it unless
 ``we_lb_req_keep`` is asserted. A dropped request neither answers, allocates,
 attaches nor reads a line again. Its waiter updates in the request cycle
@@ -845,15 +837,6 @@ request, and the answer stands in for it until then. When the only walk left
 for a poisoned or failed line is a request attaching in the cycle of the last
 beat, the line is read again one cycle later and counts as filling in
 between.
-
-The rare decisions that join a request to the beat of its own request cycle
-are taken in the decision cycle from registers, not from the request cycle's
-tag compare. The last beat's line, whether it completed the line, and whether
-any waiter was left on it are registered with the beat. In the decision
-cycle, a request attached to that line when its registered match index names
-it. Tags are unique among the lines that can match, so the index names
-exactly the line that the compare matched. That attachment decides the read
-made again and the bucket handed over in the cycle of the last beat.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line

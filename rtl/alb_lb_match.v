@@ -12,9 +12,12 @@ module alb_lb_match (
     lb_new_idx,
     lb_new_oh,
     lb_new_line,
+    we_lb_req_valid,
+    we_lb_req_bucket,
     lb_req_line_s0,
     lb_req_beat_s0,
     lb_line_s1,
+    ax_lb_r_tag,
     ax_lb_r_beat,
     lb_r_good,
     lb_r_line_oh,
@@ -31,9 +34,11 @@ module alb_lb_match (
     lb_inv_apply,
     lb_inv_req_s0,
     lb_inv_s1,
-    lb_valid_match_s0,
-    lb_fill_match_s0,
-    lb_part_match_s0
+    lb_match_idx_s0,
+    lb_match_valid_s0,
+    lb_match_fill_s0,
+    lb_part_hit_s0,
+    lb_attach_r_s0
 );
 
   // The shared include files define more than this unit uses.
@@ -59,11 +64,14 @@ module alb_lb_match (
   input wire [ALB_LINE_W-1:0] lb_new_line;
 
   // Request
+  input wire we_lb_req_valid;
+  input wire we_lb_req_bucket;
   input wire [ALB_LINE_W-1:0] lb_req_line_s0;
   input wire [ALB_BEAT_IDX_W-1:0] lb_req_beat_s0;
   input wire [ALB_LINE_W-1:0] lb_line_s1;
 
   // Arriving beat
+  input wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
   input wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
   input wire lb_r_good;
   input wire [ALB_LB_N-1:0] lb_r_line_oh;
@@ -87,10 +95,12 @@ module alb_lb_match (
   output wire lb_inv_req_s0;
   output wire lb_inv_s1;
 
-  // Request matches by line
-  output wire [ALB_LB_N-1:0] lb_valid_match_s0;
-  output wire [ALB_LB_N-1:0] lb_fill_match_s0;
-  output wire [ALB_LB_N-1:0] lb_part_match_s0;
+  // Request matches
+  output reg [ALB_LB_W-1:0] lb_match_idx_s0;
+  output wire lb_match_valid_s0;
+  output wire lb_match_fill_s0;
+  output wire lb_part_hit_s0;
+  output wire lb_attach_r_s0;
 
   reg [ALB_LINE_W-1:0] lb_tag_mem[0:ALB_LB_N-1];
   wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
@@ -98,6 +108,7 @@ module alb_lb_match (
   wire [ALB_LB_N-1:0] lb_match_s0;
   wire [ALB_LB_N-1:0] lb_part_s0;
 
+  integer i;
   genvar g;
 
   // Write the tag of an allocation at the end of its decision cycle
@@ -149,10 +160,23 @@ module alb_lb_match (
     end
   endgenerate
 
-  // Leave the reduction of the matches to the decision cycle, which keeps it off the end of
-  // the path from the R beat
-  assign lb_valid_match_s0 = lb_match_s0 & lb_valid;
-  assign lb_fill_match_s0 = lb_match_s0 & lb_fill;
-  assign lb_part_match_s0 = lb_match_s0 & lb_part_s0;
+  always @(*) begin
+    lb_match_idx_s0 = {ALB_LB_W{1'b0}};
+    for (i = 0; i < ALB_LB_N; i = i + 1) begin
+      lb_match_idx_s0 = lb_match_idx_s0 | (lb_match_s0[i] ? i[ALB_LB_W-1:0] : {ALB_LB_W{1'b0}});
+    end
+  end
+
+  // Reduce the matches in the request cycle and decide the answer and the allocation from them
+  // in the next, which keeps the decision off the end of the path from the R beat
+  assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
+  assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
+  assign lb_part_hit_s0 = |(lb_match_s0 & lb_part_s0);
+
+  // Find a request attaching to the line of the arriving beat by selecting that line's match,
+  // which keeps the match index off the read queue. A beat's line is filling, so no other line
+  // can match and the request is a hit only through this line's beats.
+  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
+      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
 
 endmodule

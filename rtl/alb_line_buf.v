@@ -117,22 +117,19 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_dlv_pin;
   reg [ALB_WALK_W-1:0] lb_dlv_pick;
   wire lb_dlv_go;
+  wire lb_dlv_now_s0;
   wire [ALB_WALK_N-1:0] lb_dlv_new;
 
   // Stage 1 and 2 of the answer pipeline
   reg lb_req_s1;
   wire lb_valid_s1;
   reg [ALB_WALK_W-1:0] lb_walk_s1;
-  reg [ALB_LB_N-1:0] lb_valid_match_s1;
-  reg [ALB_LB_N-1:0] lb_fill_match_s1;
-  reg [ALB_LB_N-1:0] lb_part_match_s1;
-  wire [ALB_LB_N-1:0] lb_match_s1;
-  wire lb_match_valid_s1;
-  wire lb_match_fill_s1;
-  wire lb_part_hit_s1;
+  reg lb_match_valid_s1;
+  reg lb_match_fill_s1;
+  reg lb_part_hit_s1;
   reg lb_inv_req_s1;
   reg lb_victim_any_s1;
-  wire lb_dlv_now_s1;
+  reg lb_dlv_now_s1;
   wire lb_hit_any_s1;
   wire lb_want_s1;
   wire lb_retry_s1;
@@ -163,10 +160,7 @@ module alb_line_buf (
   reg [ALB_BEAT_IDX_W-1:0] lb_new_beat;
 
   // Line read again one cycle after its burst
-  reg lb_again_cand_s1;
-  reg lb_r_full_s1;
-  wire lb_attach_r_s1;
-  wire lb_again_s1;
+  reg lb_again_s1;
   wire lb_again;
   reg [ALB_LB_W-1:0] lb_again_idx_s1;
   wire [ALB_LB_N-1:0] lb_again_oh;
@@ -199,9 +193,11 @@ module alb_line_buf (
   wire [ALB_LB_N-1:0] lb_inv_apply;
   wire lb_inv_req_s0;
   wire lb_inv_s1;
-  wire [ALB_LB_N-1:0] lb_valid_match_s0;
-  wire [ALB_LB_N-1:0] lb_fill_match_s0;
-  wire [ALB_LB_N-1:0] lb_part_match_s0;
+  wire [ALB_LB_W-1:0] lb_match_idx_s0;
+  wire lb_match_valid_s0;
+  wire lb_match_fill_s0;
+  wire lb_part_hit_s0;
+  wire lb_attach_r_s0;
   wire lb_r_good;
   wire [ALB_LB_N-1:0] lb_r_line_oh;
 
@@ -224,9 +220,12 @@ module alb_line_buf (
       .lb_new_idx       (lb_new_idx),
       .lb_new_oh        (lb_new_oh),
       .lb_new_line      (lb_new_line),
+      .we_lb_req_valid  (we_lb_req_valid),
+      .we_lb_req_bucket (we_lb_req_bucket),
       .lb_req_line_s0   (lb_req_line_s0),
       .lb_req_beat_s0   (lb_req_beat_s0),
       .lb_line_s1       (lb_line_s1),
+      .ax_lb_r_tag      (ax_lb_r_tag),
       .ax_lb_r_beat     (ax_lb_r_beat),
       .lb_r_good        (lb_r_good),
       .lb_r_line_oh     (lb_r_line_oh),
@@ -243,9 +242,11 @@ module alb_line_buf (
       .lb_inv_apply     (lb_inv_apply),
       .lb_inv_req_s0    (lb_inv_req_s0),
       .lb_inv_s1        (lb_inv_s1),
-      .lb_valid_match_s0(lb_valid_match_s0),
-      .lb_fill_match_s0 (lb_fill_match_s0),
-      .lb_part_match_s0 (lb_part_match_s0)
+      .lb_match_idx_s0  (lb_match_idx_s0),
+      .lb_match_valid_s0(lb_match_valid_s0),
+      .lb_match_fill_s0 (lb_match_fill_s0),
+      .lb_part_hit_s0   (lb_part_hit_s0),
+      .lb_attach_r_s0   (lb_attach_r_s0)
   );
 
   // Spare from poisoning a filling line whose read is not yet issued, because the read is held
@@ -403,21 +404,13 @@ module alb_line_buf (
   // filling in between, so it can be neither chosen as a victim nor allocated twice.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lb_again_cand_s1 <= 1'b0;
-      lb_r_full_s1 <= 1'b0;
+      lb_again_s1 <= 1'b0;
       lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
     end else begin
-      lb_again_cand_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line;
-      lb_r_full_s1 <= lb_r_full;
-      lb_again_idx_s1 <= ax_lb_r_tag[ALB_LB_W-1:0];
+      lb_again_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line && lb_attach_r_s0;
+      lb_again_idx_s1 <= ax_lb_r_tag;
     end
   end
-
-  // Find a request that attached to the line of the last cycle's beat from that line's
-  // registered match
-  assign lb_attach_r_s1 = lb_req_s1 && lb_match_s1[lb_again_idx_s1] &&
-      (lb_inv_req_s1 || lb_bucket_s1 || !lb_part_match_s1[lb_again_idx_s1]);
-  assign lb_again_s1 = lb_again_cand_s1 && lb_attach_r_s1;
 
   assign lb_again = lb_again_s1 && we_lb_req_keep;
   assign lb_again_oh = lb_again ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
@@ -426,10 +419,10 @@ module alb_line_buf (
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
   assign lb_dlv_new = lb_r_full ? (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
       {ALB_WALK_N{1'b0}};
+  assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
   // Deliver one line per cycle, lowest walk first, and keep its line from being replaced
   // A bucket request served in the cycle of its line's last beat is queued one cycle late
-  assign lb_dlv_now_s1 = lb_bucket_s1 && lb_attach_r_s1 && lb_r_full_s1;
   assign lb_dlv_pend = lb_dlv_pend_q |
       ((lb_valid_s1 && lb_dlv_now_s1) ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
   assign lb_dlv_go = |lb_dlv_pend;
@@ -611,22 +604,26 @@ module alb_line_buf (
     if (!rst_n) begin
       lb_req_s1 <= 1'b0;
       lb_walk_s1 <= {ALB_WALK_W{1'b0}};
-      lb_valid_match_s1 <= {ALB_LB_N{1'b0}};
-      lb_fill_match_s1 <= {ALB_LB_N{1'b0}};
-      lb_part_match_s1 <= {ALB_LB_N{1'b0}};
+      lb_match_valid_s1 <= 1'b0;
+      lb_match_fill_s1 <= 1'b0;
+      lb_part_hit_s1 <= 1'b0;
       lb_inv_req_s1 <= 1'b0;
       lb_victim_any_s1 <= 1'b0;
+      lb_dlv_now_s1 <= 1'b0;
+      lb_match_idx_s1 <= {ALB_LB_W{1'b0}};
       lb_beat_s1 <= {ALB_BEAT_IDX_W{1'b0}};
       lb_half_s1 <= 1'b0;
       lb_line_s1 <= {ALB_LINE_W{1'b0}};
       lb_bucket_s1 <= 1'b0;
     end else begin
       lb_req_s1 <= we_lb_req_valid;
-      lb_valid_match_s1 <= lb_valid_match_s0;
-      lb_fill_match_s1 <= lb_fill_match_s0;
-      lb_part_match_s1 <= lb_part_match_s0;
+      lb_match_valid_s1 <= lb_match_valid_s0;
+      lb_match_fill_s1 <= lb_match_fill_s0;
+      lb_part_hit_s1 <= lb_part_hit_s0;
       lb_inv_req_s1 <= lb_inv_req_s0;
       lb_victim_any_s1 <= |lb_victim_req;
+      lb_dlv_now_s1 <= lb_dlv_now_s0;
+      lb_match_idx_s1 <= lb_match_idx_s0;
       if (we_lb_req_valid) begin
         lb_walk_s1 <= we_lb_req_walk;
         lb_bucket_s1 <= we_lb_req_bucket;
@@ -642,19 +639,6 @@ module alb_line_buf (
   // must neither allocate, attach nor answer. Its waiter updates of the request cycle only touch
   // a walk that has its PTE and waits for nothing.
   assign lb_valid_s1 = lb_req_s1 && we_lb_req_keep;
-
-  // Reduce the matches of the request cycle
-  assign lb_match_s1 = lb_valid_match_s1 | lb_fill_match_s1;
-  assign lb_match_valid_s1 = |lb_valid_match_s1;
-  assign lb_match_fill_s1 = |lb_fill_match_s1;
-  assign lb_part_hit_s1 = |lb_part_match_s1;
-
-  always @(*) begin
-    lb_match_idx_s1 = {ALB_LB_W{1'b0}};
-    for (i = 0; i < ALB_LB_N; i = i + 1) begin
-      lb_match_idx_s1 = lb_match_idx_s1 | (lb_match_s1[i] ? i[ALB_LB_W-1:0] : {ALB_LB_W{1'b0}});
-    end
-  end
 
   // Decide the answer and the allocation. Only a filling line can be a partial hit, so the
   // arriving beat stays out of the allocation.

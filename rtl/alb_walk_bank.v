@@ -144,7 +144,6 @@ module alb_walk_bank (
     st_free,
     chk_req,
     step_req,
-    step_lk,
     lk_req,
     amo_req,
     out_req,
@@ -343,7 +342,6 @@ module alb_walk_bank (
   input wire [ALB_LINE_W-1:0] rec_hit_line;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] step_req;
-  output wire [ALB_WALK_N-1:0] step_lk;
   output wire [ALB_WALK_N-1:0] lk_req;
   output wire [ALB_WALK_N-1:0] rec_free_walks;
   output wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
@@ -531,7 +529,6 @@ module alb_walk_bank (
           .wk_hrestore_pos(wk_hrestore_pos[g*ALB_HPOS_W+:ALB_HPOS_W]),
           .wk_chk_req    (chk_req[g]),
           .wk_step_req   (step_req[g]),
-          .wk_step_lk    (step_lk[g]),
           .wk_lk_req     (lk_req[g]),
           .wk_amo_req    (amo_req[g]),
           .wk_out_req    (out_req[g]),

@@ -82,7 +82,6 @@ module alb_walk_ctx (
     wk_hrestore_pos,
     wk_chk_req,
     wk_step_req,
-    wk_step_lk,
     wk_lk_req,
     wk_amo_req,
     wk_out_req,
@@ -245,7 +244,6 @@ module alb_walk_ctx (
   output wire [ALB_HPOS_W-1:0] wk_hrestore_pos;
   output wire wk_chk_req;
   output wire wk_step_req;
-  output wire wk_step_lk;
   output wire wk_lk_req;
   output wire wk_amo_req;
   output wire wk_out_req;
@@ -386,10 +384,8 @@ module alb_walk_ctx (
   assign wk_chk_req = !wk_rs_valid && !redirect && (hash_step ? (st_check && hash_turn) :
                                                                 (st_check || ev_hit || ev_beat));
   assign wk_step_req = !redirect &&
-                       ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir));
-  // A sub-walk may also step in the cycle its walk-cache lookup is granted. The issue stage
-  // takes that request apart from the step arbiter, which keeps the late lookup grant off it.
-  assign wk_step_lk = !redirect && !wk_rs_valid && (wk_state == ST_LOOKUP) && wk_s2;
+                       ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
+                        (!wk_rs_valid && (wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;

@@ -398,7 +398,6 @@ module alb_walk_engine (
   // Issue stage
   wire [ALB_WALK_N-1:0] victim;
   wire [ALB_WALK_N-1:0] step_req;
-  wire [ALB_WALK_N-1:0] step_lk;
   wire [ALB_WALK_N-1:0] step_grant;
   wire [ALB_WALK_W-1:0] step_idx;
   wire step_fire;
@@ -581,7 +580,6 @@ module alb_walk_engine (
       .st_free            (st_free),
       .chk_req            (chk_req),
       .step_req           (step_req),
-      .step_lk            (step_lk),
       .lk_req             (lk_req),
       .amo_req            (amo_req),
       .out_req            (out_req),
@@ -780,7 +778,6 @@ module alb_walk_engine (
       .chk_idx             (chk_idx),
       .chk_fire            (chk_fire),
       .step_req            (step_req),
-      .step_lk             (step_lk),
       .lk_req              (lk_req),
       .chk_next            (chk_next),
       .chk_fast            (chk_fast),

@@ -35,7 +35,6 @@ module alb_walk_issue (
     chk_idx,
     chk_fire,
     step_req,
-    step_lk,
     lk_req,
     chk_next,
     chk_fast,
@@ -179,7 +178,6 @@ module alb_walk_issue (
 
   // Issue stage
   input wire [ALB_WALK_N-1:0] step_req;
-  input wire [ALB_WALK_N-1:0] step_lk;
   input wire [ALB_WALK_N-1:0] lk_req;
   input wire [ALB_WALK_N-1:0] rec_free_walks;
   input wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
@@ -205,14 +203,6 @@ module alb_walk_issue (
   wire [ALB_HPOS_W-1:0] step_pos;
   wire [ALB_WALK_N-1:0] rr_step_grant;
   wire [ALB_WALK_W-1:0] rr_step_idx;
-  wire [ALB_WALK_N-1:0] reg_step_grant;
-  wire [ALB_WALK_W-1:0] reg_step_idx;
-  wire [ALB_PA_W-1:0] reg_step_addr;
-  wire [ALB_PA_W-1:0] lk_step_addr;
-  wire [ALB_WALK_N-1:0] lk_step_grant;
-  wire step_any;
-  wire lk_step;
-  wire lk_step_sel;
   wire [ALB_WALK_N-1:0] oldest;
   reg [ALB_WALK_N-1:0] oldest_q;
   reg [ALB_WALK_W-1:0] oldest_idx_q;
@@ -336,7 +326,7 @@ module alb_walk_issue (
           ((younger_flat[g*ALB_WALK_N+:ALB_WALK_N] | st_free | (1 << g)) == {ALB_WALK_N{1'b1}});
     end
   endgenerate
-  assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || step_any || lk_step);
+  assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || (step_req != 0));
   assign victim = need_slot ? youngest : {ALB_WALK_N{1'b0}};
 
   // Keep the request once the check has issued it
@@ -378,38 +368,21 @@ module alb_walk_issue (
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (step_req),
-      .advance  (step_fire && !oldest_step && !lk_step_sel),
+      .advance  (step_fire && !oldest_step),
       .grant    (rr_step_grant),
       .grant_idx(rr_step_idx)
   );
   assign oldest_step = (step_req & oldest_q) != {ALB_WALK_N{1'b0}};
-  assign reg_step_grant = oldest_step ? oldest_q : rr_step_grant;
-  assign reg_step_idx = oldest_step ? oldest_idx_q : rr_step_idx;
-  assign step_any = (step_req != 0);
-
-  // Let a sub-walk step in the cycle of its walk-cache lookup when no other walk steps or when
-  // it is the oldest. Its request is kept out of the arbiter and its address is formed beside
-  // the arbiter's, so the late lookup grant only selects between the two.
-  assign lk_step_grant = lk_grant & step_lk;
-  assign lk_step = lk_fire && (lk_step_grant != 0);
-  assign lk_step_sel = lk_step && (!step_any || ((lk_step_grant & oldest_q) != 0));
-
-  assign step_grant = lk_step_sel ? lk_step_grant : reg_step_grant;
-  assign step_idx = lk_step_sel ? lk_idx : reg_step_idx;
-  assign step_fire = !chk_spec && rec_alloc_ready && (step_any || lk_step);
-
-  // Form the address of the arbiter's walk and of the walk stepping with its lookup, which is
-  // always a sub-walk
-  assign reg_step_addr = wk_hstep[reg_step_idx] ?
-      ((wk_s2mode[reg_step_idx] == ALB_S2_BARE) ? hash_step_addr :
-                                                  {wk_table[reg_step_idx], hash_step_addr[ALB_PAGE_SHIFT-1:0]}) :
-      wk_s2[reg_step_idx] ?
-      s2_pte_addr(wk_table[reg_step_idx], wk_gpa[reg_step_idx], wk_level[reg_step_idx],
-                  wk_level[reg_step_idx] == s2_top_of(wk_s2mode[reg_step_idx])) :
-      {wk_table[reg_step_idx], vpn_at(wk_va[reg_step_idx], wk_level[reg_step_idx]), 3'b000};
-  assign lk_step_addr = s2_pte_addr(wk_table[lk_idx], wk_gpa[lk_idx], wk_level[lk_idx],
-                                    wk_level[lk_idx] == s2_top_of(wk_s2mode[lk_idx]));
-  assign step_addr = lk_step_sel ? lk_step_addr : reg_step_addr;
+  assign step_grant = oldest_step ? oldest_q : rr_step_grant;
+  assign step_idx = oldest_step ? oldest_idx_q : rr_step_idx;
+  assign step_fire = !chk_spec && rec_alloc_ready && (step_req != 0);
+  assign step_addr = wk_hstep[step_idx] ?
+      ((wk_s2mode[step_idx] == ALB_S2_BARE) ? hash_step_addr :
+                                              {wk_table[step_idx], hash_step_addr[ALB_PAGE_SHIFT-1:0]}) :
+                     wk_s2[step_idx] ?
+      s2_pte_addr(wk_table[step_idx], wk_gpa[step_idx], wk_level[step_idx],
+                  wk_level[step_idx] == s2_top_of(wk_s2mode[step_idx])) :
+      {wk_table[step_idx], vpn_at(wk_va[step_idx], wk_level[step_idx]), 3'b000};
   assign step_pos = hash_positions[step_idx*ALB_HPOS_W+:ALB_HPOS_W];
   assign step_point = (wk_s2[step_idx] && wk_final[step_idx]) ? ALB_RP_FINAL :
                       wk_hashed[step_idx] ? bucket_point(step_pos, !wk_s2[step_idx]) :
