@@ -39,6 +39,7 @@ rtl/alb_walk_result.v
 rtl/alb_walk_fill.v
 rtl/alb_walk_engine.v
 rtl/alb_lb_match.v
+rtl/alb_lb_read.v
 rtl/alb_line_buf.v
 rtl/alb_snoop.v
 rtl/alb_ax_amo.v

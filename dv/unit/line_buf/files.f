@@ -6,6 +6,7 @@ rtl/macro_models/fakeregfile_128x64.v
 rtl/common/alb_ram_rf_tile.v
 rtl/common/alb_ram_1r1w.v
 rtl/alb_lb_match.v
+rtl/alb_lb_read.v
 rtl/alb_line_buf.v
 dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_line_buf_chk.sv
