@@ -807,7 +807,10 @@ walks. A filling line counts as a hit when the beat holding the PTE is
 already written. On a miss a victim is chosen round-robin among free lines
 and then among valid lines that are not filling. In the next cycle the hit
 beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
-the answer leaves with an 8:1 PTE select. A beat from the memory master is written to its bank and broadcast to
+the answer leaves with an 8:1 PTE select. The tag registers, the request's
+tag compare and the invalidation compare are in ``alb_lb_match``, the read
+queue is in ``alb_lb_read``, and the rest of the buffer is in
+``alb_line_buf``. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a
