@@ -465,6 +465,7 @@ module tb;
 `include "tb_tests_joinfault.svh"
 `include "tb_tests_amoerr.svh"
 `include "tb_tests_syncfix.svh"
+`include "tb_tests_beat.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
