@@ -503,6 +503,7 @@
     longint unsigned leaf_gpa;
     longint unsigned used[longint unsigned];
     longint unsigned candidates[$];
+    longint unsigned warm_va[$];
     int unsigned dsize;
     int unsigned sib[5];
     bit [7:0] f1;
@@ -522,8 +523,16 @@
     region_pa = bt_host_region(s2size);
     s2_leaf(c, region_gpa, s2size, region_pa >> 12, f2);
 
-    // Table pages of the walk at distinct offsets, the root among them now and then
-    for (int l = 0; l < 5; l++) idx[l] = brand(512);
+    // Table pages of the walk at distinct offsets, the root among them now and then. Distinct indexes keep
+    // the decoys of two levels in one page apart.
+    for (int l = 0; l < 5; l++) begin
+      bit clash;
+      do begin
+        idx[l] = brand(512);
+        clash = 0;
+        for (int m = 0; m < l; m++) if (idx[m] == idx[l]) clash = 1;
+      end while (clash);
+    end
     for (int l = 0; l <= int'(top); l++) begin
       do p = brand64() % pages; while (used.exists(p));
       used[p] = 1;
@@ -573,7 +582,7 @@
         sib[l + 1] = bt_other_line(idx[l + 1], 8 * s + brand(7));
         sib_va = bt_va(s1mode, sib);
         mem_write(table_pa[l + 1] + 8 * 64'(sib[l + 1]), make_pte((region_gpa >> 12) + p, PTE_V));
-        bt_send(rr_client(), id, sib_va | 64'h18, "beat_s2_superpage decoy");
+        warm_va.push_back(sib_va | 64'h18);
         decoys_warmed++;
       end
 
@@ -583,9 +592,10 @@
         sib[l + 1] = bt_other_line(idx[l + 1], 40 + brand(7));
         sib_va = bt_va(s1mode, sib);
         mem_write(table_pa[l + 1] + 8 * 64'(sib[l + 1]), make_pte((region_gpa >> 12) + 64'(page[l]), PTE_V));
-        bt_send(rr_client(), id, sib_va | 64'h28, "beat_s2_superpage sibling");
+        warm_va.push_back(sib_va | 64'h28);
       end
     end
+    foreach (warm_va[k]) bt_send(rr_client(), id, warm_va[k], "beat_s2_superpage warm-up");
     wait_idle("beat_s2_superpage warm-up");
     bt_send(rr_client(), id, va | (brand64() & 64'hFF8), "beat_s2_superpage");
     wait_idle($sformatf("beat_s2_superpage: mode %0d over %0d, second-stage leaf size %0d, root %s the region, table pages %0d %0d %0d from level 0",
