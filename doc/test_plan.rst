@@ -960,6 +960,66 @@ second-stage leaf, by the first-stage leaf or by a hashed entry over a
 second stage, ``8`` only the first-stage updates made at once, and
 ``+STRICT_RECORDS=0`` checks only the request fields of the records.
 
+Table-read loop tests
+---------------------
+
+These runs are listed in ``dv/tests/cases/top_beat.txt``. They aim at the
+cycle in which a table line's first beat arrives and the walk that waits for
+it issues its next table read, and at the cycles around the line's last beat.
+Every case builds its tables in a fresh context, so that the lines it needs
+are not in the line buffer unless the case reads them first. Every response
+is checked against the model over the image between acceptance and response,
+and the cases that sweep a timing window print how many rounds met each
+offset and fail when the cycles around the last beat were never met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``beat_pte_halves``
+     - Sv39, Sv48 and Sv57 walks, single stage and over a second-stage mode
+       chosen by the seed, in which the PTE at each level in turn is in the
+       lower or the upper half of its 16-byte beat. Each case is run with
+       the next table's line cold and with it warmed by a sibling walk that
+       reaches the same table through a pointer in another line, so that
+       the walk's own line still arrives from memory. Leaves are 4 KiB,
+       64 KiB, 2 MiB or 1 GiB
+   * - ``beat_busy_issue``
+     - Cold walks of six contexts (three single-stage modes and three
+       nested) from every client with short queues, so that up to 20 reads
+       are open, with reordered and interleaved returns and gaps between
+       beats. The run counts the table first beats that arrive in the cycle
+       of another read's AR and after another line's last beat, and fails
+       when either count is zero
+   * - ``beat_attach_last``
+     - A walk A reads a leaf line (radix, with the leaf-table pointer in the
+       walk cache) or a hashed bucket (both pages in one bucket), and a
+       second request B for another PTE of the same line is accepted at
+       delays swept one cycle apart from 14 cycles before to 6 cycles after
+       the line's last beat, measured on a first round. The run prints the
+       offset of B's acceptance from the last beat in each round and fails
+       when no round accepted B from 3 cycles before to 1 cycle after it
+   * - ``beat_poison_last``
+     - The same rounds, with an invalidating rewrite of A's or B's PTE
+       raised at each beat of the line's first read and up to 4 cycles
+       after it, and B sent in two rounds of three. After the round both
+       pages are requested again and must return the new image. The run
+       fails when no AC handshake came 1 cycle before, in or 1 cycle after
+       the last beat, or when no poisoned fill was read again
+   * - ``beat_s2_superpage``
+     - Nested walks whose guest tables lie in one second-stage leaf of
+       64 KiB (Svnapot), 2 MiB, 1 GiB or, over Sv48x4 and Sv57x4, 512 GiB,
+       at random 4 KiB offsets inside it, the root table among them in
+       half the cases. At each level the same slot in other pages of the
+       leaf holds a decoy leaf to another translated page: page 0, page 8,
+       the last page, and the pages whose offset differs from the table's
+       in one bit or in the bits above or below 2 MiB. Sibling walks bring
+       some decoy lines and, in half the cases, the walk's own line into the
+       line buffer first. A walk that forms the next line with wrong offset
+       bits then returns the decoy's page
+
 Stress test
 -----------
 
