@@ -988,11 +988,11 @@ offset and fail when the cycles around the last beat were never met.
        64 KiB, 2 MiB or 1 GiB
    * - ``beat_busy_issue``
      - Cold walks of six contexts (three single-stage modes and three
-       nested) from every client with short queues, so that up to 20 reads
-       are open, with reordered and interleaved returns and gaps between
-       beats. The run counts the table first beats that arrive in the cycle
-       of another read's AR and after another line's last beat, and fails
-       when either count is zero
+       nested) from every client with short queues, with reordered and
+       interleaved returns and gaps between beats. The run counts the table
+       first beats that arrive in the cycle of another read's AR and after
+       another line's last beat, and fails when either count is zero or
+       when fewer than 8 reads were ever open together
    * - ``beat_attach_last``
      - A walk A reads a leaf line (radix, with the leaf-table pointer in the
        walk cache) or a hashed bucket (both pages in one bucket), and a
