@@ -985,7 +985,7 @@ offset and fail when the cycles around the last beat were never met.
        the next table's line cold and with it warmed by a sibling walk that
        reaches the same table through a pointer in another line, so that
        the walk's own line still arrives from memory. Leaves are 4 KiB,
-       64 KiB, 2 MiB or 1 GiB
+       2 MiB or 1 GiB, and 64 KiB in single-stage cases
    * - ``beat_busy_issue``
      - Cold walks of six contexts (three single-stage modes and three
        nested) from every client with short queues, with reordered and
