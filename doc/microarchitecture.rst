@@ -531,6 +531,33 @@ result, an error gives an access fault and a compare failure restarts the
 walk at the leaf level. The result stage sends one result per cycle with the
 walk-cache release.
 
+The loop from an R beat to the next dependent read takes the three cycles in
+the table below, in either stage and across a change of stage. The cycle
+count is that of ``perf_cold_nested``, which has 24 such gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - The R beat is accepted at the port, and the memory master looks up
+       its owner and registers the beat.
+   * - 1
+     - The line buffer writes the beat to its bank and broadcasts it to the
+       walks waiting for it. The check stage checks the PTE and sends the
+       next line-buffer request, formed from the raw PTE, which the line
+       buffer compares with its 32 tags. The matches are reduced and
+       registered.
+   * - 2
+     - The line buffer decides the answer and the allocation from the
+       registered matches. The registered check result keeps or drops the request
+       (``we_lb_req_keep``). A new line's read is offered to the memory
+       master straight from the allocation registers.
+   * - 3
+     - The memory master drives ``ARVALID`` from its AR register.
+
 The request leaves before the check is done, so that the checks stay off the
 line buffer's tag compare. Its address is formed from the raw PTE by
 concatenation alone, and the PTE's V, R, W and X bits choose among the
@@ -887,7 +914,10 @@ walks. A filling line counts as a hit when the beat holding the PTE is
 already written. On a miss a victim is chosen round-robin among free lines
 and then among valid lines that are not filling. In the next cycle the hit
 beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
-the answer leaves with an 8:1 PTE select. A beat from the memory master is written to its bank and broadcast to
+the answer leaves with an 8:1 PTE select. The tag registers, the request's
+tag compare and the invalidation compare are in ``alb_lb_match``, the read
+queue is in ``alb_lb_read``, and the rest of the buffer is in
+``alb_line_buf``. A beat from the memory master is written to its bank and broadcast to
 every walk waiting for a PTE in it in the cycle it arrives. A line becomes
 hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons a

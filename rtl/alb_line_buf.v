@@ -96,7 +96,6 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_valid_q;
   reg [ALB_LB_N-1:0] lb_fill_q;
   reg [ALB_LB_N-1:0] lb_poison;
-  reg [ALB_LINE_W-1:0] lb_tag_mem[0:ALB_LB_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_crit[0:ALB_LB_N-1];
   reg [ALB_BEATS-1:0] lb_done[0:ALB_LB_N-1];
 
@@ -107,12 +106,6 @@ module alb_line_buf (
   wire [ALB_WALK_N-1:0] lb_dlv_pend;
   reg [ALB_LB_W-1:0] lb_wait_line[0:ALB_WALK_N-1];
   reg [ALB_BEAT_IDX_W-1:0] lb_wait_beat[0:ALB_WALK_N-1];
-
-  // Read queue
-  reg [ALB_LB_N-1:0] lb_rd_pend;
-  reg lb_rdq_valid;
-  reg [ALB_RD_TAG_W-1:0] lb_rdq_tag;
-  reg [ALB_PA_W-1:0] lb_rdq_addr;
 
   // Line deliveries to bucket waiters
   reg [ALB_LB_N-1:0] lb_dlv_pin;
@@ -166,7 +159,8 @@ module alb_line_buf (
   reg [ALB_LB_W-1:0] lb_again_idx_s1;
   wire [ALB_LB_N-1:0] lb_again_oh;
 
-  // Invalidation matches of the previous cycle
+  // Invalidation matches of the previous cycle, and the lines whose read is not yet issued
+  wire [ALB_LB_N-1:0] lb_rd_unissued;
   reg [ALB_LB_N-1:0] lb_inv_hit_q;
   reg [ALB_LB_N-1:0] lb_inv_keep_q;
 
@@ -183,52 +177,75 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
-  // See each line with the allocation decided in this cycle
-  wire [ALB_LB_N-1:0] lb_new_at;
+  // Compare the line tags
+  wire [ALB_LB_N*ALB_LINE_W-1:0] lb_tag_flat;
+  wire [ALB_LB_N*ALB_BEATS-1:0] lb_done_flat;
+  // Only the bound checker reads the tags here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ALB_LINE_W-1:0] lb_tag[0:ALB_LB_N-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ALB_LB_N-1:0] lb_new_at;
   wire [ALB_LB_N-1:0] lb_valid;
   wire [ALB_LB_N-1:0] lb_fill;
-
-  generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_tag
-      assign lb_new_at[g] = lb_new_valid && lb_new_oh[g];
-      assign lb_tag[g] = lb_new_at[g] ? lb_new_line : lb_tag_mem[g];
-    end
-  endgenerate
-
-  assign lb_valid = lb_valid_q & ~lb_new_at;
-  assign lb_fill  = lb_fill_q | lb_new_at | lb_again_oh;
-
-  // Match invalidations against every line and the request. The line state takes a match one
-  // cycle later to keep the tag compare off the beat and allocation paths, and a line allocated
-  // in the match cycle is spared because its read leaves after the invalidation.
   wire [ALB_LB_N-1:0] lb_inv_hit;
   wire [ALB_LB_N-1:0] lb_inv_apply;
   wire lb_inv_req_s0;
   wire lb_inv_s1;
+  wire [ALB_LB_W-1:0] lb_match_idx_s0;
+  wire lb_match_valid_s0;
+  wire lb_match_fill_s0;
+  wire lb_part_hit_s0;
+  wire lb_attach_r_s0;
+  wire lb_r_good;
+  wire [ALB_LB_N-1:0] lb_r_line_oh;
 
   generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_inv
-      assign lb_inv_hit[g] = (lb_valid[g] || lb_fill[g]) &&
-          (cq_inv_all || (ax_lb_inv_valid && (lb_tag[g] == ax_lb_inv_line)) ||
-           (sn_lb_inv_valid && (lb_tag[g] == sn_lb_inv_line)));
-      assign lb_inv_apply[g] = lb_inv_hit_q[g] && !lb_new_at[g];
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_line
+      assign lb_tag[g] = lb_tag_flat[g*ALB_LINE_W+:ALB_LINE_W];
+      assign lb_done_flat[g*ALB_BEATS+:ALB_BEATS] = lb_done[g];
     end
   endgenerate
 
-  // Spare from poisoning a filling line whose read is not yet issued, because the read is held
-  // until the invalidation is over and returns the new data
-  wire [ALB_LB_N-1:0] lb_rd_unissued;
-  wire lb_rdq_taken;
-
-  wire lb_new_taken;
-
-  assign lb_rdq_taken = lb_rdq_valid && ax_lb_rd_ready;
-  assign lb_new_taken = lb_new_valid && !lb_rdq_valid && ax_lb_rd_ready;
-  assign lb_rd_unissued = lb_rd_pend | lb_again_oh |
-      (lb_new_taken ? {ALB_LB_N{1'b0}} : lb_new_at) |
-      ((lb_rdq_valid && !lb_rdq_taken) ?
-      ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_rdq_tag[ALB_LB_W-1:0]) : {ALB_LB_N{1'b0}});
+  alb_lb_match u_match (
+      .clk              (clk),
+      .lb_valid_q       (lb_valid_q),
+      .lb_fill_q        (lb_fill_q),
+      .lb_poison        (lb_poison),
+      .lb_done_flat     (lb_done_flat),
+      .lb_again_oh      (lb_again_oh),
+      .lb_inv_hit_q     (lb_inv_hit_q),
+      .lb_new_valid     (lb_new_valid),
+      .lb_new_idx       (lb_new_idx),
+      .lb_new_oh        (lb_new_oh),
+      .lb_new_line      (lb_new_line),
+      .we_lb_req_valid  (we_lb_req_valid),
+      .we_lb_req_bucket (we_lb_req_bucket),
+      .lb_req_line_s0   (lb_req_line_s0),
+      .lb_req_beat_s0   (lb_req_beat_s0),
+      .lb_line_s1       (lb_line_s1),
+      .ax_lb_r_tag      (ax_lb_r_tag),
+      .ax_lb_r_beat     (ax_lb_r_beat),
+      .lb_r_good        (lb_r_good),
+      .lb_r_line_oh     (lb_r_line_oh),
+      .ax_lb_inv_valid  (ax_lb_inv_valid),
+      .ax_lb_inv_line   (ax_lb_inv_line),
+      .sn_lb_inv_valid  (sn_lb_inv_valid),
+      .sn_lb_inv_line   (sn_lb_inv_line),
+      .cq_inv_all       (cq_inv_all),
+      .lb_tag_flat      (lb_tag_flat),
+      .lb_new_at        (lb_new_at),
+      .lb_valid         (lb_valid),
+      .lb_fill          (lb_fill),
+      .lb_inv_hit       (lb_inv_hit),
+      .lb_inv_apply     (lb_inv_apply),
+      .lb_inv_req_s0    (lb_inv_req_s0),
+      .lb_inv_s1        (lb_inv_s1),
+      .lb_match_idx_s0  (lb_match_idx_s0),
+      .lb_match_valid_s0(lb_match_valid_s0),
+      .lb_match_fill_s0 (lb_match_fill_s0),
+      .lb_part_hit_s0   (lb_part_hit_s0),
+      .lb_attach_r_s0   (lb_attach_r_s0)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,16 +257,9 @@ module alb_line_buf (
     end
   end
 
-  assign lb_inv_req_s0 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_req_line_s0)) ||
-      (sn_lb_inv_valid && (sn_lb_inv_line == lb_req_line_s0));
-  assign lb_inv_s1 = cq_inv_all || (ax_lb_inv_valid && (ax_lb_inv_line == lb_line_s1)) ||
-      (sn_lb_inv_valid && (sn_lb_inv_line == lb_line_s1));
-
   // Classify the arriving beat
   wire lb_r_poison;
-  wire lb_r_good;
   wire lb_r_bad;
-  wire [ALB_LB_N-1:0] lb_r_line_oh;
 
   assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
       {ALB_LB_N{1'b0}};
@@ -259,38 +269,6 @@ module alb_line_buf (
       (lb_inv_hit_q[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
   assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
   assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
-
-  // Compare tags and pick the answer; a valid line whose invalidation is being applied no longer
-  // matches, while a filling one still takes waiters for its read again
-  wire [ALB_LB_N-1:0] lb_match_s0;
-  wire [ALB_LB_N-1:0] lb_part_s0;
-  reg [ALB_LB_W-1:0] lb_match_idx_s0;
-  wire lb_match_valid_s0;
-  wire lb_match_fill_s0;
-  wire lb_part_hit_s0;
-
-  generate
-    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_match
-      assign lb_match_s0[g] = ((lb_valid[g] && !lb_inv_apply[g]) || lb_fill[g]) &&
-          (lb_tag[g] == lb_req_line_s0);
-      assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] && !lb_inv_apply[g] &&
-          (lb_done[g][lb_req_beat_s0] ||
-           (lb_r_good && lb_r_line_oh[g] && (ax_lb_r_beat == lb_req_beat_s0)));
-    end
-  endgenerate
-
-  always @(*) begin
-    lb_match_idx_s0 = {ALB_LB_W{1'b0}};
-    for (i = 0; i < ALB_LB_N; i = i + 1) begin
-      lb_match_idx_s0 = lb_match_idx_s0 | (lb_match_s0[i] ? i[ALB_LB_W-1:0] : {ALB_LB_W{1'b0}});
-    end
-  end
-
-  // Reduce the matches in the request cycle and decide the answer and the allocation from them
-  // in the next, which keeps the decision off the end of the path from the R beat
-  assign lb_match_valid_s0 = |(lb_match_s0 & lb_valid);
-  assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
-  assign lb_part_hit_s0 = |(lb_match_s0 & lb_part_s0);
 
   // Choose a victim round-robin, free lines first. The victim is registered with every request,
   // and the pointer moves past it only once the allocation is decided in the next cycle.
@@ -398,14 +376,6 @@ module alb_line_buf (
     end
   end
 
-  // Find a request attaching to the line of the arriving beat by selecting that line's match,
-  // which keeps the match index off the read queue. A beat's line is filling, so no other line
-  // can match and the request is a hit only through this line's beats.
-  wire lb_attach_r_s0;
-
-  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
-      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
-
   assign lb_r_done_next = lb_done[ax_lb_r_tag] |
       (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
   assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
@@ -503,16 +473,12 @@ module alb_line_buf (
     end
   end
 
-  // Register the victim and the line of every request, and write the tag of an allocation at
-  // the end of its decision cycle
+  // Register the victim and the line of every request
   always @(posedge clk) begin
     lb_new_idx  <= lb_victim_idx;
     lb_new_oh   <= lb_victim_oh;
     lb_new_line <= lb_req_line_s0;
     lb_new_beat <= lb_req_beat_s0;
-    if (lb_new_valid) begin
-      lb_tag_mem[lb_new_idx] <= lb_new_line;
-    end
   end
 
   // Register and release waiters
@@ -549,73 +515,34 @@ module alb_line_buf (
     end
   end
 
-  // Offer the read of this cycle's allocation straight from its registers while the
-  // queue's output register is empty, so the read leaves as early as from a read register. The
-  // address select is that register's valid flop, to keep the allocation decision off the
-  // memory master's hold compare.
-  assign lb_ax_rd_valid = lb_new_valid || lb_rdq_valid;
-  assign lb_ax_rd_tag = lb_rdq_valid ? lb_rdq_tag : lb_new_idx;
-  assign lb_ax_rd_addr = lb_rdq_valid ? lb_rdq_addr :
-      {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}};
+  // Queue the line reads
+  wire [ALB_LB_N*ALB_BEAT_IDX_W-1:0] lb_crit_flat;
 
-  // Queue line reads; a new read that is not taken moves to the queue's output register, and a
-  // refused read there is rotated to the back so that a read held by a hazard does not block
-  // the others
-  wire [ALB_LB_N-1:0] lb_pend_oh;
-  wire [ALB_LB_W-1:0] lb_pend_idx;
-  wire lb_pend_any;
-  wire lb_new_keep;
-  wire lb_rd_load;
-  wire lb_rd_rotate;
-  wire lb_rd_from_pend;
-  reg [ALB_LB_N-1:0] lb_rd_back;
+  generate
+    for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_crit
+      assign lb_crit_flat[g*ALB_BEAT_IDX_W+:ALB_BEAT_IDX_W] = lb_crit[g];
+    end
+  endgenerate
 
-  assign lb_pend_any = |lb_rd_pend;
-  assign lb_new_keep = lb_new_valid && !lb_new_taken;
-  assign lb_rd_load = lb_new_keep || !lb_rdq_valid || lb_rdq_taken || lb_pend_any;
-  assign lb_rd_rotate = lb_rdq_valid && !lb_rdq_taken && lb_rd_load;
-  assign lb_rd_from_pend = lb_rd_load && !lb_new_keep && lb_pend_any;
-
-  alb_rr_arb #(
-      .N  (ALB_LB_N),
-      .N_W(ALB_LB_W)
-  ) u_read_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (lb_rd_pend),
-      .advance  (lb_rd_from_pend),
-      .grant    (lb_pend_oh),
-      .grant_idx(lb_pend_idx)
+  alb_lb_read u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lb_new_valid  (lb_new_valid),
+      .lb_new_idx    (lb_new_idx),
+      .lb_new_at     (lb_new_at),
+      .lb_new_line   (lb_new_line),
+      .lb_new_beat   (lb_new_beat),
+      .lb_again_oh   (lb_again_oh),
+      .lb_reissue    (lb_reissue),
+      .lb_r_line_oh  (lb_r_line_oh),
+      .lb_tag_flat   (lb_tag_flat),
+      .lb_crit_flat  (lb_crit_flat),
+      .lb_ax_rd_valid(lb_ax_rd_valid),
+      .ax_lb_rd_ready(ax_lb_rd_ready),
+      .lb_ax_rd_addr (lb_ax_rd_addr),
+      .lb_ax_rd_tag  (lb_ax_rd_tag),
+      .lb_rd_unissued(lb_rd_unissued)
   );
-
-  always @(*) begin
-    lb_rd_back = {ALB_LB_N{1'b0}};
-    if (lb_rd_rotate) begin
-      lb_rd_back[lb_rdq_tag] = 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lb_rd_pend <= {ALB_LB_N{1'b0}};
-      lb_rdq_valid <= 1'b0;
-      lb_rdq_tag <= {ALB_RD_TAG_W{1'b0}};
-      lb_rdq_addr <= {ALB_PA_W{1'b0}};
-    end else begin
-      lb_rd_pend <= (lb_rd_pend & ~(lb_rd_from_pend ? lb_pend_oh : {ALB_LB_N{1'b0}})) |
-          lb_rd_back | (lb_reissue ? lb_r_line_oh : {ALB_LB_N{1'b0}}) | lb_again_oh;
-      if (lb_rd_load) begin
-        lb_rdq_valid <= lb_new_keep || lb_pend_any;
-        if (lb_new_keep) begin
-          lb_rdq_tag  <= lb_new_idx;
-          lb_rdq_addr <= {lb_new_line, lb_new_beat, {LB_BEAT_SHIFT{1'b0}}};
-        end else begin
-          lb_rdq_tag  <= lb_pend_idx;
-          lb_rdq_addr <= {lb_tag[lb_pend_idx], lb_crit[lb_pend_idx], {LB_BEAT_SHIFT{1'b0}}};
-        end
-      end
-    end
-  end
 
   // Carry the answer to stage 1
   always @(posedge clk or negedge rst_n) begin
