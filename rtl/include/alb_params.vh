@@ -1,5 +1,24 @@
 // Alberta-PTW sizes and widths
 
+// Walks, walk-cache ways and record slots. The layout of the walk cache and
+// the walk engine defines ALB_LAYOUT_REDUCED to halve them, because neither
+// unit can be laid out at the full size.
+`ifdef ALB_LAYOUT_REDUCED
+localparam ALB_WALK_N = 8;
+localparam ALB_WALK_W = 3;
+localparam ALB_WC_WAYS = 4;
+localparam ALB_WC_WAY_W = 2;
+localparam ALB_REC_POOL_N = 128;
+localparam ALB_REC_W = 8;
+`else
+localparam ALB_WALK_N = 16;
+localparam ALB_WALK_W = 4;
+localparam ALB_WC_WAYS = 8;
+localparam ALB_WC_WAY_W = 3;
+localparam ALB_REC_POOL_N = 256;
+localparam ALB_REC_W = 9;
+`endif
+
 // Client ports
 localparam ALB_NCLI = 16;
 localparam ALB_CLI_W = 4;
@@ -12,8 +31,6 @@ localparam ALB_RSP_CRED_MAX = 15;
 // Pending buffer and walk contexts
 localparam ALB_PEND_N = 64;
 localparam ALB_PEND_W = 6;
-localparam ALB_WALK_N = 16;
-localparam ALB_WALK_W = 4;
 
 // Address widths
 localparam ALB_VA_W = 64;
@@ -47,24 +64,20 @@ localparam ALB_BEATS = 4;
 localparam ALB_BEAT_IDX_W = 2;
 
 // Walk cache
-localparam ALB_WC_N = 256;
-localparam ALB_WC_W = 8;
 localparam ALB_WC_PARTS = 8;
 localparam ALB_WC_PART_W = 3;
 localparam ALB_WC_SETS = 4;
 localparam ALB_WC_SET_W = 2;
-localparam ALB_WC_WAYS = 8;
-localparam ALB_WC_WAY_W = 3;
+localparam ALB_WC_N = ALB_WC_PARTS * ALB_WC_SETS * ALB_WC_WAYS;
+localparam ALB_WC_W = ALB_WC_PART_W + ALB_WC_SET_W + ALB_WC_WAY_W;
 
 // Context cache
 localparam ALB_CC_N = 64;
 localparam ALB_CC_W = 6;
 localparam ALB_CC_FETCH_N = 4;
 
-// Record of consumed lines: one context slot per walk beside a pool of 256
-localparam ALB_REC_POOL_N = 256;
-localparam ALB_REC_N = 272;
-localparam ALB_REC_W = 9;
+// Record of consumed lines: one context slot per walk beside a shared pool
+localparam ALB_REC_N = ALB_REC_POOL_N + ALB_WALK_N;
 
 // AXI master
 localparam ALB_AXI_ID_W = 6;
