@@ -38,6 +38,11 @@ export PLACE_DENSITY = 0.65
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# Place the walk cache's payload macros by hand, pins facing the core
+ifeq ($(PNR_UNIT),walk_cache)
+export MACRO_PLACEMENT_TCL = $(ALB_ROOT)/syn/pnr/place_macros.tcl
+endif
+
 # Put pins on every track, because several units have more port bits than cells
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
