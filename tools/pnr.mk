@@ -9,6 +9,10 @@ PNR_MACRO_LIBS = $(foreach macro,$(shell cat syn/pnr/macros.txt),$(PNR_LIB_DIR)/
 PNR_STD_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
 PNR_RESULTS = $(PNR_BUILD)/flow/results/asap7/alb_$(1)/base
 
+# Units laid out at the reduced parameter set, and the define that selects it
+PNR_REDUCED_UNITS = $(shell cat syn/pnr/reduced_units.txt)
+PNR_DEFINES = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),ALB_LAYOUT_REDUCED,-)
+
 # Run the stock flow on one unit: $(1) unit, $(2) flow target
 define pnr_flow
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
@@ -20,7 +24,8 @@ endef
 define pnr_unit
 	@echo "pnr: synthesis of alb_$(1)"
 	mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/logs
-	$(GATESYN) tools/pnr_synth.tcl alb_$(1) $(PNR_BUILD)/synth $(PNR_MACRO_LIBS) > $(PNR_BUILD)/logs/alb_$(1)_synth.log 2>&1
+	@echo "pnr: defines of alb_$(1): $(call PNR_DEFINES,$(1))"
+	$(GATESYN) tools/pnr_synth.tcl alb_$(1) $(PNR_BUILD)/synth $(call PNR_DEFINES,$(1)) $(PNR_MACRO_LIBS) > $(PNR_BUILD)/logs/alb_$(1)_synth.log 2>&1
 	grep -h "FLOW-040" $(PNR_BUILD)/logs/alb_$(1)_synth.log
 	@echo "pnr: layout of alb_$(1), log in $(PNR_BUILD)/logs/alb_$(1)_flow.log"
 	rm -rf $(foreach kind,logs objects reports results,$(PNR_BUILD)/flow/$(kind)/asap7/alb_$(1))
@@ -33,6 +38,7 @@ endef
 define pnr_equal
 	rm -rf $(PNR_BUILD)/eq/alb_$(1) && mkdir -p $(PNR_BUILD)/eq/alb_$(1)/in
 	$(GATESYN) ref --top alb_$(1) $(addprefix --lib ,$(PNR_STD_LIBS) $(PNR_MACRO_LIBS)) --ignore-assertions \
+	  $(addprefix -D ,$(subst $(comma), ,$(filter-out -,$(call PNR_DEFINES,$(1))))) \
 	  -I rtl/include -f rtl/alb.f -o $(PNR_BUILD)/eq/alb_$(1)/in/ref.v > $(PNR_BUILD)/logs/alb_$(1)_ref.log 2>&1
 	cp $(call PNR_RESULTS,$(1))/6_final.v $(PNR_BUILD)/eq/alb_$(1)/in/net.v
 	cp -r $(PNR_BUILD)/synth/alb_$(1)_stages $(PNR_BUILD)/eq/alb_$(1)/in/stages

@@ -1,9 +1,11 @@
 # Synthesis of one unit for the layout flow
-# Usage: gatesyn tools/pnr_synth.tcl TOP OUTDIR MACRO_LIBS
+# Usage: gatesyn tools/pnr_synth.tcl TOP OUTDIR DEFINES MACRO_LIBS
+# DEFINES is one word of comma-separated macro names, or - for none
 
 set top [lindex $argv 0]
 set out_dir [lindex $argv 1]
-set macro_libs [lrange $argv 2 end]
+set defines [lindex $argv 2]
+set macro_libs [lrange $argv 3 end]
 file mkdir $out_dir
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -36,7 +38,13 @@ close $list_file
 # Build the RAM wrappers that still hold arrays from flops
 set_memory_limit 65536
 set_design_rules -same_polarity
-read_rtl -top $top -include rtl/include -ignore_assertions {*}$rtl_files
+set define_args {}
+if {$defines ne "-"} {
+  foreach name [split $defines ,] {
+    lappend define_args -define $name=1
+  }
+}
+read_rtl -top $top -include rtl/include -ignore_assertions {*}$define_args {*}$rtl_files
 link_design $top
 read_sdc syn/alb_top.sdc
 
