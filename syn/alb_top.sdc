@@ -1,10 +1,36 @@
 # Alberta-PTW timing constraints, ASAP7 units (ps)
 
 set clk_period 3000
-set in_max 900
-set in_min 50
-set out_max 900
-set out_min 50
+
+# Port delays of the block and of each unit: input maximum and minimum, output
+# maximum and minimum. A unit's maxima are the latest arrival at its inputs
+# and the longest time that its outputs' loads take after them, on the worst
+# cross-unit paths of the block's synthesis, rounded up to 10 ps. Where those
+# paths give no figure, or rest on fewer than 12 paths, the block's 900 ps
+# stays. A unit's minimum input delay stands for the clock latency of the
+# flops that launch into it, so that hold repair does not pad its inputs.
+set port_delays {
+  alb_top            {900  50  900 50}
+  alb_intake         {900  150 900 50}
+  alb_snoop          {900  150 900 50}
+  alb_regs           {900  150 2250 50}
+  alb_faultq         {900  150 900 50}
+  alb_cmdq           {900  150 900 50}
+  alb_axi_master     {900  150 1440 50}
+  alb_ctx_cache      {900  150 900 50}
+  alb_line_buf       {1120 150 900 50}
+  alb_pending        {900  150 900 50}
+  alb_walk_cache     {1020 150 900 50}
+  alb_walk_engine    {1120 150 900 50}
+}
+
+# Take the unit from the layout flow, or the block
+set unit alb_top
+if {[info exists ::env(DESIGN_NAME)] && [dict exists $port_delays $::env(DESIGN_NAME)]} {
+  set unit $::env(DESIGN_NAME)
+}
+lassign [dict get $port_delays $unit] in_max in_min out_max out_min
+puts "constraints: port delays of $unit: input $in_max and $in_min, output $out_max and $out_min"
 
 create_clock -name clk -period $clk_period [get_ports clk]
 # Keep jitter out of the hold margin, since a hold check launches and captures on the same edge
