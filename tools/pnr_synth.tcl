@@ -46,6 +46,9 @@ if {$defines ne "-"} {
 }
 read_rtl -top $top -include rtl/include -ignore_assertions {*}$define_args {*}$rtl_files
 link_design $top
+
+# Name the unit to the constraints, which take its port delays from their table
+set ::env(DESIGN_NAME) $top
 read_sdc syn/alb_top.sdc
 
 # Keep the stages for the equivalence check

@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+# Unit port budgets from the cross-unit paths of the block's synthesis
+
+import pathlib
+import re
+import sys
+
+PERIOD = 3000.0
+UNCERTAINTY = 100.0
+PIN = re.compile(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+[\^v]\s+(\S+)\s+\((\S+)\)")
+SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack")
+
+
+def unit_of(pin):
+    """Name the unit instance of a cell pin, or None for the top level."""
+    parts = pin.split("/")
+    return parts[0] if len(parts) >= 3 else None
+
+
+def read_paths(path):
+    paths = []
+    pins = []
+    arrival_done = False
+    for line in path.read_text().splitlines():
+        if line.startswith("Startpoint:"):
+            pins = []
+            arrival_done = False
+        elif "data arrival time" in line:
+            arrival_done = True
+        elif not arrival_done and (match := PIN.match(line)):
+            pins.append((float(match.group(2)), match.group(3)))
+        elif arrival_done and (match := SLACK.match(line)):
+            paths.append((pins, float(match.group(1))))
+    return paths
+
+
+def crossings(pins):
+    """Yield (from unit, to unit, time) where a path leaves one unit for another.
+
+    Logic that synthesis moved between the units sits at the top level. Its
+    delay is split evenly between the two units.
+    """
+    last_unit, last_time = None, None
+    for time, pin in pins:
+        unit = unit_of(pin)
+        if unit is None:
+            continue
+        if last_unit is not None and unit != last_unit:
+            yield last_unit, unit, (last_time + time) / 2.0
+        last_unit, last_time = unit, time
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: unit_budgets.py REPORT...")
+        return 2
+    inputs, outputs, counts = {}, {}, {}
+    for name in sys.argv[1:]:
+        for pins, slack in read_paths(pathlib.Path(name)):
+            for source, sink, time in crossings(pins):
+                inputs[sink] = max(inputs.get(sink, 0.0), time)
+                outputs[source] = max(outputs.get(source, 0.0), PERIOD - UNCERTAINTY - slack - time)
+                counts[sink] = counts.get(sink, 0) + 1
+    print(f"{'unit':<16}{'input max':>10}{'output max':>11}{'paths in':>9}")
+    for unit in sorted(set(inputs) | set(outputs)):
+        print(f"{unit:<16}{inputs.get(unit, 0.0):>10.1f}{outputs.get(unit, 0.0):>11.1f}{counts.get(unit, 0):>9}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
