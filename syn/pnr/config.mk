@@ -29,9 +29,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # Pack the walk engine tighter, to shorten the wires of its failing paths
-# Its clock is missed by over a nanosecond, so the repair in global routing is
-# skipped, because detailed routing is known to stop after it on a design
-# that misses this far.
+# The repair in global routing is skipped, because detailed routing stopped
+# after it when the full-size walk engine missed the clock by over a
+# nanosecond.
 ifeq ($(PNR_UNIT),walk_engine)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
