@@ -12,15 +12,45 @@ and their versions are listed in ``tools/README.rst``.
 Layout unit by unit
 ===================
 
-The whole block synthesizes to about 914,000 cells, because every RAM
+The whole block synthesizes to about 964,000 cells, because every RAM
 wrapper is built from flops until the arrays are mapped to the PDK's macros.
 That is far beyond a layout that the flow can finish here, so the block is
-laid out unit by unit, with the units of ``alb_top`` as the tops. A reduced
-parameter set is not possible without a switch in the product. The sizes
-are localparams of the include files, which the units declare in their
-bodies, so no parameter override reaches them. Every unit is laid out from
-the same config (``syn/pnr/config.mk``) and the same constraints
-(``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
+laid out unit by unit, with the units of ``alb_top`` as the tops. Every unit
+is laid out from the same config (``syn/pnr/config.mk``) and the same
+constraints (``syn/alb_top.sdc``), with ``PNR_UNIT`` naming the unit.
+
+The walk cache and the walk engine are too large for a layout at the full
+size, so they are laid out at a reduced parameter set. The define
+``ALB_LAYOUT_REDUCED`` selects it in ``rtl/include/alb_params.vh``, and every
+dependent width and count follows from the sizes below. Only the unit
+synthesis of the layout flow sets the define, for the units listed in
+``syn/pnr/reduced_units.txt``, and the reference of the equivalence check is
+elaborated with it too. Simulation and ``make synth`` never set it, and with
+the define unset the elaborated design is the same as without the define
+block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Size
+     - Full
+     - Reduced
+   * - Walk contexts (``ALB_WALK_N``)
+     - 16
+     - 8
+   * - Walk-cache ways per set (``ALB_WC_WAYS``)
+     - 8
+     - 4
+   * - Walk-cache entries (8 partitions of 4 sets)
+     - 256
+     - 128
+   * - Pool slots of the record of consumed lines (``ALB_REC_POOL_N``)
+     - 256
+     - 128
+   * - Record slots, one per walk beside the pool
+     - 272
+     - 136
 
 A unit enters the layout when its layout and the proof of its routed netlist
 finish in well under an hour. Every unit below 40,000 cells does, and so does
@@ -28,8 +58,9 @@ finish in well under an hour. Every unit below 40,000 cells does, and so does
 small miss there can be met after layout. The line buffer misses by 59 ps
 and the pending buffer by 191 ps in synthesis, and both meet the clock after
 layout. The walk cache and the walk engine are laid out by ``make pnr-UNIT
-PNR_UNITS=UNIT`` but are not in ``PNR_UNITS``, because neither layout is
-clean yet (see the known issues of the README). The cell counts come from the
+PNR_UNITS=UNIT`` at the reduced size, and are not in the default
+``PNR_UNITS``, because the walk engine misses the clock and the walk cache's
+layout and proof take about 20 minutes. The cell counts come from the
 same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the
 layout.
 
@@ -77,15 +108,18 @@ layout.
        ``rg_pb_ctx_base`` to ``pb_fq_rec_addr``, and the routed layout
        meets the clock with 175 ps to spare.
    * - ``alb_walk_cache``
-     - 311,192
-     - Laid out with 25 router violations left. The 256 by 55 bit payload
-       is in two ``fakeregfile_128x64`` macros, and the 256 entries' tags,
-       compares and links are flops and gates.
+     - 136,643 (reduced)
+     - Laid out at the reduced size. The 128 by 55 bit payload is in one
+       ``fakeregfile_128x64`` macro, and the 128 entries' tags, compares
+       and links are flops and gates. At the full size it synthesizes to
+       311,192 cells.
    * - ``alb_walk_engine``
-     - 446,335
-     - Laid out up to clock tree synthesis. It misses 3.0 ns by 1,432 ps in
-       synthesis, and the record of consumed lines (272 slots of a 50-bit
-       line address) is held in flops.
+     - 190,147 (reduced)
+     - Laid out at the reduced size, with no router violation, but 251 ps
+       short at WC on paths from its inputs to its walk-cache lookup
+       outputs. The record of consumed lines (136 slots of a 50-bit line
+       address) is held in flops. At the full size it synthesized to
+       446,335 cells, from earlier RTL.
 
 Constraints
 ===========
@@ -110,10 +144,10 @@ the ASAP7 libraries.
      - 20
      - ``clk``
    * - Input delay, maximum and minimum
-     - 900 and 50
+     - by unit, see below
      - every input but ``clk``, ``rst_n`` included
    * - Output delay, maximum and minimum
-     - 900 and 50
+     - by unit, see below
      - every output
    * - Driving cell
      - ``BUFx2_ASAP7_75t_R``
@@ -121,6 +155,75 @@ the ASAP7 libraries.
    * - Load
      - 2.0 fF
      - every output
+
+Each unit has its own port delays, in a table of the SDC that is chosen by
+the unit's name (``DESIGN_NAME``). ``make synth`` times the whole block with
+900 ps and 50 ps at its ports. The maximum input delay of a unit is the
+latest arrival at its inputs, and its maximum output delay the longest time
+that the loads of its outputs take after them, both measured on the 20,000
+worst endpoints of the block's synthesis (``make synth`` on the RTL of
+commit ``64256e0``) where a path crosses from one unit to another, and
+rounded up to 10 ps. The block's synthesis moves logic across the unit
+borders, so the delay of logic that sits between two units in the netlist
+is split evenly between them. The minimum input delay of every unit is
+150 ps, which stands for the clock latency of the flops that launch into it.
+At the fast corner the walk cache's clock tree reaches its leaves in about
+165 ps. With 50 ps, the hold repair of the full-size walk engine padded
+inputs against a launch earlier than any real one and did not converge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Unit
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - ``alb_top`` (``make synth``)
+     - 900
+     - 50
+     - 900
+     - 50
+   * - ``alb_line_buf``
+     - 1,120
+     - 150
+     - 900
+     - 50
+   * - ``alb_walk_engine``
+     - 1,120
+     - 150
+     - 900
+     - 50
+   * - ``alb_walk_cache``
+     - 1,020
+     - 150
+     - 900
+     - 50
+   * - ``alb_axi_master``
+     - 900
+     - 150
+     - 1,440
+     - 50
+   * - ``alb_regs``
+     - 900
+     - 150
+     - 2,250
+     - 50
+   * - every other unit
+     - 900
+     - 150
+     - 900
+     - 50
+
+Of the 20,000 worst endpoints, 15,100 are reached from the memory master's
+registers and run through the line buffer's beat logic to the walk engine,
+the walk cache and the line buffer itself. They set the three input maxima over 900 ps. The
+memory master's output maximum comes from the same paths, and that of the
+registers from their paths into the fault queue's and command queue's
+address adders. Every other unit's cross-unit paths are faster than these
+20,000 endpoints, or too few among them, so their maxima stay at 900 ps,
+which is not a measured budget.
 
 The hold uncertainty is kept below the setup uncertainty because a hold
 check launches and captures on the same clock edge, so jitter does not
@@ -164,6 +267,15 @@ The die is sized from the cells at a core utilization of 40% with a
 placement density of 0.60. Several units have more port bits than cells
 (``alb_intake`` has 1,714 port bits and about 1,600 cells), so pins are
 placed on every routing track of M4 and M5 (``PLACE_PINS_ARGS``).
+
+The walk cache's payload macro is placed by hand (``syn/pnr/place_macros.tcl``,
+the flow's ``MACRO_PLACEMENT_TCL``). The macro has all its pins on M4 along
+one edge. The macro placer had put it against the bottom edge of the die,
+where its pin edge met the port pins, and the router left 25 violations
+there and in a spot short of tracks. The script stands the macro at 65% of
+the core's width and centred in height, unturned, so that its pin edge faces
+the core and no die edge. The walk engine is placed at 50% utilization and
+a placement density of 0.65, and without the repair during global routing.
 
 Running the layouts
 ===================
@@ -213,11 +325,12 @@ with every value that the RTL leaves open. The memory master's proof stayed
 undecided while its 17-entry write-response FIFO left the read past its last
 entry open. The FIFO now reads zero there, and the proof passes.
 
-The walk cache is laid out from the same config as the nine units. A run
-with a lower placement density and a wider macro halo left more router
-violations, not fewer. The walk engine is laid out at 50% utilization and a
-placement density of 0.65, to shorten the wires of its failing paths, and
-without the repair during global routing.
+The walk cache at the reduced size routes with no violation in its first
+run with the macro placed by hand, and its routed netlist is proved equal to
+its RTL, elaborated with the same define. The walk engine at the reduced
+size routes with no violation, holds at both corners and meets the clock at
+BC, but misses it by 251 ps at WC on 250 endpoints, all outputs of its
+walk-cache lookup that are reached in the same cycle from its inputs.
 
 On the synthesized netlist of the whole block from the RTL of commit
 ``fcab0f1`` (965,179 cells with 18 register-file macros, run with the macro
