@@ -108,14 +108,14 @@ layout.
        ``rg_pb_ctx_base`` to ``pb_fq_rec_addr``, and the routed layout
        meets the clock with 175 ps to spare.
    * - ``alb_walk_cache``
-     - 136,643 (reduced)
+     - 137,678 (reduced)
      - Laid out at the reduced size. The 128 by 55 bit payload is in one
        ``fakeregfile_128x64`` macro, and the 128 entries' tags, compares
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 190,147 (reduced)
-     - Laid out at the reduced size, with no router violation, but 251 ps
+     - 190,645 (reduced)
+     - Laid out at the reduced size, with no router violation, but 447 ps
        short at WC on paths from its inputs to its walk-cache lookup
        outputs. The record of consumed lines (136 slots of a 50-bit line
        address) is held in flops. At the full size it synthesized to
@@ -274,7 +274,9 @@ one edge. The macro placer had put it against the bottom edge of the die,
 where its pin edge met the port pins, and the router left 25 violations
 there and in a spot short of tracks. The script stands the macro at 65% of
 the core's width and centred in height, unturned, so that its pin edge faces
-the core and no die edge. The walk engine is placed at 50% utilization and
+the core and no die edge. It also puts the pin edge 17 nm to the right of an
+M5 track, between two tracks. A run with an M5 track over the pins left 270
+spacing and end-of-line violations along the pin edge, and nowhere else. The walk engine is placed at 50% utilization and
 a placement density of 0.65, and without the repair during global routing.
 
 Running the layouts
@@ -325,12 +327,13 @@ with every value that the RTL leaves open. The memory master's proof stayed
 undecided while its 17-entry write-response FIFO left the read past its last
 entry open. The FIFO now reads zero there, and the proof passes.
 
-The walk cache at the reduced size routes with no violation in its first
-run with the macro placed by hand, and its routed netlist is proved equal to
-its RTL, elaborated with the same define. The walk engine at the reduced
+The walk cache at the reduced size routes with no violation with the macro
+placed by hand, and its routed netlist is proved equal to its RTL,
+elaborated with the same define. The walk engine at the reduced
 size routes with no violation, holds at both corners and meets the clock at
-BC, but misses it by 251 ps at WC on 250 endpoints, all outputs of its
-walk-cache lookup that are reached in the same cycle from its inputs.
+BC, but misses it by 447 ps at WC on 300 endpoints. The worst 20 of them
+are outputs of its walk-cache lookup that are reached in the same cycle from
+its inputs, which its port budget leaves 880 ps.
 
 On the synthesized netlist of the whole block from the RTL of commit
 ``fcab0f1`` (965,179 cells with 18 register-file macros, run with the macro
