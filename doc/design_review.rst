@@ -530,14 +530,15 @@ message model and the pipeline model run by ``make model``.
        the superpage, and the walk took a PTE of another table. A Svnapot
        leaf failed the same way.
      - high
-     - The bits that come from the walk's registers (the index, the GPA
-       bits put into a superpage's PPN and a sub-walk's root) are compared
-       apart from the beat's bits and selected by the leaf's level. A case
-       that the split compare cannot serve takes the full compare one cycle
-       later. The cold nested latency stays within its target.
-     - top-level test ``beat_s2_superpage``, and an assertion of the line
-       buffer's checker that compares the split compare with the full
-       compare in every run
+     - The split compare must take the bits that come from the walk's
+       registers (the index, the GPA bits put into a superpage's PPN and a
+       sub-walk's root) apart from the beat's bits, selected by the leaf's
+       level, with a full compare one cycle later for the cases it cannot
+       serve. The split compare has not been built, so the line buffer
+       still makes the full compare of the next line in that cycle, and the
+       case cannot arise in the current RTL.
+     - top-level test ``beat_s2_superpage``, which places decoy tables where
+       a compare without the substituted GPA bits would find them
    * - DR-42
      - The overflow flag was set whenever a fault failed a stall condition.
        Every fault of a context without ``STALL`` fails one, so the flag
