@@ -13,9 +13,10 @@ PNR_RESULTS = $(PNR_BUILD)/flow/results/asap7/alb_$(1)/base
 PNR_REDUCED_UNITS = $(shell cat syn/pnr/reduced_units.txt)
 PNR_DEFINES = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),ALB_LAYOUT_REDUCED,-)
 
-# Run the stock flow on one unit: $(1) unit, $(2) flow target
+# Run the stock flow on one unit: $(1) unit, $(2) flow target. The flow runs its steps one at a
+# time, because under make -j2 pnr its floorplan copy step found no rule for its own input.
 define pnr_flow
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
+	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
 	  PNR_NETLIST_DIR=$(PNR_BUILD)/synth WORK_HOME=$(PNR_BUILD)/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) $(2)
 endef
