@@ -44,6 +44,19 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
+# Give the block's ports that a unit drives the block's own budget, because a unit's measured
+# output figure describes only its paths into other units
+set top_out_max [lindex [dict get $port_delays alb_top] 2]
+set block_outputs {}
+foreach port [all_outputs] {
+  if {[regexp {^(cl_|m_axi_|snp_|apb_|irq_)} [get_name $port]]} {
+    lappend block_outputs $port
+  }
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max $top_out_max -clock clk $block_outputs
+}
+
 # Leave the reset untimed until placement has buffered it. The layout takes
 # this exception back before the clock tree is built.
 set_false_path -from [get_ports rst_n]
