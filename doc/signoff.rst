@@ -55,9 +55,9 @@ block.
 A unit enters the layout when its layout and the proof of its routed netlist
 finish in well under an hour. Every unit below 40,000 cells does, and so does
 ``alb_pending``, although its flop arrays put it above 40,000 cells. Synthesis times ideal clocks before any repair, so a
-small miss there can be met after layout. The line buffer misses by 59 ps
-and the pending buffer by 191 ps in synthesis, and both meet the clock after
-layout. The walk cache and the walk engine are laid out by ``make pnr-UNIT
+small miss there can be met after layout. The command queue misses by 111 ps, the
+line buffer by 90 ps and the pending buffer by 197 ps in synthesis, and all
+three meet the clock after layout. The walk cache and the walk engine are laid out by ``make pnr-UNIT
 PNR_UNITS=UNIT`` at the reduced size, and are not in the default
 ``PNR_UNITS``, because the walk engine misses the clock and the walk cache's
 layout and proof take about 20 minutes. The cell counts come from the
@@ -78,35 +78,33 @@ layout.
      - 1,337
      - Laid out.
    * - ``alb_regs``
-     - 1,654
+     - 2,049
      - Laid out.
    * - ``alb_faultq``
-     - 13,597
+     - 15,300
      - Laid out.
    * - ``alb_cmdq``
-     - 14,410
+     - 14,485
      - Laid out.
    * - ``alb_axi_master``
      - 15,721
      - Laid out.
    * - ``alb_ctx_cache``
-     - 26,971
-     - Laid out. The 64 by 199 bit context array is in four
+     - 26,897
+     - Laid out. The 64 by 200 bit context array is in four
        ``fakeregfile_64x64`` macros.
    * - ``alb_line_buf``
-     - 24,478
+     - 24,559
      - Laid out. The four 32 by 128 bit data banks are in 12
        ``fakeregfile_32x46`` macros. Synthesis reports a worst slack of
-       -59 ps on the input path from ``ax_lb_r_tag`` to
-       ``lb_we_beat_valid``, with ideal clocks and before any repair, and
-       the routed layout meets the clock with 299 ps to spare.
+       -90 ps, with ideal clocks and before any repair, and the routed
+       layout meets the clock with 264 ps to spare.
    * - ``alb_pending``
-     - 106,228
+     - 124,226
      - Laid out. 64 entries with their per-request state are held in
        flops (22,647 registers), and the unit has no array that a macro can
-       take. Synthesis reports a worst slack of -191 ps on the path from
-       ``rg_pb_ctx_base`` to ``pb_fq_rec_addr``, and the routed layout
-       meets the clock with 175 ps to spare.
+       take. Synthesis reports a worst slack of -197 ps, and the routed
+       layout meets the clock with 196 ps to spare.
    * - ``alb_walk_cache``
      - 137,678 (reduced)
      - Laid out at the reduced size. The 128 by 55 bit payload is in one
@@ -114,10 +112,11 @@ layout.
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 190,645 (reduced)
-     - Laid out at the reduced size, with no router violation, but 447 ps
-       short at WC on paths from its inputs to its walk-cache lookup
-       outputs. The record of consumed lines (136 slots of a 50-bit line
+     - 191,320 (reduced)
+     - Laid out at the reduced size, with no router violation, but 609 ps
+       short of setup and 0.8 ps short of hold at WC, on paths from its
+       line-buffer response inputs through the check to its next request's
+       address. The record of consumed lines (136 slots of a 50-bit line
        address) is held in flops. At the full size it synthesized to
        446,335 cells, from earlier RTL.
 
@@ -330,13 +329,15 @@ entry open. The FIFO now reads zero there, and the proof passes.
 The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define. The walk engine at the reduced
-size routes with no violation, holds at both corners and meets the clock at
-BC, but misses it by 447 ps at WC on 300 endpoints. The worst 20 of them
-are outputs of its walk-cache lookup that are reached in the same cycle from
-its inputs, which its port budget leaves 880 ps.
+size (RTL of commit ``b7232ed``) routes with no violation and meets the
+clock at BC, but misses setup by 609 ps and hold by 0.8 ps at WC. The worst
+setup paths run from its line-buffer response inputs through the check to
+the next request's address, in the same cycle, which its port budget leaves
+880 ps. An earlier variant of its RTL, since taken back, missed by 447 ps
+under the same budget.
 
 On the synthesized netlist of the whole block from the RTL of commit
-``fcab0f1`` (965,179 cells with 18 register-file macros, run with the macro
+``b7232ed`` (995,371 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
