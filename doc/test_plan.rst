@@ -1082,6 +1082,15 @@ the other tests.
        response and record checked by the model. The fault record of every
        ABORT and STALL_TERM answer, here and in the tests above, is checked
        against the stored fault
+   * - ``prq_probe_drop_room``
+     - With the write channel held, ten stalls, then ``PRQ_CTRL.EN`` cleared
+       and set again: the ten requests walk again and are answered, and
+       their ten fault records and one new stall must find room, because
+       only the two issued writes still hold places in the record-write
+       queue. The runs are listed in ``dv/tests/cases/top_prq_probe.txt``
+       and marked ``expect-fail``, because the design keeps the places of
+       the dropped records until the earlier writes are answered (a known
+       issue of the README)
 
 Table-read loop tests
 ---------------------
