@@ -286,9 +286,72 @@ module tb_line_buf;
     return POOL_BASE + i * 5;
   endfunction
 
+  // Pick a pool line, often with one low bit flipped, so that tags differing in one bit meet
+  function automatic longint rand_line();
+    longint line;
+    int r;
+    line = pool_line(rnd_range(POOL_N - 1));
+    r = rnd_range(99);
+    if (r < 20) line = line ^ 64'd1;
+    else if (r < 30) line = line ^ (64'd1 << rnd_range(3, 1));
+    return line;
+  endfunction
+
+  // Read-port model: the reads offered and not yet taken, with the address and first offer of each
+  bit q_on[32];
+  logic [ALB_PA_W-1:0] q_addr[32];
+  int q_first[32];
+  int rot_tag = -1;
+  int line_reads[longint];
+  int line_crit[longint];
+
+  function automatic int reads_of(input longint line);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
+
+  task automatic clear_read_model();
+    for (int t = 0; t < 32; t++) q_on[t] = 0;
+    rot_tag = -1;
+  endtask
+
   // Sample the design and drive the next cycle
   always @(posedge clk) begin
     if (rst_n) begin
+      // Check the read port against its model. A read once offered stays offered with its
+      // address until taken, and a refused read is rotated behind the reads queued before it.
+      begin
+        bit queued;
+        bit others;
+        int t;
+        queued = 0;
+        for (int u = 0; u < 32; u++) queued |= q_on[u];
+        check(lb_ax_rd_valid || !queued, "refused read withdrawn from the read port");
+        if (rot_tag >= 0) begin
+          check(lb_ax_rd_valid && (lb_ax_rd_tag != rot_tag), $sformatf(
+                "read tag %0d refused with older reads queued is offered again at once", rot_tag));
+        end
+        rot_tag = -1;
+        if (lb_ax_rd_valid) begin
+          t = lb_ax_rd_tag;
+          if (q_on[t]) begin
+            check(lb_ax_rd_addr == q_addr[t], $sformatf(
+                  "queued read tag %0d changed its address from %h to %h", t, q_addr[t],
+                  lb_ax_rd_addr));
+          end else begin
+            q_on[t] = 1;
+            q_addr[t] = lb_ax_rd_addr;
+            q_first[t] = cyc;
+          end
+          if (ax_lb_rd_ready) begin
+            q_on[t] = 0;
+          end else begin
+            others = 0;
+            for (int u = 0; u < 32; u++) if (u != t && q_on[u] && q_first[u] < cyc) others = 1;
+            if (others) rot_tag = t;
+          end
+        end
+      end
+
       // Apply the memory write behind an invalidation of this cycle after the reads taken
       // this cycle, so that they see the old line
       if (lb_ax_rd_valid && ax_lb_rd_ready) begin
@@ -309,6 +372,8 @@ module tb_line_buf;
         if ($test$plusargs("trace"))
           $display("[%0d] read tag %0d line %h crit %0d dup %0d", cyc, r.tag, r.line, r.crit, dup);
         reads_seen++;
+        line_reads[r.line] = reads_of(r.line) + 1;
+        line_crit[r.line] = r.crit;
         rd_tag_cyc[r.tag] = cyc;
         rd_tag_count[r.tag]++;
         first_beat_cyc[r.tag] = -1;
@@ -470,7 +535,7 @@ module tb_line_buf;
         if (wstate[w] == W_IDLE) begin
           if (!wrepeat[w]) begin
             wbucket[w] = rnd_range(99) < bucket_pct;
-            waddr[w] = (pool_line(rnd_range(POOL_N - 1)) << ALB_LINE_SHIFT) +
+            waddr[w] = (rand_line() << ALB_LINE_SHIFT) +
                 (wbucket[w] ? 0 : rnd_range(7) * 8);
           end
           wrepeat[w] = 0;
@@ -521,7 +586,7 @@ module tb_line_buf;
       cq_inv_all <= 1'b0;
       if (inv_pct > 0 && rnd_range(999) < inv_pct) begin
         longint line;
-        line = pool_line(rnd_range(POOL_N - 1));
+        line = rand_line();
         drv_inv = 1;
         drv_inv_line = line;
         inv_count++;
@@ -865,6 +930,252 @@ module tb_line_buf;
     lat_max = 40;
   endtask
 
+  // Drive a request and an invalidation in the next cycle: inv_kind 1 AtomicCompare, 2 snoop,
+  // 3 INVAL ALL, 0 none
+  task automatic drive_at(input int w, input longint addr, input bit do_req, input int inv_kind,
+                          input longint inv_line);
+    @(negedge clk);
+    if (do_req) begin
+      wbucket[w] = 0;
+      waddr[w] = addr;
+      we_lb_req_valid = 1'b1;
+      we_lb_req_walk = w[ALB_WALK_W-1:0];
+      we_lb_req_addr = addr[ALB_PA_W-1:0];
+      we_lb_req_bucket = 1'b0;
+      wstate[w] = W_REQ;
+      wreq_cyc[w] = cyc;
+      hist_valid[cyc%8] = 1;
+      hist_walk[cyc%8] = w;
+      hist_drop_ok[cyc%8] = 0;
+    end
+    if (inv_kind == 1 || inv_kind == 2) begin
+      drv_inv = 1;
+      drv_inv_line = inv_line;
+    end
+    if (inv_kind == 1) begin
+      ax_lb_inv_valid = 1'b1;
+      ax_lb_inv_line  = inv_line[ALB_LINE_W-1:0];
+    end else if (inv_kind == 2) begin
+      sn_lb_inv_valid = 1'b1;
+      sn_lb_inv_line  = inv_line[ALB_LINE_W-1:0];
+    end else if (inv_kind == 3) begin
+      cq_inv_all = 1'b1;
+    end
+  endtask
+
+  // Empty the buffer, so that the lines of a directed test are never chosen as victims
+  task automatic flush();
+    wait_idle(DRAIN_LIMIT, "flush");
+    tick(80);
+    drive_at(0, 0, 0, 3, 0);
+    tick(4);
+  endtask
+
+  function automatic string inv_name(input int kind);
+    return (kind == 1) ? "AtomicCompare" : (kind == 2) ? "snoop" : "INVAL ALL";
+  endfunction
+
+  // Ask for one PTE and wait for the walk to finish, then for the rest of the fill
+  task automatic ask(input int w, input longint line, input int pte, input int expect_status,
+                     input string what);
+    req(w, addr_of(line, pte));
+    wait_idle(400, what);
+    check(last_status[w] == expect_status, $sformatf("%s: line %h answered %0d, expected %0d", what,
+                                                     line, last_status[w], expect_status));
+    tick(30);
+  endtask
+
+  task automatic quiet_memory();
+    lat_min = 4;
+    lat_max = 4;
+    beat_pct = 100;
+    rd_ready_pct = 100;
+    err_pct = 0;
+  endtask
+
+  // Lines whose addresses differ in one bit have tags of their own
+  task automatic t_neighbour_lines();
+    longint line;
+    longint other;
+    int count_before;
+    int bits[6] = '{0, 1, 2, 5, 17, ALB_LINE_W - 1};
+    $display("[%0d] test: lines that differ in one address bit", cyc);
+    quiet_memory();
+    flush();
+    line = POOL_BASE + 4000;
+    ask(0, line, 3, ALB_LB_WAIT, "first line");
+    foreach (bits[k]) begin
+      other = line ^ (64'd1 << bits[k]);
+      count_before = reads_of(other);
+      ask(1, other, 3, ALB_LB_WAIT, $sformatf("line with bit %0d flipped", bits[k]));
+      check(reads_of(other) == count_before + 1, $sformatf(
+            "line with bit %0d flipped is read", bits[k]));
+      ask(2, other, 6, ALB_LB_HIT, $sformatf("line with bit %0d flipped, once filled", bits[k]));
+      ask(3, line, 6, ALB_LB_HIT, $sformatf("first line beside bit %0d", bits[k]));
+    end
+    count_before = reads_of(line);
+    req_bucket(4, line ^ 64'd1);
+    wait_idle(400, "bucket beside a valid line");
+    check(last_status[4] == ALB_LB_HIT, "bucket on a filled neighbour line hits");
+    req_bucket(5, line ^ 64'd8);
+    wait_idle(400, "bucket on a missing neighbour line");
+    check(last_status[5] == ALB_LB_WAIT && deliveries[5] > 0,
+          "bucket on a missing neighbour line waits for its own fill");
+    check(reads_of(line) == count_before, "first line not read again");
+  endtask
+
+  // An invalidation of a line leaves the lines beside it alone
+  task automatic t_neighbour_inv();
+    longint line;
+    longint other;
+    longint fresh;
+    int count_before;
+    $display("[%0d] test: invalidation of a line beside valid and filling lines", cyc);
+    quiet_memory();
+    for (int kind = 1; kind <= 2; kind++) begin
+      flush();
+      line = POOL_BASE + 4100 + 16 * kind;
+      other = line ^ 64'd1;
+      ask(0, line, 1, ALB_LB_WAIT, "fill the line");
+      ask(1, other, 2, ALB_LB_WAIT, "fill its neighbour");
+      count_before = reads_of(line);
+      inv_now(other, kind == 2);
+      tick(3);
+      ask(2, line, 1, ALB_LB_HIT, $sformatf("line beside one invalidated by %s", inv_name(kind)));
+      check(reads_of(line) == count_before, "line beside an invalidation is not read again");
+      ask(3, other, 2, ALB_LB_WAIT, $sformatf("line invalidated by %s", inv_name(kind)));
+      for (int b = 1; b < 4; b++) inv_now(line ^ (64'd1 << b), kind == 2);
+      tick(3);
+      ask(4, line, 5, ALB_LB_HIT, $sformatf(
+          "line beside three lines invalidated by %s", inv_name(kind)));
+      // A fill whose read has left is not poisoned by its neighbour's invalidation
+      fresh = line + 64;
+      mem_hold = 1;
+      count_before = reads_of(fresh);
+      req(5, addr_of(fresh, 4));
+      tick(8);
+      check(reads_of(fresh) == count_before + 1, "fill of the fresh line has left");
+      inv_now(fresh ^ 64'd1, kind == 2);
+      tick(3);
+      mem_hold = 0;
+      wait_idle(400, "fill beside an invalidation");
+      tick(30);
+      check(reads_of(fresh) == count_before + 1, $sformatf(
+            "fill beside a line invalidated by %s is read once", inv_name(kind)));
+      ask(6, fresh, 0, ALB_LB_HIT, "fill beside an invalidation completes");
+    end
+  endtask
+
+  // An invalidation arriving with a request or in its decision cycle withholds a hit on its
+  // own line only
+  task automatic t_inv_same_cycle();
+    longint line;
+    longint other;
+    int req_at;
+    $display("[%0d] test: invalidation in the request and decision cycles", cyc);
+    quiet_memory();
+    for (int kind = 1; kind <= 3; kind++) begin
+      for (int at = 0; at < 2; at++) begin
+        flush();
+        line = POOL_BASE + 4200 + 16 * kind + 4 * at;
+        other = line ^ 64'd1;
+        ask(0, line, 2, ALB_LB_WAIT, "fill the line");
+        ask(1, other, 3, ALB_LB_WAIT, "fill its neighbour");
+        ask(2, line, 2, ALB_LB_HIT, "line valid");
+        if (kind != 3) begin
+          // Neighbour invalidated with the request, or one cycle after it
+          drive_at(3, addr_of(line, 5), 1, (at == 0) ? kind : 0, other);
+          req_at = wreq_cyc[3];
+          if (at == 1) drive_at(0, 0, 0, kind, other);
+          while (cyc <= req_at + 2) @(negedge clk);
+          check(last_status_cyc[3] == req_at + 2 && last_status[3] == ALB_LB_HIT, $sformatf(
+                "%s of the neighbour line %s withholds no hit (answer %0d)", inv_name(kind),
+                (at == 0) ? "with the request" : "in the decision cycle", last_status[3]));
+          wait_idle(400, "request beside an invalidation");
+          tick(30);
+        end
+        // Own line invalidated with the request, or one cycle after it
+        drive_at(4, addr_of(line, 6), 1, (at == 0) ? kind : 0, line);
+        req_at = wreq_cyc[4];
+        if (at == 1) drive_at(0, 0, 0, kind, line);
+        while (cyc <= req_at + 2) @(negedge clk);
+        check(last_status_cyc[4] == req_at + 2 && last_status[4] != ALB_LB_HIT, $sformatf(
+              "%s of the line %s withholds the hit (answer %0d)", inv_name(kind),
+              (at == 0) ? "with the request" : "in the decision cycle", last_status[4]));
+        wait_idle(2000, "request with its own line invalidated");
+        tick(30);
+      end
+    end
+  endtask
+
+  // Reads refused by the memory master wait in the queue, rotate, keep their address, and are
+  // not poisoned by an invalidation before they leave
+  task automatic t_read_queue();
+    localparam int NQ = 6;
+    longint lines[NQ + 2];
+    int count_before[NQ + 2];
+    int reads_before;
+    int pte;
+    int offered[longint];
+    longint at_head;
+    $display("[%0d] test: invalidation of reads queued behind refused reads", cyc);
+    quiet_memory();
+    flush();
+    rd_ready_pct = 0;
+    tick(2);
+    reads_before = reads_seen;
+    for (int i = 0; i < NQ + 2; i++) begin
+      lines[i] = POOL_BASE + 4400 + ((i % 2) ? (i - 1) * 8 + 1 : i * 8);
+      count_before[i] = reads_of(lines[i]);
+    end
+    for (int i = 0; i < NQ; i++) req(i, addr_of(lines[i], (3 * i + 1) % 8));
+    for (int n = 0; n < 3 * NQ + 10; n++) begin
+      @(negedge clk);
+      if (lb_ax_rd_valid) offered[lb_ax_rd_addr >> ALB_LINE_SHIFT] = 1;
+    end
+    for (int i = 0; i < NQ; i++) begin
+      check(wstate[i] == W_WAIT, $sformatf("walk %0d waits behind refused reads", i));
+      check(offered.exists(lines[i]), $sformatf("refused read of line %0d offered in turn", i));
+    end
+    check(reads_seen == reads_before, "no read taken while the memory refuses");
+    // Invalidate the read at the head of the queue, then one behind it
+    @(negedge clk);
+    at_head = lb_ax_rd_addr >> ALB_LINE_SHIFT;
+    check(lb_ax_rd_valid, "queued read offered");
+    inv_now(at_head, 0);
+    tick(2);
+    @(negedge clk);
+    for (int i = 0; i < NQ; i++) begin
+      if (lines[i] != at_head && lines[i] != (lb_ax_rd_addr >> ALB_LINE_SHIFT)) begin
+        inv_now(lines[i], 1);
+        break;
+      end
+    end
+    tick(2);
+    for (int i = 0; i < NQ; i++) begin
+      if (lines[i] != at_head) inv_now(lines[i], i % 2);
+    end
+    // Invalidate a new allocation with its request, and one in its decision cycle
+    pte = 7;
+    drive_at(NQ, addr_of(lines[NQ], pte), 1, 1, lines[NQ]);
+    drive_at(NQ + 1, addr_of(lines[NQ+1], pte), 1, 0, 0);
+    drive_at(0, 0, 0, 2, lines[NQ+1]);
+    tick(20);
+    check(reads_seen == reads_before, "no read taken while the memory refuses");
+    rd_ready_pct = 40;
+    wait_idle(2000, "queued reads");
+    tick(40);
+    for (int i = 0; i < NQ + 2; i++) begin
+      check(reads_of(lines[i]) == count_before[i] + 1, $sformatf(
+            "line %0d invalidated before its read left is read once (read %0d times)", i,
+            reads_of(lines[i]) - count_before[i]));
+      check(line_crit[lines[i]] == ((i < NQ) ? ((3 * i + 1) % 8) / 2 : pte / 2), $sformatf(
+            "read of line %0d starts at the beat of its PTE", i));
+      check(deliveries[i] > 0, $sformatf("walk %0d got its beat", i));
+    end
+    quiet_memory();
+  endtask
+
   task automatic t_random();
     $display("[%0d] test: random traffic, %0d cycles", cyc, RANDOM_CYCLES);
     lat_min = 2;
@@ -939,6 +1250,7 @@ module tb_line_buf;
       ign_until[w] = -1;
     end
     for (int i = 0; i < 8; i++) hist_valid[i] = 0;
+    clear_read_model();
     repeat (3) @(negedge clk);
     line = pool_line(0);
     w0 = 3;
@@ -1031,6 +1343,14 @@ module tb_line_buf;
     t_inv_all();
     t_poison_all();
     t_bucket();
+    t_neighbour_lines();
+    t_neighbour_inv();
+    t_inv_same_cycle();
+    t_read_queue();
+    rd_ready_pct = 80;
+    lat_min = 4;
+    lat_max = 40;
+    beat_pct = 80;
     bucket_pct = 25;
     t_retry_random();
     t_random();
