@@ -128,8 +128,12 @@ Unit tests
        poisoning every fill in flight, bucket requests answered with the
        whole line on a hit and at the end of the fill (with PTE waiters on
        the same line, a partly filled line and an error beat), a request
-       withdrawn in the cycle after it, which reads nothing, random traffic
-       with a quarter of bucket requests and a tenth of the others withdrawn
+       withdrawn in the cycle after it, which reads nothing, lines whose
+       addresses differ in one bit, an invalidation of the line beside a
+       valid or filling line and in the request and decision cycles of a hit,
+       reads queued behind refused reads and invalidated before they leave,
+       random traffic with a quarter of bucket requests, a tenth of the others
+       withdrawn and a third of the lines beside another pool line
    * - ``hash_step``
      - Index fold against a reference function over every table width,
        including the worked example of the specification, entry compare
@@ -156,6 +160,57 @@ Unit tests
        CR
    * - ``mut_*``
      - Directed tests added to kill planted faults (see ``dv/mutants``)
+
+The ``line_buf`` testbench models the read port from its documented behaviour.
+A read once offered stays offered with the same address until it is taken,
+and a read refused while older reads are queued is not offered again in the
+next cycle. The directed cases empty the buffer with an INVAL ALL first, so
+that none of their lines is chosen as a victim, and then expect an exact
+answer and an exact number of reads of each line. The five faults below are
+deliberate test bugs of the compare and the read queue. You apply one to a
+copy of the repository under ``build/lb_fault/`` and run the unit test there
+with ``dv/unit/line_buf/fault.sh NAME [SIM]``, which reads them from
+``dv/unit/line_buf/faults.tsv``. The unit test fails on each of them in both
+simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 34 34
+
+   * - Fault
+     - File
+     - Change
+     - Failing check
+   * - ``tag_bit0``
+     - ``alb_lb_match.v``
+     - The request's tag compare ``lb_tag[g] == lb_req_line_s0`` ignores
+       bit 0 of the line address
+     - ``t_neighbour_lines``: the line with bit 0 flipped hits with the PTE
+       of the other line instead of waiting for its own read
+   * - ``amo_inv_bit0``
+     - ``alb_lb_match.v``
+     - The AtomicCompare compare of ``lb_inv_hit`` (``lb_tag[g] ==
+       ax_lb_inv_line``) ignores bit 0
+     - ``t_neighbour_inv``: the line beside the invalidated one answers WAIT
+       and is read again instead of hitting
+   * - ``req_inv_bit0``
+     - ``alb_lb_match.v``
+     - The AtomicCompare compare of ``lb_inv_req_s0`` (``ax_lb_inv_line ==
+       lb_req_line_s0``) ignores bit 0
+     - ``t_inv_same_cycle``: an invalidation of the neighbour line with the
+       request withholds the hit. In Verilator the checker's
+       ``a_one_copy`` stops the run first, at the same request.
+   * - ``head_issued``
+     - ``alb_lb_read.v``
+     - The output register's term of ``lb_rd_unissued`` shifts a zero in
+       place of a one
+     - ``t_read_queue``: the read at the head of the queue, invalidated
+       before it leaves, is poisoned and read twice
+   * - ``no_rotate``
+     - ``alb_lb_read.v``
+     - ``lb_rd_load`` loses its ``lb_pend_any`` term
+     - Read-port model: a refused read is offered again at once while older
+       reads are queued
 
 Top-level tests
 ===============
