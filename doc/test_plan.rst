@@ -131,6 +131,8 @@ Unit tests
        withdrawn in the cycle after it, which reads nothing, lines whose
        addresses differ in one bit, an invalidation of the line beside a
        valid or filling line and in the request and decision cycles of a hit,
+       a request for a written beat of a filling line invalidated one cycle
+       earlier,
        reads queued behind refused reads and invalidated before they leave,
        random traffic with a quarter of bucket requests, a tenth of the others
        withdrawn and a third of the lines beside another pool line

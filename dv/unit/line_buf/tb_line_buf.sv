@@ -1108,6 +1108,35 @@ module tb_line_buf;
     end
   endtask
 
+  // A filling line invalidated in the previous cycle is no hit for a beat it already holds
+  task automatic t_inv_partial();
+    longint line;
+    int count_before;
+    int req_at;
+    $display("[%0d] test: request for a written beat of a line just invalidated", cyc);
+    quiet_memory();
+    for (int kind = 1; kind <= 2; kind++) begin
+      flush();
+      line = POOL_BASE + 4600 + 16 * kind;
+      count_before = reads_of(line);
+      req(0, addr_of(line, 2));
+      while (wstate[0] != W_IDLE || dq.size() > 0) @(negedge clk);
+      mem_hold = 1;
+      tick(4);
+      drive_at(0, 0, 0, kind, line);
+      drive_at(1, addr_of(line, 3), 1, 0, 0);
+      req_at = wreq_cyc[1];
+      while (cyc <= req_at + 2) @(negedge clk);
+      check(last_status_cyc[1] == req_at + 2 && last_status[1] == ALB_LB_WAIT, $sformatf(
+            "written beat of a line invalidated by %s one cycle earlier waits (answer %0d)",
+            inv_name(kind), last_status[1]));
+      mem_hold = 0;
+      wait_idle(400, "refill after the invalidation");
+      tick(30);
+      check(reads_of(line) == count_before + 2, "invalidated fill is read again once");
+    end
+  endtask
+
   // Reads refused by the memory master wait in the queue, rotate, keep their address, and are
   // not poisoned by an invalidation before they leave
   task automatic t_read_queue();
@@ -1346,6 +1375,7 @@ module tb_line_buf;
     t_neighbour_lines();
     t_neighbour_inv();
     t_inv_same_cycle();
+    t_inv_partial();
     t_read_queue();
     rd_ready_pct = 80;
     lat_min = 4;
