@@ -150,36 +150,48 @@ module alb_faultq (
   reg [ALB_GPA_W-1:0] q_gpa[0:FQ_N-1];
   reg [ALB_PA_W-1:0] q_addr[0:FQ_N-1];
 
-  // Place flags: holds a record, page-request ring, loaded for writing, dropped
+  // Place flags: holds a live record, page-request ring, write issued and owed
   reg [FQ_N-1:0] ent_live_q;
   reg [FQ_N-1:0] ent_prq_q;
   reg [FQ_N-1:0] ent_iss_q;
-  reg [FQ_N-1:0] ent_kill_q;
   reg [FQ_N-1:0] ent_live_d;
   reg [FQ_N-1:0] ent_prq_d;
   reg [FQ_N-1:0] ent_iss_d;
-  reg [FQ_N-1:0] ent_kill_d;
   wire [FQ_N-1:0] ent_kill;
+  wire [FQ_N-1:0] ent_free;
   wire [FQ_N-1:0] take_mask;
   wire [FQ_N-1:0] load_mask;
   wire [FQ_N-1:0] retire_mask;
 
-  // Queue pointers: accepted (wr), loaded for writing (iss), waiting for B (rd)
-  reg [FQ_W:0] q_wr_q;
-  reg [FQ_W:0] q_iss_q;
-  reg [FQ_W:0] q_rd_q;
-  reg [FQ_W:0] q_wr_d;
-  reg [FQ_W:0] q_iss_d;
-  reg [FQ_W:0] q_rd_d;
-  wire [FQ_W:0] q_live;
-  wire [FQ_W:0] q_issued;
-  wire q_full;
-  wire [FQ_W-1:0] rd_slot;
-  wire [FQ_W-1:0] wr_slot;
+  // Age of the places: bit j of row i is set when place j holds an older record
+  reg [FQ_N*FQ_N-1:0] ent_age_q;
+  reg [FQ_N*FQ_N-1:0] ent_age_d;
 
-  // B responses still owed for writes that no longer count
-  reg [FQ_W:0] stale_q;
-  reg [FQ_W:0] stale_d;
+  // Places in use, the place for the next record and the oldest record not loaded
+  reg [FQ_W:0] places_q;
+  reg [FQ_W-1:0] alloc_slot_q;
+  reg pick_valid_q;
+  reg [FQ_W-1:0] pick_slot_q;
+  reg [FQ_W:0] places_d;
+  reg [FQ_W-1:0] alloc_slot_d;
+  reg pick_valid_d;
+  reg [FQ_W-1:0] pick_slot_d;
+  reg [FQ_N-1:0] pick_ready;
+  reg [FQ_N-1:0] pick_oldest;
+  wire q_full;
+
+  // Writes owed a B response, in issue order: place, ring and dropped flag
+  reg [FQ_W-1:0] bq_slot[0:FQ_N-1];
+  reg [FQ_N-1:0] bq_prq_q;
+  reg [FQ_N-1:0] bq_drop_q;
+  reg [FQ_N-1:0] bq_drop_d;
+  reg [FQ_W:0] bq_wr_q;
+  reg [FQ_W:0] bq_rd_q;
+  wire [FQ_W:0] bq_wr_d;
+  wire [FQ_W:0] bq_rd_d;
+  wire [FQ_W:0] bq_count;
+  wire [FQ_W-1:0] bq_head;
+  wire [FQ_N-1:0] bq_push_mask;
 
   // B responses owed for writes issued before the page-request ring was turned off
   reg prq_en_q;
@@ -223,23 +235,26 @@ module alb_faultq (
   reg [ALB_PA_W-1:0] out_addr_q;
 
   // Events of the cycle
+  wire prq_off;
   wire in_fq_on;
   wire in_prq_on;
   wire in_take;
   wire in_take_prq;
   wire in_drop;
-  wire b_stale;
+  wire [FQ_W-1:0] rd_slot;
+  wire rd_prq;
+  wire rd_drop;
   wire b_own;
   wire b_ok;
   wire b_bad;
-  wire rd_prq;
   wire load;
-  wire skip;
-  wire retire;
   wire [FQ_W-1:0] load_slot;
   wire load_prq;
+  wire load_drop;
   wire [ALB_PA_W-1:0] load_base;
   wire [FQ_IDX_W-1:0] load_idx;
+
+  integer i;
 
   // Count the records of one ring that still need a slot
   function automatic [FQ_W:0] count_ones;
@@ -281,36 +296,33 @@ module alb_faultq (
   end
 
   // Drop records of a disabled or cleared ring
-  // A disabled page-request ring loses every record, and its writes already issued are answered
-  // but ignored. A disabled fault ring loses only the records not yet issued.
-  assign ent_kill = ent_kill_q
-      | (ent_live_q & ent_prq_q & {FQ_N{!rg_prq_en || rg_prq_ring_clr}})
-      | (ent_live_q & ~ent_prq_q & {FQ_N{rg_fq_ring_clr}})
-      | (ent_live_q & ~ent_prq_q & ~ent_iss_q & {FQ_N{!rg_fq_en}});
+  // A disabled page-request ring loses every record, and a disabled fault ring only the records
+  // not yet loaded. A dropped record gives up its place in this cycle, even when writes issued
+  // ahead of it are still owed their B, and the owed queue marks its own write as dropped.
+  assign prq_off = !rg_prq_en || rg_prq_ring_clr;
+  assign ent_kill = ent_live_q & ((ent_prq_q & {FQ_N{prq_off}})
+      | (~ent_prq_q & {FQ_N{rg_fq_ring_clr}})
+      | (~ent_prq_q & ~ent_iss_q & {FQ_N{!rg_fq_en}}));
 
   // Check the queue and both rings for room
-  // Every accepted record holds a slot of its ring until its write ends, so the rings count them.
-  assign q_live = q_wr_q - q_rd_q;
-  assign q_issued = q_iss_q - q_rd_q;
-  assign q_full = q_live == FQ_N[FQ_W:0];
-  assign rd_slot = q_rd_q[FQ_W-1:0];
-  assign wr_slot = q_wr_q[FQ_W-1:0];
+  // Every live record holds a slot of its ring until its write ends, so the rings count them.
+  assign q_full = places_q == FQ_N[FQ_W:0];
 
   assign ring_mask = ~({FQ_IDX_W{1'b1}} << rg_fq_log2);
   assign ring_used = (tail_q - rg_fq_head) & ring_mask;
-  assign ring_queued = count_ones(ent_live_q & ~ent_prq_q & ~ent_kill_q);
+  assign ring_queued = count_ones(ent_live_q & ~ent_prq_q);
   assign ring_full = ({1'b0, ring_used} + {{(FQ_IDX_W - FQ_W) {1'b0}}, ring_queued}) >=
       {1'b0, ring_mask};
 
   assign prq_mask = ~({FQ_IDX_W{1'b1}} << rg_prq_log2);
   assign prq_used = (prq_tail_q - rg_prq_head) & prq_mask;
-  assign prq_queued = count_ones(ent_live_q & ent_prq_q & ~ent_kill_q);
+  assign prq_queued = count_ones(ent_live_q & ent_prq_q);
   assign prq_claimed = {1'b0, prq_used} + {{(FQ_IDX_W - FQ_W) {1'b0}}, prq_queued};
   assign prq_full = prq_claimed >= {1'b0, prq_mask};
 
   // Take or drop the registered record
   assign in_fq_on = !in_prq_q && rg_fq_en && !rg_fq_ring_clr;
-  assign in_prq_on = in_prq_q && rg_prq_en && !rg_prq_ring_clr;
+  assign in_prq_on = in_prq_q && !prq_off;
   assign in_take_prq = in_valid_q && in_prq_on && !q_full && !prq_full;
   assign in_take = (in_valid_q && in_fq_on && !q_full && !ring_full) || in_take_prq;
   assign in_drop = in_valid_q && in_fq_on && (q_full || ring_full);
@@ -318,72 +330,125 @@ module alb_faultq (
   // Report room for a page-request record presented in this cycle
   // The record reaches the queue a cycle later, behind the record now registered, so that one
   // is counted as taken. Places and slots freed in this cycle are not counted.
-  assign fq_pb_prq_room = rg_prq_en && !rg_prq_ring_clr
-      && (({1'b0, q_live} + {{FQ_W{1'b0}}, in_take}) < FQ_N[FQ_W+1:0])
+  assign fq_pb_prq_room = !prq_off
+      && (({1'b0, places_q} + {{FQ_W{1'b0}}, in_take}) < FQ_N[FQ_W+1:0])
       && ((prq_claimed + {{FQ_IDX_W{1'b0}}, in_take_prq}) < {1'b0, prq_mask});
 
-  // Sort the B responses
-  // After a failed write, the B of every later write already loaded is owed but ignored. The B
-  // of a dropped record's write is taken in order and ignored as well.
-  assign rd_prq = ent_prq_q[rd_slot];
-  assign b_stale = ax_fq_wr_done && (stale_q != {(FQ_W + 1) {1'b0}});
-  assign b_own = ax_fq_wr_done && !b_stale;
-  assign b_ok = b_own && !ent_kill[rd_slot] && !ax_fq_wr_err;
-  assign b_bad = b_own && !ent_kill[rd_slot] && ax_fq_wr_err;
+  // Sort the B responses by the oldest owed write
+  // The B of a write issued before an error, or of a dropped record, is ignored.
+  assign bq_count = bq_wr_q - bq_rd_q;
+  assign bq_head = bq_rd_q[FQ_W-1:0];
+  assign rd_slot = bq_slot[bq_head];
+  assign rd_prq = bq_prq_q[bq_head];
+  assign rd_drop = bq_drop_q[bq_head] || (rd_prq ? prq_off : rg_fq_ring_clr);
+  assign b_own = ax_fq_wr_done && !rd_drop;
+  assign b_ok = b_own && !ax_fq_wr_err;
+  assign b_bad = b_own && ax_fq_wr_err;
 
-  // Load the next record into the write stage, or pass over a dropped one
-  // A dropped record is passed over only once every earlier write has its B, so that the B
-  // responses keep naming the place at the read pointer.
-  assign load_slot = q_iss_q[FQ_W-1:0];
+  // Load the oldest record not yet loaded into the write stage
+  // The record was chosen in the previous cycle, so only a drop in this cycle can stop it.
+  assign load_slot = pick_slot_q;
   assign load_prq = ent_prq_q[load_slot];
-  assign load = (q_iss_q != q_wr_q) && !ent_kill[load_slot] && !fq_ax_wr_valid && !b_bad
-      && (({1'b0, q_issued} + {1'b0, stale_q}) < FQ_N[FQ_W+1:0]);
-  assign skip = (q_iss_q != q_wr_q) && ent_kill[load_slot] && (q_rd_q == q_iss_q);
-  assign retire = b_own || skip;
+  assign load_drop = load_prq ? prq_off : (rg_fq_ring_clr || !rg_fq_en);
+  assign load = pick_valid_q && !load_drop && !fq_ax_wr_valid && !b_bad
+      && (bq_count != FQ_N[FQ_W:0]);
   assign load_base = load_prq ? rg_prq_base : rg_fq_base;
   assign load_idx = load_prq ? prq_idx_q : idx_q;
 
   // Store accepted records
   always @(posedge clk) begin
     if (in_take) begin
-      q_stag[wr_slot] <= in_stag_q;
-      q_client[wr_slot] <= in_client_q;
-      q_tag[wr_slot] <= in_tag_q;
-      q_ctxid[wr_slot] <= in_ctxid_q;
-      q_vpn[wr_slot] <= in_vpn_q;
-      q_acc[wr_slot] <= in_acc_q;
-      q_cause[wr_slot] <= in_cause_q;
-      q_level[wr_slot] <= in_level_q;
-      q_s2[wr_slot] <= in_s2_q;
-      q_gpa[wr_slot] <= in_gpa_q;
-      q_addr[wr_slot] <= in_addr_q;
+      q_stag[alloc_slot_q] <= in_stag_q;
+      q_client[alloc_slot_q] <= in_client_q;
+      q_tag[alloc_slot_q] <= in_tag_q;
+      q_ctxid[alloc_slot_q] <= in_ctxid_q;
+      q_vpn[alloc_slot_q] <= in_vpn_q;
+      q_acc[alloc_slot_q] <= in_acc_q;
+      q_cause[alloc_slot_q] <= in_cause_q;
+      q_level[alloc_slot_q] <= in_level_q;
+      q_s2[alloc_slot_q] <= in_s2_q;
+      q_gpa[alloc_slot_q] <= in_gpa_q;
+      q_addr[alloc_slot_q] <= in_addr_q;
     end
   end
 
-  // Update the place flags
-  assign take_mask   = {{(FQ_N - 1) {1'b0}}, in_take} << wr_slot;
-  assign load_mask   = {{(FQ_N - 1) {1'b0}}, load} << load_slot;
-  assign retire_mask = {{(FQ_N - 1) {1'b0}}, retire} << rd_slot;
+  // Update the place flags and ages
+  assign take_mask = {{(FQ_N - 1) {1'b0}}, in_take} << alloc_slot_q;
+  assign load_mask = {{(FQ_N - 1) {1'b0}}, load} << load_slot;
+  assign retire_mask = {{(FQ_N - 1) {1'b0}}, b_own} << rd_slot;
+  assign ent_free = ent_kill | retire_mask;
 
   always @(*) begin
-    ent_live_d = (ent_live_q | take_mask) & ~retire_mask;
-    ent_prq_d = in_take ? ((ent_prq_q & ~take_mask) | (in_prq_q ? take_mask : {FQ_N{1'b0}}))
-        : ent_prq_q;
-    ent_iss_d = (ent_iss_q | load_mask) & ~retire_mask;
-    ent_kill_d = ent_kill & ~retire_mask;
+    ent_live_d = (ent_live_q & ~ent_free) | take_mask;
+    ent_prq_d  = (ent_prq_q & ~take_mask) | (take_mask & {FQ_N{in_prq_q}});
+    ent_iss_d  = (ent_iss_q | load_mask) & ~ent_free;
 
-    // Every place loaded after a failed write is loaded again
+    // Load every record again after a failed write
     if (b_bad) begin
       ent_iss_d = {FQ_N{1'b0}};
     end
+
+    // Make a new record younger than every record that stays
+    for (i = 0; i < FQ_N; i = i + 1) begin
+      ent_age_d[i*FQ_N+:FQ_N] = take_mask[i] ? (ent_live_q & ~ent_free)
+          : (ent_age_q[i*FQ_N+:FQ_N] & ~take_mask);
+    end
   end
 
-  // Advance pointers, tails and write indexes
+  // Choose the next place, the next record to load and the count of places a cycle ahead
   always @(*) begin
-    q_wr_d = q_wr_q + {{FQ_W{1'b0}}, in_take};
-    q_iss_d = q_iss_q + {{FQ_W{1'b0}}, load || skip};
-    q_rd_d = q_rd_q + {{FQ_W{1'b0}}, retire};
-    stale_d = stale_q - {{FQ_W{1'b0}}, b_stale};
+    pick_ready   = ent_live_d & ~ent_iss_d;
+    pick_valid_d = pick_ready != {FQ_N{1'b0}};
+    pick_slot_d  = {FQ_W{1'b0}};
+    alloc_slot_d = {FQ_W{1'b0}};
+    for (i = 0; i < FQ_N; i = i + 1) begin
+      pick_oldest[i] = pick_ready[i] && ((ent_age_d[i*FQ_N+:FQ_N] & pick_ready) == {FQ_N{1'b0}});
+      pick_slot_d = pick_slot_d | (pick_oldest[i] ? i[FQ_W-1:0] : {FQ_W{1'b0}});
+    end
+    for (i = FQ_N - 1; i >= 0; i = i - 1) begin
+      if (!ent_live_d[i]) begin
+        alloc_slot_d = i[FQ_W-1:0];
+      end
+    end
+    places_d = count_ones(ent_live_q & ~ent_free) + {{FQ_W{1'b0}}, in_take};
+  end
+
+  // Queue the write of each loaded record until its B
+  // Every owed write after a failed one is dropped, because its record is loaded again.
+  assign bq_push_mask = {{(FQ_N - 1) {1'b0}}, load} << bq_wr_q[FQ_W-1:0];
+  assign bq_wr_d = bq_wr_q + {{FQ_W{1'b0}}, load};
+  assign bq_rd_d = bq_rd_q + {{FQ_W{1'b0}}, ax_fq_wr_done};
+
+  always @(*) begin
+    bq_drop_d = bq_drop_q | (bq_prq_q & {FQ_N{prq_off}}) | (~bq_prq_q & {FQ_N{rg_fq_ring_clr}});
+    if (b_bad) begin
+      bq_drop_d = {FQ_N{1'b1}};
+    end
+    bq_drop_d = bq_drop_d & ~bq_push_mask;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bq_wr_q   <= {(FQ_W + 1) {1'b0}};
+      bq_rd_q   <= {(FQ_W + 1) {1'b0}};
+      bq_prq_q  <= {FQ_N{1'b0}};
+      bq_drop_q <= {FQ_N{1'b0}};
+      for (i = 0; i < FQ_N; i = i + 1) begin
+        bq_slot[i] <= {FQ_W{1'b0}};
+      end
+    end else begin
+      bq_wr_q   <= bq_wr_d;
+      bq_rd_q   <= bq_rd_d;
+      bq_prq_q  <= (bq_prq_q & ~bq_push_mask) | (bq_push_mask & {FQ_N{load_prq}});
+      bq_drop_q <= bq_drop_d;
+      if (load) begin
+        bq_slot[bq_wr_q[FQ_W-1:0]] <= load_slot;
+      end
+    end
+  end
+
+  // Advance tails and write indexes
+  always @(*) begin
     tail_d = (tail_q + {{(FQ_IDX_W - 1) {1'b0}}, b_ok && !rd_prq}) & ring_mask;
     idx_d = (idx_q + {{(FQ_IDX_W - 1) {1'b0}}, load && !load_prq}) & ring_mask;
     prq_tail_d = (prq_tail_q + {{(FQ_IDX_W - 1) {1'b0}}, b_ok && rd_prq}) & prq_mask;
@@ -393,8 +458,6 @@ module alb_faultq (
     // Records of the other ring are written again as well, to the same slots, so that the
     // queue is loaded again in one order.
     if (b_bad) begin
-      q_iss_d = q_rd_q + {{FQ_W{1'b0}}, 1'b1};
-      stale_d = q_issued - {{FQ_W{1'b0}}, 1'b1};
       idx_d = tail_q;
       prq_idx_d = prq_tail_q;
     end
@@ -415,10 +478,6 @@ module alb_faultq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_wr_q <= {(FQ_W + 1) {1'b0}};
-      q_iss_q <= {(FQ_W + 1) {1'b0}};
-      q_rd_q <= {(FQ_W + 1) {1'b0}};
-      stale_q <= {(FQ_W + 1) {1'b0}};
       tail_q <= {FQ_IDX_W{1'b0}};
       idx_q <= {FQ_IDX_W{1'b0}};
       prq_tail_q <= {FQ_IDX_W{1'b0}};
@@ -426,12 +485,12 @@ module alb_faultq (
       ent_live_q <= {FQ_N{1'b0}};
       ent_prq_q <= {FQ_N{1'b0}};
       ent_iss_q <= {FQ_N{1'b0}};
-      ent_kill_q <= {FQ_N{1'b0}};
+      ent_age_q <= {(FQ_N * FQ_N) {1'b0}};
+      places_q <= {(FQ_W + 1) {1'b0}};
+      alloc_slot_q <= {FQ_W{1'b0}};
+      pick_valid_q <= 1'b0;
+      pick_slot_q <= {FQ_W{1'b0}};
     end else begin
-      q_wr_q <= q_wr_d;
-      q_iss_q <= q_iss_d;
-      q_rd_q <= q_rd_d;
-      stale_q <= stale_d;
       tail_q <= tail_d;
       idx_q <= idx_d;
       prq_tail_q <= prq_tail_d;
@@ -439,7 +498,11 @@ module alb_faultq (
       ent_live_q <= ent_live_d;
       ent_prq_q <= ent_prq_d;
       ent_iss_q <= ent_iss_d;
-      ent_kill_q <= ent_kill_d;
+      ent_age_q <= ent_age_d;
+      places_q <= places_d;
+      alloc_slot_q <= alloc_slot_d;
+      pick_valid_q <= pick_valid_d;
+      pick_slot_q <= pick_slot_d;
     end
   end
 
@@ -517,7 +580,7 @@ module alb_faultq (
     end else begin
       prq_en_q <= rg_prq_en;
       if (prq_en_q && !rg_prq_en) begin
-        drain_q <= (q_iss_d - q_rd_d) + stale_d;
+        drain_q <= bq_wr_d - bq_rd_d;
       end else if (ax_fq_wr_done && (drain_q != {(FQ_W + 1) {1'b0}})) begin
         drain_q <= drain_q - {{FQ_W{1'b0}}, 1'b1};
       end

@@ -23,8 +23,15 @@ bind alb_faultq alb_faultq_chk u_chk (
     .ax_fq_wr_err  (ax_fq_wr_err),
     .in_valid      (in_valid_q),
     .in_take       (in_take),
-    .q_live        (q_live),
-    .stale         (stale_q),
+    .places        (places_q),
+    .ent_live      (ent_live_q),
+    .ent_prq       (ent_prq_q),
+    .ent_iss       (ent_iss_q),
+    .ent_age       (ent_age_q),
+    .alloc_slot    (alloc_slot_q),
+    .bq_wr         (bq_wr_q),
+    .bq_rd         (bq_rd_q),
+    .bq_drop       (bq_drop_q),
     .pb_fq_rec_valid(pb_fq_rec_valid),
     .pb_fq_rec_prq (pb_fq_rec_prq),
     .pb_fq_prq_ovf (pb_fq_prq_ovf),
@@ -43,7 +50,7 @@ bind alb_faultq alb_faultq_chk u_chk (
     .fq_rg_prq_busy(fq_rg_prq_busy),
     .in_prq        (in_prq_q),
     .rd_prq        (rd_prq),
-    .rd_kill       (ent_kill[rd_slot])
+    .rd_drop       (rd_drop)
 );
 
 `default_nettype wire

@@ -29,8 +29,15 @@ module alb_faultq_chk #(
     input logic ax_fq_wr_err,
     input logic in_valid,
     input logic in_take,
-    input logic [Q_W:0] q_live,
-    input logic [Q_W:0] stale,
+    input logic [Q_W:0] places,
+    input logic [Q_N-1:0] ent_live,
+    input logic [Q_N-1:0] ent_prq,
+    input logic [Q_N-1:0] ent_iss,
+    input logic [Q_N*Q_N-1:0] ent_age,
+    input logic [Q_W-1:0] alloc_slot,
+    input logic [Q_W:0] bq_wr,
+    input logic [Q_W:0] bq_rd,
+    input logic [Q_N-1:0] bq_drop,
     input logic pb_fq_rec_valid,
     input logic pb_fq_rec_prq,
     input logic pb_fq_prq_ovf,
@@ -49,7 +56,7 @@ module alb_faultq_chk #(
     input logic fq_rg_prq_busy,
     input logic in_prq,
     input logic rd_prq,
-    input logic rd_kill
+    input logic rd_drop
 );
 
   logic wr_take;
@@ -62,10 +69,10 @@ module alb_faultq_chk #(
   logic prq_b_ok;
   logic [IDX_W-1:0] prq_mask;
 
-  // Sort the B responses by the place at the read pointer
-  assign b_own = ax_fq_wr_done && (stale == '0);
-  assign b_ok = b_own && !ax_fq_wr_err && !rd_kill && !rd_prq;
-  assign prq_b_ok = b_own && !ax_fq_wr_err && !rd_kill && rd_prq;
+  // Sort the B responses by the oldest owed write
+  assign b_own = ax_fq_wr_done && !rd_drop;
+  assign b_ok = b_own && !ax_fq_wr_err && !rd_prq;
+  assign prq_b_ok = b_own && !ax_fq_wr_err && rd_prq;
   assign mask = ~({IDX_W{1'b1}} << rg_fq_log2);
   assign prq_mask = ~({IDX_W{1'b1}} << rg_prq_log2);
 
@@ -108,7 +115,7 @@ module alb_faultq_chk #(
 
   // Never more records or writes in flight than the queue holds
   a_live :
-  assert property (@(posedge clk) disable iff (!rst_n) q_live <= Q_N)
+  assert property (@(posedge clk) disable iff (!rst_n) places <= Q_N)
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -119,8 +126,95 @@ module alb_faultq_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
-  a_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(stale) <= writes_out + int'(fq_ax_wr_valid))
+
+  // Owe a B for every write loaded and not yet answered, dropped or not
+  logic [Q_W:0] owed;
+  logic [Q_N-1:0] owed_mask;
+  logic [Q_N-1:0] owed_live;
+
+  assign owed = bq_wr - bq_rd;
+  always_comb begin
+    owed_mask = '0;
+    for (int k = 0; k < Q_N; k++) begin
+      owed_mask[(int'(bq_rd[Q_W-1:0]) + k) % Q_N] = k < int'(owed);
+    end
+  end
+  assign owed_live = owed_mask & ~bq_drop;
+
+  a_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owed <= Q_N) && (int'(owed) == writes_out + int'(fq_ax_wr_valid)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Count as places in use the records queued and the writes owed that are not dropped
+  a_places :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(places) == $countones(ent_live))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_places_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(places) == $countones(ent_live & ~ent_iss) + $countones(owed_live))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_issued_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_iss & ~ent_live) == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Take a new record only into a free place
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !ent_live[alloc_slot])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Order every two live records by age, one older than the other
+  function automatic bit ages_total(logic [Q_N-1:0] live, logic [Q_N*Q_N-1:0] age);
+    for (int a = 0; a < Q_N; a++) begin
+      for (int b = a + 1; b < Q_N; b++) begin
+        if (live[a] && live[b] && (age[a*Q_N+b] == age[b*Q_N+a])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ages_total(ent_live, ent_age))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Free the place of a dropped record at the next edge, whatever writes are owed ahead of it
+  logic b_bad;
+  assign b_bad = b_own && ax_fq_wr_err;
+
+  a_drop_prq_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (!rg_prq_en || rg_prq_ring_clr) |=>
+      ((ent_live & ent_prq) == '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_drop_clr_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_fq_ring_clr |=> ((ent_live & ~ent_prq) == '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_drop_en_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (!rg_fq_en && !b_bad) |=>
+      ((ent_live & ~ent_prq & ~ent_iss) == '0))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -277,12 +371,12 @@ module alb_faultq_chk #(
   // Drop a record only with 16 records queued or with no slot left past the queued ones
   logic [IDX_W:0] ring_claimed;
 
-  assign ring_claimed = ((fq_rg_tail - rg_fq_head) & mask) + (IDX_W + 1)'(q_live);
+  assign ring_claimed = ((fq_rg_tail - rg_fq_head) & mask) + (IDX_W + 1)'(places);
 
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       (in_valid && !in_prq && rg_fq_en && !rg_fq_ring_clr && !in_take) |->
-      ((q_live == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))))
+      ((places == Q_N) || (ring_claimed >= (IDX_W + 1)'(mask))))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -291,14 +385,14 @@ module alb_faultq_chk #(
   // Flag an error on a write that counts, and ignore one on a write that is redone or cleared
   a_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fq_rg_err == $past(b_own && ax_fq_wr_err && !rd_kill && !rd_prq))
+      fq_rg_err == $past(b_own && ax_fq_wr_err && !rd_prq))
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
   a_prq_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fq_rg_prq_err == $past(b_own && ax_fq_wr_err && !rd_kill && rd_prq))
+      fq_rg_prq_err == $past(b_own && ax_fq_wr_err && rd_prq))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -347,6 +441,12 @@ module alb_faultq_chk #(
   // Room refused while the ring is on
   c_prq_no_room :
   cover property (@(posedge clk) disable iff (!rst_n) rg_prq_en && !fq_pb_prq_room);
+
+  // Record not yet loaded dropped while a write that counts is owed ahead of it
+  c_drop_behind_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) (owed_live != '0) &&
+      ((!rg_prq_en && ((ent_live & ent_prq & ~ent_iss) != '0)) ||
+       ((!rg_fq_en || rg_fq_ring_clr) && ((ent_live & ~ent_prq & ~ent_iss) != '0))));
 
   // Ring turned off with page-request records queued
   c_prq_disable_queued :
