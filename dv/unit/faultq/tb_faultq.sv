@@ -717,6 +717,33 @@ module tb_faultq;
     ready_rate = 70;
   endtask
 
+  // Hold four fault-ring writes without their B, then queue twelve records of one ring behind
+  // them with the write port stopped, so that every place is in use
+  task automatic hold_and_queue(int n_flight, bit queued_prq);
+    b_hold = 1'b1;
+    ready_rate = 100;
+    send_rate = 100;
+    prq_rate = 0;
+    run(n_flight);
+    repeat (20) @(negedge clk);
+    check(writes == n_flight && wq.size() == n_flight, $sformatf("%0d writes in flight, %0d expected",
+                                                                  wq.size(), n_flight));
+    ready_rate = 0;
+    repeat (2) @(negedge clk);
+    prq_rate = queued_prq ? 100 : 0;
+    run(Q_N - n_flight);
+    prq_rate = 0;
+    repeat (10) @(negedge clk);
+    check(writes == n_flight && fq_ax_wr_valid, "one record in the write stage, the others queued");
+    check(!fq_pb_prq_room && prq_refused == 0 && ovf_seen == 0, "every place in use, none refused");
+  endtask
+
+  // Let the held writes go and answer them
+  task automatic release_writes();
+    b_hold = 1'b0;
+    ready_rate = 100;
+  endtask
+
   task automatic run(int cycles);
     @(negedge clk);
     sending = 1'b1;
@@ -1023,6 +1050,88 @@ module tb_faultq;
     repeat (200) @(posedge clk);
     account("page requests without room", 0);
     room_ignored = 1'b0;
+
+    // A dropped record gives up its place at once, even with writes owed ahead of it. Four
+    // fault-ring writes wait for their B and twelve records are queued behind them, the first of
+    // them in the write stage. The drop is seen in the cycle after the register write's access
+    // phase (for a ring clear, in its access phase).
+    $display("test: page-request ring turned off behind writes in flight");
+    ring(56'h00_0E00_0004_0000, 5);
+    prq_ring(56'h00_0E80_0004_0000, 5, 1'b1);
+    commits = '{0, 0};
+    hold_and_queue(4, 1'b1);
+    // Send fault records from the cycle in which the ring is off: twelve places are free
+    @(negedge clk);
+    rg_prq_en = 1'b0;
+    prq_rate = 0;
+    sending = 1'b1;
+    repeat (Q_N - 4 + 1) @(negedge clk);
+    sending = 1'b0;
+    repeat (10) @(negedge clk);
+    check(ovf_seen == 1, $sformatf("twelve fault records take the places of the dropped page requests, %0d OVF events for 13 records, 1 expected",
+                                   ovf_seen));
+    release_writes();
+    rg_prq_en = 1'b1;
+    drain();
+    check(fq_rg_tail == 16 && fq_rg_prq_tail == 0, $sformatf("tails %0d and %0d after the disable, 16 and 0 expected",
+                                                             fq_rg_tail, fq_rg_prq_tail));
+    check(writes == 4 + 1 + 12, $sformatf("%0d writes, 17 expected", writes));
+    account("page-request ring off behind writes", 1);
+
+    $display("test: FQ_CTRL.EN cleared behind writes in flight");
+    ring(56'h00_0E00_0005_0000, 5);
+    commits = '{0, 0};
+    hold_and_queue(4, 1'b0);
+    // Clear the enable, then stall page requests from the next cycle: the record in the write
+    // stage keeps its place, so eleven are free
+    @(negedge clk);
+    rg_fq_en = 1'b0;
+    @(negedge clk);
+    prq_rate = 100;
+    sending = 1'b1;
+    #2;
+    check(fq_pb_prq_room, "room for a page request in the cycle after FQ_CTRL.EN is cleared");
+    repeat (Q_N - 5 + 1) @(negedge clk);
+    sending = 1'b0;
+    prq_rate = 0;
+    repeat (10) @(negedge clk);
+    check(prq_refused == 1, $sformatf("eleven page requests take the places of the dropped fault records, %0d of 12 refused, 1 expected",
+                                      prq_refused));
+    check(ovf_seen == 0, $sformatf("%0d OVF events with FQ_CTRL.EN clear", ovf_seen));
+    release_writes();
+    rg_fq_en = 1'b1;
+    drain();
+    check(fq_rg_tail == 5 && fq_rg_prq_tail == 11, $sformatf("tails %0d and %0d after the clear, 5 and 11 expected",
+                                                             fq_rg_tail, fq_rg_prq_tail));
+    check(writes == 4 + 1 + 11, $sformatf("%0d writes, 16 expected", writes));
+    account("FQ_CTRL.EN cleared behind writes", 0);
+
+    $display("test: FQ_LOG2 written behind writes in flight");
+    ring(56'h00_0E00_0006_0000, 5);
+    prq_ring(56'h00_0E80_0006_0000, 5, 1'b1);
+    commits = '{0, 0};
+    hold_and_queue(4, 1'b0);
+    // Clear the ring as an FQ_LOG2 write does, at the same base, and send fault records from the
+    // cycle of the clear: every place is free
+    @(negedge clk);
+    rg_fq_ring_clr = 1'b1;
+    sending = 1'b1;
+    @(negedge clk);
+    rg_fq_ring_clr = 1'b0;
+    head[FQ] = 0;
+    committed_q0.delete();
+    repeat (Q_N) @(negedge clk);
+    sending = 1'b0;
+    repeat (10) @(negedge clk);
+    check(ovf_seen == 1, $sformatf("sixteen fault records take the places of the cleared ones, %0d OVF events for 17 records, 1 expected",
+                                   ovf_seen));
+    release_writes();
+    drain();
+    check(fq_rg_tail == 16, $sformatf("tail %0d after the clear, 16 expected", fq_rg_tail));
+    check(writes == 4 + 1 + 16, $sformatf("%0d writes, 21 expected", writes));
+    account("FQ_LOG2 written behind writes", 0);
+    ready_rate = 70;
+    send_rate = 30;
 
     // Enable toggling of both rings under traffic
     $display("test: enable toggling");
