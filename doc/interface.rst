@@ -1527,9 +1527,9 @@ record that finds the ring full, or that arrives while the block's own queue
 of record writes holds 16 records of either ring, is dropped and
 ``FQ_STATUS.OVF`` is set. A
 record stays in that queue from its fault response until the B response of
-its write. Faults are always answered, so a full fault queue never delays a
-response. While ``FQ_CTRL.EN`` is clear no record
-is written and none is counted as dropped.
+its write, or until it is dropped (see `Page-request ring`_). Faults are
+always answered, so a full fault queue never delays a response. While
+``FQ_CTRL.EN`` is clear no record is written and none is counted as dropped.
 
 A record whose write returns an error is lost, ``FQ_TAIL`` does not move,
 ``FQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set, and later records are
@@ -1785,6 +1785,14 @@ until the B response of its write. Records are written in the order in which
 they took their places. Page-request records can therefore fill places that
 fault records need, and a fault record that finds the queue full is dropped
 with ``FQ_STATUS.OVF`` as before.
+
+A record that is dropped by clearing ``PRQ_CTRL.EN`` or ``FQ_CTRL.EN``, or by
+a write of ``FQ_LOG2``, gives up its place at once, even while writes issued
+ahead of it still wait for their responses. This holds as well for a dropped
+record whose write was already issued, although its response is still owed.
+The place is free for a fault sent in the cycle after the access phase of
+that write or later, or from the access phase itself for ``FQ_LOG2``, and the
+stall decision counts it as free one cycle after that.
 
 A page-request record whose write returns an error is lost, ``PRQ_TAIL`` does
 not move, and ``PRQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set. The later

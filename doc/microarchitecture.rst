@@ -994,9 +994,12 @@ writes. Records are taken in the order in which they arrive on
 ``pb_fq_rec_*``, and ``pb_fq_rec_prq`` names the ring. Each ring has its own
 base, size, head, tail, write index, enable and flags, and the same rules
 apply to both. The queue holds 16 records of 219 bits (3,504 bits), which is
-below the RAM threshold, so it is built from flops. Each place also has four
-flag bits: it holds a record, the record is a page request, the record has
-been loaded for writing, and the record has been dropped.
+below the RAM threshold, so it is built from flops. Each place also has three
+flag bits: it holds a live record, the record is a page request, and the
+record's write has been loaded and is owed its B response. Places are freed
+out of order, so they are not kept as a ring. A 16 x 16 age matrix records,
+for each place, which places hold older records, and a new record is made
+younger than every record that stays.
 
 A record from the pending buffer is registered on arrival and checked in the
 next cycle. A fault record is ignored with ``FQ_CTRL.EN`` clear. Otherwise it
@@ -1004,10 +1007,13 @@ takes a place in the queue, or it is dropped and ``fq_rg_ovf`` pulses when
 the queue is full or when the fault ring has no free slot. A page-request
 record is taken in the same way, but it is never dropped with an overflow,
 because the pending buffer stalls only when the fault queue reports room. The
-ring check counts every record of that ring in the queue as if its write had
-already moved the tail, so it drops a record exactly when the tail, advanced
-past every queued record, would reach the head. A record keeps its place
-until its write's B response arrives.
+ring check counts every live record of that ring in the queue as if its
+write had already moved the tail, so it drops a record exactly when the
+tail, advanced past every queued record, would reach the head. A record
+keeps its place until its write's B response arrives or until it is dropped.
+The lowest free place and the count of places in use are computed from the
+next state of the flags and registered, so a new record is stored with an
+enable from a flop and the full check reads a register.
 
 ``fq_pb_prq_room`` is high when a page-request record presented in this cycle
 will be taken in the next. It counts the record in the input register as
@@ -1017,32 +1023,40 @@ counted, which keeps the B channel off the stall decision. The signal is
 built from flops and register outputs only, and it is low while
 ``PRQ_CTRL.EN`` is clear.
 
-The oldest record not yet written is loaded into the write stage, which holds
-the address (the ring's base + 32 x the ring's write index) and the record
-until the memory master takes it. Each ring's write index runs ahead of its
-tail by its writes in flight. The memory master keeps up to 16 plain writes
-outstanding and takes a two-beat record every 3 cycles, so the writes of a
-burst of 16 faults are all issued within 48 cycles. Faults that arrive faster
-than one per 3 cycles for longer fill the queue, and fault records are then
-dropped even though the ring has room. Because plain writes complete in
-order, each B response belongs to the oldest write. An OKAY response advances
-the tail of that record's ring and frees the place.
+The oldest live record not yet loaded is loaded into the write stage, which
+holds the address (the ring's base + 32 x the ring's write index) and the
+record until the memory master takes it. The age matrix chooses that record
+from the next state of the flags, and the choice is registered, so the
+record store is read with a select from a flop. A record dropped in the
+cycle of its load is not loaded, and the next one is chosen for the
+following cycle. Each ring's write index runs ahead of its tail by its
+writes in flight. The memory master keeps up to 16 plain writes outstanding
+and takes a two-beat record every 3 cycles, so the writes of a burst of 16
+faults are all issued within 48 cycles. Faults that arrive faster than one
+per 3 cycles for longer fill the queue, and fault records are then dropped
+even though the ring has room.
+
+Each loaded write enters a 16-entry queue of owed writes, which holds the
+write's place, its ring and a dropped flag. Because plain writes complete in
+order, each B response belongs to the oldest owed write. The response to a
+dropped write is ignored, errors included. An OKAY response to any other
+write advances the tail of that record's ring and frees the place.
 
 An error response drops the record and pulses ``fq_rg_err`` or, for a page
 request, ``fq_rg_prq_err`` together with ``fq_pb_prq_err_valid`` and the
 record's stall tag on ``fq_pb_prq_err_stag``. The later writes already
 issued, the one in the write stage included, may have been addressed one slot
-too far. A count of stale responses is loaded with their number, and their B
-responses are ignored, errors included, so no stall tag is reported for them.
-The issue pointer is rewound to the record after the failed one and both
-write indexes to their unchanged tails, so those records are written again.
-The records of the failed ring land one slot lower, and the records of the
-other ring land again in the slots they were first written to. The write
-stage stays idle in the cycle of the rewind. Holding every write until the B
-of the one before would avoid the second write, but it would allow only one
-record per write latency. The rewrite costs bandwidth only after an error.
+too far. Every other owed write is marked dropped, so no stall tag is
+reported for them. The loaded flag of every place is cleared and both write
+indexes are set to their unchanged tails, so those records are loaded again
+in age order. The records of the failed ring land one slot lower, and the
+records of the other ring land again in the slots they were first written
+to. The write stage stays idle in the cycle of the rewind. Holding every
+write until the B of the one before would avoid the second write, but it
+would allow only one record per write latency. The rewrite costs bandwidth
+only after an error.
 
-A record is dropped in its place, because the queue is kept in arrival order:
+A record can be dropped before its write has its B response:
 
 * Clearing ``PRQ_CTRL.EN`` drops every page-request record. The writes
   already issued complete, and their B responses are ignored, so the tail
@@ -1053,18 +1067,22 @@ A record is dropped in its place, because the queue is kept in arrival order:
   sets the fault ring's tail and write index to zero. ``rg_prq_ring_clr``
   does the same for the page-request ring.
 
-The B response of a dropped record that was written is taken in order and
-ignored. A dropped record that was not loaded is passed over by the issue
-pointer once every earlier write has its B response, so that the responses
-keep naming the place at the read pointer. Records of the other ring are not
-touched. ``fq_rg_prq_busy`` is high while a page-request record is in the
-input register or holds a place, dropped ones included. It also stays high
-after ``PRQ_CTRL.EN`` is cleared until the B responses of every write issued
-before that, of either ring, have arrived. A counter is loaded with the
-number of responses owed when the enable falls and counts them down. The unit never has
-more than 16 writes in flight, stale ones included. With 16 in flight it
-holds every entry of the master's FIFO, and a SYNC completion write waits
-for the next B response.
+The drop is decided from the register outputs in the cycle in which they
+change, and the places are free from the next cycle, whatever writes are
+owed ahead of them. A dropped record whose write is owed gives up its place
+too, and the entry of that write in the owed queue is marked dropped in the
+same cycle. A freed place can therefore take a new record while the dropped
+write of its old record is still owed, because the owed queue and not the
+place names that write's ring. Records of the other ring are not touched.
+
+``fq_rg_prq_busy`` is high while a page-request record is in the input
+register or holds a place. It also stays high after ``PRQ_CTRL.EN`` is
+cleared until the B responses of every write issued before that, of either
+ring, have arrived. A counter is loaded with the number of writes owed when
+the enable falls and counts them down. The unit never has more than 16
+writes owed, dropped ones included, and a record waits for its load while
+the owed queue is full. With 16 writes owed the unit holds every entry of the
+master's FIFO, and a SYNC completion write waits for the next B response.
 
 Snoop unit
 ----------
