@@ -58,6 +58,7 @@ module alb_faultq (
   // Keep the records in flops, because 16 records of 205 bits are below the RAM threshold.
   localparam FQ_N = 16;
   localparam FQ_W = 4;
+  localparam FQ_N_LESS1 = FQ_N - 1;
   localparam FQ_STAG_PAD_W = ALB_FR_VA_LO - ALB_FR_STAG_LO - ALB_STAG_W;
 
   // Ring index arithmetic, one bit wider to compare occupancy with the ring size
@@ -217,6 +218,8 @@ module alb_faultq (
   wire [FQ_W:0] prq_queued;
   wire prq_full;
   wire [FQ_IDX_W:0] prq_claimed;
+  wire room_place;
+  wire room_slot;
 
   // Write stage
   reg out_prq_q;
@@ -330,9 +333,12 @@ module alb_faultq (
   // Report room for a page-request record presented in this cycle
   // The record reaches the queue a cycle later, behind the record now registered, so that one
   // is counted as taken. Places and slots freed in this cycle are not counted.
-  assign fq_pb_prq_room = !prq_off
-      && (({1'b0, places_q} + {{FQ_W{1'b0}}, in_take}) < FQ_N[FQ_W+1:0])
-      && ((prq_claimed + {{FQ_IDX_W{1'b0}}, in_take_prq}) < {1'b0, prq_mask});
+  // Both outcomes of the record now registered are compared first, to keep the ring heads off
+  // a sum at the end of the path.
+  assign room_place = in_take ? (places_q < FQ_N_LESS1[FQ_W:0]) : !q_full;
+  assign room_slot = in_take_prq ? ((prq_claimed + {{FQ_IDX_W{1'b0}}, 1'b1}) < {1'b0, prq_mask})
+      : !prq_full;
+  assign fq_pb_prq_room = !prq_off && room_place && room_slot;
 
   // Sort the B responses by the oldest owed write
   // The B of a write issued before an error, or of a dropped record, is ignored.
