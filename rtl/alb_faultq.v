@@ -258,6 +258,8 @@ module alb_faultq (
   wire [FQ_IDX_W-1:0] load_idx;
 
   integer i;
+  integer j;
+  integer n;
 
   // Count the records of one ring that still need a slot
   function automatic [FQ_W:0] count_ones;
@@ -300,7 +302,7 @@ module alb_faultq (
 
   // Drop records of a disabled or cleared ring
   // A disabled page-request ring loses every record, and a disabled fault ring only the records
-  // not yet loaded. A dropped record gives up its place in this cycle, even when writes issued
+  // not yet loaded. A dropped record frees its place at the next edge, even when writes issued
   // ahead of it are still owed their B, and the owed queue marks its own write as dropped.
   assign prq_off = !rg_prq_en || rg_prq_ring_clr;
   assign ent_kill = ent_live_q & ((ent_prq_q & {FQ_N{prq_off}})
@@ -332,16 +334,16 @@ module alb_faultq (
 
   // Report room for a page-request record presented in this cycle
   // The record reaches the queue a cycle later, behind the record now registered, so that one
-  // is counted as taken. Places and slots freed in this cycle are not counted.
-  // Both outcomes of the record now registered are compared first, to keep the ring heads off
-  // a sum at the end of the path.
+  // is counted as taken. Places and slots freed in this cycle are not counted. Both outcomes of
+  // the registered record are compared ahead, to keep a sum off the end of the path from the
+  // ring heads.
   assign room_place = in_take ? (places_q < FQ_N_LESS1[FQ_W:0]) : !q_full;
   assign room_slot = in_take_prq ? ((prq_claimed + {{FQ_IDX_W{1'b0}}, 1'b1}) < {1'b0, prq_mask})
       : !prq_full;
   assign fq_pb_prq_room = !prq_off && room_place && room_slot;
 
   // Sort the B responses by the oldest owed write
-  // The B of a write issued before an error, or of a dropped record, is ignored.
+  // The B of a write loaded after a failed one, or of a dropped record, is ignored.
   assign bq_count = bq_wr_q - bq_rd_q;
   assign bq_head = bq_rd_q[FQ_W-1:0];
   assign rd_slot = bq_slot[bq_head];
@@ -407,13 +409,13 @@ module alb_faultq (
     pick_valid_d = pick_ready != {FQ_N{1'b0}};
     pick_slot_d  = {FQ_W{1'b0}};
     alloc_slot_d = {FQ_W{1'b0}};
-    for (i = 0; i < FQ_N; i = i + 1) begin
-      pick_oldest[i] = pick_ready[i] && ((ent_age_d[i*FQ_N+:FQ_N] & pick_ready) == {FQ_N{1'b0}});
-      pick_slot_d = pick_slot_d | (pick_oldest[i] ? i[FQ_W-1:0] : {FQ_W{1'b0}});
+    for (j = 0; j < FQ_N; j = j + 1) begin
+      pick_oldest[j] = pick_ready[j] && ((ent_age_d[j*FQ_N+:FQ_N] & pick_ready) == {FQ_N{1'b0}});
+      pick_slot_d = pick_slot_d | (pick_oldest[j] ? j[FQ_W-1:0] : {FQ_W{1'b0}});
     end
-    for (i = FQ_N - 1; i >= 0; i = i - 1) begin
-      if (!ent_live_d[i]) begin
-        alloc_slot_d = i[FQ_W-1:0];
+    for (j = FQ_N - 1; j >= 0; j = j - 1) begin
+      if (!ent_live_d[j]) begin
+        alloc_slot_d = j[FQ_W-1:0];
       end
     end
     places_d = count_ones(ent_live_q & ~ent_free) + {{FQ_W{1'b0}}, in_take};
@@ -439,8 +441,8 @@ module alb_faultq (
       bq_rd_q   <= {(FQ_W + 1) {1'b0}};
       bq_prq_q  <= {FQ_N{1'b0}};
       bq_drop_q <= {FQ_N{1'b0}};
-      for (i = 0; i < FQ_N; i = i + 1) begin
-        bq_slot[i] <= {FQ_W{1'b0}};
+      for (n = 0; n < FQ_N; n = n + 1) begin
+        bq_slot[n] <= {FQ_W{1'b0}};
       end
     end else begin
       bq_wr_q   <= bq_wr_d;
