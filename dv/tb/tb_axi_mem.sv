@@ -91,6 +91,12 @@ module tb_axi_mem
   // Extra latency of the reads of chosen 64-byte lines
   int unsigned line_latency[longint unsigned];
 
+  // Reads of chosen lines held at their AR until the test gives each beat its cycle
+  bit hold_line[longint unsigned];
+  longint unsigned held_ar_cycle[longint unsigned];
+  // AW refused while set
+  bit aw_hold;
+
   // Command ring window, empty while the tests leave the ring unused
   longint unsigned cmdq_lo;
   longint unsigned cmdq_hi;
@@ -130,6 +136,9 @@ module tb_axi_mem
     logic [1:0] error_resp;
     bit sampled;
     logic [4*ALB_AXI_DATA_W-1:0] sample;
+    bit held;
+    bit timed;
+    longint unsigned beat_at[4];
   } rd_t;
 
   typedef struct {
@@ -318,6 +327,10 @@ module tb_axi_mem
                  r.error_resp, r.error_beat);
     end
     if (r.error && r.error_resp == 0) r.error_resp = ALB_AXI_RESP_SLVERR;
+    if (hold_line.exists(line_of(r.addr))) begin
+      r.held = 1;
+      held_ar_cycle[line_of(r.addr)] = cycle_now;
+    end
     if (sample_at_ar_pct != 0 && draw(100) < sample_at_ar_pct) begin
       r.sampled = 1;
       for (int k = 0; k <= int'(r.len) && k < 4; k++)
@@ -464,10 +477,53 @@ module tb_axi_mem
     end
   endfunction
 
+  // Give the oldest held read of a line its beat cycles, with an optional SLVERR beat
+  function automatic bit release_line(longint unsigned line, longint unsigned at[4], int error_beat = -1);
+    foreach (rd_q[i])
+      if (rd_q[i].held && line_of(rd_q[i].addr) == line) begin
+        rd_q[i].held = 0;
+        rd_q[i].timed = 1;
+        rd_q[i].beat_at = at;
+        if (error_beat >= 0) begin
+          rd_q[i].error = 1;
+          rd_q[i].error_beat = error_beat;
+          rd_q[i].error_resp = ALB_AXI_RESP_SLVERR;
+        end
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // Move the beats still to come of the timed read of a line
+  function automatic void retime_line(longint unsigned line, longint unsigned at[4]);
+    foreach (rd_q[i])
+      if (rd_q[i].timed && line_of(rd_q[i].addr) == line) begin
+        for (int k = rd_q[i].beat; k < 4; k++) rd_q[i].beat_at[k] = at[k];
+        return;
+      end
+  endfunction
+
+  // Held reads of a line
+  function automatic int unsigned held_reads(longint unsigned line);
+    int unsigned n;
+    n = 0;
+    foreach (rd_q[i]) if (rd_q[i].held && line_of(rd_q[i].addr) == line) n++;
+    return n;
+  endfunction
+
   // Choose the read burst whose beat is shown next, or -1
   function automatic int pick_read();
     int cand[$];
+    int timed;
+    // Timed beats go first in their cycle, the earliest first
+    timed = -1;
+    foreach (rd_q[i])
+      if (rd_q[i].timed && rd_q[i].beat_at[rd_q[i].beat] <= cycle_now + 1 &&
+          (timed < 0 || rd_q[i].beat_at[rd_q[i].beat] < rd_q[timed].beat_at[rd_q[timed].beat]))
+        timed = i;
+    if (timed >= 0) return timed;
     for (int i = 0; i < rd_q.size(); i++) begin
+      if (rd_q[i].held || rd_q[i].timed) continue;
       if (rd_q[i].due <= cycle_now + 1) begin
         if (!interleave && r_open && rd_q[i].id != r_open_id) continue;
         cand.push_back(i);
@@ -477,7 +533,7 @@ module tb_axi_mem
       end
     end
     if (!interleave && r_open) begin
-      foreach (rd_q[i]) if (rd_q[i].id == r_open_id && !rd_q[i].amo) return i;
+      foreach (rd_q[i]) if (rd_q[i].id == r_open_id && !rd_q[i].amo && !rd_q[i].timed) return i;
       return -1;
     end
     if (cand.size() == 0) return -1;
@@ -631,7 +687,7 @@ module tb_axi_mem
             end
           end
           r_busy_beats++;
-          r_open = !interleave && r.beat != r.len;
+          r_open = !interleave && !r.timed && r.beat != r.len;
           r_open_id = r.id;
         end else begin
           rvalid <= 0;
@@ -669,7 +725,7 @@ module tb_axi_mem
 
       // Ready backpressure
       arready <= draw(100) >= ar_stall_pct;
-      awready <= draw(100) >= aw_stall_pct;
+      awready <= draw(100) >= aw_stall_pct && !aw_hold;
       wready <= draw(100) >= w_stall_pct;
     end
   end
