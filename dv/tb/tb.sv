@@ -472,6 +472,7 @@ module tb;
 `include "tb_tests_prq.svh"
 `include "tb_tests_prq_probe.svh"
 `include "tb_tests_beat.svh"
+`include "tb_tests_cycle0.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
