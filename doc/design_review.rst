@@ -549,3 +549,60 @@ message model and the pipeline model run by ``make model``.
        ``STALL`` context, with ``PRQ_CTRL.EN`` set, is refused by the stall
        limit, the ring's room or the record-write queue.
      - top-level tests ``prq_ring_full`` and ``prq_limit``
+   * - DR-43
+     - A beat's walk gets the check stage's grant in cycle 0, and an INVAL or
+       a snoop restarts the same walk in that cycle. Cycle 1 still writes
+       the next step into the walk's registers and takes a record slot and
+       a walk-cache fill, so the restart is lost and the walk ends from a
+       PTE that was invalidated.
+     - high
+     - The grant and every request picked a cycle ahead carry the walk's
+       restart count. A walk that restarts or replays in cycle 0 or 1 has
+       the step's keep, record slot, walk-cache fill and result cleared in
+       cycle 2, and the restart wins over the cycle-1 writes. The current
+       RTL decides the beat's control in cycle 1, where the case cannot
+       arise.
+     - top-level test ``c0_restart``, by snoop and by INVAL with SYNC, with
+       requests of the same page joined after the rewrite
+   * - DR-44
+     - Two walks take one beat and a snoop poisons the line in cycle 0. Only
+       the granted walk's step is cancelled, so the other walk's parked PTE
+       is checked on the old data, or, on the last beat, the line ends
+       without being read again and stays filling with walks waiting.
+     - high
+     - The poison is registered as a flag on the beat. In cycle 2 it
+       cancels every take of that beat (each parked PTE is dropped and its
+       walk goes back on the line's waiter list) and turns an end of line
+       decided in cycle 0 into a read made again.
+     - top-level tests ``c0_snoop_poison`` (two takers, and two takers of
+       the last beat) and ``c0_amo_poison``
+   * - DR-45
+     - Beats of two IDs come in consecutive cycles. The record slot chosen
+       in cycle 0 for the first beat's step still reads free in the next
+       cycle and is chosen again for the second, so a later snoop of the
+       first line misses its walk.
+     - high
+     - A slot chosen a cycle ahead is reserved at once, the next cycle
+       chooses among the free slots less that one, and a slot whose step is
+       dropped in cycle 2 goes back to the pool.
+     - top-level test ``c0_interleave`` (runs without ``+SHARE``), with a
+       rewrite of one of the two lines after both beats
+   * - DR-46
+     - Two walks' next PTEs fall in one absent line, and the second probes
+       the line buffer a cycle after the first, before the first's
+       allocation is written. It allocates the line a second time.
+     - high
+     - Every probe also compares against the registered address of the
+       allocation decided in the previous cycle and attaches on a match.
+     - top-level tests ``c0_interleave`` with ``+SHARE=1`` and
+       ``c0_preempt``, which fail when the line is read twice
+   * - DR-47
+     - Cycle 0 runs from the R channel's ID at the port through the memory
+       master's ID table and the line buffer's waiter compare to the walk
+       engine's grant register, across two unit boundaries.
+     - medium
+     - The unit that decides keeps copies of the tables it reads (the line
+       of each read ID, and the waiters and beat of each line), written when
+       the read is issued and when a walk attaches.
+     - ``make synth`` for the path, and top-level test ``c0_port_path`` for
+       the copied tables

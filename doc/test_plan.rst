@@ -1152,6 +1152,140 @@ offset and fail when the cycles around the last beat were never met.
        line buffer first. A walk that forms the next line with wrong offset
        bits then returns the decoy's page
 
+Cycle-0 tests of the R beat
+---------------------------
+
+These runs are listed in ``dv/tests/cases/top_cycle0.txt``. They aim at the
+cycle in which an R beat is at the port (cycle 0) and the cycle after it,
+where the control of the beat (the walks that take it, a poison, the end of
+the line, the check stage's grant and the record slot) is decided. Each test
+reaches its window from the ports by sweeping the cycle of one event against
+one beat of a filling table line, one cycle at a time, over a range of about
+6 cycles either side.
+
+The memory holds the read of a chosen line at its AR (``hold_line`` in
+``tb_axi_mem``) until the test gives each of its beats the cycle of its
+handshake (``release_line``, with an optional SLVERR beat), and a timed beat
+goes ahead of every other read in its cycle. ``aw_hold`` refuses AW until the
+test lets an AtomicCompare go. With nothing held the memory behaves as in
+every other test. The snoop agent raises an AC so that its handshake falls
+in a chosen cycle, and an INVAL is timed by holding the fetch of its ring
+line. A request's line-buffer probe is placed 2 cycles ahead of the AR that a
+walk of the same shape makes, measured on a calibration walk, so the sweep
+is centred on it. The walks are Sv48 walks in a fresh context whose root
+pointer is in the walk cache, so each reads its level-2 line first, and the
+memory samples every read at its AR (``+SAMPLE=100``), so a poisoned line
+still delivers its old data.
+
+Each response is checked against the model over the image between
+acceptance and response, every accepted request must be answered exactly
+once, and INVAL rounds check each SYNC against the clients' acks and held
+results as the command tests do. In the tests that rewrite a table, the
+lower lines of the walks stay held until requests for the same pages,
+accepted after the CR (or after the shootdown), have joined the walks in
+flight, so a walk that goes on from the old data gives them a translation
+that the model no longer gives. After each round every page is requested
+again, which catches a stale line or walk-cache entry. Each test prints how
+many rounds met each offset and fails when an offset of its window (given in
+the table) was never met. ``+REPS``, ``+LO``, ``+HI`` and ``+BEAT`` change
+the repetitions, the swept range and the burst beat (0 to 3, 3 being the
+last). ``+UNSNOOPED=1`` makes each rewrite in memory without a snoop, which
+shows what the checks see of a block that keeps the old line: the joined
+requests and the requests after the round then fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case, window and what it catches
+   * - ``c0_attach``
+     - A walk attaching to the filling line in cycle 0 and in cycle 1 of a
+       beat. A reads a level-2 line, and B's PTE is in burst beat ``+BEAT``
+       (random by default, the last beat in run 3). B's probe is swept from
+       6 cycles before to 6 after that beat, and offsets -1 to 1 must be
+       met. A walk that attaches in cycle 0 and is left out of the beat's
+       takers waits for a beat that has passed (a hang), and one that takes
+       the wrong beat or half returns another page
+   * - ``c0_two_takers``
+     - Two walks waiting on one later beat (both halves), and a third
+       request, a join of one of them or a taker of A's beat, swept around
+       it. A beat that serves only the granted walk leaves the other waiting,
+       and a PTE half selected for the wrong taker returns the other page
+   * - ``c0_parked_beat``
+     - A parked PTE and a beat in one cycle: two walks take the first beat
+       of one line, so one PTE is parked behind the granted walk, and the
+       first beat of another context's line comes 3 cycles before to 4
+       after (1 and 2 must be met). A parked PTE that is dropped or
+       overwritten by the new beat's PTE hangs its walk or returns the
+       other walk's page
+   * - ``c0_snoop_poison``
+     - A snoop that poisons the line in cycle 0. The AC of a rewrite of one
+       taker's level-2 PTE is swept from 6 cycles before to 6 after the
+       beat that carries it, with one or two takers of that beat
+       (``+TAKERS``). Runs 1 and 2 have two takers, and run 2 puts them on
+       the last beat. A walk checked on the old data reads the old level-1
+       line and answers its joined request with the old page, a parked PTE
+       that survives the poison does the same, and a last beat that ends
+       the poisoned line without a read made again hangs the walks. The run
+       also fails when no poisoned line was read again
+   * - ``c0_amo_poison``
+     - An AtomicCompare that poisons the line in cycle 0. X's leaf has
+       ``A`` clear under hardware update and is in the first beat of a leaf
+       line whose later beats are held, Y (and in half the rounds Z) waits
+       on burst beat ``+BEAT``. The AtomicCompare's AW is let go, and Y's
+       beat comes from about 6 cycles before to 6 after the cycle that
+       follows the AW handshake. A write of X after the round must find ``A`` set in the
+       block's copy, so an AtomicCompare that fails its compare shows a line
+       left valid with the old PTE, and a poisoned last beat without a read
+       made again hangs Y
+   * - ``c0_error_beat``
+     - An error beat. The read of the level-2 line carries SLVERR on one
+       burst beat and junk data from it on, B waits on that beat and D's
+       probe is swept from 4 cycles before to 4 after it. A walk that takes
+       the error beat or a later beat returns a page that the model does
+       not give, and a failed line left without a read made again hangs its
+       walks
+   * - ``c0_interleave``
+     - Interleaved beats of two IDs in consecutive cycles. The beats of two
+       level-2 lines come every other cycle, the second line's 3 cycles
+       before to 3 after the first's (offsets -1 and 1 must be met). Runs 1
+       and 2 then rewrite one walk's level-2 PTE, and the walk must replay
+       from its record slot, so a slot chosen for both beats' steps answers
+       the joined request with the old page. Runs 3 and 4 (``+SHARE=1``)
+       point both walks at one level-1 table with their PTEs in one line,
+       which they probe a cycle apart, and fail when that line is read
+       twice
+   * - ``c0_restart``
+     - A restart of the granted walk in cycle 0. Runs 1 and 2 rewrite the
+       root PTE of the walks' region through a snoop, which replays every
+       walk that used it, with the AC swept from 6 cycles before to 6 after
+       the granted walk's beat. Runs 3 and 4 (``+KIND=1``) point the
+       context at a new root, then send INVAL of the context and SYNC, with
+       the INVAL's ring line timed so that its shootdown comes 6 cycles
+       before to 6 after the beat. A restart that the cycle-1 writes
+       overwrite lets the walk read its old level-1 line and answer the
+       joined request with the old page
+   * - ``c0_preempt``
+     - A preempted pre-picked request. F's walk cache hits at level 2, so
+       its first line-buffer request is picked by the request arbiter, and
+       its probe is swept from 5 cycles before to 5 after the cycle in which
+       A's check stage sends its early request. Both go to one absent
+       level-1 line. A pick lost to the preemption hangs F, and a line
+       allocated twice is read twice, which fails the run
+   * - ``c0_bucket_last``
+     - A bucket waiter on the last beat. A hashed walk reads a bucket line,
+       and the bucket request of a second page of the same bucket is swept
+       from 6 cycles before to 6 after the line's last beat. A bucket
+       waiter that attaches there and is never queued for its delivery
+       hangs
+   * - ``c0_port_path``
+     - ``beat_busy_issue`` with interleaved returns, so that beats of many
+       IDs come back to back and the ID of a finished read is issued again
+       at once. It covers the copies of the ID table and of the line
+       waiters that the cycle-0 decision reads, and fails on a beat routed
+       by a stale copy
+
 Stress test
 -----------
 
