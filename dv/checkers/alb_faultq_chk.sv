@@ -170,6 +170,21 @@ module alb_faultq_chk #(
     $error;
   end
 
+  // Give the lowest free place to the next record
+  function automatic logic [Q_W-1:0] lowest_free(input logic [Q_N-1:0] live);
+    lowest_free = '0;
+    for (int k = Q_N - 1; k >= 0; k--) begin
+      if (!live[k]) lowest_free = k[Q_W-1:0];
+    end
+  endfunction
+
+  a_alloc_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_slot == lowest_free(ent_live))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
   // Take a new record only into a free place
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !ent_live[alloc_slot])
