@@ -970,13 +970,29 @@ pages are unmapped, read-only, mapped with ``A`` clear and update off,
 mapped with a reserved bit set, or mapped. The testbench checks each
 page-request record as the block writes it, field by field against the
 model's fault, with ``PR`` set and a tag whose entry no other stalled
-request holds and whose generation has moved by one. It plays the software
+request holds. Every record of an entry must carry the generation after
+that of the entry's previous record. A ring disable drops queued records
+unseen, so each disable since the entry's previous record allows the
+generation to move by one more. It plays the software
 as well: it reads the ring from ``PRQ_HEAD`` to ``PRQ_TAIL``, maps pages
-through the snoop agent, and releases requests with commands. The model
-decides which faults are recoverable. Where the ring's room, the
+through the snoop agent, and releases requests with commands. A release
+takes effect when ``CMDQ_HEAD`` moves past its command, so after each tail
+write the testbench reads ``CMDQ_HEAD`` back to back until the head has
+passed every command. An answer to a released request, or a new record of
+a retried one, that comes before the first read showing its command passed
+is an error. The window of a retried walk starts at the last read that had
+not passed its RESUME. The model decides which faults are recoverable.
+Where the ring's room, the
 record-write queue or the stall limit makes the outcome depend on timing,
 the testbench accepts either a stall or an answer with its fault record and
-``PRQ_STATUS.OVF``. Every response and every fault record is checked as in
+``PRQ_STATUS.OVF``. ``PRQ_STATUS.OVF`` must be set exactly when a recoverable
+fault of a ``STALL`` context was answered while the ring was enabled and
+stalling was not suppressed. An answer that a ``STALL_TERM``, a ring disable
+or a record write error racing a command may also explain is settled once
+``PRQ_STATUS.BUSY`` is clear: a page-request record seen for it shows a
+stall, an answer after a ``STALL_TERM`` with no record is a refusal, and only
+an answer around a ring disable or a record write error leaves the flag
+free. Every response and every fault record is checked as in
 the other tests.
 
 .. list-table::
@@ -1079,9 +1095,12 @@ the other tests.
      - Random traffic over contexts with and without ``STALL``, with random
        RETRY, ABORT and STALL_TERM commands, page fixes and unmaps, ring
        sizes and limits, record write errors and ring disables, each
-       response and record checked by the model. The fault record of every
+       response and record checked by the model, the generation of every
+       record of every entry, the release of every request against the
+       head, and ``PRQ_STATUS.OVF`` after each round against the refusals.
+       The fault record of every
        ABORT and STALL_TERM answer, here and in the tests above, is checked
-       against the stored fault
+       against the stored fault word for word
    * - ``prq_probe_drop_room``
      - With the write channel held, ten stalls, then ``PRQ_CTRL.EN`` cleared
        and set again: the ten requests walk again and are answered, and

@@ -51,6 +51,7 @@
     int unsigned stalls;
     int unsigned rel;
     bit in_inbox;
+    bit race;
   } prq_req_t;
 
   typedef struct {
@@ -63,6 +64,9 @@
     longint unsigned t_rsp;
     int unsigned fault;
     bit late_ok;
+    bit ovf_open;
+    bit ovf_term;
+    bit rec_seen;
   } prq_done_t;
 
   prq_req_t prq_req[int unsigned];
@@ -70,8 +74,11 @@
   int unsigned prq_inbox[$];
   int unsigned prq_held[$];
   int prq_gen_seen[int unsigned];
+  int unsigned prq_gen_disables[int unsigned];
+  longint unsigned prq_last_w0[int unsigned];
+  longint unsigned prq_last_w1[int unsigned];
   longint unsigned prq_term_cycle[int unsigned];
-  bit prq_term_open[int unsigned];
+  int unsigned prq_term_open[int unsigned];
   longint unsigned prq_fix_slot[longint unsigned];
   longint unsigned prq_fix_pte[longint unsigned];
   longint unsigned prq_fix_slot2[longint unsigned];
@@ -91,7 +98,6 @@
   // Policy of the running test
   bit prq_refuse_ok;
   bit prq_ovf_strict = 1;
-  bit prq_gen_strict = 1;
   int unsigned prq_action = PRQ_ACT_HOLD;
   int unsigned prq_poll = 40;
   bit prq_verbose = 1;
@@ -99,6 +105,8 @@
 
   // Counts
   int unsigned prq_refusals;
+  int unsigned prq_ovf_maybe;
+  int unsigned prq_n_ovf_resolved;
   int unsigned prq_errs_unflagged;
   int unsigned prq_n_stalls;
   int unsigned prq_n_refused;
@@ -201,6 +209,12 @@
       prq_n_rewrites++;
       return;
     end
+    if (prq_last_w0.exists(index) && prq_gen_seen[index] == int'(gen) && prq_last_w0[index] == w0 &&
+        prq_last_w1[index] == w1) begin
+      prq_n_rewrites++;
+      return;
+    end
+    prq_check_gen(index, gen, w0, w1);
 
     r = u_cli.out_req[client][tag];
     // The reserved access code is handled as a read, and the record may show either code
@@ -232,6 +246,7 @@
       prq_n_late++;
       return;
     end
+    if (p.state == PRQ_RETRY) prq_note_early(key, cycle_now);
 
     // Stall tag: the entry is held by no other stalled request, and its generation moved by one
     foreach (prq_req[k])
@@ -244,9 +259,6 @@
     if (p.has_stag && gen != ((p.stag >> 6) + 1) % 256)
       tb_fail($sformatf("client %0d tag %0d stalled again with generation %0d after %0d", client, tag, gen,
                         p.stag >> 6));
-    else if (prq_gen_strict && prq_gen_seen.exists(index) && gen != (prq_gen_seen[index] + 1) % 256)
-      tb_fail($sformatf("entry %0d stalled with generation %0d after %0d", index, gen, prq_gen_seen[index]));
-    prq_gen_seen[index] = int'(gen);
     p.stag = stag;
     p.has_stag = 1;
     p.w0 = w0;
@@ -261,6 +273,7 @@
     if (prq_term_since(r.ctxid, p.walk_from)) begin
       p.state = PRQ_STORED;
       p.rel = PRQ_REL_TERM;
+      if (prq_term_open.exists(r.ctxid)) prq_wait_slot[key] = prq_term_slot[r.ctxid];
       u_cli.prq_stored[client][tag] = 1;
       u_cli.prq_stored_fault[client][tag] = w0[3:0];
     end else if (prq_off_since(p.walk_from)) begin
@@ -281,6 +294,28 @@
       tb_fail($sformatf("%0d requests stalled, PRQ_LIMIT %0d", prq_stalled(), prq_limit_sw));
   endfunction
 
+  // Every stall of an entry advances its generation by one. A ring disable drops the queued
+  // records, so each disable since the entry's last record may hide one stall of it.
+  int unsigned prq_n_gen_checked;
+
+  function automatic void prq_check_gen(int unsigned index, int unsigned gen, longint unsigned w0,
+                                        longint unsigned w1);
+    int unsigned step;
+    int unsigned hidden;
+    if (prq_gen_seen.exists(index)) begin
+      step = (gen + 256 - 32'(prq_gen_seen[index])) % 256;
+      hidden = prq_gen_disables.exists(index) ? prq_gen_disables[index] : 0;
+      if (step == 0 || step > 1 + hidden)
+        tb_fail($sformatf("entry %0d stalled with generation %0d after %0d, with %0d ring disables since",
+                          index, gen, prq_gen_seen[index], hidden));
+      prq_n_gen_checked++;
+    end
+    prq_gen_seen[index] = int'(gen);
+    prq_gen_disables[index] = 0;
+    prq_last_w0[index] = w0;
+    prq_last_w1[index] = w1;
+  endfunction
+
   // A record of a request that was answered or released before its record was seen
   function automatic void prq_take_late(longint unsigned w0, longint unsigned w1, longint unsigned w2,
                                         longint unsigned w3);
@@ -293,9 +328,13 @@
                             prq_words(w0, w1, w2, w3), prq_done[k].client, prq_done[k].tag, prq_done[k].t_rsp));
           return;
         end
+        prq_done[k].rec_seen = 1;
+        // The reserved access code is handled as a read, and the record may show either code
         rc = alb_model_check_prq_record(prq_done[k].client, prq_done[k].tag, prq_done[k].ctxid, prq_done[k].va,
-                                        prq_done[k].acc == 3 ? 0 : prq_done[k].acc, prq_done[k].t_accept,
-                                        cycle_now, w0, w1, w2, w3);
+                                        prq_done[k].acc, prq_done[k].t_accept, cycle_now, w0, w1, w2, w3);
+        if (rc != 0 && prq_done[k].acc == 3)
+          rc = alb_model_check_prq_record(prq_done[k].client, prq_done[k].tag, prq_done[k].ctxid, prq_done[k].va,
+                                          0, prq_done[k].t_accept, cycle_now, w0, w1, w2, w3);
         if (rc != 0) tb_fail(alb_model_last_error());
         prq_n_late++;
         return;
@@ -324,6 +363,11 @@
         prq_req[key].walk_from = cycle_now;
         u_cli.prq_hold[key / 256][key % 256] = 0;
         u_cli.prq_from[key / 256][key % 256] = cycle_now;
+      end else if (prq_req.exists(key) && prq_req[key].has_stag && prq_req[key].stag == stag &&
+                   prq_wait_slot.exists(key)) begin
+        // The error meets a published command for the entry, and either may release it first
+        prq_req[key].race = 1;
+        prq_wait_slot.delete(key);
       end
       if (prq_verbose) $display("[%0d] page-request record of STAG %h at %h: write error", cycle_now, stag, w.addr);
       return;
@@ -357,6 +401,14 @@
                           prq_words(prq_stored_w0[key], prq_stored_w1[key], prq_stored_w2[key], prq_stored_w3[key])));
       prq_n_stored_records++;
       prq_stored_w0.delete(key);
+      // The stored fault stands whatever INVALs came since the stall, so the model's walk over a
+      // later image must not judge it, and the words checked above are all that the record needs
+      foreach (u_cli.fault_log[k])
+        if (u_cli.fault_log[k].client == key / 256 && u_cli.fault_log[k].tag == key % 256) begin
+          u_cli.fault_log[k].loose = 1;
+          u_cli.fault_log[k].acc = w.data0[5:4];
+          break;
+        end
     end
     if (prq_fq_w0.exists(a) && prq_fq_w0[a] == w.data0[63:0] && prq_fq_w1[a] == w.data0[127:64] &&
         a != fq_base + 32 * 64'(fq_tail_exp)) begin
@@ -379,12 +431,19 @@
     int unsigned state;
     int unsigned rel;
     bit late_ok;
+    bit race;
+    bit ovf_open;
+    bit ovf_term;
     while (u_cli.prq_rsp_log.size() != 0) begin
       e = u_cli.prq_rsp_log.pop_front();
       key = prq_key(e.client, e.tag);
       state = prq_req.exists(key) ? prq_req[key].state : PRQ_NONE;
       rel = prq_req.exists(key) ? prq_req[key].rel : 0;
+      race = prq_req.exists(key) && prq_req[key].race;
       late_ok = 0;
+      ovf_open = 0;
+      ovf_term = 0;
+      prq_note_early(key, e.t_rsp);
       if (rel != 0) prq_n_rel[rel]++;
       if (e.stored && prq_req.exists(key) && prq_req[key].has_stag && e.fault != ALB_FAULT_NONE) begin
         prq_stored_w0[key] = prq_req[key].w0 & ~(64'h3FFF << 48) & ~64'h80;
@@ -395,8 +454,12 @@
       if (e.stored || state == PRQ_STORED || state == PRQ_AGAIN) begin
         late_ok = 1;
       end else if (e.must_stall) begin
-        if (prq_term_since(e.ctxid, e.t_from) || prq_off_since(e.t_from)) begin
+        // A stall that a TERM, a ring disable or a record write error may explain, or a refusal:
+        // the records still to come decide, and otherwise PRQ_STATUS.OVF may show either
+        if (race || prq_term_since(e.ctxid, e.t_from) || prq_off_since(e.t_from)) begin
           late_ok = 1;
+          ovf_open = 1;
+          ovf_term = !race && !prq_off_since(e.t_from);
         end else begin
           // Refused a stall: by the limit, the ring's room or the record queue, and OVF must show it
           prq_refusals++;
@@ -412,8 +475,12 @@
                      e.fault);
         end
       end
-      prq_done.push_back('{e.client, e.tag, e.ctxid, e.va, e.acc, e.t_accept, e.t_rsp, e.fault, late_ok});
-      if (prq_done.size() > 1024) void'(prq_done.pop_front());
+      prq_done.push_back('{e.client, e.tag, e.ctxid, e.va, e.acc, e.t_accept, e.t_rsp, e.fault, late_ok, ovf_open,
+                           ovf_term, 0});
+      if (prq_done.size() > 1024) begin
+        if (prq_done[0].ovf_open && !prq_done[0].rec_seen) prq_ovf_maybe++;
+        void'(prq_done.pop_front());
+      end
       if (prq_req.exists(key)) prq_req.delete(key);
     end
   endfunction
@@ -431,9 +498,20 @@
     prq_inbox.delete();
     prq_held.delete();
     prq_gen_seen.delete();
+    prq_gen_disables.delete();
+    prq_last_w0.delete();
+    prq_last_w1.delete();
     for (int unsigned e = 0; e < ALB_PEND_N; e++) prq_gen_seen[e] = 0;
     prq_term_cycle.delete();
     prq_term_open.delete();
+    prq_term_slot.delete();
+    prq_marks.delete();
+    prq_marks_published = 0;
+    prq_wait_slot.delete();
+    prq_early_at.delete();
+    prq_early_slot.delete();
+    prq_ovf_maybe = 0;
+    foreach (prq_done[k]) prq_done[k].ovf_open = 0;
     prq_stored_w0.delete();
     u_cli.prq_rsp_log.delete();
     prq_head_sw = 0;
@@ -451,7 +529,8 @@
     if (prq_verbose) $display("[%0d] PRQ_CTRL.EN written with %0d, %0d stalled", cycle_now, on, prq_stalled());
     if (!on && prq_en_sw) begin
       prq_disable_cycle = cycle_now;
-      prq_gen_seen.delete();
+      for (int unsigned e = 0; e < ALB_PEND_N; e++)
+        prq_gen_disables[e] = prq_gen_disables.exists(e) ? prq_gen_disables[e] + 1 : 1;
       // Every stalled request walks again with stalling suppressed
       foreach (prq_req[k])
         if (prq_req[k].state == PRQ_STALLED) begin
@@ -579,25 +658,53 @@
     return 1;
   endfunction
 
-  // Release marks in ring order, taken once the commands are published: a request key, or the
-  // context of a STALL_TERM
-  int unsigned prq_mark_key[$];
-  int unsigned prq_mark_kind[$];
+  // Release marks in ring order: a request key, or the context of a STALL_TERM, with the slot of
+  // its command. A mark is applied when its command is published and confirmed by the first read
+  // of CMDQ_HEAD that has passed the command, because the release takes effect at the head move.
+  typedef struct {
+    int unsigned kind;
+    int unsigned key;
+    int unsigned slot;
+  } prq_mark_t;
 
-  function automatic void prq_mark(int unsigned kind, int unsigned key);
-    prq_mark_kind.push_back(kind);
-    prq_mark_key.push_back(key);
+  prq_mark_t prq_marks[$];
+  int unsigned prq_marks_published;
+
+  // Requests that a published command will release, by the command's slot, and the answers or new
+  // records of such requests seen before a head read showed that command passed
+  int unsigned prq_wait_slot[int unsigned];
+  longint unsigned prq_early_at[int unsigned];
+  int unsigned prq_early_slot[int unsigned];
+  int unsigned prq_term_slot[int unsigned];
+
+  // Last head read that had not passed the published marks, or the tail write
+  longint unsigned prq_head_unpassed;
+  int unsigned prq_n_head_reads;
+  int unsigned prq_n_confirmed;
+  int unsigned prq_n_early_checked;
+
+  function automatic void prq_mark(int unsigned kind, int unsigned key, int unsigned slot);
+    prq_marks.push_back('{kind, key, slot});
   endfunction
 
   // Commands that software writes into the command ring, with their marks
   function automatic void prq_put_resume(int unsigned key, bit abort);
+    int unsigned slot;
+    slot = ring_tail_sw;
     cmd_page_resume(prq_req.exists(key) ? prq_req[key].stag : 0, abort);
-    prq_mark(abort ? PRQ_REL_ABORT : PRQ_REL_RETRY, key);
+    prq_mark(abort ? PRQ_REL_ABORT : PRQ_REL_RETRY, key, slot);
   endfunction
 
   function automatic void prq_put_term(int unsigned ctxid);
+    int unsigned slot;
+    slot = ring_tail_sw;
     cmd_stall_term(ctxid);
-    prq_mark(PRQ_REL_TERM, ctxid);
+    prq_mark(PRQ_REL_TERM, ctxid, slot);
+  endfunction
+
+  // Whether a command slot lies in the span that the head passed in one read
+  function automatic bit prq_slot_passed(int unsigned slot, int unsigned from, int unsigned passed);
+    return ((slot - from) & ring_mask()) < passed;
   endfunction
 
   // Queue the commands that serve one request
@@ -639,20 +746,18 @@
     endcase
   endfunction
 
-  // Note the releases of the published commands
+  // Apply the marks of the commands just published
   function automatic void prq_mark_released();
     int unsigned key;
-    int unsigned kind;
     int unsigned client;
     int unsigned tag;
-    while (prq_mark_key.size() != 0) begin
-      key = prq_mark_key.pop_front();
-      kind = prq_mark_kind.pop_front();
+    for (int unsigned m = prq_marks_published; m < prq_marks.size(); m++) begin
+      key = prq_marks[m].key;
       client = key / 256;
       tag = key % 256;
-      if (kind == PRQ_REL_TERM) begin
-        prq_term_apply(key);
-      end else if (kind == PRQ_REL_RETRY) begin
+      if (prq_marks[m].kind == PRQ_REL_TERM) begin
+        prq_term_apply(key, prq_marks[m].slot);
+      end else if (prq_marks[m].kind == PRQ_REL_RETRY) begin
         if (prq_req.exists(key) && prq_req[key].state == PRQ_STALLED) begin
           prq_req[key].state = PRQ_RETRY;
           prq_req[key].rel = PRQ_REL_RETRY;
@@ -660,21 +765,28 @@
           prq_req[key].in_inbox = 0;
           u_cli.prq_hold[client][tag] = 0;
           u_cli.prq_from[client][tag] = cycle_now;
+          prq_wait_slot[key] = prq_marks[m].slot;
         end
       end else if (prq_req.exists(key) && (prq_req[key].state == PRQ_STALLED || prq_req[key].state == PRQ_STORED)) begin
-        if (prq_req[key].state == PRQ_STALLED) prq_req[key].rel = PRQ_REL_ABORT;
+        // A request that a TERM may have answered already can be answered at any time
+        if (prq_req[key].state == PRQ_STALLED) begin
+          prq_req[key].rel = PRQ_REL_ABORT;
+          prq_wait_slot[key] = prq_marks[m].slot;
+        end
         prq_req[key].state = PRQ_STORED;
         u_cli.prq_hold[client][tag] = 0;
         u_cli.prq_stored[client][tag] = 1;
         u_cli.prq_stored_fault[client][tag] = prq_req[key].w0[3:0];
       end
     end
+    prq_marks_published = prq_marks.size();
   endfunction
 
-  function automatic void prq_term_apply(int unsigned ctxid);
+  function automatic void prq_term_apply(int unsigned ctxid, int unsigned slot);
     if (prq_verbose) $display("[%0d] STALL_TERM of context %0d published", cycle_now, ctxid);
-    prq_term_cycle[ctxid] = cycle_now;
-    prq_term_open[ctxid] = 1;
+    // A stall seen later is released by the first of the context's TERMs still open
+    if (!prq_term_open.exists(ctxid)) prq_term_slot[ctxid] = slot;
+    prq_term_open[ctxid] = prq_term_open.exists(ctxid) ? prq_term_open[ctxid] + 1 : 1;
     foreach (prq_req[k])
       if (prq_req[k].state == PRQ_STALLED && u_cli.out_req[k / 256][k % 256].ctxid == ctxid) begin
         prq_req[k].state = PRQ_STORED;
@@ -682,20 +794,117 @@
         u_cli.prq_hold[k / 256][k % 256] = 0;
         u_cli.prq_stored[k / 256][k % 256] = 1;
         u_cli.prq_stored_fault[k / 256][k % 256] = prq_req[k].w0[3:0];
+        prq_wait_slot[k] = slot;
       end
   endfunction
 
-  // Publish the queued commands, note the releases and wait for the ring to pass them
+  // A release seen before its command was applied: an answer, or a retried request's new record
+  function automatic void prq_note_early(int unsigned key, longint unsigned at);
+    if (!prq_wait_slot.exists(key)) return;
+    if (prq_req.exists(key) && prq_req[key].race) return;
+    prq_early_at[key] = at;
+    prq_early_slot[key] = prq_wait_slot[key];
+    prq_wait_slot.delete(key);
+  endfunction
+
+  // Confirm a mark once a head read has passed its command
+  function automatic void prq_confirm(prq_mark_t m, longint unsigned at);
+    int unsigned key;
+    key = m.key;
+    if (m.kind == PRQ_REL_TERM) begin
+      prq_term_cycle[key] = at;
+      if (prq_term_open.exists(key)) begin
+        if (prq_term_open[key] <= 1) begin
+          prq_term_open.delete(key);
+        end else begin
+          prq_term_open[key]--;
+          foreach (prq_marks[n])
+            if (n + 1 < prq_marks_published && prq_marks[n].kind == PRQ_REL_TERM && prq_marks[n].key == key) begin
+              prq_term_slot[key] = prq_marks[n].slot;
+              break;
+            end
+        end
+      end
+    end else if (m.kind == PRQ_REL_RETRY && prq_req.exists(key) && prq_req[key].state == PRQ_RETRY &&
+                 prq_wait_slot.exists(key) && prq_wait_slot[key] == m.slot) begin
+      // The retried walk starts after the last read that had not passed the command
+      prq_req[key].walk_from = prq_head_unpassed;
+      if (u_cli.out_valid[key / 256][key % 256] && u_cli.prq_from[key / 256][key % 256] != 0)
+        u_cli.prq_from[key / 256][key % 256] = prq_head_unpassed;
+    end
+    foreach (prq_wait_slot[k])
+      if (prq_wait_slot[k] == m.slot) prq_wait_slot.delete(k);
+    prq_n_confirmed++;
+  endfunction
+
+  // One read of CMDQ_HEAD: answers before it to requests whose command it has not passed are
+  // early, and the marks that it passed are confirmed
+  task automatic prq_read_head();
+    bit [31:0] head;
+    int unsigned from;
+    int unsigned passed;
+    longint unsigned at;
+    from = ring_head_seen;
+    apb_read(ALB_REG_CMDQ_HEAD, head);
+    at = cycle_now;
+    // Take the responses of the read's last edge first
+    #1;
+    prq_take_responses();
+    head &= 32'(ring_mask());
+    passed = (32'(head) - from) & ring_mask();
+    prq_n_head_reads++;
+    foreach (prq_early_at[k]) begin
+      prq_n_early_checked++;
+      if (!prq_slot_passed(prq_early_slot[k], from, passed))
+        tb_fail($sformatf("client %0d tag %0d released at %0d, before CMDQ_HEAD passed its command in slot %0d (head %0d at %0d)",
+                          k / 256, k % 256, prq_early_at[k], prq_early_slot[k], head, at));
+    end
+    prq_early_at.delete();
+    prq_early_slot.delete();
+    while (prq_marks_published != 0 && prq_slot_passed(prq_marks[0].slot, from, passed)) begin
+      prq_confirm(prq_marks.pop_front(), at);
+      prq_marks_published--;
+    end
+    prq_head_unpassed = at;
+    poll_head = head;
+    poll_pending = 1;
+    while (poll_pending) @(posedge clk);
+  endtask
+
+  // Read the head back to back until it has passed every published command
+  task automatic prq_follow_head(string what, int unsigned timeout = 20000);
+    longint unsigned start;
+    bit [31:0] status;
+    start = cycle_now;
+    while (!cmd_stalled && ring_head_seen != ring_tail_pub) begin
+      if (cycle_now - start > timeout) begin
+        cmd_stalled = 1;
+        apb_read(ALB_REG_CMDQ_STATUS, status);
+        tb_fail($sformatf("%s: commands not completed in %0d cycles, head %0d tail %0d, CMDQ_STATUS %h", what,
+                          timeout, ring_head_seen, ring_tail_pub, status));
+        break;
+      end
+      prq_read_head();
+      if (irq_cmd) apb_write(ALB_REG_IRQ_STATUS, 32'(1) << ALB_IRQ_CMD);
+    end
+    // A stopped command ring confirms nothing, so the marks are dropped as they were taken
+    while (prq_marks_published != 0) begin
+      prq_confirm(prq_marks.pop_front(), cycle_now);
+      prq_marks_published--;
+    end
+    $display("[%0d] %s: commands completed up to slot %0d, %0d SYNCs so far", cycle_now, what, ring_head_seen,
+             syncs_done);
+  endtask
+
+  // Publish the queued commands, apply their marks and follow the head past them
   task automatic prq_publish(string what);
-    if (prq_mark_key.size() == 0 && ring_tail_sw == ring_tail_pub) return;
+    if (prq_marks.size() == 0 && ring_tail_sw == ring_tail_pub) return;
     // The host's page-table writes are made before the INVAL is published
     while (u_snp.writes_waiting() != 0) @(posedge clk);
     cmd_publish();
+    prq_head_unpassed = cycle_now;
     prq_mark_released();
-    cmd_wait(what);
-    // The TERMs are applied once the head has passed them
-    foreach (prq_term_open[c]) prq_term_cycle[c] = cycle_now;
-    prq_term_open.delete();
+    prq_follow_head(what);
   endtask
 
   // Serve every request read from the ring
@@ -791,18 +1000,47 @@
   endtask
 
   // PRQ_STATUS against the refused stalls and record write errors seen, then W1C
+  // Settle the answers whose stall was open: a record seen later shows a stall, and a TERM that
+  // answered a stall leaves a record unless a ring disable dropped it, so without one it was a refusal
+  function automatic void prq_resolve_ovf();
+    foreach (prq_done[k])
+      if (prq_done[k].ovf_open) begin
+        prq_done[k].ovf_open = 0;
+        prq_n_ovf_resolved++;
+        if (prq_done[k].rec_seen) continue;
+        if (prq_done[k].ovf_term && prq_disable_cycle < prq_done[k].t_rsp) begin
+          prq_refusals++;
+          prq_n_refused++;
+          if (!prq_refuse_ok)
+            tb_fail($sformatf("client %0d tag %0d ctx %0d va %h: recoverable fault answered at %0d after a STALL_TERM, with no page-request record",
+                              prq_done[k].client, prq_done[k].tag, prq_done[k].ctxid, prq_done[k].va, prq_done[k].t_rsp));
+          else if (prq_verbose)
+            $display("[%0d] client %0d tag %0d: answered after a STALL_TERM with no page-request record, a refused stall",
+                     cycle_now, prq_done[k].client, prq_done[k].tag);
+        end else begin
+          prq_ovf_maybe++;
+        end
+      end
+  endfunction
+
   task automatic prq_check_flags(string what, bit clear = 1);
     bit [31:0] status;
     bit [31:0] top;
     bit [31:0] irq;
+    longint unsigned start;
+    // Every page-request record is written before the records are judged
+    start = cycle_now;
     apb_read(ALB_REG_PRQ_STATUS, status);
+    while (status[ALB_PRQ_STATUS_BUSY] && cycle_now - start < 20000) apb_read(ALB_REG_PRQ_STATUS, status);
+    if (status[ALB_PRQ_STATUS_BUSY]) tb_fail($sformatf("%s: PRQ_STATUS.BUSY set 20000 cycles after the traffic", what));
+    prq_resolve_ovf();
     apb_read(ALB_REG_STATUS, top);
     apb_read(ALB_REG_IRQ_STATUS, irq);
-    $display("[%0d] %s: PRQ_STATUS %h, %0d stalls refused and %0d record write errors since the last check", cycle_now,
-             what, status, prq_refusals, prq_errs_unflagged);
+    $display("[%0d] %s: PRQ_STATUS %h, %0d stalls refused, %0d answers that may be refusals and %0d record write errors since the last check",
+             cycle_now, what, status, prq_refusals, prq_ovf_maybe, prq_errs_unflagged);
     if (prq_refusals != 0 && !status[ALB_FQ_STATUS_OVF])
       tb_fail($sformatf("%s: %0d stalls refused with PRQ_STATUS.OVF clear", what, prq_refusals));
-    if (prq_refusals == 0 && status[ALB_FQ_STATUS_OVF] && prq_ovf_strict)
+    if (prq_refusals == 0 && status[ALB_FQ_STATUS_OVF] && (prq_ovf_strict || prq_ovf_maybe == 0))
       tb_fail($sformatf("%s: PRQ_STATUS.OVF set with no stall refused", what));
     if (prq_errs_unflagged != 0 && !status[ALB_FQ_STATUS_ERR])
       tb_fail($sformatf("%s: %0d record write errors with PRQ_STATUS.ERR clear", what, prq_errs_unflagged));
@@ -819,6 +1057,7 @@
     end
     if (clear) begin
       prq_refusals = 0;
+      prq_ovf_maybe = 0;
       prq_errs_unflagged = 0;
     end
   endtask
@@ -955,7 +1194,6 @@
     prq_action = action;
     prq_refuse_ok = 0;
     prq_ovf_strict = 1;
-    prq_gen_strict = 1;
     u_cli.quiet = knob("QUIET", 1) != 0;
     prq_verbose = knob("PRQV", 1) != 0;
   endtask
@@ -972,6 +1210,9 @@
     $display("[%0d] %s: answers after RETRY %0d, ABORT %0d, STALL_TERM %0d, record write error %0d, ring disable %0d, %0d stored-fault records checked",
              cycle_now, what, prq_n_rel[PRQ_REL_RETRY], prq_n_rel[PRQ_REL_ABORT], prq_n_rel[PRQ_REL_TERM],
              prq_n_rel[PRQ_REL_ERROR], prq_n_rel[PRQ_REL_DISABLE], prq_n_stored_records);
+    $display("[%0d] %s: %0d head reads confirmed %0d releases, %0d answers or records judged against the head, %0d generation steps checked, %0d open answers settled",
+             cycle_now, what, prq_n_head_reads, prq_n_confirmed, prq_n_early_checked, prq_n_gen_checked,
+             prq_n_ovf_resolved);
   endtask
 
   // Key of the stalled request of a client and VA, or -1
@@ -1722,7 +1963,6 @@
     rounds = knob("ROUNDS", 6);
     prq_refuse_ok = 1;
     prq_ovf_strict = 0;
-    prq_gen_strict = 0;
     prq_verbose = knob("PRQV", 0) != 0;
     for (int unsigned round = 0; round < rounds; round++) begin
       prq_set_limit(4 + prq_draw(40));
