@@ -1110,6 +1110,22 @@ the other tests.
        and marked ``expect-fail``, because the design keeps the places of
        the dropped records until the earlier writes are answered (a known
        issue of the README)
+   * - ``fq_drop_room``
+     - The same for the fault ring. Four fault records are issued with a
+       write latency of 3,000 cycles, ten more are queued behind them with
+       the write address channel held, and clearing ``FQ_CTRL.EN`` (even
+       rounds) or a write of ``FQ_LOG2`` (odd rounds) drops them. A burst of
+       faults then needs every place that the issued writes do not hold,
+       before any of their responses. ``FQ_STATUS.OVF`` must stay clear, and
+       every fault of the burst must have its record written, checked by
+       the model. At most one dropped record may still be written, because
+       the specification does not say whether a write taken for a held
+       address channel but not yet presented is issued, so the burst leaves
+       one place for it. After an ``FQ_LOG2`` write, ``FQ_TAIL`` must count
+       exactly the burst's records. ``+GAP`` sets the cycles from the drop to
+       the burst and ``+WLAT`` the write latency. The runs are listed in
+       ``dv/tests/cases/top_fq_drop.txt`` and marked ``expect-fail`` for the
+       same known issue
 
 Table-read loop tests
 ---------------------

@@ -471,6 +471,7 @@ module tb;
 `include "tb_tests_syncfix.svh"
 `include "tb_tests_prq.svh"
 `include "tb_tests_prq_probe.svh"
+`include "tb_tests_fq_drop.svh"
 `include "tb_tests_beat.svh"
 
   initial begin
