@@ -1115,15 +1115,18 @@ the other tests.
        write latency of 3,000 cycles, ten more are queued behind them with
        the write address channel held, and clearing ``FQ_CTRL.EN`` (even
        rounds) or a write of ``FQ_LOG2`` (odd rounds) drops them. A burst of
-       faults then needs every place that the issued writes do not hold,
+       faults with non-canonical VAs, answered from about 14 cycles after
+       the drop, then needs every place that the issued writes do not hold,
        before any of their responses. ``FQ_STATUS.OVF`` must stay clear, and
        every fault of the burst must have its record written, checked by
-       the model. At most one dropped record may still be written, because
+       the model, in a slot that ``FQ_TAIL`` has passed once the writes are
+       answered. At most one dropped record may still be written, because
        the specification does not say whether a write taken for a held
        address channel but not yet presented is issued, so the burst leaves
        one place for it. After an ``FQ_LOG2`` write, ``FQ_TAIL`` must count
        exactly the burst's records. ``+GAP`` sets the cycles from the drop to
-       the burst and ``+WLAT`` the write latency. The runs are listed in
+       the burst, ``+FAST=0`` sends faults that walk the tables instead, and
+       ``+WLAT`` sets the write latency. The runs are listed in
        ``dv/tests/cases/top_fq_drop.txt`` and marked ``expect-fail`` for the
        same known issue
 

@@ -74,13 +74,16 @@
   // Faults of contexts whose faults are all answered, as the ring of page requests stays disabled
   int unsigned fqd_next;
 
-  function automatic void fqd_send(int unsigned n);
+  // A non-canonical VA is answered without a table read, so its record needs a place within a
+  // few cycles of the request
+  function automatic void fqd_send(int unsigned n, bit fast = 0);
     int unsigned id;
     int unsigned k;
     for (int unsigned i = 0; i < n; i++) begin
       id = fqd_next % 3 == 0 ? PRQ_PLAIN_CTX : fqd_next % 3 == 1 ? 0 : 3;
       k = (fqd_next / 3) % PRQ_K_RO;
-      send(fqd_next % ALB_NCLI, id, prq_va(id, k), ALB_ACC_READ);
+      if (fast) send(fqd_next % ALB_NCLI, id, 64'h0000_8000_0000_0000 + 64'(fqd_next) * 64'h1000, ALB_ACC_READ);
+      else send(fqd_next % ALB_NCLI, id, prq_va(id, k), ALB_ACC_READ);
       fqd_next++;
     end
   endfunction
@@ -94,17 +97,17 @@
   endtask
 
   // The record written after the drop for one fault response, checked by the model, or -1
-  function automatic int fqd_find(fqd_fault_t f, longint unsigned after);
+  function automatic int fqd_find(fqd_fault_t f, longint unsigned after, bit check = 1);
     int found;
     int rc;
     found = -1;
     foreach (fqd_writes[k])
       if (fqd_writes[k].aw_cycle > after && fqd_writes[k].w[0][11:8] == f.client && fqd_writes[k].w[0][23:16] == f.tag &&
           fqd_writes[k].w[1] == (f.va & ~64'hFFF)) begin
-        if (found >= 0) tb_fail($sformatf("client %0d tag %0d: two fault records written", f.client, f.tag));
+        if (found >= 0 && check) tb_fail($sformatf("client %0d tag %0d: two fault records written", f.client, f.tag));
         found = k;
       end
-    if (found >= 0) begin
+    if (found >= 0 && check) begin
       rc = alb_model_check_record(f.client, f.tag, f.ctxid, f.va, f.acc, f.t_accept, f.t_rsp, fqd_writes[found].w[0],
                                   fqd_writes[found].w[1], fqd_writes[found].w[2], fqd_writes[found].w[3]);
       if (rc != 0) tb_fail(alb_model_last_error());
@@ -130,6 +133,7 @@
     int unsigned ahead;
     int unsigned late;
     int unsigned loaded;
+    bit [31:0] start;
     bit by_log2;
     cmd_bring_up(knob("LAT", 20), 6);
     prq_state_clear();
@@ -148,6 +152,7 @@
     loaded = knob("LOADED", 1);
     for (int unsigned round = 0; round < rounds; round++) begin
       by_log2 = round % 2 == 1;
+      apb_read(ALB_REG_FQ_TAIL, start);
       early.delete();
       queued.delete();
       burst.delete();
@@ -197,10 +202,13 @@
       // A burst that needs every free place, while the issued writes still wait for their responses
       wait_cycles(knob("GAP", 4));
       answered = u_cli.total_answered;
-      fqd_send(FQD_PLACES - held);
+      fqd_send(FQD_PLACES - held, knob("FAST", 1) != 0);
       fqd_wait_answers(FQD_PLACES - held, answered, "faults of the burst");
       wait_cycles(50);
       fqd_take_faults(burst);
+      if (burst.size() != 0)
+        $display("[%0d] round %0d: burst answered from %0d to %0d cycles after the drop", cycle_now, round,
+                 burst[0].t_rsp - drop_cycle, burst[burst.size() - 1].t_rsp - drop_cycle);
       if (fqd_b_taken != answered_b)
         tb_fail("a write issued before the drop was answered before the burst, so the test shows nothing");
       apb_read(ALB_REG_FQ_STATUS, status);
@@ -239,7 +247,18 @@
       apb_read(ALB_REG_FQ_STATUS, status);
       if (status[ALB_FQ_STATUS_OVF] || status[ALB_FQ_STATUS_ERR])
         tb_fail($sformatf("round %0d: FQ_STATUS %h after the writes", round, status));
+      // Every OKAY response moves the tail, so it must have passed each record of the burst
       apb_read(ALB_REG_FQ_TAIL, tail);
+      if (by_log2) start = 0;
+      foreach (burst[k]) begin
+        int found;
+        found = fqd_find(burst[k], drop_cycle, 0);
+        if (found >= 0 && ((fqd_writes[found].addr - FQD_RING_BASE) / 32 - start) % (1 << FQD_LOG2) >=
+                              (tail - start) % (1 << FQD_LOG2))
+          tb_fail($sformatf("round %0d: record of client %0d tag %0d written at slot %0d and answered OKAY, FQ_TAIL %0d from %0d",
+                            round, burst[k].client, burst[k].tag, (fqd_writes[found].addr - FQD_RING_BASE) / 32, tail,
+                            start));
+      end
       if (by_log2 && tail != burst.size())
         tb_fail($sformatf("round %0d: FQ_TAIL %0d after the FQ_LOG2 write and %0d records", round, tail, burst.size()));
       apb_write(ALB_REG_FQ_STATUS, 32'h3);
