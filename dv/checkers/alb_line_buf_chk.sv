@@ -1,16 +1,19 @@
 // Table-line buffer checker
 
-module alb_line_buf_chk (
+module alb_line_buf_chk #(
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic we_lb_req_valid,
-    input logic [3:0] we_lb_req_walk,
+    input logic [WALK_W-1:0] we_lb_req_walk,
     input logic we_lb_req_keep,
     input logic lb_we_rsp_valid,
-    input logic [3:0] lb_we_rsp_walk,
+    input logic [WALK_W-1:0] lb_we_rsp_walk,
     input logic [1:0] lb_we_rsp_status,
     input logic lb_we_beat_valid,
-    input logic [15:0] lb_we_beat_walks,
+    input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic lb_ax_rd_valid,
     input logic ax_lb_rd_ready,
     input logic ax_lb_r_valid,
@@ -24,10 +27,10 @@ module alb_line_buf_chk (
     input logic [31:0] lb_fill_q,
     input logic lb_retry_s1,
     input logic lb_r_full,
-    input logic [15:0] lb_wait_v,
+    input logic [WALK_N-1:0] lb_wait_v,
     input logic [31:0] lb_inv_apply,
     input logic [49:0] lb_tag[32],
-    input logic [15:0] lb_dlv_pend,
+    input logic [WALK_N-1:0] lb_dlv_pend,
     input logic [31:0] lb_dlv_pin,
     input logic lb_dlv_s1,
     input logic lb_valid_s1,
@@ -36,7 +39,7 @@ module alb_line_buf_chk (
     input logic lb_dlv_now_s1,
     input logic [1:0] lb_status_s1,
     input logic lb_we_line_valid,
-    input logic [3:0] lb_we_line_walk,
+    input logic [WALK_W-1:0] lb_we_line_walk,
     input logic lb_r_poison,
     input logic [55:0] lb_ax_rd_addr,
     input logic [4:0] lb_ax_rd_tag,
@@ -271,13 +274,13 @@ module alb_line_buf_chk (
   end
 
   // Every waiter is delivered or errored within a bound
-  int wait_age[16];
+  int wait_age[WALK_N];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int w = 0; w < 16; w++) wait_age[w] <= 0;
+      for (int w = 0; w < WALK_N; w++) wait_age[w] <= 0;
     end else begin
-      for (int w = 0; w < 16; w++) begin
+      for (int w = 0; w < WALK_N; w++) begin
         wait_age[w] <= lb_wait_v[w] ? wait_age[w] + 1 : 0;
         a_wait_bound :
         assert (wait_age[w] < WAIT_LIMIT)
@@ -313,8 +316,8 @@ module alb_line_buf_chk (
     alb_chk_pkg::note_failure();
     $error;
   end
-  logic [15:0] dlv_pend_q1;
-  logic [15:0] dlv_pend_q2;
+  logic [WALK_N-1:0] dlv_pend_q1;
+  logic [WALK_N-1:0] dlv_pend_q2;
   always_ff @(posedge clk) begin
     dlv_pend_q1 <= lb_dlv_pend;
     dlv_pend_q2 <= dlv_pend_q1;

@@ -3,7 +3,10 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_pending alb_pending_chk u_chk (
+bind alb_pending alb_pending_chk #(
+    .WALK_N(ALB_WALK_N),
+    .WALK_W(ALB_WALK_W)
+) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .in_pb_valid       (in_pb_valid),

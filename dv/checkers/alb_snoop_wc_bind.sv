@@ -3,7 +3,11 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_top alb_snoop_wc_chk u_snoop_wc_chk (
+bind alb_top alb_snoop_wc_chk #(
+    .WC_N  (ALB_WC_N),
+    .WC_W  (ALB_WC_W),
+    .WALK_N(ALB_WALK_N)
+) u_snoop_wc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .snoop_valid  (snp_ac_valid && snp_ac_ready),

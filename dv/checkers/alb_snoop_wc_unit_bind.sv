@@ -4,6 +4,9 @@
 `default_nettype none
 
 bind tb_walk_cache alb_snoop_wc_chk #(
+    .WC_N             (ALB_WC_N),
+    .WC_W             (ALB_WC_W),
+    .WALK_N           (ALB_WALK_N),
     .FRESH_AFTER_SNOOP(1'b1)
 ) u_snoop_wc_chk (
     .clk          (clk),

@@ -3,7 +3,15 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_walk_cache alb_walk_cache_chk u_chk (
+bind alb_walk_cache alb_walk_cache_chk #(
+    .WC_N  (ALB_WC_N),
+    .WC_W  (ALB_WC_W),
+    .WALK_N(ALB_WALK_N),
+    .WALK_W(ALB_WALK_W),
+    .PART_W(ALB_WC_PART_W),
+    .SET_W (ALB_WC_SET_W),
+    .WAY_W (ALB_WC_WAY_W)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .we_wc_lk_valid(we_wc_lk_valid),

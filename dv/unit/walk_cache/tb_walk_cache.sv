@@ -9,6 +9,8 @@ module tb_walk_cache;
 
   localparam int N = ALB_WC_N;
   localparam int PART_SIZE = ALB_WC_SETS * ALB_WC_WAYS;
+  localparam int WAYS = ALB_WC_WAYS;
+  localparam int HIGH_WALK = ALB_WALK_N / 2;
   localparam int SETTLE = 14;
 
   // Clock and reset
@@ -141,6 +143,11 @@ module tb_walk_cache;
   // ---------------------------------------------------------------------------
   // Reference model of the walk cache, from its interface description
 
+  typedef bit [ALB_WALK_W-1:0] walk_t;
+  typedef bit [ALB_WALK_N-1:0] walks_t;
+  typedef bit [ALB_WC_W-1:0] index_t;
+  typedef bit [ALB_WC_WAY_W-1:0] way_t;
+
   typedef struct {
     bit stage;
     bit [2:0] mode;
@@ -153,7 +160,7 @@ module tb_walk_cache;
   } key_t;
 
   typedef struct {
-    bit [3:0] walk;
+    walk_t walk;
     bit [2:0] part;
     bit [2:0] level;
     key_t key;
@@ -162,26 +169,26 @@ module tb_walk_cache;
     bit [2:0] size;
     bit [49:0] line;
     bit parent_v;
-    bit [7:0] parent;
+    index_t parent;
     bit gt_v;
-    bit [7:0] gt;
+    index_t gt;
   } fill_t;
 
   typedef struct {
     bit hit;
     bit [2:0] level;
-    bit [7:0] index;
+    index_t index;
     bit gt;
     bit [43:0] ppn;
     bit [7:0] perm;
     bit [2:0] size;
-    bit [3:0] walk;
+    walk_t walk;
   } lk_rsp_t;
 
   typedef struct {
     bit ok;
-    bit [7:0] index;
-    bit [3:0] walk;
+    index_t index;
+    walk_t walk;
   } fill_rsp_t;
 
   bit m_valid[N];
@@ -192,15 +199,15 @@ module tb_walk_cache;
   bit [2:0] m_size[N];
   bit [49:0] m_line[N];
   bit m_pv[N];
-  bit [7:0] m_par[N];
+  index_t m_par[N];
   bit m_gv[N];
-  bit [7:0] m_gt[N];
-  bit [15:0] m_pin[N];
-  bit [15:0] m_fill_pin[N];
-  bit [15:0] m_lost;
-  bit [2:0] m_rr[32];
-  bit [15:0] m_replaying;
-  bit [15:0] m_replay_exp;
+  index_t m_gt[N];
+  walks_t m_pin[N];
+  walks_t m_fill_pin[N];
+  walks_t m_lost;
+  way_t m_rr[ALB_WC_PARTS * ALB_WC_SETS];
+  walks_t m_replaying;
+  walks_t m_replay_exp;
 
   int stat_hit[5];
   int stat_fill[2];
@@ -214,7 +221,7 @@ module tb_walk_cache;
 
   lk_rsp_t exp_lk[int];
   fill_rsp_t exp_fill[int];
-  bit [15:0] obs_replay;
+  walks_t obs_replay;
 
   int obs_replay_dup;
 
@@ -272,7 +279,7 @@ module tb_walk_cache;
   endfunction
 
   // Lookup: deepest hit among the partitions of the stage
-  function automatic lk_rsp_t m_lookup(key_t k, bit gt_ok, bit [3:0] walk);
+  function automatic lk_rsp_t m_lookup(key_t k, bit gt_ok, walk_t walk);
     lk_rsp_t r;
     int order[$];
     int lvl[$];
@@ -299,7 +306,7 @@ module tb_walk_cache;
       for (int e = order[j] * PART_SIZE; e < (order[j] + 1) * PART_SIZE; e++) begin
         if (m_valid[e] && (order[j] != 4 || m_level[e] == lvl[j]) && tag_eq(e, k)) begin
           r.hit = 1;
-          r.index = e[7:0];
+          r.index = index_t'(e);
           r.level = (order[j] == 7) ? 3'd0 : lvl[j][2:0];
           r.gt = (order[j] == 7);
           r.ppn = m_ppn[e];
@@ -370,9 +377,9 @@ module tb_walk_cache;
 
   // Whether a fill goes to a full set without an identical entry
   function automatic bit m_fill_needs_victim(fill_t f);
-    int base = f.part * PART_SIZE + set_of(f.key.addr, f.part, f.level) * 8;
+    int base = f.part * PART_SIZE + set_of(f.key.addr, f.part, f.level) * WAYS;
     if (m_find_dup(f) >= 0) return 0;
-    for (int w = 0; w < 8; w++) if (!m_valid[base+w]) return 0;
+    for (int w = 0; w < WAYS; w++) if (!m_valid[base+w]) return 0;
     return 1;
   endfunction
 
@@ -391,24 +398,24 @@ module tb_walk_cache;
     if (!f.parent_v && f.part == 4 && f.level == 2 && 0) return r;
     if (f.gt_v && (is_s2(f.part) || f.gt / PART_SIZE != 7 || !m_valid[f.gt])) return r;
     dup  = m_find_dup(f);
-    base = f.part * PART_SIZE + set_of(f.key.addr, f.part, f.level) * 8;
+    base = f.part * PART_SIZE + set_of(f.key.addr, f.part, f.level) * WAYS;
     if (dup >= 0) begin
       stat_dup++;
       idx = dup;
     end else begin
-      for (int w = 7; w >= 0; w--) if (!m_valid[base+w]) idx = base + w;
+      for (int w = WAYS - 1; w >= 0; w--) if (!m_valid[base+w]) idx = base + w;
       if (idx < 0) begin
-        int s = base / 8;
+        int s = base / WAYS;
         if (verbose)
-          for (int w = 0; w < 8; w++)
+          for (int w = 0; w < WAYS; w++)
           $display("    way %0d: model pin %h held %0d", base + w, m_pin[base+w], m_held(base + w));
-        for (int j = 7; j >= 0; j--) begin
-          int w = (m_rr[s] + j) % 8;
+        for (int j = WAYS - 1; j >= 0; j--) begin
+          int w = (m_rr[s] + j) % WAYS;
           if (!m_held(base + w) && !(f.parent_v && f.parent == base + w)) idx = base + w;
         end
         if (idx < 0) return r;
         stat_replace++;
-        m_rr[s] = 3'((idx - base) + 1);
+        m_rr[s] = way_t'((idx - base) + 1);
         m_kill_children(idx);
         m_pin[idx] = 0;
         m_fill_pin[idx] = 0;
@@ -427,7 +434,7 @@ module tb_walk_cache;
     m_gt[idx] = f.gt;
     m_fill_pin[idx][f.walk] = 1;
     r.ok = 1;
-    r.index = idx[7:0];
+    r.index = index_t'(idx);
     return r;
   endfunction
 
@@ -473,11 +480,11 @@ module tb_walk_cache;
   bit drv_lk;
   key_t drv_lk_key;
   bit drv_lk_gt_ok;
-  bit [3:0] drv_lk_walk;
+  walk_t drv_lk_walk;
   bit drv_fill;
   fill_t drv_fill_req;
   bit drv_rel;
-  bit [3:0] drv_rel_walk;
+  walk_t drv_rel_walk;
 
   task automatic idle_inputs();
     we_wc_lk_valid = 0;
@@ -658,7 +665,7 @@ module tb_walk_cache;
     drv_lk = 1;
     drv_lk_key = k;
     drv_lk_gt_ok = gt_ok;
-    drv_lk_walk = 4'(walk);
+    drv_lk_walk = walk_t'(walk);
     step();
   endtask
 
@@ -670,7 +677,7 @@ module tb_walk_cache;
 
   task automatic release_walk(int walk);
     drv_rel = 1;
-    drv_rel_walk = 4'(walk);
+    drv_rel_walk = walk_t'(walk);
     step();
   endtask
 
@@ -683,7 +690,7 @@ module tb_walk_cache;
   // Last answers of the model, for directed expectations
   function automatic lk_rsp_t peek_lookup(key_t k, bit gt_ok);
     lk_rsp_t r;
-    bit [15:0] save[N];
+    walks_t save[N];
     foreach (m_pin[e]) save[e] = m_pin[e];
     r = m_lookup(k, gt_ok, 0);
     foreach (m_pin[e]) m_pin[e] = save[e];
@@ -725,7 +732,7 @@ module tb_walk_cache;
   function automatic fill_t mk_fill(int walk, int part, int level, key_t k, bit [43:0] ppn,
                                     bit [49:0] line, bit pv, int parent, bit gv, int gt);
     fill_t f;
-    f.walk = 4'(walk);
+    f.walk = walk_t'(walk);
     f.part = 3'(part);
     f.level = 3'(level);
     f.key = k;
@@ -734,9 +741,9 @@ module tb_walk_cache;
     f.size = 3'(ppn);
     f.line = line;
     f.parent_v = pv;
-    f.parent = 8'(parent);
+    f.parent = index_t'(parent);
     f.gt_v = gv;
-    f.gt = 8'(gt);
+    f.gt = index_t'(gt);
     return f;
   endfunction
 
@@ -891,7 +898,7 @@ module tb_walk_cache;
     release_walk(1);
     idle(SETTLE);
     // fill B's set with unpinned Sv39 pointers from the root
-    for (int i = 1; i <= 8; i++) begin
+    for (int i = 1; i <= WAYS; i++) begin
       other =
           ctx_key(ALB_S1_SV39, 16'h9, 14'h0, 44'h710, ALB_S2_BARE, 44'h0, va_of(0, 4 * i, 0, 0));
       idle(SETTLE);
@@ -1031,8 +1038,8 @@ module tb_walk_cache;
     int   pinned_idx;
     $display("test: pinning and release");
     reset_all();
-    // eight pinned ways, then a ninth fill is dropped
-    for (int i = 0; i < 8; i++) begin
+    // a set of pinned ways, then one more fill is dropped
+    for (int i = 0; i < WAYS; i++) begin
       k = ctx_key(ALB_S1_SV39, 16'h7, 14'h0, 44'h900, ALB_S2_BARE, 44'h0, va_of(0, 4 * i, 0, 0));
       fill(mk_fill(1, 2, 1, k, 44'h700 + 44'(i), 50'h5000 + 50'(i), 0, 0, 0, 0));
     end
@@ -1072,7 +1079,7 @@ module tb_walk_cache;
     $display("test: fills in the cycles right after a lookup pin");
     reset_all();
     k = ctx_key(ALB_S1_SV48, 16'h12, 14'h0, 44'hd00, ALB_S2_BARE, 44'h0, 0);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < WAYS; i++) begin
       k.addr = va_of(0, 0, 4 * i, 0);
       fill(mk_fill(1, 3, 0, k, 44'h900 + 44'(i), 50'h9000 + 50'(i), 0, 0, 0, 0));
     end
@@ -1085,7 +1092,7 @@ module tb_walk_cache;
     drv_lk_walk = 5;
     k.addr = va_of(0, 0, 64, 0);
     fill(mk_fill(6, 3, 0, k, 44'h910, 50'h9010, 0, 0, 0, 0));
-    for (int i = 1; i < 9; i++) begin
+    for (int i = 1; i < WAYS + 1; i++) begin
       k.addr = va_of(0, 0, 64 + 4 * i, 0);
       fill(mk_fill(6, 3, 0, k, 44'h910 + 44'(i), 50'h9010 + 50'(i), 0, 0, 0, 0));
     end
@@ -1140,7 +1147,7 @@ module tb_walk_cache;
     cq_inv_va = 0;
     cq_inv_ctxid = 0;
     m_inval(ALB_SCOPE_ASID, 16'h99, 14'h0, 64'h0);
-    exp_fill[cycle+2] = '{ok: 0, index: 0, walk: 4'd4};
+    exp_fill[cycle+2] = '{ok: 0, index: 0, walk: walk_t'(4)};
     we_wc_fill_valid = 1;
     we_wc_fill_walk = 4;
     we_wc_fill_part = 1;
@@ -1173,7 +1180,7 @@ module tb_walk_cache;
     m_snoop(50'h6001);
     we_wc_fill_valid  = 1;
     we_wc_fill_walk   = 4;
-    exp_fill[cycle+2] = '{ok: 0, index: 0, walk: 4'd4};
+    exp_fill[cycle+2] = '{ok: 0, index: 0, walk: walk_t'(4)};
     @(posedge clk);
     #1;
     idle_inputs();
@@ -1194,23 +1201,23 @@ module tb_walk_cache;
     reset_all();
     // a nested chain whose tables were read through a guest-table translation
     g = s2_key(ALB_S2_SV39X4, 14'h2, 44'hb80, va_of(0, 0, 2, 5));
-    fill(mk_fill(8, 7, 0, g, 44'hc00, 50'h7000, 0, 0, 0, 0));
+    fill(mk_fill(HIGH_WALK, 7, 0, g, 44'hc00, 50'h7000, 0, 0, 0, 0));
     idle(2);
     gi = find_line(50'h7000);
     k  = ctx_key(ALB_S1_SV39, 16'h4, 14'h2, 44'hb00, ALB_S2_SV39X4, 44'hb80, va_of(0, 1, 2, 3));
-    fill(mk_fill(8, 2, 1, k, 44'hc01, 50'h7001, 0, 0, 1, gi));
+    fill(mk_fill(HIGH_WALK, 2, 1, k, 44'hc01, 50'h7001, 0, 0, 1, gi));
     idle(2);
     h = k;
     h.addr = va_of(0, 1, 2, 9);
-    lookup(h, 0, 9);
-    lookup(h, 0, 10);
-    release_walk(8);
+    lookup(h, 0, HIGH_WALK + 1);
+    lookup(h, 0, HIGH_WALK + 2);
+    release_walk(HIGH_WALK);
     idle(3);
     // the guest-table line is rewritten: both walks replay once
     do_snoop(50'h7000);
-    lookup(h, 0, 11);
+    lookup(h, 0, HIGH_WALK + 3);
     idle(3);
-    for (int w = 8; w < 12; w++) release_walk(w);
+    for (int w = HIGH_WALK; w < HIGH_WALK + 4; w++) release_walk(w);
     idle(2);
   endtask
 
@@ -1249,7 +1256,7 @@ module tb_walk_cache;
     k.addr = rand_va();
     f = mk_fill(
         $urandom_range(
-            0, 15
+            0, ALB_WALK_N - 1
         ),
         p,
         level,
@@ -1277,18 +1284,18 @@ module tb_walk_cache;
       endcase
       if (pp >= 0) begin
         f.parent_v = 1;
-        f.parent   = 8'(rand_valid_in(pp));
+        f.parent   = index_t'(rand_valid_in(pp));
       end
     end
     if ($urandom_range(0, 29) == 0) begin
       f.parent_v = 1;
-      f.parent   = 8'($urandom);
+      f.parent   = index_t'($urandom);
     end
     // a stage that disagrees with the partition drops the fill
     if ($urandom_range(0, 49) == 0) f.key.stage = !f.key.stage;
     if (p < 4 && k.s2mode != 0 && $urandom_range(0, 1)) begin
       f.gt_v = 1;
-      f.gt   = 8'(rand_valid_in(7));
+      f.gt   = index_t'(rand_valid_in(7));
     end
     return f;
   endfunction
@@ -1344,13 +1351,13 @@ module tb_walk_cache;
             end
           end
           drv_lk_gt_ok = $urandom_range(0, 1);
-          drv_lk_walk = 4'($urandom_range(0, 15));
+          drv_lk_walk = walk_t'($urandom_range(0, ALB_WALK_N - 1));
           drv_lk = 1;
         end
         // a release frees ancestors over a few cycles, so it does not share a replacement's step
         if ($urandom_range(0, 3) == 0 && !(drv_fill && m_fill_needs_victim(drv_fill_req))) begin
           drv_rel = 1;
-          drv_rel_walk = 4'($urandom_range(0, 15));
+          drv_rel_walk = walk_t'($urandom_range(0, ALB_WALK_N - 1));
         end
         begin
           bit was_victim = drv_fill && m_fill_needs_victim(drv_fill_req);
@@ -1379,7 +1386,8 @@ module tb_walk_cache;
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("OPS=%d", ops) && !$value$plusargs("ops=%d", ops)) ops = 4000;
     verbose = $test$plusargs("verbose");
-    $display("walk_cache: seed %0d, %0d random operations", seed, ops);
+    $display("walk_cache: seed %0d, %0d random operations, %0d walks, %0d entries of %0d ways", seed,
+             ops, ALB_WALK_N, N, WAYS);
     void'($urandom(seed));
     drv_lk   = 0;
     drv_fill = 0;

@@ -13,7 +13,12 @@ module walk_env #(
     output logic finished
 );
 
-  localparam int WALK_N = 16;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int WALK_N = ALB_WALK_N;
+  typedef logic [ALB_WALK_W-1:0] walk_t;
   localparam logic [2:0] SV39 = 3'd1;
   localparam logic [2:0] SV48 = 3'd2;
   localparam logic [2:0] SV57 = 3'd3;
@@ -76,20 +81,20 @@ module walk_env #(
 
   // DUT ports
   logic pb_we_start_valid;
-  logic [3:0] pb_we_start_walk;
+  logic [ALB_WALK_W-1:0] pb_we_start_walk;
   logic [15:0] pb_we_start_ctxid;
   logic [63:0] pb_we_start_va;
   logic [1:0] pb_we_start_acc;
   logic [198:0] pb_we_start_ctx;
   logic [49:0] pb_we_start_ctx_line;
-  logic [15:0] we_pb_free;
-  logic [15:0] we_pb_open;
+  logic [ALB_WALK_N-1:0] we_pb_free;
+  logic [ALB_WALK_N-1:0] we_pb_open;
   logic pb_we_join_valid;
-  logic [3:0] pb_we_join_walk;
+  logic [ALB_WALK_W-1:0] pb_we_join_walk;
   logic [1:0] pb_we_join_acc;
   logic we_pb_join_ok;
   logic we_pb_res_valid;
-  logic [3:0] we_pb_res_walk;
+  logic [ALB_WALK_W-1:0] we_pb_res_walk;
   logic we_pb_res_kind;
   logic [3:0] we_pb_res_fault;
   logic [43:0] we_pb_res_ppn;
@@ -106,24 +111,24 @@ module walk_env #(
   logic we_pb_res_write_only;
   logic we_pb_res_recov;
   logic we_lb_req_valid;
-  logic [3:0] we_lb_req_walk;
+  logic [ALB_WALK_W-1:0] we_lb_req_walk;
   logic [55:0] we_lb_req_addr;
   logic we_lb_req_bucket;
   logic we_lb_req_keep;
   logic lb_we_rsp_valid;
-  logic [3:0] lb_we_rsp_walk;
+  logic [ALB_WALK_W-1:0] lb_we_rsp_walk;
   logic [1:0] lb_we_rsp_status;
   logic [63:0] lb_we_rsp_data;
   logic lb_we_beat_valid;
-  logic [15:0] lb_we_beat_walks;
+  logic [ALB_WALK_N-1:0] lb_we_beat_walks;
   logic [127:0] lb_we_beat_data;
   logic lb_we_beat_err;
   logic lb_we_retry_wake;
   logic lb_we_line_valid = 1'b0;
-  logic [3:0] lb_we_line_walk = '0;
+  logic [ALB_WALK_W-1:0] lb_we_line_walk = '0;
   logic [511:0] lb_we_rsp_line = '0;
   logic we_wc_lk_valid;
-  logic [3:0] we_wc_lk_walk;
+  logic [ALB_WALK_W-1:0] we_wc_lk_walk;
   logic we_wc_lk_stage;
   logic [2:0] we_wc_lk_mode;
   logic [15:0] we_wc_lk_asid;
@@ -134,13 +139,13 @@ module walk_env #(
   logic [63:0] we_wc_lk_addr;
   logic we_wc_lk_gt_ok;
   logic wc_we_lk_valid;
-  logic [3:0] wc_we_lk_walk;
+  logic [ALB_WALK_W-1:0] wc_we_lk_walk;
   logic wc_we_lk_hit;
   logic [2:0] wc_we_lk_level;
   logic [43:0] wc_we_lk_ppn;
-  logic [7:0] wc_we_lk_index;
+  logic [ALB_WC_W-1:0] wc_we_lk_index;
   logic we_wc_fill_valid;
-  logic [3:0] we_wc_fill_walk;
+  logic [ALB_WALK_W-1:0] we_wc_fill_walk;
   logic [2:0] we_wc_fill_part;
   logic [2:0] we_wc_fill_level;
   logic we_wc_fill_stage;
@@ -156,28 +161,28 @@ module walk_env #(
   logic [2:0] we_wc_fill_size;
   logic [49:0] we_wc_fill_line;
   logic we_wc_fill_parent_v;
-  logic [7:0] we_wc_fill_parent;
+  logic [ALB_WC_W-1:0] we_wc_fill_parent;
   logic we_wc_fill_gt_v;
-  logic [7:0] we_wc_fill_gt;
+  logic [ALB_WC_W-1:0] we_wc_fill_gt;
   logic wc_we_fill_done;
-  logic [3:0] wc_we_fill_walk;
+  logic [ALB_WALK_W-1:0] wc_we_fill_walk;
   logic wc_we_fill_ok;
-  logic [7:0] wc_we_fill_index;
+  logic [ALB_WC_W-1:0] wc_we_fill_index;
   logic we_wc_rel_valid;
-  logic [3:0] we_wc_rel_walk;
-  logic [15:0] wc_we_replay;
+  logic [ALB_WALK_W-1:0] we_wc_rel_walk;
+  logic [ALB_WALK_N-1:0] wc_we_replay;
   logic we_ax_amo_valid;
   logic ax_we_amo_ready;
-  logic [3:0] we_ax_amo_walk;
+  logic [ALB_WALK_W-1:0] we_ax_amo_walk;
   logic [55:0] we_ax_amo_addr;
   logic [63:0] we_ax_amo_cmp;
   logic [63:0] we_ax_amo_swap;
   logic ax_we_amo_done;
-  logic [3:0] ax_we_amo_done_walk;
+  logic [ALB_WALK_W-1:0] ax_we_amo_done_walk;
   logic ax_we_amo_done_ok;
   logic ax_we_amo_done_err;
   logic we_cq_amo_new;
-  logic [3:0] we_cq_amo_new_walk;
+  logic [ALB_WALK_W-1:0] we_cq_amo_new_walk;
   logic cq_inv_valid;
   logic [2:0] cq_inv_scope;
   logic [15:0] cq_inv_ctxid;
@@ -690,7 +695,7 @@ module walk_env #(
   int w_start_level[WALK_N];
   bit w_dropped[WALK_N];
   int w_par_kind[WALK_N][5];
-  logic [7:0] w_par_index[WALK_N][5];
+  logic [ALB_WC_W-1:0] w_par_index[WALK_N][5];
   int total_results;
   int lb_hit_pct;
   logic [49:0] recent_lines[$];
@@ -708,11 +713,11 @@ module walk_env #(
   int start_order[$];
   int pool_oldest;
   bit pool_oldest_replayed;
-  logic [7:0] wc_next_index;
+  logic [ALB_WC_W-1:0] wc_next_index;
 
   // Line-buffer model: answers two cycles after each request that the walk engine keeps
   logic rq1_valid;
-  logic [3:0] rq1_walk;
+  logic [ALB_WALK_W-1:0] rq1_walk;
   logic [55:0] rq1_addr;
   beat_t beats[$];
   longint wakes[$];
@@ -779,7 +784,7 @@ module walk_env #(
       lb_we_beat_err   <= 1'b0;
       begin
         automatic int first = -1;
-        automatic logic [15:0] walks = '0;
+        automatic logic [ALB_WALK_N-1:0] walks = '0;
         for (int i = 0; i < beats.size(); i++) begin
           if (beats[i].due <= cyc && !hold_addr.exists(longint'(beats[i].addr))) begin
             if (first < 0) first = i;
@@ -815,13 +820,13 @@ module walk_env #(
   // Walk-cache model: hits at the level chosen for the walk, fills checked against the links
   logic lk1_valid;
   logic lk1_stage;
-  logic [3:0] lk1_walk;
+  logic [ALB_WALK_W-1:0] lk1_walk;
   int s2_lookups;
   int gt_fills;
   int nested_by_fault[16];
   int recov_by_kind[2];
   logic fl1_valid;
-  logic [3:0] fl1_walk;
+  logic [ALB_WALK_W-1:0] fl1_walk;
   logic [2:0] fl1_level;
 
   always @(posedge clk or negedge rst_n) begin
@@ -838,7 +843,7 @@ module walk_env #(
       wc_we_fill_walk <= '0;
       wc_we_fill_ok <= 1'b0;
       wc_we_fill_index <= '0;
-      wc_next_index <= 8'd1;
+      wc_next_index <= 1;
     end else begin
       lk1_valid <= we_wc_lk_valid;
       lk1_walk  <= we_wc_lk_walk;
@@ -897,7 +902,7 @@ module walk_env #(
           wc_we_lk_index <= wc_next_index;
           w_par_kind[w][hl]  = 2;
           w_par_index[w][hl] = wc_next_index;
-          wc_next_index <= wc_next_index + 8'd1;
+          wc_next_index <= wc_next_index + 1'b1;
           w_pins[w]++;
         end else begin
           w_par_kind[w][top_level(w_ctx[w].mode)] = 1;
@@ -953,7 +958,7 @@ module walk_env #(
         w_fills_out[w]--;
         wc_we_fill_ok <= ok;
         wc_we_fill_index <= wc_next_index;
-        wc_next_index <= wc_next_index + 8'd1;
+        wc_next_index <= wc_next_index + 1'b1;
         if (ok) begin
           w_par_kind[w][fl1_level]  = 2;
           w_par_index[w][fl1_level] = wc_next_index;
@@ -1007,7 +1012,7 @@ module walk_env #(
       if (amos.size() > 0 && amos[0].due <= cyc && !amo_block) begin
         automatic longint unsigned key = longint'(amos[0].addr);
         ax_we_amo_done <= 1'b1;
-        ax_we_amo_done_walk <= 4'(amos[0].walk);
+        ax_we_amo_done_walk <= walk_t'(amos[0].walk);
         if (amo_mutate.exists(key)) begin
           mem_wr(amos[0].addr, amo_mutate[key]);
           amo_mutate.delete(key);
@@ -1060,12 +1065,12 @@ module walk_env #(
       pb_we_join_valid <= 1'b0;
       if (force_join_walk >= 0) begin
         pb_we_join_valid <= 1'b1;
-        pb_we_join_walk  <= 4'(force_join_walk);
+        pb_we_join_walk  <= walk_t'(force_join_walk);
         pb_we_join_acc   <= force_join_acc;
         force_join_walk = -1;
       end else if (join_en && $urandom_range(3) == 0) begin
         pb_we_join_valid <= 1'b1;
-        pb_we_join_walk  <= 4'($urandom_range(WALK_N - 1));
+        pb_we_join_walk  <= walk_t'($urandom_range(WALK_N - 1));
         pb_we_join_acc   <= 2'($urandom_range(2));
       end
 
@@ -1179,7 +1184,7 @@ module walk_env #(
     w_hit_level[walk] = hit_level;
     start_order.push_back(walk);
     pb_we_start_valid = 1'b1;
-    pb_we_start_walk = 4'(walk);
+    pb_we_start_walk = walk_t'(walk);
     pb_we_start_ctxid = c.ctxid;
     pb_we_start_va = va;
     pb_we_start_acc = acc;
@@ -1770,7 +1775,7 @@ module walk_env #(
     end
   endtask
 
-  // Random walks, 16 in flight, with joins, retries and dropped fills
+  // Random walks, every walk context in flight, with joins, retries and dropped fills
   task automatic test_random(input int count);
     ctx_t ctxs[8];
     logic [63:0] vas[8][$];
@@ -1820,7 +1825,7 @@ module walk_env #(
     $display("[%0t] random walks: %0d snoops and replays, %0d replays seen", $time, disturbs,
              w_replays.sum());
     wc_drop_pct = 0;
-    check(peak == WALK_N, $sformatf("16 walks in flight at once (peak %0d)", peak));
+    check(peak == WALK_N, $sformatf("%0d walks in flight at once (peak %0d)", WALK_N, peak));
     check(joins_ok > 0, $sformatf("joins accepted (%0d)", joins_ok));
   endtask
 
@@ -1851,7 +1856,9 @@ module walk_env #(
     lb_wait_min = 0;
     $display("[%0t] throughput: %0d walks in %0d cycles, %0.2f cycles a walk", $time,
              total_results - first, t1 - t0, real'(t1 - t0) / real'(total_results - first));
-    check(real'(t1 - t0) / real'(total_results - first) <= 8.0, "one walk per 8 cycles or better");
+    // Every walk holds its context for the read latency, so the bound scales with the walk count
+    check(real'(t1 - t0) / real'(total_results - first) <= 128.0 / WALK_N, $sformatf(
+          "one walk per %0.1f cycles or better", 128.0 / WALK_N));
   endtask
 
   // Nested walks under every second-stage mode, with second-stage faults and the GPA width
@@ -2061,6 +2068,10 @@ endmodule
 
 module tb_walk_engine;
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alb_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   main_passed;
@@ -2073,8 +2084,8 @@ module tb_walk_engine;
   always #5 clk = ~clk;
 
   walk_env #(
-      .SLOTS(256),
-      .SLOT_W(8),
+      .SLOTS(ALB_REC_N),
+      .SLOT_W(ALB_REC_W),
       .POOL_TEST(1'b0),
       .SEED(1)
   ) u_main (
@@ -2086,7 +2097,7 @@ module tb_walk_engine;
   );
 
   walk_env #(
-      .SLOTS(22),
+      .SLOTS(ALB_WALK_N + 6),
       .SLOT_W(5),
       .POOL_TEST(1'b1),
       .SEED(2)
@@ -2102,6 +2113,7 @@ module tb_walk_engine;
   initial begin
     static int limit = 400000;
     static int timeouts = 0;
+    $display("walk_engine: %0d walks, %0d record slots", ALB_WALK_N, ALB_REC_N);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     while (!(main_done && pool_done) && limit > 0) begin
