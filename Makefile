@@ -6,20 +6,22 @@ SEED ?= 1
 UNIT ?=
 TEST ?=
 ARGS ?=
+SIM_DEFINES ?=
+VL_JOBS ?= 0
 
 include tools/tools.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include
-VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j 0 --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include $(addprefix -D,$(SIM_DEFINES))
+VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j $(VL_JOBS) --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 VL_COV_FLAGS = --coverage-line --coverage-user dv/coverage/alb_coverage.vlt dv/coverage/alb_cov_fatal.cpp -CFLAGS -DVL_USER_FATAL
 VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
 .PHONY: pnr pnr-check gate-sim gate-xstart
-.PHONY: all lint test test-long coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov unit-cov-build top top-build top-run top-random clean
+.PHONY: all lint test test-long test-reduced coverage elab synth model mutants mutants-equal formal xcheck xcheck-image unit unit-cov unit-cov-build top top-build top-run top-random clean
 
 all: lint test
 
@@ -38,6 +40,11 @@ test:
 # Run the top-level runs marked long, in both simulators
 test-long:
 	bash dv/scripts/regress.sh --long
+
+# Run the walk cache's and walk engine's unit tests and the runs of dv/tests/cases/reduced.txt
+# at the reduced parameter set of the layout, in both simulators
+test-reduced:
+	bash dv/scripts/regress.sh --reduced
 
 # Measure line, branch and cover-point coverage over the same runs
 coverage:

@@ -7,15 +7,29 @@ jobs=${JOBS:-$(nproc)}
 mode=test
 [ "${1:-}" = --coverage ] && mode=coverage
 [ "${1:-}" = --long ] && mode=long
+[ "${1:-}" = --reduced ] && mode=reduced
 results=build/results/$mode
 covdata=build/cov/data
 [ "$mode" = long ] && covdata=build/cov/data_long
+logs=build/logs
+cases=(dv/tests/cases/top_*.txt)
+vl_top=build/vl/top/sim
+sizes=()
+
+# Build at the reduced parameter set of the layout in a folder of its own, with logs apart
+if [ "$mode" = reduced ]; then
+  covdata=build/cov/data_reduced
+  logs=build/logs/reduced
+  cases=(dv/tests/cases/reduced.txt)
+  vl_top=build/reduced/vl/top/sim
+  sizes=(BUILD=build/reduced SIM_DEFINES=ALB_LAYOUT_REDUCED)
+fi
 stamp=$covdata/complete
 only=${ONLY:-}
 run_times=dv/scripts/run_times.txt
 [ -f "$run_times" ] || run_times=/dev/null
 rm -rf "$results"
-mkdir -p build/logs "$results"
+mkdir -p "$logs" "$results"
 order=()
 queue=()
 begin_all=$SECONDS
@@ -30,7 +44,7 @@ start_one() {
   done
   (
     begin=$SECONDS
-    if "$@" >"build/logs/$name.log" 2>&1; then
+    if "$@" >"$logs/$name.log" 2>&1; then
       outcome=pass
     else
       outcome=fail
@@ -89,16 +103,16 @@ report() {
       echo "PASS  $name ($took s, $cpu s CPU)"
       pass=$((pass + 1))
     elif [ "$expect" = known ]; then
-      echo "KNOWN $name ($took s, $cpu s CPU, known issue, log build/logs/$name.log)"
+      echo "KNOWN $name ($took s, $cpu s CPU, known issue, log $logs/$name.log)"
       known=$((known + 1))
       known_list+=("$name")
     else
-      echo "FAIL  $name ($took s, $cpu s CPU, log build/logs/$name.log)"
-      tail -5 "build/logs/$name.log" | sed 's/^/      /'
+      echo "FAIL  $name ($took s, $cpu s CPU, log $logs/$name.log)"
+      tail -5 "$logs/$name.log" | sed 's/^/      /'
       fail=$((fail + 1))
       failed+=("$name")
     fi
-    echo "$name $cpu" >>build/logs/run_times_$mode.txt
+    echo "$name $cpu" >>"$logs/run_times_$mode.txt"
   done
   order=()
 }
@@ -132,12 +146,12 @@ add_top() {
     [ "$sim" = vl ] && target=top-run
     [ "$test" = random_init ] && target=top-random
     if [ "$sim" = vl ]; then
-      add "$name" "$expect" make -s "$target" SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat" &&
+      add "$name" "$expect" make -s "$target" SIM=verilator TEST="$test" SEED="$seed" ARGS="$args" COV_FILE="$covdata/$name.dat" "${sizes[@]}" &&
         top_runs+=("$name")
     else
-      add "$name" "$expect" make -s "$target" TEST="$test" SEED="$seed" ARGS="$args"
+      add "$name" "$expect" make -s "$target" TEST="$test" SEED="$seed" ARGS="$args" "${sizes[@]}"
     fi
-  done < <(cat dv/tests/cases/top_*.txt)
+  done < <(cat "${cases[@]}")
 }
 
 # Queue every unit test in Verilator with coverage
@@ -153,10 +167,10 @@ add_units_vl() {
 # Queue the Verilator top-level runs once the build is done, or fail them when it failed
 add_top_vl() {
   wait "$build_pid"
-  if [ -x build/vl/top/sim ] && grep -q '^pass' "$results/vl_build"; then
+  if [ -x "$vl_top" ] && grep -q '^pass' "$results/vl_build"; then
     add_top vl
   else
-    echo "FAIL  Verilator top-level build failed, no Verilator top-level run (log build/logs/vl_build.log)"
+    echo "FAIL  Verilator top-level build failed, no Verilator top-level run (log $logs/vl_build.log)"
     fail=$((fail + 1))
     failed+=(vl_top)
   fi
@@ -183,7 +197,7 @@ known_list=()
 units=()
 top_runs=()
 declare -A cpu_of count_of
-: >build/logs/run_times_$mode.txt
+: >"$logs/run_times_$mode.txt"
 
 # Coverage: take the data of make test when it is complete and newer than every build and list
 if [ "$mode" = coverage ]; then
@@ -226,6 +240,29 @@ fi
 
 rm -rf "$covdata"
 mkdir -p "$covdata"
+
+# Run the unit tests of the walk cache and the walk engine and the top-level runs of the reduced
+# list in both simulators at the reduced parameter set
+if [ "$mode" = reduced ]; then
+  echo "== Verilator build of the top-level testbench at the reduced size"
+  start_one vl_build pass make -s top-build "${sizes[@]}"
+  build_pid=$last_pid
+  echo "== unit tests in both simulators and top-level runs in the simulator at the reduced size ($jobs at a time)"
+  for unit in walk_cache walk_engine; do
+    add "sim_unit_$unit" pass make -s unit UNIT="$unit" SEED=1 "${sizes[@]}" || true
+    add "vl_unit_$unit" pass make -s unit SIM=verilator UNIT="$unit" SEED=1 "${sizes[@]}" || true
+  done
+  add_top sim
+  start_queue
+  echo "== top-level runs in Verilator at the reduced size"
+  add_top_vl
+  start_queue
+  wait
+  report
+  summary
+  [ "$fail" -eq 0 ]
+  exit
+fi
 
 # Start the Verilator top-level build first, because the Verilator top-level runs wait for it
 echo "== Verilator build of the top-level testbench"
