@@ -25,9 +25,8 @@ size, so they are laid out at a reduced parameter set. The define
 dependent width and count follows from the sizes below. Only the unit
 synthesis of the layout flow sets the define, for the units listed in
 ``syn/pnr/reduced_units.txt``, and the reference of the equivalence check is
-elaborated with it too. Simulation and ``make synth`` never set it, and with
-the define unset the elaborated design is the same as without the define
-block.
+elaborated with it too. ``make synth`` never sets it, and with the define
+unset the elaborated design is the same as without the define block.
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +50,13 @@ block.
    * - Record slots, one per walk beside the pool
      - 272
      - 136
+
+The simulations of ``make test`` run at the full size. ``make test-reduced``
+sets the define and runs the unit tests of the walk cache and the walk engine
+and a set of top-level runs at the reduced size in both simulators, with
+every checker bound (see the test plan). That size has its own limit. Its
+128 pool slots are fewer than the 250 that the worst hashed walk needs, so
+the walk engine laid out here cannot guarantee that such a walk finishes.
 
 A unit enters the layout when its layout and the proof of its routed netlist
 finish in well under an hour. Every unit below 40,000 cells does, and so does

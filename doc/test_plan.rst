@@ -116,7 +116,8 @@ Unit tests
        not), a walk replayed while its AtomicCompare is outstanding that sends
        no second one before the response and ignores that response, pool
        exhaustion, two snoops of one walk in consecutive cycles, the pins
-       kept across a replay from the final sub-walk, 16 walks in flight,
+       kept across a replay from the final sub-walk, every walk context in
+       flight,
        nested walks under every pair of
        stage modes with second-stage faults and the GPA width, a first-stage
        update through a table page with second-stage D clear, INVAL by VMID
@@ -1478,6 +1479,39 @@ report as ``checker.label``.
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
 the report holds them to the same target.
+
+Reduced parameter set
+=====================
+
+The walk cache and the walk engine are laid out at the reduced parameter set
+that ``ALB_LAYOUT_REDUCED`` selects (8 walks, 4 walk-cache ways, 128 record
+pool slots), and you test that size with ``make test-reduced``. It builds the
+design with the define in ``build/reduced``, runs the ``walk_cache`` and
+``walk_engine`` unit tests in both simulators, and runs the top-level runs of
+``dv/tests/cases/reduced.txt`` in both simulators. The list covers smoke,
+random traffic and a random start state, stress, joins, snoops with replays,
+the record pool, and nested and hashed walks. The unit testbenches, their
+models and the bound checkers take the walk count, the ways, the record
+size and their widths from ``alb_params.vh``, so the same sources run at both
+sizes. The ``walk_engine`` unit test allows 128 / ``ALB_WALK_N`` cycles a walk
+at a 100-cycle latency (8 at the full size, 16 at the reduced size), because
+every walk holds its context for the whole latency. No top-level performance
+test is listed, because the throughput and latency targets assume 16 walks.
+
+``record_pool_exhaust 3`` runs with ``+WDOG=400000``. At the reduced size its
+two rounds take 205,768 and 220,296 cycles (44,416 and 63,078 at the full
+size), and the default watchdog of 20,000 cycles without a response fires in
+the first round. Note that the reduced pool is below the 250 pooled slots of
+the worst hashed walk, so at that size the record cannot guarantee that such
+a walk finishes. No run makes that walk.
+
+CI does not run ``make test-reduced``, because it costs about 2,400
+CPU-seconds, far more than the 3 CPU-minutes that ``make test`` can add and
+still keep CI inside its time limit on two cores. The second Verilator build
+of the top-level testbench takes about 760 of them, the two Verilator unit
+tests 645 (mostly their builds), the Verilator top-level runs 754 and the
+simulator's runs 270. You run it whenever the walk cache, the walk engine,
+the record or their checkers change.
 
 Gaps
 ====
