@@ -7,6 +7,7 @@ module alb_axi_master (
     ax_lb_rd_ready,
     lb_ax_rd_addr,
     lb_ax_rd_tag,
+    ax_lb_rd_id,
     ax_lb_r_valid,
     ax_lb_r_tag,
     ax_lb_r_data,
@@ -135,6 +136,7 @@ module alb_axi_master (
   output wire ax_lb_rd_ready;
   input wire [ALB_PA_W-1:0] lb_ax_rd_addr;
   input wire [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
+  output wire [ALB_RD_TAG_W-1:0] ax_lb_rd_id;
   output reg ax_lb_r_valid;
   output wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
   output wire [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
@@ -330,6 +332,7 @@ module alb_axi_master (
   );
 
   assign ax_lb_rd_ready = ax_rd_grant[0] && ax_rd_req[0];
+  assign ax_lb_rd_id = ax_rd_id;
   assign ax_cc_rd_ready = ax_rd_grant[1] && ax_rd_req[1];
   assign ax_cq_rd_ready = ax_rd_grant[2] && ax_rd_req[2];
 

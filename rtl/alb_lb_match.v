@@ -17,10 +17,7 @@ module alb_lb_match (
     lb_req_line_s0,
     lb_req_beat_s0,
     lb_line_s1,
-    ax_lb_r_tag,
-    ax_lb_r_beat,
-    lb_r_good,
-    lb_r_line_oh,
+    lb_r_line_s0,
     ax_lb_inv_valid,
     ax_lb_inv_line,
     sn_lb_inv_valid,
@@ -70,11 +67,8 @@ module alb_lb_match (
   input wire [ALB_BEAT_IDX_W-1:0] lb_req_beat_s0;
   input wire [ALB_LINE_W-1:0] lb_line_s1;
 
-  // Arriving beat
-  input wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
-  input wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
-  input wire lb_r_good;
-  input wire [ALB_LB_N-1:0] lb_r_line_oh;
+  // Line of the beat at the port
+  input wire [ALB_LB_W-1:0] lb_r_line_s0;
 
   // Invalidations
   input wire ax_lb_inv_valid;
@@ -155,8 +149,7 @@ module alb_lb_match (
       assign lb_match_s0[g] = ((lb_valid[g] && !lb_inv_apply[g]) || lb_fill[g]) &&
           (lb_tag[g] == lb_req_line_s0);
       assign lb_part_s0[g] = lb_fill[g] && !lb_poison[g] && !lb_inv_apply[g] &&
-          (lb_done[g][lb_req_beat_s0] ||
-           (lb_r_good && lb_r_line_oh[g] && (ax_lb_r_beat == lb_req_beat_s0)));
+          lb_done[g][lb_req_beat_s0];
     end
   endgenerate
 
@@ -173,10 +166,11 @@ module alb_lb_match (
   assign lb_match_fill_s0 = |(lb_match_s0 & lb_fill);
   assign lb_part_hit_s0 = |(lb_match_s0 & lb_part_s0);
 
-  // Find a request attaching to the line of the arriving beat by selecting that line's match,
+  // Find a request attaching to the line of the beat at the port by selecting that line's match,
   // which keeps the match index off the read queue. A beat's line is filling, so no other line
-  // can match and the request is a hit only through this line's beats.
-  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[ax_lb_r_tag] &&
-      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[ax_lb_r_tag]);
+  // can match. The beat itself is written to the line state only at the end of this cycle, so a
+  // request for its PTE attaches and takes the beat through the answer's bypass.
+  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[lb_r_line_s0] &&
+      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[lb_r_line_s0]);
 
 endmodule

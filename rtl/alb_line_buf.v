@@ -12,6 +12,7 @@ module alb_line_buf (
     lb_we_rsp_walk,
     lb_we_rsp_status,
     lb_we_rsp_data,
+    lb_we_take_s0,
     lb_we_beat_valid,
     lb_we_beat_walks,
     lb_we_beat_data,
@@ -24,12 +25,12 @@ module alb_line_buf (
     ax_lb_rd_ready,
     lb_ax_rd_addr,
     lb_ax_rd_tag,
-    ax_lb_r_valid,
-    ax_lb_r_tag,
+    ax_lb_rd_id,
     ax_lb_r_data,
-    ax_lb_r_beat,
-    ax_lb_r_last,
-    ax_lb_r_err,
+    m_axi_rvalid,
+    m_axi_rid,
+    m_axi_rresp,
+    m_axi_rlast,
     ax_lb_inv_valid,
     ax_lb_inv_line,
     sn_lb_inv_valid,
@@ -61,7 +62,8 @@ module alb_line_buf (
   output reg [ALB_LB_ST_W-1:0] lb_we_rsp_status;
   output wire [ALB_PTE_W-1:0] lb_we_rsp_data;
 
-  // Beat delivery to waiting walks
+  // Beat delivery to waiting walks, decided a cycle ahead
+  output wire [ALB_WALK_N-1:0] lb_we_take_s0;
   output wire lb_we_beat_valid;
   output wire [ALB_WALK_N-1:0] lb_we_beat_walks;
   output wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
@@ -78,12 +80,16 @@ module alb_line_buf (
   input wire ax_lb_rd_ready;
   output wire [ALB_PA_W-1:0] lb_ax_rd_addr;
   output wire [ALB_RD_TAG_W-1:0] lb_ax_rd_tag;
-  input wire ax_lb_r_valid;
-  input wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
+  input wire [ALB_RD_TAG_W-1:0] ax_lb_rd_id;
   input wire [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
-  input wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
-  input wire ax_lb_r_last;
-  input wire ax_lb_r_err;
+
+  // R channel at the port; bit 0 of the response does not separate an error
+  input wire m_axi_rvalid;
+  input wire [ALB_RD_TAG_W-1:0] m_axi_rid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] m_axi_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire m_axi_rlast;
 
   // Invalidations
   input wire ax_lb_inv_valid;
@@ -177,6 +183,50 @@ module alb_line_buf (
   assign lb_req_walk_oh_s0 = we_lb_req_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << we_lb_req_walk) :
       {ALB_WALK_N{1'b0}};
 
+  // Keep the line and next beat of each read ID, written when the read is issued, so that a beat
+  // is placed from its ID at the port without the memory master's table
+  reg [ALB_RD_IDS-1:0] lb_id_own;
+  reg [ALB_LB_W-1:0] lb_id_line[0:ALB_RD_IDS-1];
+  reg [ALB_BEAT_IDX_W-1:0] lb_id_beat[0:ALB_RD_IDS-1];
+  wire lb_rd_taken;
+
+  assign lb_rd_taken = lb_ax_rd_valid && ax_lb_rd_ready;
+
+  // Place the beat at the port
+  wire lb_r_valid_s0;
+  wire [ALB_LB_W-1:0] lb_r_line_s0;
+  wire [ALB_BEAT_IDX_W-1:0] lb_r_beat_s0;
+  wire lb_r_last_s0;
+  wire lb_r_err_s0;
+
+  assign lb_r_valid_s0 = m_axi_rvalid && lb_id_own[m_axi_rid];
+  assign lb_r_line_s0 = lb_id_line[m_axi_rid];
+  assign lb_r_beat_s0 = lb_id_beat[m_axi_rid];
+  assign lb_r_last_s0 = m_axi_rlast;
+  assign lb_r_err_s0 = m_axi_rresp[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_id_own <= {ALB_RD_IDS{1'b0}};
+      for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+        lb_id_line[i] <= {ALB_LB_W{1'b0}};
+        lb_id_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
+      end
+    end else begin
+      if (lb_r_valid_s0) begin
+        lb_id_beat[m_axi_rid] <= lb_r_beat_s0 + 1'b1;
+        if (lb_r_last_s0) begin
+          lb_id_own[m_axi_rid] <= 1'b0;
+        end
+      end
+      if (lb_rd_taken) begin
+        lb_id_own[ax_lb_rd_id]  <= 1'b1;
+        lb_id_line[ax_lb_rd_id] <= lb_ax_rd_tag[ALB_LB_W-1:0];
+        lb_id_beat[ax_lb_rd_id] <= lb_ax_rd_addr[ALB_LINE_SHIFT-1:LB_BEAT_SHIFT];
+      end
+    end
+  end
+
   // Compare the line tags
   wire [ALB_LB_N*ALB_LINE_W-1:0] lb_tag_flat;
   wire [ALB_LB_N*ALB_BEATS-1:0] lb_done_flat;
@@ -198,6 +248,10 @@ module alb_line_buf (
   wire lb_attach_r_s0;
   wire lb_r_good;
   wire [ALB_LB_N-1:0] lb_r_line_oh;
+  reg lb_r_good_q;
+  reg [ALB_LB_W-1:0] lb_r_line_q;
+  reg [ALB_BEAT_IDX_W-1:0] lb_r_beat_q;
+  reg lb_r_err_q;
 
   generate
     for (g = 0; g < ALB_LB_N; g = g + 1) begin : g_line
@@ -223,10 +277,7 @@ module alb_line_buf (
       .lb_req_line_s0   (lb_req_line_s0),
       .lb_req_beat_s0   (lb_req_beat_s0),
       .lb_line_s1       (lb_line_s1),
-      .ax_lb_r_tag      (ax_lb_r_tag),
-      .ax_lb_r_beat     (ax_lb_r_beat),
-      .lb_r_good        (lb_r_good),
-      .lb_r_line_oh     (lb_r_line_oh),
+      .lb_r_line_s0     (lb_r_line_s0),
       .ax_lb_inv_valid  (ax_lb_inv_valid),
       .ax_lb_inv_line   (ax_lb_inv_line),
       .sn_lb_inv_valid  (sn_lb_inv_valid),
@@ -257,18 +308,20 @@ module alb_line_buf (
     end
   end
 
-  // Classify the arriving beat
+  // Classify the beat at the port. An invalidation that arrives in this cycle is applied to the
+  // line in the next, so the beat still reaches its waiters, which the record of consumed lines
+  // replays, and the line's later beats are poisoned.
   wire lb_r_poison;
   wire lb_r_bad;
 
-  assign lb_r_line_oh = ax_lb_r_valid ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << ax_lb_r_tag) :
+  assign lb_r_line_oh = lb_r_valid_s0 ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_r_line_s0) :
       {ALB_LB_N{1'b0}};
   // Take the invalidation match without the allocation bypass, because no beat arrives for a
   // line allocated in this cycle, and this keeps lb_new_valid off the beat broadcast
-  assign lb_r_poison = lb_poison[ax_lb_r_tag] ||
-      (lb_inv_hit_q[ax_lb_r_tag] && !lb_inv_keep_q[ax_lb_r_tag]);
-  assign lb_r_good = ax_lb_r_valid && !ax_lb_r_err && !lb_r_poison;
-  assign lb_r_bad = ax_lb_r_valid && ax_lb_r_err && !lb_r_poison;
+  assign lb_r_poison = lb_poison[lb_r_line_s0] ||
+      (lb_inv_hit_q[lb_r_line_s0] && !lb_inv_keep_q[lb_r_line_s0]);
+  assign lb_r_good = lb_r_valid_s0 && !lb_r_err_s0 && !lb_r_poison;
+  assign lb_r_bad = lb_r_valid_s0 && lb_r_err_s0 && !lb_r_poison;
 
   // Choose a victim round-robin, free lines first. The victim is registered with every request,
   // and the pointer moves past it only once the allocation is decided in the next cycle.
@@ -327,36 +380,63 @@ module alb_line_buf (
     end
   end
 
-  // Find the waiters of the arriving beat. A walk attached in the previous cycle has not had its
-  // WAIT answer yet, so a beat for it is handed over as a HIT instead, and an error leaves it
-  // waiting for the reissued read. Its waiter flag is still clear, so the broadcast takes the
-  // waiter registers alone and stays clear of the answer's decision.
+  // Find the waiters of the beat at the port from the waiter registers alone, which keeps the
+  // answer's decision off the walk engine's check pick. A walk attached by this cycle's decision
+  // takes the beat one cycle late, and a walk attached in the next cycle has its answer turned
+  // into a HIT from the registered beat instead. An error leaves either waiting for the read
+  // made again.
   wire lb_conv_s1;
   wire lb_mask_s1;
+  wire lb_late_s0;
   reg [ALB_WALK_N-1:0] lb_wait_on_line;
   reg [ALB_WALK_N-1:0] lb_wait_on_beat;
   reg [ALB_WALK_N-1:0] lb_wait_all_on_line;
+  wire [ALB_WALK_N-1:0] lb_take_s0;
   wire [ALB_WALK_N-1:0] lb_beat_walks;
+  reg [ALB_WALK_N-1:0] lb_beat_walks_q;
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == ax_lb_r_tag);
+      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == lb_r_line_s0);
       lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
-          (lb_wait_beat[i] == ax_lb_r_beat);
-      lb_wait_all_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == ax_lb_r_tag);
+          (lb_wait_beat[i] == lb_r_beat_s0);
+      lb_wait_all_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == lb_r_line_s0);
     end
   end
 
-  assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == ax_lb_r_tag);
-  assign lb_conv_s1 = lb_mask_s1 && !lb_bucket_s1 && lb_r_good && (lb_beat_s1 == ax_lb_r_beat);
-
-  assign lb_beat_walks = lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
+  assign lb_take_s0 = lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
       {ALB_WALK_N{1'b0}};
+  assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && (lb_idx_s1 == lb_r_line_s0) &&
+      (lb_r_bad || (lb_r_good && !lb_bucket_s1 && (lb_beat_s1 == lb_r_beat_s0)));
+  assign lb_beat_walks = lb_take_s0 | (lb_late_s0 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
 
-  assign lb_we_beat_valid = |lb_beat_walks;
-  assign lb_we_beat_walks = lb_beat_walks;
+  assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == lb_r_line_q);
+  assign lb_conv_s1 = lb_mask_s1 && !lb_bucket_s1 && lb_r_good_q && (lb_beat_s1 == lb_r_beat_q);
+
+  // Register the beat beside its data, which the memory master registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_beat_walks_q <= {ALB_WALK_N{1'b0}};
+      lb_r_good_q <= 1'b0;
+      lb_r_line_q <= {ALB_LB_W{1'b0}};
+      lb_r_beat_q <= {ALB_BEAT_IDX_W{1'b0}};
+      lb_r_err_q <= 1'b0;
+    end else begin
+      lb_beat_walks_q <= lb_beat_walks;
+      lb_r_good_q <= lb_r_good;
+      if (lb_r_valid_s0) begin
+        lb_r_line_q <= lb_r_line_s0;
+        lb_r_beat_q <= lb_r_beat_s0;
+        lb_r_err_q  <= lb_r_err_s0;
+      end
+    end
+  end
+
+  assign lb_we_take_s0 = lb_take_s0;
+  assign lb_we_beat_valid = |lb_beat_walks_q;
+  assign lb_we_beat_walks = lb_beat_walks_q;
   assign lb_we_beat_data = ax_lb_r_data;
-  assign lb_we_beat_err = ax_lb_r_err;
+  assign lb_we_beat_err = lb_r_err_q;
 
   // Decide the end of a burst
   wire [ALB_WALK_N-1:0] lb_wait_left;
@@ -372,14 +452,14 @@ module alb_line_buf (
   always @(*) begin
     lb_left_on_line = 1'b0;
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_at[i] == ax_lb_r_tag));
+      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_at[i] == lb_r_line_s0));
     end
   end
 
-  assign lb_r_done_next = lb_done[ax_lb_r_tag] |
-      (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << ax_lb_r_beat) : {ALB_BEATS{1'b0}});
-  assign lb_r_end = ax_lb_r_valid && ax_lb_r_last;
-  assign lb_r_full = lb_r_end && !ax_lb_r_err && !lb_r_poison && (&lb_r_done_next);
+  assign lb_r_done_next = lb_done[lb_r_line_s0] |
+      (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_r_beat_s0) : {ALB_BEATS{1'b0}});
+  assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
+  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison && (&lb_r_done_next);
   assign lb_reissue = lb_r_end && !lb_r_full && lb_left_on_line;
   assign lb_release = lb_r_end && !lb_reissue;
 
@@ -392,7 +472,7 @@ module alb_line_buf (
       lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
     end else begin
       lb_again_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line && lb_attach_r_s0;
-      lb_again_idx_s1 <= ax_lb_r_tag;
+      lb_again_idx_s1 <= lb_r_line_s0;
     end
   end
 
@@ -462,7 +542,7 @@ module alb_line_buf (
             lb_fill_q[i] <= 1'b1;
           end
           if (lb_fill_q[i] && ((lb_inv_apply[i] && !lb_inv_keep_q[i]) ||
-                               (lb_r_line_oh[i] && ax_lb_r_err))) begin
+                               (lb_r_line_oh[i] && lb_r_err_s0))) begin
             lb_poison[i] <= 1'b1;
           end
           if (lb_r_line_oh[i] && lb_r_good) begin
@@ -641,8 +721,8 @@ module alb_line_buf (
           .ARRAY_BITS(ALB_BEATS * ALB_LB_N * ALB_AXI_DATA_W)
       ) u_bank (
           .clk    (clk),
-          .wr_en  (lb_r_good && (ax_lb_r_beat == g)),
-          .wr_addr(ax_lb_r_tag),
+          .wr_en  (lb_r_good_q && (lb_r_beat_q == g)),
+          .wr_addr(lb_r_line_q),
           .wr_data(ax_lb_r_data),
           .rd_en  (lb_bank_rd_s1[g]),
           .rd_addr(lb_dlv_s1 ? lb_dlv_idx_s1 : lb_idx_s1),

@@ -212,13 +212,18 @@ module alb_top (
   wire ax_fq_wr_ready;
   wire [ALB_LINE_W-1:0] ax_lb_inv_line;
   wire ax_lb_inv_valid;
-  wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
   wire [ALB_AXI_DATA_W-1:0] ax_lb_r_data;
+  wire ax_lb_rd_ready;
+  wire [ALB_RD_TAG_W-1:0] ax_lb_rd_id;
+  // The line buffer places its beats from its own copy of the ID table, so the memory master's
+  // routing of them is read by the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
   wire ax_lb_r_err;
   wire ax_lb_r_last;
   wire [ALB_RD_TAG_W-1:0] ax_lb_r_tag;
   wire ax_lb_r_valid;
-  wire ax_lb_rd_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire ax_we_amo_done;
   wire ax_we_amo_done_err;
   wire ax_we_amo_done_ok;
@@ -247,6 +252,7 @@ module alb_top (
   wire lb_ax_rd_valid;
   wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
   wire lb_we_beat_err;
+  wire [ALB_WALK_N-1:0] lb_we_take_s0;
   wire lb_we_beat_valid;
   wire [ALB_WALK_N-1:0] lb_we_beat_walks;
   wire lb_we_retry_wake;
@@ -758,6 +764,7 @@ module alb_top (
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
       .lb_we_rsp_data(lb_we_rsp_data),
+      .lb_we_take_s0(lb_we_take_s0),
       .lb_we_beat_valid(lb_we_beat_valid),
       .lb_we_beat_walks(lb_we_beat_walks),
       .lb_we_beat_data(lb_we_beat_data),
@@ -908,6 +915,7 @@ module alb_top (
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
       .lb_we_rsp_data(lb_we_rsp_data),
+      .lb_we_take_s0(lb_we_take_s0),
       .lb_we_beat_valid(lb_we_beat_valid),
       .lb_we_beat_walks(lb_we_beat_walks),
       .lb_we_beat_data(lb_we_beat_data),
@@ -920,12 +928,12 @@ module alb_top (
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),
       .lb_ax_rd_tag(lb_ax_rd_tag),
-      .ax_lb_r_valid(ax_lb_r_valid),
-      .ax_lb_r_tag(ax_lb_r_tag),
+      .ax_lb_rd_id(ax_lb_rd_id),
       .ax_lb_r_data(ax_lb_r_data),
-      .ax_lb_r_beat(ax_lb_r_beat),
-      .ax_lb_r_last(ax_lb_r_last),
-      .ax_lb_r_err(ax_lb_r_err),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rid(m_axi_rid[ALB_RD_TAG_W-1:0]),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
       .ax_lb_inv_valid(ax_lb_inv_valid),
       .ax_lb_inv_line(ax_lb_inv_line),
       .sn_lb_inv_valid(sn_lb_inv_valid),
@@ -940,6 +948,7 @@ module alb_top (
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),
       .lb_ax_rd_tag(lb_ax_rd_tag),
+      .ax_lb_rd_id(ax_lb_rd_id),
       .ax_lb_r_valid(ax_lb_r_valid),
       .ax_lb_r_tag(ax_lb_r_tag),
       .ax_lb_r_data(ax_lb_r_data),

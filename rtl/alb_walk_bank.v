@@ -139,7 +139,6 @@ module alb_walk_bank (
     wk_count,
     wk_hrestore,
     wk_hrestore_pos,
-    arrive_pte_flat,
     arrive_err,
     st_free,
     chk_req,
@@ -273,7 +272,6 @@ module alb_walk_bank (
   output wire [ALB_WALK_N*ALB_RC_W-1:0] wk_count;
   output wire [ALB_WALK_N-1:0] wk_hrestore;
   output wire [ALB_WALK_N*ALB_HPOS_W-1:0] wk_hrestore_pos;
-  output wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   output wire [ALB_WALK_N-1:0] arrive_err;
   output wire [ALB_WALK_N-1:0] st_free;
   output wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
@@ -555,7 +553,6 @@ module alb_walk_bank (
           .wk_table      (wk_table_flat[g*ALB_PPN_W+:ALB_PPN_W]),
           .wk_addr       (wk_addr_flat[g*ALB_PA_W+:ALB_PA_W]),
           .wk_pte        (wk_pte_flat[g*ALB_PTE_W+:ALB_PTE_W]),
-          .wk_arrive_pte (arrive_pte_flat[g*ALB_PTE_W+:ALB_PTE_W]),
           .wk_arrive_err (arrive_err[g]),
           .wk_send       (wk_send[g]),
           .wk_kind       (wk_kind[g]),

@@ -21,8 +21,11 @@ module alb_walk_check (
     wk_level_flat,
     wk_addr_flat,
     hash_positions,
-    arrive_pte_flat,
     arrive_err,
+    wk_pte_flat,
+    lb_we_take_s0,
+    lb_we_beat_data,
+    lb_we_beat_err,
     chk_req,
     hash_pass,
     wk_rewalk,
@@ -90,6 +93,7 @@ module alb_walk_check (
 
   localparam ACC_N = 3;
   localparam VPN_PART_W = 9;
+  localparam HALF_SEL = 3;
 
   input wire clk;
   input wire rst_n;
@@ -114,12 +118,17 @@ module alb_walk_check (
   input wire [ALB_WALK_N*ALB_PERM_W-1:0] wk_tbl_perm2_flat;
   input wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_level_flat;
   input wire [ALB_WALK_N*ALB_PA_W-1:0] wk_addr_flat;
-  input wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   input wire [ALB_WALK_N-1:0] arrive_err;
+  input wire [ALB_WALK_N*ALB_PTE_W-1:0] wk_pte_flat;
   input wire [ALB_WALK_N-1:0] wk_rewalk;
   input wire [ALB_S1MODE_W-1:0] start_mode;
   output wire [ALB_WALK_N-1:0] wk_hashed;
   output wire [ALB_WALK_N-1:0] wk_hstep;
+
+  // Beats decided by the line buffer a cycle ahead, and the beat of this cycle
+  input wire [ALB_WALK_N-1:0] lb_we_take_s0;
+  input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
+  input wire lb_we_beat_err;
 
   // Check stage
   input wire [ALB_WALK_N-1:0] chk_req;
@@ -223,7 +232,8 @@ module alb_walk_check (
   wire [ALB_PERM_W-1:0] wk_tbl_perm2[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
   wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
-  wire [ALB_PTE_W-1:0] arrive_pte[0:ALB_WALK_N-1];
+  wire [ALB_PTE_W-1:0] wk_pte[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_half;
 
   genvar g;
 
@@ -335,25 +345,67 @@ module alb_walk_check (
       assign wk_tbl_perm2[g] = wk_tbl_perm2_flat[g*ALB_PERM_W+:ALB_PERM_W];
       assign wk_level[g] = wk_level_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W];
       assign wk_addr[g] = wk_addr_flat[g*ALB_PA_W+:ALB_PA_W];
-      assign arrive_pte[g] = arrive_pte_flat[g*ALB_PTE_W+:ALB_PTE_W];
+      assign wk_pte[g] = wk_pte_flat[g*ALB_PTE_W+:ALB_PTE_W];
+      assign wk_half[g] = wk_addr[g][HALF_SEL];
     end
   endgenerate
 
-  // Arbitrate the check stage
+  // Pick the walk that the check stage serves in the next cycle, the walks of the next beat
+  // first, then the walks that hold a PTE and are not checked now. A walk whose PTE arrives in
+  // this cycle is picked in the next. The pick is kept in registers, so that every select of the
+  // check cycle starts from flops, and the check fires only for a picked walk that still asks,
+  // which drops the pick of a walk restarted or redirected since.
+  wire [ALB_WALK_N-1:0] pick_beat;
+  wire [ALB_WALK_N-1:0] pick_park;
+  wire [ALB_WALK_N-1:0] pick_req;
+  wire [ALB_WALK_N-1:0] pick_grant;
+  wire [ALB_WALK_W-1:0] pick_idx;
+  wire pick_any;
+  wire pick_from_beat;
+  reg [ALB_WALK_N-1:0] chk_pick_q;
+  reg [ALB_WALK_W-1:0] chk_idx_q;
+  reg chk_beat_q;
+  reg chk_half_q;
+
+  assign pick_beat = lb_we_take_s0 & ~wk_hstep;
+  assign pick_park = chk_req & ~chk_grant;
+  assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}});
+  assign pick_req = pick_from_beat ? pick_beat : pick_park;
+  assign pick_any = (pick_req != {ALB_WALK_N{1'b0}});
+
   alb_rr_arb #(
       .N  (ALB_WALK_N),
       .N_W(ALB_WALK_W)
   ) u_chk_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (chk_req),
+      .req      (pick_req),
       .advance  (1'b1),
-      .grant    (chk_grant),
-      .grant_idx(chk_idx)
+      .grant    (pick_grant),
+      .grant_idx(pick_idx)
   );
-  assign chk_fire = (chk_req != 0);
-  assign chk_pte  = arrive_pte[chk_idx];
-  assign chk_err  = arrive_err[chk_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pick_q <= {ALB_WALK_N{1'b0}};
+      chk_idx_q  <= {ALB_WALK_W{1'b0}};
+      chk_beat_q <= 1'b0;
+      chk_half_q <= 1'b0;
+    end else begin
+      chk_pick_q <= pick_any ? pick_grant : {ALB_WALK_N{1'b0}};
+      chk_idx_q  <= pick_idx;
+      chk_beat_q <= pick_from_beat;
+      chk_half_q <= |(pick_grant & wk_half);
+    end
+  end
+
+  // Take the PTE half of the beat or the PTE the walk holds
+  assign chk_grant = chk_pick_q & chk_req;
+  assign chk_idx = chk_idx_q;
+  assign chk_fire = (chk_grant != {ALB_WALK_N{1'b0}});
+  assign chk_pte = !chk_beat_q ? wk_pte[chk_idx] :
+      chk_half_q ? lb_we_beat_data[ALB_AXI_DATA_W-1:ALB_PTE_W] : lb_we_beat_data[ALB_PTE_W-1:0];
+  assign chk_err = chk_beat_q ? lb_we_beat_err : arrive_err[chk_idx];
 
   // Check the PTE against its stage; a guest table page is checked for a read
   assign chk_s2 = wk_s2[chk_idx];

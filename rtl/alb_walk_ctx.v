@@ -108,7 +108,6 @@ module alb_walk_ctx (
     wk_table,
     wk_addr,
     wk_pte,
-    wk_arrive_pte,
     wk_arrive_err,
     wk_send,
     wk_kind,
@@ -276,7 +275,6 @@ module alb_walk_ctx (
   output wire [ALB_PPN_W-1:0] wk_table;
   output wire [ALB_PA_W-1:0] wk_addr;
   output reg [ALB_PTE_W-1:0] wk_pte;
-  output wire [ALB_PTE_W-1:0] wk_arrive_pte;
   output wire wk_arrive_err;
 
   // Walk result
@@ -324,6 +322,7 @@ module alb_walk_ctx (
   wire amo_fail;
   wire ev_line;
   wire [ALB_PTE_W-1:0] beat_half;
+  wire [ALB_PTE_W-1:0] wk_arrive_pte;
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;

@@ -42,6 +42,7 @@ module alb_walk_engine (
     lb_we_rsp_walk,
     lb_we_rsp_status,
     lb_we_rsp_data,
+    lb_we_take_s0,
     lb_we_beat_valid,
     lb_we_beat_walks,
     lb_we_beat_data,
@@ -179,6 +180,7 @@ module alb_walk_engine (
   input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
   input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
   input wire [ALB_PTE_W-1:0] lb_we_rsp_data;
+  input wire [ALB_WALK_N-1:0] lb_we_take_s0;
   input wire lb_we_beat_valid;
   input wire [ALB_WALK_N-1:0] lb_we_beat_walks;
   input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
@@ -315,7 +317,6 @@ module alb_walk_engine (
   wire [ALB_WALK_N*ALB_RC_W-1:0] wk_count;
   wire [ALB_WALK_N-1:0] wk_hrestore;
   wire [ALB_WALK_N*ALB_HPOS_W-1:0] wk_hrestore_pos;
-  wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   wire [ALB_WALK_N-1:0] arrive_err;
   wire [ALB_WALK_N-1:0] st_free;
   wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
@@ -578,7 +579,6 @@ module alb_walk_engine (
       .wk_count           (wk_count),
       .wk_hrestore        (wk_hrestore),
       .wk_hrestore_pos    (wk_hrestore_pos),
-      .arrive_pte_flat    (arrive_pte_flat),
       .arrive_err         (arrive_err),
       .st_free            (st_free),
       .chk_req            (chk_req),
@@ -624,7 +624,10 @@ module alb_walk_engine (
       .wk_level_flat    (wk_level_flat),
       .wk_addr_flat     (wk_addr_flat),
       .hash_positions   (hash_positions),
-      .arrive_pte_flat  (arrive_pte_flat),
+      .wk_pte_flat      (wk_pte_flat),
+      .lb_we_take_s0    (lb_we_take_s0),
+      .lb_we_beat_data  (lb_we_beat_data),
+      .lb_we_beat_err   (lb_we_beat_err),
       .arrive_err       (arrive_err),
       .chk_req          (chk_req),
       .hash_pass        (hash_pass),

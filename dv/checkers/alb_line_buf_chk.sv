@@ -13,10 +13,10 @@ module alb_line_buf_chk (
     input logic [15:0] lb_we_beat_walks,
     input logic lb_ax_rd_valid,
     input logic ax_lb_rd_ready,
-    input logic ax_lb_r_valid,
-    input logic [4:0] ax_lb_r_tag,
-    input logic ax_lb_r_last,
-    input logic ax_lb_r_err,
+    input logic lb_r_valid_s0,
+    input logic [4:0] lb_r_line_s0,
+    input logic lb_r_last_s0,
+    input logic lb_r_err_s0,
     input logic [31:0] lb_valid,
     input logic [31:0] lb_fill,
     input logic lb_new_valid,
@@ -149,10 +149,10 @@ module alb_line_buf_chk (
         if (lb_alloc_oh[i]) begin
           burst_beats[i] <= 0;
           burst_bad[i]   <= 1'b0;
-        end else if (ax_lb_r_valid && (ax_lb_r_tag == i)) begin
-          burst_beats[i] <= ax_lb_r_last ? 0 : burst_beats[i] + 1;
-          burst_bad[i]   <= ax_lb_r_last ? 1'b0 : (burst_bad[i] || ax_lb_r_err);
-          if (ax_lb_r_last) begin
+        end else if (lb_r_valid_s0 && (lb_r_line_s0 == i)) begin
+          burst_beats[i] <= lb_r_last_s0 ? 0 : burst_beats[i] + 1;
+          burst_bad[i]   <= lb_r_last_s0 ? 1'b0 : (burst_bad[i] || lb_r_err_s0);
+          if (lb_r_last_s0) begin
             a_burst_len :
             assert (burst_beats[i] == 3)
             else begin
@@ -161,9 +161,9 @@ module alb_line_buf_chk (
             end
           end
         end
-        if (lb_r_full && (ax_lb_r_tag == i)) begin
+        if (lb_r_full && (lb_r_line_s0 == i)) begin
           a_full_clean :
-          assert (!burst_bad[i] && !ax_lb_r_err && (burst_beats[i] == 3))
+          assert (!burst_bad[i] && !lb_r_err_s0 && (burst_beats[i] == 3))
           else begin
             alb_chk_pkg::note_failure();
             $error("line %0d made valid from a bad burst", i);
@@ -175,7 +175,7 @@ module alb_line_buf_chk (
 
   // Beats arrive only for filling lines
   a_beat_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid |-> lb_fill[ax_lb_r_tag])
+  assert property (@(posedge clk) disable iff (!rst_n) lb_r_valid_s0 |-> lb_fill[lb_r_line_s0])
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -238,11 +238,11 @@ module alb_line_buf_chk (
           rd_open[t] <= 1'b1;
           rd_line[t] <= rd_issue_line;
           rd_poison[t] <= inv;
-        end else if (ax_lb_r_valid && ax_lb_r_last && ax_lb_r_tag == t) begin
+        end else if (lb_r_valid_s0 && lb_r_last_s0 && lb_r_line_s0 == t) begin
           rd_open[t] <= 1'b0;
           rd_poison[t] <= 1'b0;
         end else if (rd_open[t]) begin
-          rd_poison[t] <= rd_poison[t] || inv || (ax_lb_r_valid && ax_lb_r_tag == t && ax_lb_r_err);
+          rd_poison[t] <= rd_poison[t] || inv || (lb_r_valid_s0 && lb_r_line_s0 == t && lb_r_err_s0);
         end
       end
     end
@@ -261,10 +261,10 @@ module alb_line_buf_chk (
     $error;
   end
 
-  // Deliver no beat of a read after its poison
+  // Deliver no beat of a read after its poison; the walks of a beat are registered beside its data
   a_poison :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ax_lb_r_valid && rd_poison[ax_lb_r_tag] |-> !lb_we_beat_valid && lb_we_beat_walks == '0)
+      lb_r_valid_s0 && rd_poison[lb_r_line_s0] |=> !lb_we_beat_valid && lb_we_beat_walks == '0)
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -337,7 +337,7 @@ module alb_line_buf_chk (
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_rsp_valid && (lb_we_rsp_status == 2'd2));
   c_poisoned_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) ax_lb_r_valid && lb_r_poison);
+  cover property (@(posedge clk) disable iff (!rst_n) lb_r_valid_s0 && lb_r_poison);
   c_beat_many :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_beat_valid && !$onehot(
       lb_we_beat_walks

@@ -50,6 +50,12 @@ module tb_line_buf;
   logic [ALB_BEAT_IDX_W-1:0] ax_lb_r_beat;
   logic ax_lb_r_last;
   logic ax_lb_r_err;
+
+  // The beat is driven as at the port, with the line's tag as its read ID, and its data a cycle
+  // later as from the memory master's register
+  logic [ALB_AXI_DATA_W-1:0] r_data_q;
+
+  always @(posedge clk) r_data_q <= ax_lb_r_data;
   logic ax_lb_inv_valid;
   logic [ALB_LINE_W-1:0] ax_lb_inv_line;
   logic sn_lb_inv_valid;
@@ -83,12 +89,12 @@ module tb_line_buf;
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),
       .lb_ax_rd_tag(lb_ax_rd_tag),
-      .ax_lb_r_valid(ax_lb_r_valid),
-      .ax_lb_r_tag(ax_lb_r_tag),
-      .ax_lb_r_data(ax_lb_r_data),
-      .ax_lb_r_beat(ax_lb_r_beat),
-      .ax_lb_r_last(ax_lb_r_last),
-      .ax_lb_r_err(ax_lb_r_err),
+      .ax_lb_rd_id(lb_ax_rd_tag),
+      .ax_lb_r_data(r_data_q),
+      .m_axi_rvalid(ax_lb_r_valid),
+      .m_axi_rid(ax_lb_r_tag),
+      .m_axi_rresp({ax_lb_r_err, 1'b0}),
+      .m_axi_rlast(ax_lb_r_last),
       .ax_lb_inv_valid(ax_lb_inv_valid),
       .ax_lb_inv_line(ax_lb_inv_line),
       .sn_lb_inv_valid(sn_lb_inv_valid),
@@ -232,6 +238,12 @@ module tb_line_buf;
   longint drv_line;
   int drv_beat;
   bit drv_err;
+
+  // Beat of the previous cycle, whose walks are delivered in this one
+  bit drv1_valid = 0;
+  longint drv1_line;
+  int drv1_beat;
+  bit drv1_err;
   bit prev_beat_valid = 0;
   longint prev_beat_line;
   int prev_beat_idx;
@@ -341,7 +353,7 @@ module tb_line_buf;
               // cycle after it arrives, so it may carry a line invalidated in its own cycle
               check_pte(waddr[w], lb_we_rsp_data, $sformatf("hit walk %0d", w),
                         (prev_beat_valid && prev_beat_line == (waddr[w] >> ALB_LINE_SHIFT) &&
-                         prev_beat_idx == waddr[w][5:4]) ? 1 : 0);
+                         prev_beat_idx == waddr[w][5:4]) ? 2 : 0);
             end
             wstate[w] = W_IDLE;
             wdone[w]++;
@@ -373,9 +385,9 @@ module tb_line_buf;
       end
 
       // Beat deliveries
-      check(!lb_we_beat_valid || drv_valid, "beat delivered with no beat from memory");
+      check(!lb_we_beat_valid || drv1_valid, "beat delivered with no beat from memory");
       if (lb_we_beat_valid) begin
-        check(lb_we_beat_err == drv_err, "beat error flag differs from memory");
+        check(lb_we_beat_err == drv1_err, "beat error flag differs from memory");
         for (int w = 0; w < NW; w++) begin
           if (lb_we_beat_walks[w]) begin
             if (cyc <= ign_until[w] && wstate[w] != W_WAIT) begin
@@ -383,14 +395,14 @@ module tb_line_buf;
             end else begin
               check(wstate[w] == W_WAIT, $sformatf(
                     "beat for walk %0d not waiting (state %0d)", w, wstate[w]));
-              check((waddr[w] >> ALB_LINE_SHIFT) == drv_line, $sformatf(
+              check((waddr[w] >> ALB_LINE_SHIFT) == drv1_line, $sformatf(
                     "beat for walk %0d from another line", w));
-              check(!wbucket[w] || drv_err, $sformatf("good beat for bucket walk %0d", w));
-              if (!drv_err) begin
-                check(waddr[w][5:4] == drv_beat, $sformatf(
-                      "beat %0d for walk %0d of beat %0d", drv_beat, w, waddr[w][5:4]));
+              check(!wbucket[w] || drv1_err, $sformatf("good beat for bucket walk %0d", w));
+              if (!drv1_err) begin
+                check(waddr[w][5:4] == drv1_beat, $sformatf(
+                      "beat %0d for walk %0d of beat %0d", drv1_beat, w, waddr[w][5:4]));
                 check_pte(waddr[w], waddr[w][3] ? lb_we_beat_data[127:64] : lb_we_beat_data[63:0],
-                          $sformatf("beat walk %0d", w));
+                          $sformatf("beat walk %0d", w), 1);
               end else begin
                 errors[w]++;
               end
@@ -402,9 +414,13 @@ module tb_line_buf;
           end
         end
       end
-      prev_beat_valid = drv_valid && !drv_err;
-      prev_beat_line = drv_line;
-      prev_beat_idx = drv_beat;
+      prev_beat_valid = drv1_valid && !drv1_err;
+      prev_beat_line = drv1_line;
+      prev_beat_idx = drv1_beat;
+      drv1_valid = drv_valid;
+      drv1_line = drv_line;
+      drv1_beat = drv_beat;
+      drv1_err = drv_err;
       if (drv_valid && first_beat_cyc[drv_tag] < 0) begin
         first_beat_cyc[drv_tag] = cyc;
         first_beat_idx[drv_tag] = drv_beat;
@@ -455,7 +471,7 @@ module tb_line_buf;
         d = dq[0];
         if (wstate[d.walk] == W_IDLE || (d.force_req && wstate[d.walk] == W_WAIT)) begin
           void'(dq.pop_front());
-          if (wstate[d.walk] == W_WAIT) ign_until[d.walk] = cyc + 1;
+          if (wstate[d.walk] == W_WAIT) ign_until[d.walk] = cyc + 2;
           waddr[d.walk] = d.addr;
           issue(d.walk);
         end
@@ -549,7 +565,7 @@ module tb_line_buf;
     we_lb_req_walk  <= w[ALB_WALK_W-1:0];
     we_lb_req_addr  <= waddr[w][ALB_PA_W-1:0];
     we_lb_req_bucket <= wbucket[w];
-    if (ign_until[w] == 32'h7fff_ffff) ign_until[w] = cyc + 1;
+    if (ign_until[w] == 32'h7fff_ffff) ign_until[w] = cyc + 2;
     hist_drop_ok[(cyc+1)%8] = (wstate[w] == W_IDLE) && !wbucket[w];
     wstate[w] = W_REQ;
     wreq_cyc[w] = cyc + 1;
@@ -630,8 +646,8 @@ module tb_line_buf;
     check(tag >= 0, "read raised the cycle after the request and taken at once");
     if (tag >= 0) begin
       check(first_beat_idx[tag] == 2, "first beat of the fill is the critical beat");
-      check(first_beat_cyc[tag] == last_deliv_cyc[0],
-            "critical beat reaches the walk in the cycle it arrives");
+      check(first_beat_cyc[tag] + 1 == last_deliv_cyc[0],
+            "critical beat reaches the walk in the cycle after it arrives at the port");
     end
     tick(5);
     req(1, addr_of(line, 0));
@@ -843,7 +859,7 @@ module tb_line_buf;
     lat_max = 4;
     beat_pct = 30;
     req(5, addr_of(line, 0));
-    tick(12);
+    tick(10);
     req_bucket(6, line);
     wait_idle(300, "bucket on a partial line");
     check(last_status[6] == ALB_LB_WAIT, "bucket on a partial line waits");
@@ -931,6 +947,7 @@ module tb_line_buf;
     rds.delete();
     dq.delete();
     drv_valid = 0;
+    drv1_valid = 0;
     drv_inv   = 0;
     for (int w = 0; w < NW; w++) begin
       wstate[w] = W_IDLE;

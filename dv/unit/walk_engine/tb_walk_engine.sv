@@ -114,6 +114,7 @@ module walk_env #(
   logic [3:0] lb_we_rsp_walk;
   logic [1:0] lb_we_rsp_status;
   logic [63:0] lb_we_rsp_data;
+  logic [15:0] lb_we_take_s0;
   logic lb_we_beat_valid;
   logic [15:0] lb_we_beat_walks;
   logic [127:0] lb_we_beat_data;
@@ -232,6 +233,7 @@ module walk_env #(
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
       .lb_we_rsp_data(lb_we_rsp_data),
+      .lb_we_take_s0(lb_we_take_s0),
       .lb_we_beat_valid(lb_we_beat_valid),
       .lb_we_beat_walks(lb_we_beat_walks),
       .lb_we_beat_data(lb_we_beat_data),
@@ -717,6 +719,14 @@ module walk_env #(
   beat_t beats[$];
   longint wakes[$];
 
+  // Beat chosen a cycle ahead, whose walks the walk engine sees before the beat
+  logic beat0_valid;
+  logic [15:0] beat0_walks;
+  logic [127:0] beat0_data;
+  logic beat0_err;
+
+  assign lb_we_take_s0 = beat0_walks;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq1_valid <= 1'b0;
@@ -729,6 +739,10 @@ module walk_env #(
       lb_we_beat_walks <= '0;
       lb_we_beat_data <= '0;
       lb_we_beat_err <= 1'b0;
+      beat0_valid <= 1'b0;
+      beat0_walks <= '0;
+      beat0_data <= '0;
+      beat0_err <= 1'b0;
     end else begin
       rq1_valid <= we_lb_req_valid;
       rq1_walk  <= we_lb_req_walk;
@@ -772,11 +786,15 @@ module walk_env #(
         end
       end
 
-      // Deliver one beat, with every walk waiting on the same 16 bytes
-      lb_we_beat_valid <= 1'b0;
-      lb_we_beat_walks <= '0;
-      lb_we_beat_data  <= 'x;
-      lb_we_beat_err   <= 1'b0;
+      // Deliver one beat, with every walk waiting on the same 16 bytes, chosen a cycle ahead
+      lb_we_beat_valid <= beat0_valid;
+      lb_we_beat_walks <= beat0_walks;
+      lb_we_beat_data  <= beat0_data;
+      lb_we_beat_err   <= beat0_err;
+      beat0_valid <= 1'b0;
+      beat0_walks <= '0;
+      beat0_data  <= 'x;
+      beat0_err   <= 1'b0;
       begin
         automatic int first = -1;
         automatic logic [15:0] walks = '0;
@@ -791,10 +809,10 @@ module walk_env #(
         end
         if (first >= 0) begin
           automatic logic [55:0] base = {beats[first].addr[55:4], 4'b0000};
-          lb_we_beat_valid <= 1'b1;
-          lb_we_beat_walks <= walks;
-          lb_we_beat_err   <= beats[first].err;
-          lb_we_beat_data  <= {mem_rd(base + 56'd8), mem_rd(base)};
+          beat0_valid <= 1'b1;
+          beat0_walks <= walks;
+          beat0_err   <= beats[first].err;
+          beat0_data  <= {mem_rd(base + 56'd8), mem_rd(base)};
           for (int i = beats.size() - 1; i >= 0; i--) begin
             if (walks[beats[i].walk] && beats[i].addr[55:4] == base[55:4]) beats.delete(i);
           end
