@@ -9,11 +9,14 @@ dv/tb/tb_clients.sv
 dv/tb/tb_snoop_agent.sv
 dv/tb/tb.sv
 dv/checkers/alb_axi_master_chk.sv
+dv/checkers/alb_beat_id_chk.sv
+dv/checkers/alb_chk_pick_chk.sv
 dv/checkers/alb_cmdq_chk.sv
 dv/checkers/alb_ctx_cache_chk.sv
 dv/checkers/alb_faultq_chk.sv
 dv/checkers/alb_fifo_chk.sv
 dv/checkers/alb_intake_chk.sv
+dv/checkers/alb_lb_beat_chk.sv
 dv/checkers/alb_line_buf_chk.sv
 dv/checkers/alb_pending_chk.sv
 dv/checkers/alb_regs_chk.sv
@@ -27,11 +30,14 @@ dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_walk_record_chk.sv
 dv/checkers/alb_wrr_arb_chk.sv
 dv/checkers/alb_axi_master_bind.sv
+dv/checkers/alb_beat_id_bind.sv
+dv/checkers/alb_chk_pick_bind.sv
 dv/checkers/alb_cmdq_bind.sv
 dv/checkers/alb_ctx_cache_bind.sv
 dv/checkers/alb_faultq_bind.sv
 dv/checkers/alb_fifo_bind.sv
 dv/checkers/alb_intake_bind.sv
+dv/checkers/alb_lb_beat_bind.sv
 dv/checkers/alb_line_buf_bind.sv
 dv/checkers/alb_pending_bind.sv
 dv/checkers/alb_regs_bind.sv

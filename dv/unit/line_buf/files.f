@@ -10,5 +10,7 @@ rtl/alb_lb_read.v
 rtl/alb_line_buf.v
 dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_line_buf_chk.sv
+dv/checkers/alb_lb_beat_chk.sv
 dv/unit/line_buf/tb_line_buf.sv
 dv/checkers/alb_line_buf_bind.sv
+dv/checkers/alb_lb_beat_bind.sv

@@ -1,0 +1,33 @@
+// Bind of the check-stage pick checker
+
+// Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
+`default_nettype none
+
+bind alb_walk_engine alb_chk_pick_chk #(
+    .WALK_N(16),
+    .WALK_W(4),
+    .SLOT_N(REC_SLOTS)
+) u_pick_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lb_we_take_s0(lb_we_take_s0),
+    .lb_we_beat_walks(lb_we_beat_walks),
+    .pick_beat(u_check.pick_beat),
+    .pick_park(u_check.pick_park),
+    .pick_grant(u_check.pick_grant),
+    .pick_any(u_check.pick_any),
+    .chk_pick_q(u_check.chk_pick_q),
+    .chk_beat_q(u_check.chk_beat_q),
+    .chk_req(chk_req),
+    .chk_grant(chk_grant),
+    .chk_fire(chk_fire),
+    .chk_idx(chk_idx),
+    .wk_rs_valid(wk_rs_valid),
+    .rec_alloc_valid(u_issue.rec_alloc_valid),
+    .alloc_onehot(u_issue.u_record.alloc_onehot),
+    .slot_valid(u_issue.u_record.slot_valid),
+    .last_valid_q(u_issue.u_record.last_valid_q),
+    .last_onehot_q(u_issue.u_record.last_onehot_q)
+);
+
+`default_nettype wire

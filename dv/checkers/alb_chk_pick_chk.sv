@@ -1,0 +1,100 @@
+// Check-stage pick checker
+
+module alb_chk_pick_chk #(
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int SLOT_N = 272
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WALK_N-1:0] lb_we_take_s0,
+    input logic [WALK_N-1:0] lb_we_beat_walks,
+    input logic [WALK_N-1:0] pick_beat,
+    input logic [WALK_N-1:0] pick_park,
+    input logic [WALK_N-1:0] pick_grant,
+    input logic pick_any,
+    input logic [WALK_N-1:0] chk_pick_q,
+    input logic chk_beat_q,
+    input logic [WALK_N-1:0] chk_req,
+    input logic [WALK_N-1:0] chk_grant,
+    input logic chk_fire,
+    input logic [WALK_W-1:0] chk_idx,
+    input logic [WALK_N-1:0] wk_rs_valid,
+    input logic rec_alloc_valid,
+    input logic [SLOT_N-1:0] alloc_onehot,
+    input logic [SLOT_N-1:0] slot_valid,
+    input logic last_valid_q,
+    input logic [SLOT_N-1:0] last_onehot_q
+);
+
+  // One walk is picked, and the check serves only that walk while it still asks
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_pick_q))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_fire_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_fire |-> chk_pick_q[chk_idx] && chk_req[chk_idx] && (chk_grant == chk_pick_q))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // A restart of the picked walk in the cycle of the pick or of the check wins over the check
+  a_restart_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_grant & wk_rs_valid) == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // The walks of the next beat go first, and a walk picked for its beat checks that beat
+  a_beat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_beat != '0) |-> pick_any && ((pick_grant & pick_beat) != '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_beat_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_fire && chk_beat_q |-> lb_we_beat_walks[chk_idx])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // A record slot offered a cycle ahead is free and is not the one written from the last offer
+  a_slot_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(alloc_onehot) && ((alloc_onehot & slot_valid) == '0) &&
+          !(last_valid_q && ((alloc_onehot & last_onehot_q) != '0)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Record what happened
+  logic [WALK_N-1:0] rs_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_valid_q <= '0;
+    else rs_valid_q <= wk_rs_valid;
+  end
+
+  c_restart_s0 :
+  cover property (@(posedge clk) disable iff (!rst_n) (chk_pick_q & wk_rs_valid & ~rs_valid_q) != '0);
+  c_pick_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) (chk_pick_q != '0) && !chk_fire);
+  c_park_and_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) (pick_beat != '0) && (pick_park != '0));
+  c_two_on_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(pick_beat));
+  c_beat_checked :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_fire && chk_beat_q);
+  c_alloc_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_alloc_valid && $past(rec_alloc_valid));
+
+endmodule
