@@ -26,6 +26,10 @@ module alb_walk_check (
     lb_we_take_s0,
     lb_we_beat_data,
     lb_we_beat_err,
+    lb_we_rsp_valid,
+    lb_we_rsp_walk,
+    lb_we_rsp_status,
+    lb_we_rsp_data,
     chk_req,
     hash_pass,
     wk_rewalk,
@@ -129,6 +133,12 @@ module alb_walk_check (
   input wire [ALB_WALK_N-1:0] lb_we_take_s0;
   input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
   input wire lb_we_beat_err;
+
+  // Answers of the line buffer
+  input wire lb_we_rsp_valid;
+  input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
+  input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
+  input wire [ALB_PTE_W-1:0] lb_we_rsp_data;
 
   // Check stage
   input wire [ALB_WALK_N-1:0] chk_req;
@@ -363,7 +373,8 @@ module alb_walk_check (
   wire pick_any;
   wire pick_from_beat;
   reg [ALB_WALK_N-1:0] chk_pick_q;
-  reg [ALB_WALK_W-1:0] chk_idx_q;
+  reg [ALB_WALK_W-1:0] chk_pick_idx_q;
+  reg chk_pick_any_q;
   reg chk_beat_q;
   reg chk_half_q;
 
@@ -388,24 +399,36 @@ module alb_walk_check (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_pick_q <= {ALB_WALK_N{1'b0}};
-      chk_idx_q  <= {ALB_WALK_W{1'b0}};
+      chk_pick_idx_q <= {ALB_WALK_W{1'b0}};
+      chk_pick_any_q <= 1'b0;
       chk_beat_q <= 1'b0;
       chk_half_q <= 1'b0;
     end else begin
       chk_pick_q <= pick_any ? pick_grant : {ALB_WALK_N{1'b0}};
-      chk_idx_q  <= pick_idx;
+      chk_pick_idx_q <= pick_idx;
+      chk_pick_any_q <= pick_any;
       chk_beat_q <= pick_from_beat;
       chk_half_q <= |(pick_grant & wk_half);
     end
   end
 
-  // Take the PTE half of the beat or the PTE the walk holds
-  assign chk_grant = chk_pick_q & chk_req;
-  assign chk_idx = chk_idx_q;
+  // Check a HIT answer in its own cycle when nothing was picked, which keeps the line-buffer hit
+  // to the check at two cycles; the answer's walk and status are registers of the line buffer
+  wire chk_hit_now;
+  wire [ALB_WALK_N-1:0] chk_hit_oh;
+  wire [ALB_WALK_N-1:0] chk_sel;
+
+  assign chk_hit_now = !chk_pick_any_q && lb_we_rsp_valid && (lb_we_rsp_status == ALB_LB_HIT);
+  assign chk_hit_oh = {{(ALB_WALK_N - 1) {1'b0}}, chk_hit_now} << lb_we_rsp_walk;
+  assign chk_sel = chk_pick_q | chk_hit_oh;
+
+  // Take the PTE half of the beat, the PTE of the answer or the PTE the walk holds
+  assign chk_grant = chk_sel & chk_req;
+  assign chk_idx = chk_pick_any_q ? chk_pick_idx_q : lb_we_rsp_walk;
   assign chk_fire = (chk_grant != {ALB_WALK_N{1'b0}});
-  assign chk_pte = !chk_beat_q ? wk_pte[chk_idx] :
+  assign chk_pte = chk_hit_now ? lb_we_rsp_data : !chk_beat_q ? wk_pte[chk_idx] :
       chk_half_q ? lb_we_beat_data[ALB_AXI_DATA_W-1:ALB_PTE_W] : lb_we_beat_data[ALB_PTE_W-1:0];
-  assign chk_err = chk_beat_q ? lb_we_beat_err : arrive_err[chk_idx];
+  assign chk_err = chk_hit_now ? 1'b0 : chk_beat_q ? lb_we_beat_err : arrive_err[chk_idx];
 
   // Check the PTE against its stage; a guest table page is checked for a read
   assign chk_s2 = wk_s2[chk_idx];

@@ -17,6 +17,8 @@ bind alb_walk_engine alb_chk_pick_chk #(
     .pick_grant(u_check.pick_grant),
     .pick_any(u_check.pick_any),
     .chk_pick_q(u_check.chk_pick_q),
+    .chk_sel(u_check.chk_sel),
+    .chk_hit_now(u_check.chk_hit_now),
     .chk_beat_q(u_check.chk_beat_q),
     .chk_req(chk_req),
     .chk_grant(chk_grant),

@@ -14,6 +14,8 @@ module alb_chk_pick_chk #(
     input logic [WALK_N-1:0] pick_grant,
     input logic pick_any,
     input logic [WALK_N-1:0] chk_pick_q,
+    input logic [WALK_N-1:0] chk_sel,
+    input logic chk_hit_now,
     input logic chk_beat_q,
     input logic [WALK_N-1:0] chk_req,
     input logic [WALK_N-1:0] chk_grant,
@@ -27,16 +29,17 @@ module alb_chk_pick_chk #(
     input logic [SLOT_N-1:0] last_onehot_q
 );
 
-  // One walk is picked, and the check serves only that walk while it still asks
+  // One walk is picked, or else the walk of a HIT answer, and the check serves only that walk
+  // while it still asks
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_pick_q))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_sel))
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
   a_fire_picked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_fire |-> chk_pick_q[chk_idx] && chk_req[chk_idx] && (chk_grant == chk_pick_q))
+      chk_fire |-> chk_sel[chk_idx] && chk_req[chk_idx] && (chk_grant == chk_sel))
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -92,6 +95,8 @@ module alb_chk_pick_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) (pick_beat != '0) && (pick_park != '0));
   c_two_on_beat :
   cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(pick_beat));
+  c_hit_now :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_fire && chk_hit_now);
   c_beat_checked :
   cover property (@(posedge clk) disable iff (!rst_n) chk_fire && chk_beat_q);
   c_alloc_back_to_back :
