@@ -256,10 +256,12 @@ Walk engine to line buffer
 
 Each step sends the 8-byte aligned PTE address (``we_lb_req_*``). The answer
 comes exactly two cycles later and is HIT with the PTE, WAIT or RETRY. A
-waiting walk is named in ``lb_we_beat_walks`` when the beat holding its PTE
-arrives, and takes the 64-bit half given by bit 3 of its PTE address. A walk
-told RETRY (no line could be allocated) issues its step again after
-``lb_we_retry_wake``.
+waiting walk is named in ``lb_we_take_s0`` in the cycle that the beat holding
+its PTE is at the R channel's port, and in ``lb_we_beat_walks`` in the next
+cycle, beside the beat's data. It takes the 64-bit half given by bit 3 of its
+PTE address. A walk whose wait is decided in the beat's cycle at the port is
+named only in ``lb_we_beat_walks``. A walk told RETRY (no line could be
+allocated) issues its step again after ``lb_we_retry_wake``.
 
 A hashed walk asks for a bucket with ``we_lb_req_bucket`` set and the line
 address. A HIT answer carries the whole line on ``lb_we_rsp_line``. A WAIT
@@ -298,7 +300,9 @@ Memory master
 
 The line buffer, the context cache and the command queue each have a read
 port (address and a local tag) and receive their beats with the beat index,
-``last`` and ``err``. Line reads are 4-beat WRAP bursts from the beat holding
+``last`` and ``err``. The line buffer is also given the AXI ID of each read
+that the memory master takes from it (``ax_lb_rd_id``), and places its beats
+from the R channel at the port with its own copy of the ID table. Line reads are 4-beat WRAP bursts from the beat holding
 the PTE. Context and command fetches are INCR bursts from the start of the
 line. The walk engine has an AtomicCompare port and the command and fault
 queues have plain write ports. Every AtomicCompare also invalidates its line in
@@ -515,8 +519,17 @@ so that none reaches its end between two writes of lines they share. A HIT answe
 check stage, a WAIT parks the walk until a beat names it, and a RETRY parks
 it until the retry wake.
 
-The check stage picks one walk per cycle among those with a PTE and runs
-``alb_radix_step`` on it. ``alb_radix_step`` also marks a fault recoverable
+The check stage serves one walk per cycle and runs ``alb_radix_step`` on it.
+The walk is picked one cycle ahead and the pick is registered as a one-hot,
+with its index, whether it takes the beat and the PTE half, so that the check
+cycle starts from flops for every select. The walks that ``lb_we_take_s0``
+names for the next beat are picked first, then the walks that hold a PTE and
+are not checked in the picking cycle, each group round-robin. A PTE that
+arrives in a cycle is picked in the next one, except a HIT answer in a cycle
+with nothing picked, whose walk is checked at once from the line buffer's
+answer registers. The check fires only for the picked walk while it still
+asks for the check, so a walk restarted, redirected or given a pending
+restart between the pick and the check is not checked and keeps its PTE. ``alb_radix_step`` also marks a fault recoverable
 when the PTE's ``V`` is clear or a well-formed guest-table leaf refuses the
 read, and ``alb_walk_check`` marks a hashed page fault recoverable when no
 entry matched. The result stage adds the refused write of a guest-table page
@@ -542,14 +555,20 @@ count is that of ``perf_cold_nested``, which has 24 such gaps.
    * - Cycle
      - Step
    * - 0
-     - The R beat is accepted at the port, and the memory master looks up
-       its owner and registers the beat.
+     - The R beat is accepted at the port. The memory master registers its
+       data. The line buffer places the beat from its ID and decides which
+       walks take it, whether it is poisoned, whether it ends the line, and
+       the rare last-beat decisions, and registers them beside the beat. The
+       walk engine picks the walk for the check from those walks and
+       registers the pick and the PTE half. The record of consumed lines
+       chooses the free slot of the next allocation.
    * - 1
-     - The line buffer writes the beat to its bank and broadcasts it to the
-       walks waiting for it. The check stage checks the PTE and sends the
-       next line-buffer request, formed from the raw PTE, which the line
-       buffer compares with its 32 tags. The matches are reduced and
-       registered.
+     - The line buffer writes the beat to its bank and names its walks. The
+       check stage checks the PTE of the picked walk and sends the next
+       line-buffer request, formed from the raw PTE, which the line buffer
+       compares with its 32 tags. The matches are reduced and registered.
+       The check writes the walk's registers and takes the chosen record
+       slot.
    * - 2
      - The line buffer decides the answer and the allocation from the
        registered matches. The registered check result keeps or drops the request
@@ -917,10 +936,28 @@ beat is read from four RAM banks of 32 by 128 bits, and in the third cycle
 the answer leaves with an 8:1 PTE select. The tag registers, the request's
 tag compare and the invalidation compare are in ``alb_lb_match``, the read
 queue is in ``alb_lb_read``, and the rest of the buffer is in
-``alb_line_buf``. A beat from the memory master is written to its bank and broadcast to
-every walk waiting for a PTE in it in the cycle it arrives. A line becomes
-hittable when its four beats are written. A poisoned or failed line with
-walks still waiting is read again in the same line. An invalidation poisons a
+``alb_line_buf``.
+
+The line buffer keeps a copy of the memory master's ID table: the line and
+next beat of each read ID, written when the memory master takes the read, and
+a flag that the ID belongs to the line buffer, cleared by the last beat. In
+the cycle that a beat is at the R channel's port (cycle 0), the buffer places
+it from its ID and decides, from its waiter registers as they stand, which
+walks take it. A good beat goes to the PTE waiters of its line and beat, and
+an error beat to every waiter of its line. In the same cycle it decides
+poison, the end of the line, a line read again and the bucket deliveries, and
+writes the line state. The beat's walks, line and beat index are registered,
+and in cycle 1 the beat is written to its bank and its walks are named to
+the walk engine beside the data. A walk attached by the decision of cycle 0
+is added to the registered walks. A walk attached in cycle 1 gets a HIT
+answer carrying the registered beat. A request made in cycle 0 does not see
+that beat as written, so it attaches and takes the beat in this way. A line
+becomes hittable when its four beats are written. A poisoned or failed line with
+walks still waiting is read again in the same line. An invalidation poisons the
+beats placed from the cycle after its arrival. A beat at the port in the
+invalidation's own cycle still reaches its walks, which the record of
+consumed lines replays, and a line that it completes is made invalid in the
+next cycle. An invalidation poisons a
 filling line only when its read has been accepted by the memory master. A
 read still queued is held there by the snoop or AtomicCompare hold and
 returns the new data. An AtomicCompare's invalidation arrives in the cycle
@@ -963,7 +1000,9 @@ request is compared against the lines of outstanding AtomicCompares and the
 snoop windows, the lowest free ID is chosen (line reads and AtomicCompares
 together hold at most 28), and the three read ports are arbitrated
 round-robin. An R beat is routed through the ID table to its owner in the
-next cycle. One write (AtomicCompare or plain) is in the AW and W stage at a
+next cycle, and its data is registered for every owner. The line buffer takes
+the ID of each read it issues and places its beats from its own copy of the
+table, so that its decisions in the beat's cycle start at the port. One write (AtomicCompare or plain) is in the AW and W stage at a
 time. An AtomicCompare finishes when both its R beat and its B response are
 in, and its line is held from the cycle after its issue until then. An
 AtomicCompare is not issued in the cycle of an invalidating AC handshake
