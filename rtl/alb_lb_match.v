@@ -17,7 +17,7 @@ module alb_lb_match (
     lb_req_line_s0,
     lb_req_beat_s0,
     lb_line_s1,
-    lb_r_line_s0,
+    lb_r_line_oh_s0,
     ax_lb_inv_valid,
     ax_lb_inv_line,
     sn_lb_inv_valid,
@@ -68,7 +68,7 @@ module alb_lb_match (
   input wire [ALB_LINE_W-1:0] lb_line_s1;
 
   // Line of the beat at the port
-  input wire [ALB_LB_W-1:0] lb_r_line_s0;
+  input wire [ALB_LB_N-1:0] lb_r_line_oh_s0;
 
   // Invalidations
   input wire ax_lb_inv_valid;
@@ -170,7 +170,7 @@ module alb_lb_match (
   // which keeps the match index off the read queue. A beat's line is filling, so no other line
   // can match. The beat itself is written to the line state only at the end of this cycle, so a
   // request for its PTE attaches and takes the beat through the answer's bypass.
-  assign lb_attach_r_s0 = we_lb_req_valid && lb_match_s0[lb_r_line_s0] &&
-      (lb_inv_req_s0 || we_lb_req_bucket || !lb_part_s0[lb_r_line_s0]);
+  assign lb_attach_r_s0 = we_lb_req_valid &&
+      |(lb_r_line_oh_s0 & lb_match_s0 & ({ALB_LB_N{lb_inv_req_s0 || we_lb_req_bucket}} | ~lb_part_s0));
 
 endmodule

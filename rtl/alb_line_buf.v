@@ -171,6 +171,7 @@ module alb_line_buf (
   reg [ALB_LB_N-1:0] lb_inv_keep_q;
 
   integer i;
+  integer j;
   genvar g;
 
   // Request fields
@@ -192,18 +193,64 @@ module alb_line_buf (
 
   assign lb_rd_taken = lb_ax_rd_valid && ax_lb_rd_ready;
 
+  // Look at each read ID's line from the registers, ahead of the beat, so that the ID at the
+  // port only selects: the line, whether its beat is poisoned or completes the line, and the
+  // walks that wait on its line and beat
+  reg [ALB_LB_N-1:0] lb_id_line_oh[0:ALB_RD_IDS-1];
+  reg [ALB_RD_IDS-1:0] lb_id_poison;
+  reg [ALB_RD_IDS-1:0] lb_id_fills;
+  reg [ALB_BEATS-1:0] lb_id_beat_oh[0:ALB_RD_IDS-1];
+  reg [ALB_WALK_N-1:0] lb_id_on_line[0:ALB_RD_IDS-1];
+  reg [ALB_WALK_N-1:0] lb_id_on_beat[0:ALB_RD_IDS-1];
+
+  always @(*) begin
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_line_oh[i] = {{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_id_line[i];
+      lb_id_beat_oh[i] = {{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_id_beat[i];
+      lb_id_poison[i] = lb_poison[lb_id_line[i]] ||
+          (lb_inv_hit_q[lb_id_line[i]] && !lb_inv_keep_q[lb_id_line[i]]);
+      lb_id_fills[i] = &(lb_done[lb_id_line[i]] | lb_id_beat_oh[i]);
+      for (j = 0; j < ALB_WALK_N; j = j + 1) begin
+        lb_id_on_line[i][j] = lb_wait_v[j] && (lb_wait_line[j] == lb_id_line[i]);
+        lb_id_on_beat[i][j] = lb_id_on_line[i][j] && !lb_wait_bucket[j] &&
+            (lb_wait_beat[j] == lb_id_beat[i]);
+      end
+    end
+  end
+
   // Place the beat at the port
+  wire [ALB_RD_IDS-1:0] lb_r_sel_s0;
   wire lb_r_valid_s0;
-  wire [ALB_LB_W-1:0] lb_r_line_s0;
-  wire [ALB_BEAT_IDX_W-1:0] lb_r_beat_s0;
+  reg [ALB_LB_N-1:0] lb_r_line_oh_s0;
+  reg [ALB_LB_W-1:0] lb_r_line_s0;
+  reg [ALB_BEAT_IDX_W-1:0] lb_r_beat_s0;
+  reg [ALB_BEATS-1:0] lb_r_beat_oh_s0;
+  reg [ALB_WALK_N-1:0] lb_wait_on_line;
+  reg [ALB_WALK_N-1:0] lb_wait_on_beat;
   wire lb_r_last_s0;
   wire lb_r_err_s0;
 
-  assign lb_r_valid_s0 = m_axi_rvalid && lb_id_own[m_axi_rid];
-  assign lb_r_line_s0 = lb_id_line[m_axi_rid];
-  assign lb_r_beat_s0 = lb_id_beat[m_axi_rid];
+  assign lb_r_sel_s0 = ({{(ALB_RD_IDS - 1) {1'b0}}, m_axi_rvalid} << m_axi_rid) & lb_id_own;
+  assign lb_r_valid_s0 = |lb_r_sel_s0;
   assign lb_r_last_s0 = m_axi_rlast;
   assign lb_r_err_s0 = m_axi_rresp[1];
+
+  always @(*) begin
+    lb_r_line_oh_s0 = {ALB_LB_N{1'b0}};
+    lb_r_line_s0 = {ALB_LB_W{1'b0}};
+    lb_r_beat_s0 = {ALB_BEAT_IDX_W{1'b0}};
+    lb_r_beat_oh_s0 = {ALB_BEATS{1'b0}};
+    lb_wait_on_line = {ALB_WALK_N{1'b0}};
+    lb_wait_on_beat = {ALB_WALK_N{1'b0}};
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_r_line_oh_s0 = lb_r_line_oh_s0 | ({ALB_LB_N{lb_r_sel_s0[i]}} & lb_id_line_oh[i]);
+      lb_r_line_s0 = lb_r_line_s0 | ({ALB_LB_W{lb_r_sel_s0[i]}} & lb_id_line[i]);
+      lb_r_beat_s0 = lb_r_beat_s0 | ({ALB_BEAT_IDX_W{lb_r_sel_s0[i]}} & lb_id_beat[i]);
+      lb_r_beat_oh_s0 = lb_r_beat_oh_s0 | ({ALB_BEATS{lb_r_sel_s0[i]}} & lb_id_beat_oh[i]);
+      lb_wait_on_line = lb_wait_on_line | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_on_line[i]);
+      lb_wait_on_beat = lb_wait_on_beat | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_on_beat[i]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,16 +260,17 @@ module alb_line_buf (
         lb_id_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
       end
     end else begin
-      if (lb_r_valid_s0) begin
-        lb_id_beat[m_axi_rid] <= lb_r_beat_s0 + 1'b1;
-        if (lb_r_last_s0) begin
-          lb_id_own[m_axi_rid] <= 1'b0;
+      for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+        if (lb_rd_taken && (ax_lb_rd_id == i[ALB_RD_TAG_W-1:0])) begin
+          lb_id_own[i]  <= 1'b1;
+          lb_id_line[i] <= lb_ax_rd_tag[ALB_LB_W-1:0];
+          lb_id_beat[i] <= lb_ax_rd_addr[ALB_LINE_SHIFT-1:LB_BEAT_SHIFT];
+        end else if (lb_r_sel_s0[i]) begin
+          lb_id_beat[i] <= lb_id_beat[i] + 1'b1;
+          if (lb_r_last_s0) begin
+            lb_id_own[i] <= 1'b0;
+          end
         end
-      end
-      if (lb_rd_taken) begin
-        lb_id_own[ax_lb_rd_id]  <= 1'b1;
-        lb_id_line[ax_lb_rd_id] <= lb_ax_rd_tag[ALB_LB_W-1:0];
-        lb_id_beat[ax_lb_rd_id] <= lb_ax_rd_addr[ALB_LINE_SHIFT-1:LB_BEAT_SHIFT];
       end
     end
   end
@@ -277,7 +325,7 @@ module alb_line_buf (
       .lb_req_line_s0   (lb_req_line_s0),
       .lb_req_beat_s0   (lb_req_beat_s0),
       .lb_line_s1       (lb_line_s1),
-      .lb_r_line_s0     (lb_r_line_s0),
+      .lb_r_line_oh_s0  (lb_r_line_oh_s0),
       .ax_lb_inv_valid  (ax_lb_inv_valid),
       .ax_lb_inv_line   (ax_lb_inv_line),
       .sn_lb_inv_valid  (sn_lb_inv_valid),
@@ -314,12 +362,10 @@ module alb_line_buf (
   wire lb_r_poison;
   wire lb_r_bad;
 
-  assign lb_r_line_oh = lb_r_valid_s0 ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_r_line_s0) :
-      {ALB_LB_N{1'b0}};
+  assign lb_r_line_oh = lb_r_line_oh_s0;
   // Take the invalidation match without the allocation bypass, because no beat arrives for a
   // line allocated in this cycle, and this keeps lb_new_valid off the beat broadcast
-  assign lb_r_poison = lb_poison[lb_r_line_s0] ||
-      (lb_inv_hit_q[lb_r_line_s0] && !lb_inv_keep_q[lb_r_line_s0]);
+  assign lb_r_poison = |(lb_r_sel_s0 & lb_id_poison);
   assign lb_r_good = lb_r_valid_s0 && !lb_r_err_s0 && !lb_r_poison;
   assign lb_r_bad = lb_r_valid_s0 && lb_r_err_s0 && !lb_r_poison;
 
@@ -388,8 +434,6 @@ module alb_line_buf (
   wire lb_conv_s1;
   wire lb_mask_s1;
   wire lb_late_s0;
-  reg [ALB_WALK_N-1:0] lb_wait_on_line;
-  reg [ALB_WALK_N-1:0] lb_wait_on_beat;
   reg [ALB_WALK_N-1:0] lb_wait_all_on_line;
   wire [ALB_WALK_N-1:0] lb_take_s0;
   wire [ALB_WALK_N-1:0] lb_beat_walks;
@@ -397,17 +441,14 @@ module alb_line_buf (
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_on_line[i] = lb_wait_v[i] && (lb_wait_line[i] == lb_r_line_s0);
-      lb_wait_on_beat[i] = lb_wait_on_line[i] && !lb_wait_bucket[i] &&
-          (lb_wait_beat[i] == lb_r_beat_s0);
-      lb_wait_all_on_line[i] = lb_wait_now[i] && (lb_wait_at[i] == lb_r_line_s0);
+      lb_wait_all_on_line[i] = lb_wait_now[i] && lb_r_line_oh_s0[lb_wait_at[i]];
     end
   end
 
   assign lb_take_s0 = lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
       {ALB_WALK_N{1'b0}};
-  assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && (lb_idx_s1 == lb_r_line_s0) &&
-      (lb_r_bad || (lb_r_good && !lb_bucket_s1 && (lb_beat_s1 == lb_r_beat_s0)));
+  assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && lb_r_line_oh_s0[lb_idx_s1] &&
+      (lb_r_bad || (lb_r_good && !lb_bucket_s1 && lb_r_beat_oh_s0[lb_beat_s1]));
   assign lb_beat_walks = lb_take_s0 | (lb_late_s0 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
 
   assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == lb_r_line_q);
@@ -432,9 +473,13 @@ module alb_line_buf (
     end
   end
 
+  // Leave out a walk that made a request in cycle 0, because it left its wait then
+  wire [ALB_WALK_N-1:0] lb_beat_walks_s1;
+
+  assign lb_beat_walks_s1 = lb_beat_walks_q & ~(lb_req_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
   assign lb_we_take_s0 = lb_take_s0;
-  assign lb_we_beat_valid = |lb_beat_walks_q;
-  assign lb_we_beat_walks = lb_beat_walks_q;
+  assign lb_we_beat_valid = |lb_beat_walks_s1;
+  assign lb_we_beat_walks = lb_beat_walks_s1;
   assign lb_we_beat_data = ax_lb_r_data;
   assign lb_we_beat_err = lb_r_err_q;
 
@@ -445,21 +490,18 @@ module alb_line_buf (
   wire lb_r_full;
   wire lb_reissue;
   wire lb_release;
-  wire [ALB_BEATS-1:0] lb_r_done_next;
 
   assign lb_wait_left = lb_wait_now & ~lb_beat_walks & ~lb_req_walk_oh_s0;
 
   always @(*) begin
     lb_left_on_line = 1'b0;
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && (lb_wait_at[i] == lb_r_line_s0));
+      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && lb_r_line_oh_s0[lb_wait_at[i]]);
     end
   end
 
-  assign lb_r_done_next = lb_done[lb_r_line_s0] |
-      (lb_r_good ? ({{(ALB_BEATS - 1) {1'b0}}, 1'b1} << lb_r_beat_s0) : {ALB_BEATS{1'b0}});
   assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
-  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison && (&lb_r_done_next);
+  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison && |(lb_r_sel_s0 & lb_id_fills);
   assign lb_reissue = lb_r_end && !lb_r_full && lb_left_on_line;
   assign lb_release = lb_r_end && !lb_reissue;
 
@@ -546,7 +588,7 @@ module alb_line_buf (
             lb_poison[i] <= 1'b1;
           end
           if (lb_r_line_oh[i] && lb_r_good) begin
-            lb_done[i] <= lb_r_done_next;
+            lb_done[i] <= lb_done[i] | lb_r_beat_oh_s0;
           end
         end
       end

@@ -361,13 +361,17 @@ module alb_walk_check (
   endgenerate
 
   // Pick the walk that the check stage serves in the next cycle, the walks of the next beat
-  // first, then the walks that hold a PTE and are not checked now. A walk whose PTE arrives in
-  // this cycle is picked in the next. The pick is kept in registers, so that every select of the
+  // first, lowest walk first, then in turn the walks that hold a PTE and are not checked now. A
+  // walk whose PTE arrives in this cycle is picked in the next. A walk that loses a beat holds
+  // its PTE and is picked in turn. The pick is kept in registers, so that every select of the
   // check cycle starts from flops, and the check fires only for a picked walk that still asks,
   // which drops the pick of a walk restarted or redirected since.
   wire [ALB_WALK_N-1:0] pick_beat;
   wire [ALB_WALK_N-1:0] pick_park;
-  wire [ALB_WALK_N-1:0] pick_req;
+  reg [ALB_WALK_N-1:0] pick_beat_grant;
+  reg [ALB_WALK_W-1:0] pick_beat_idx;
+  wire [ALB_WALK_N-1:0] pick_park_grant;
+  wire [ALB_WALK_W-1:0] pick_park_idx;
   wire [ALB_WALK_N-1:0] pick_grant;
   wire [ALB_WALK_W-1:0] pick_idx;
   wire pick_any;
@@ -381,8 +385,21 @@ module alb_walk_check (
   assign pick_beat = lb_we_take_s0 & ~wk_hstep;
   assign pick_park = chk_req & ~chk_grant;
   assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}});
-  assign pick_req = pick_from_beat ? pick_beat : pick_park;
-  assign pick_any = (pick_req != {ALB_WALK_N{1'b0}});
+  assign pick_any = pick_from_beat || (pick_park != {ALB_WALK_N{1'b0}});
+
+  integer p;
+
+  always @(*) begin
+    pick_beat_grant = {ALB_WALK_N{1'b0}};
+    pick_beat_idx = {ALB_WALK_W{1'b0}};
+    for (p = ALB_WALK_N - 1; p >= 0; p = p - 1) begin
+      if (pick_beat[p]) begin
+        pick_beat_grant = {ALB_WALK_N{1'b0}};
+        pick_beat_grant[p] = 1'b1;
+        pick_beat_idx = p[ALB_WALK_W-1:0];
+      end
+    end
+  end
 
   alb_rr_arb #(
       .N  (ALB_WALK_N),
@@ -390,11 +407,14 @@ module alb_walk_check (
   ) u_chk_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (pick_req),
-      .advance  (1'b1),
-      .grant    (pick_grant),
-      .grant_idx(pick_idx)
+      .req      (pick_park),
+      .advance  (!pick_from_beat),
+      .grant    (pick_park_grant),
+      .grant_idx(pick_park_idx)
   );
+
+  assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
+  assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

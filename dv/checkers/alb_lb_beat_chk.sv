@@ -15,6 +15,7 @@ module alb_lb_beat_chk (
     input logic [15:0] lb_beat_walks,
     input logic [15:0] lb_we_beat_walks,
     input logic lb_late_s0,
+    input logic [15:0] lb_req_walk_oh_s0,
     input logic lb_conv_s1,
     input logic [15:0] lb_wait_v,
     input logic [4:0] lb_wait_line[16],
@@ -52,9 +53,11 @@ module alb_lb_beat_chk (
     end
   end
 
-  // The walks of a beat reach the walk engine in the next cycle, beside the beat's data
+  // The walks of a beat reach the walk engine in the next cycle, beside the beat's data, less a
+  // walk that left its wait by a request in the beat's cycle
   a_walks_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) lb_we_beat_walks == $past(lb_beat_walks))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_we_beat_walks == ($past(lb_beat_walks) & ~$past(lb_req_walk_oh_s0)))
   else begin
     alb_chk_pkg::note_failure();
     $error;
