@@ -143,6 +143,7 @@ module alb_walk_bank (
     st_free,
     chk_req,
     step_req,
+    step_cand,
     lk_req,
     amo_req,
     out_req,
@@ -340,6 +341,7 @@ module alb_walk_bank (
   input wire [ALB_LINE_W-1:0] rec_hit_line;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] step_req;
+  output wire [ALB_WALK_N-1:0] step_cand;
   output wire [ALB_WALK_N-1:0] lk_req;
   output wire [ALB_WALK_N-1:0] rec_free_walks;
   output wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
@@ -527,6 +529,7 @@ module alb_walk_bank (
           .wk_hrestore_pos(wk_hrestore_pos[g*ALB_HPOS_W+:ALB_HPOS_W]),
           .wk_chk_req    (chk_req[g]),
           .wk_step_req   (step_req[g]),
+          .wk_step_cand  (step_cand[g]),
           .wk_lk_req     (lk_req[g]),
           .wk_amo_req    (amo_req[g]),
           .wk_out_req    (out_req[g]),

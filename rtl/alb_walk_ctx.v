@@ -82,6 +82,7 @@ module alb_walk_ctx (
     wk_hrestore_pos,
     wk_chk_req,
     wk_step_req,
+    wk_step_cand,
     wk_lk_req,
     wk_amo_req,
     wk_out_req,
@@ -243,6 +244,7 @@ module alb_walk_ctx (
   output wire [ALB_HPOS_W-1:0] wk_hrestore_pos;
   output wire wk_chk_req;
   output wire wk_step_req;
+  output wire wk_step_cand;
   output wire wk_lk_req;
   output wire wk_amo_req;
   output wire wk_out_req;
@@ -386,6 +388,9 @@ module alb_walk_ctx (
                        ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
                         (!wk_rs_valid && (wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
+
+  // Ask for the line-buffer request pick of the next cycle from registered state
+  assign wk_step_cand = (!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir);
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
 

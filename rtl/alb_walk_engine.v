@@ -402,6 +402,7 @@ module alb_walk_engine (
   // Issue stage
   wire [ALB_WALK_N-1:0] victim;
   wire [ALB_WALK_N-1:0] step_req;
+  wire [ALB_WALK_N-1:0] step_cand;
   wire [ALB_WALK_N-1:0] step_grant;
   wire [ALB_WALK_W-1:0] step_idx;
   wire step_fire;
@@ -583,6 +584,7 @@ module alb_walk_engine (
       .st_free            (st_free),
       .chk_req            (chk_req),
       .step_req           (step_req),
+      .step_cand          (step_cand),
       .lk_req             (lk_req),
       .amo_req            (amo_req),
       .out_req            (out_req),
@@ -789,6 +791,7 @@ module alb_walk_engine (
       .chk_idx             (chk_idx),
       .chk_fire            (chk_fire),
       .step_req            (step_req),
+      .step_cand           (step_cand),
       .lk_req              (lk_req),
       .chk_next            (chk_next),
       .chk_fast            (chk_fast),

@@ -35,6 +35,7 @@ module alb_walk_issue (
     chk_idx,
     chk_fire,
     step_req,
+    step_cand,
     lk_req,
     chk_next,
     chk_fast,
@@ -178,6 +179,7 @@ module alb_walk_issue (
 
   // Issue stage
   input wire [ALB_WALK_N-1:0] step_req;
+  input wire [ALB_WALK_N-1:0] step_cand;
   input wire [ALB_WALK_N-1:0] lk_req;
   input wire [ALB_WALK_N-1:0] rec_free_walks;
   input wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
@@ -358,24 +360,97 @@ module alb_walk_issue (
     end
   end
 
-  // Arbitrate line-buffer requests, the oldest walk first, then in turn
-  // Snoops that keep replaying every walk would otherwise hold them all in step, so that none ends
-  // between two rewrites of lines they share.
+  // Pick the walk-cache lookup of the next cycle from registered requests. A pick that a start
+  // or the check stage's lookup preempts is held and waits.
+  wire [ALB_WALK_N-1:0] lk_cand;
+  wire [ALB_WALK_N-1:0] lk_rr_grant;
+  wire [ALB_WALK_W-1:0] lk_rr_idx;
+  wire lk_held;
+  wire [ALB_WALK_N-1:0] lk_next;
+  wire [ALB_WALK_W-1:0] lk_next_idx;
+  reg [ALB_WALK_N-1:0] lk_pick_q;
+  reg [ALB_WALK_W-1:0] lk_pick_idx_q;
+
+  assign lk_cand = lk_req & ~(lk_fire ? lk_grant : {ALB_WALK_N{1'b0}});
+  assign lk_held = ((lk_req & lk_pick_q) != {ALB_WALK_N{1'b0}}) && !lk_fire;
+
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_lk_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (lk_cand),
+      .advance  (!lk_held),
+      .grant    (lk_rr_grant),
+      .grant_idx(lk_rr_idx)
+  );
+
+  assign lk_next = lk_held ? lk_pick_q :
+      ((lk_cand != {ALB_WALK_N{1'b0}}) ? lk_rr_grant : {ALB_WALK_N{1'b0}});
+  assign lk_next_idx = lk_held ? lk_pick_idx_q : lk_rr_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_pick_q <= {ALB_WALK_N{1'b0}};
+      lk_pick_idx_q <= {ALB_WALK_W{1'b0}};
+    end else begin
+      lk_pick_q <= lk_next;
+      lk_pick_idx_q <= lk_next_idx;
+    end
+  end
+
+  assign lk_grant = lk_pick_q;
+  assign lk_idx = lk_pick_idx_q;
+  assign lk_fire = !chk_spec_lk && !start_lookup && ((lk_req & lk_pick_q) != {ALB_WALK_N{1'b0}});
+
+  // Pick the line-buffer request of the next cycle from registered requests, the oldest walk
+  // first, then in turn. A sub-walk is a candidate with the lookup picked for it, so that its
+  // first probe leaves in the cycle of its lookup. A pick that the check stage's request
+  // preempts is held and waits. Snoops that keep replaying every walk would otherwise hold them
+  // all in step, so that none ends between two rewrites of lines they share.
+  wire [ALB_WALK_N-1:0] step_next_cand;
+  wire step_held;
+  wire [ALB_WALK_N-1:0] step_next;
+  wire [ALB_WALK_W-1:0] step_next_idx;
+  reg [ALB_WALK_N-1:0] step_pick_q;
+  reg [ALB_WALK_W-1:0] step_pick_idx_q;
+
+  assign step_next_cand = (step_cand & ~(step_fire ? step_grant : {ALB_WALK_N{1'b0}})) |
+      (lk_next & wk_s2);
+  assign step_held = ((step_req & step_pick_q) != {ALB_WALK_N{1'b0}}) && !step_fire &&
+      ((step_pick_q & lk_grant) == {ALB_WALK_N{1'b0}});
+  assign oldest_step = (step_next_cand & oldest_q) != {ALB_WALK_N{1'b0}};
+
   alb_rr_arb #(
       .N  (ALB_WALK_N),
       .N_W(ALB_WALK_W)
   ) u_step_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (step_req),
-      .advance  (step_fire && !oldest_step),
+      .req      (step_next_cand),
+      .advance  (!step_held && !oldest_step),
       .grant    (rr_step_grant),
       .grant_idx(rr_step_idx)
   );
-  assign oldest_step = (step_req & oldest_q) != {ALB_WALK_N{1'b0}};
-  assign step_grant = oldest_step ? oldest_q : rr_step_grant;
-  assign step_idx = oldest_step ? oldest_idx_q : rr_step_idx;
-  assign step_fire = !chk_spec && rec_alloc_ready && (step_req != 0);
+
+  assign step_next = step_held ? step_pick_q : oldest_step ? oldest_q :
+      ((step_next_cand != {ALB_WALK_N{1'b0}}) ? rr_step_grant : {ALB_WALK_N{1'b0}});
+  assign step_next_idx = step_held ? step_pick_idx_q : oldest_step ? oldest_idx_q : rr_step_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pick_q <= {ALB_WALK_N{1'b0}};
+      step_pick_idx_q <= {ALB_WALK_W{1'b0}};
+    end else begin
+      step_pick_q <= step_next;
+      step_pick_idx_q <= step_next_idx;
+    end
+  end
+
+  assign step_grant = step_pick_q;
+  assign step_idx = step_pick_idx_q;
+  assign step_fire = !chk_spec && rec_alloc_ready && ((step_req & step_pick_q) != {ALB_WALK_N{1'b0}});
   assign step_addr = wk_hstep[step_idx] ?
       ((wk_s2mode[step_idx] == ALB_S2_BARE) ? hash_step_addr :
                                               {wk_table[step_idx], hash_step_addr[ALB_PAGE_SHIFT-1:0]}) :
@@ -394,20 +469,6 @@ module alb_walk_issue (
   assign we_lb_req_addr = chk_spec ? spec_addr : step_addr;
   assign we_lb_req_bucket = !chk_spec && wk_hstep[step_idx];
   assign we_lb_req_keep = req_keep_q;
-
-  // Arbitrate walk-cache lookups, a sub-walk from the check stage first, then a start
-  alb_rr_arb #(
-      .N  (ALB_WALK_N),
-      .N_W(ALB_WALK_W)
-  ) u_lk_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (lk_req),
-      .advance  (lk_fire),
-      .grant    (lk_grant),
-      .grant_idx(lk_idx)
-  );
-  assign lk_fire = !chk_spec_lk && !start_lookup && (lk_req != 0);
 
   assign we_wc_lk_valid = chk_lk || start_lookup || lk_fire;
   assign we_wc_lk_walk = chk_lk ? chk_idx : start_lookup ? pb_we_start_walk : lk_idx;

@@ -22,6 +22,12 @@ module alb_chk_pick_chk #(
     input logic chk_fire,
     input logic [WALK_W-1:0] chk_idx,
     input logic [WALK_N-1:0] wk_rs_valid,
+    input logic step_held,
+    input logic lk_held,
+    input logic step_fire,
+    input logic chk_spec,
+    input logic [WALK_N-1:0] step_req,
+    input logic [WALK_N-1:0] step_grant,
     input logic rec_alloc_valid,
     input logic [SLOT_N-1:0] alloc_onehot,
     input logic [SLOT_N-1:0] slot_valid,
@@ -69,6 +75,16 @@ module alb_chk_pick_chk #(
     $error;
   end
 
+  // A line-buffer request picked a cycle ahead leaves only for the picked walk that still asks,
+  // and never beside the check stage's own request
+  a_step_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_fire |-> !chk_spec && $onehot(step_grant) && ((step_req & step_grant) != '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
   // A record slot offered a cycle ahead is free and is not the one written from the last offer
   a_slot_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,6 +115,10 @@ module alb_chk_pick_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) chk_fire && chk_hit_now);
   c_beat_checked :
   cover property (@(posedge clk) disable iff (!rst_n) chk_fire && chk_beat_q);
+  c_step_pick_held :
+  cover property (@(posedge clk) disable iff (!rst_n) step_held);
+  c_lk_pick_held :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_held);
   c_alloc_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) rec_alloc_valid && $past(rec_alloc_valid));
 
