@@ -509,7 +509,16 @@ with the context entry's line, checks the canonical VA and sends the
 walk-cache lookup in the same cycle. Two cycles later the walk takes the
 deepest hit or the root. One line-buffer request leaves per cycle: the step
 just checked goes first, then the oldest walk in flight, then a round-robin
-over waiting walks, and each request takes a record slot in its cycle. A
+over waiting walks, and each request takes a record slot in its cycle. The
+oldest walk or the round-robin is picked one cycle ahead from the walks'
+registered requests, and the pick is registered, so that the request's
+address is formed from flops. A sub-walk whose walk-cache lookup is picked
+for the next cycle is a candidate too, so that its first probe leaves in the
+cycle of its lookup. The lookup grant is picked a cycle ahead in the same way.
+A pick that the check stage's request preempts (or, for the lookup, a start
+or the check stage's lookup) is held and leaves in a later cycle, and a pick
+whose walk no longer asks is dropped. A walk that reaches the step or the
+lookup in a cycle is picked in the next. A
 redirected walk that reads with a restart pending takes no slot, because it
 never checks that read and a slot taken after the restart's release would
 stay to replay it later from a point it has not reached again. The
