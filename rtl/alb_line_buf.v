@@ -230,7 +230,23 @@ module alb_line_buf (
   wire lb_r_last_s0;
   wire lb_r_err_s0;
 
-  assign lb_r_sel_s0 = ({{(ALB_RD_IDS - 1) {1'b0}}, m_axi_rvalid} << m_axi_rid) & lb_id_own;
+  // Decode the ID in two parts, which keeps the load on the port low
+  localparam LB_ID_LO_W = 3;
+  localparam LB_ID_HI_W = ALB_RD_TAG_W - LB_ID_LO_W;
+  wire [(1<<LB_ID_LO_W)-1:0] lb_r_id_lo_oh;
+  wire [(1<<LB_ID_HI_W)-1:0] lb_r_id_hi_oh;
+
+  assign lb_r_id_lo_oh = {{((1 << LB_ID_LO_W) - 1) {1'b0}}, m_axi_rvalid} << m_axi_rid[LB_ID_LO_W-1:0];
+  assign lb_r_id_hi_oh = {{((1 << LB_ID_HI_W) - 1) {1'b0}}, 1'b1} <<
+      m_axi_rid[ALB_RD_TAG_W-1:LB_ID_LO_W];
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < ALB_RD_IDS; gi = gi + 1) begin : g_id_sel
+      assign lb_r_sel_s0[gi] = lb_r_id_hi_oh[gi>>LB_ID_LO_W] &&
+          lb_r_id_lo_oh[gi%(1<<LB_ID_LO_W)] && lb_id_own[gi];
+    end
+  endgenerate
   assign lb_r_valid_s0 = |lb_r_sel_s0;
   assign lb_r_last_s0 = m_axi_rlast;
   assign lb_r_err_s0 = m_axi_rresp[1];
@@ -483,22 +499,29 @@ module alb_line_buf (
   assign lb_we_beat_data = ax_lb_r_data;
   assign lb_we_beat_err = lb_r_err_q;
 
-  // Decide the end of a burst
+  // Decide the end of a burst. An error beat reaches every walk waiting on its line, and a good
+  // last beat completes its line, so only a poisoned last beat can leave walks waiting, and they
+  // are found for each read ID ahead of the beat. A walk that asks in this cycle has left.
   wire [ALB_WALK_N-1:0] lb_wait_left;
-  reg lb_left_on_line;
+  reg [ALB_RD_IDS-1:0] lb_id_left;
+  wire lb_left_on_line;
   wire lb_r_end;
   wire lb_r_full;
   wire lb_reissue;
   wire lb_release;
 
-  assign lb_wait_left = lb_wait_now & ~lb_beat_walks & ~lb_req_walk_oh_s0;
+  assign lb_wait_left = lb_wait_now & ~lb_req_walk_oh_s0;
 
   always @(*) begin
-    lb_left_on_line = 1'b0;
-    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_left_on_line = lb_left_on_line || (lb_wait_left[i] && lb_r_line_oh_s0[lb_wait_at[i]]);
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_left[i] = 1'b0;
+      for (j = 0; j < ALB_WALK_N; j = j + 1) begin
+        lb_id_left[i] = lb_id_left[i] || (lb_wait_left[j] && (lb_wait_at[j] == lb_id_line[i]));
+      end
     end
   end
+
+  assign lb_left_on_line = !lb_r_bad && |(lb_r_sel_s0 & lb_id_left);
 
   assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
   assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison && |(lb_r_sel_s0 & lb_id_fills);
