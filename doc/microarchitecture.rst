@@ -972,8 +972,8 @@ read still queued is held there by the snoop or AtomicCompare hold and
 returns the new data. An AtomicCompare's invalidation arrives in the cycle
 after its issue, when its hold has started.
 
-The request cycle ends a path that starts at the R beat, so it only
-reduces the tag matches and chooses the victim, and the answer and the
+The request cycle ends a path that starts at the check stage's registered
+pick and runs through the check, so it only reduces the tag matches and chooses the victim, and the answer and the
 allocation are decided from registers in the next cycle. A request from the
 check stage is tentative, and the decision cycle drops it unless
 ``we_lb_req_keep`` is asserted. A dropped request neither answers, allocates,
@@ -992,7 +992,10 @@ the queue. A waiting walk's state is also written one cycle after its
 request, and the answer stands in for it until then. When the only walk left
 for a poisoned or failed line is a request attaching in the cycle of the last
 beat, the line is read again one cycle later and counts as filling in
-between.
+between. Only a poisoned last beat can leave walks waiting, because an error
+beat reaches every walk waiting on its line and a good last beat completes
+it, so the walks left on the line of each read ID are found from the waiter
+registers before the beat arrives.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line
