@@ -374,7 +374,16 @@ module alb_line_buf (
 
   // Classify the beat at the port. An invalidation that arrives in this cycle is applied to the
   // line in the next, so the beat still reaches its waiters, which the record of consumed lines
-  // replays, and the line's later beats are poisoned.
+  // replays, and the line's later beats are poisoned. A last beat in that cycle does not make
+  // the line valid, so the line is read again for the walks still waiting or attaching to it.
+  reg [ALB_RD_IDS-1:0] lb_id_inv;
+
+  always @(*) begin
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_inv[i] = lb_inv_hit[lb_id_line[i]];
+    end
+  end
+
   wire lb_r_poison;
   wire lb_r_bad;
 
@@ -500,8 +509,9 @@ module alb_line_buf (
   assign lb_we_beat_err = lb_r_err_q;
 
   // Decide the end of a burst. An error beat reaches every walk waiting on its line, and a good
-  // last beat completes its line, so only a poisoned last beat can leave walks waiting, and they
-  // are found for each read ID ahead of the beat. A walk that asks in this cycle has left.
+  // last beat completes its line unless invalidated in its cycle, so the walks left on the line
+  // are found for each read ID ahead of the beat, counting those that take a good beat, which
+  // only makes a spare read. A walk that asks in this cycle has left.
   wire [ALB_WALK_N-1:0] lb_wait_left;
   reg [ALB_RD_IDS-1:0] lb_id_left;
   wire lb_left_on_line;
@@ -524,7 +534,8 @@ module alb_line_buf (
   assign lb_left_on_line = !lb_r_bad && |(lb_r_sel_s0 & lb_id_left);
 
   assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
-  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison && |(lb_r_sel_s0 & lb_id_fills);
+  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison &&
+      |(lb_r_sel_s0 & lb_id_fills & ~lb_id_inv);
   assign lb_reissue = lb_r_end && !lb_r_full && lb_left_on_line;
   assign lb_release = lb_r_end && !lb_reissue;
 

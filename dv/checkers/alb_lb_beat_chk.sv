@@ -76,14 +76,15 @@ module alb_lb_beat_chk (
   end
 
   // An invalidation in the cycle of a beat still lets the beat reach its waiters, which the
-  // record of consumed lines replays, but the line it ends is dropped in the next cycle
-  a_poison_s0_full :
+  // record of consumed lines replays, but a last beat then leaves its line not valid
+  a_poison_s0_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_r_full && lb_inv_hit[lb_r_line_s0] |=> lb_inv_apply[$past(lb_r_line_s0)])
+      lb_r_valid_s0 && lb_r_last_s0 && lb_inv_hit[lb_r_line_s0] |-> !lb_r_full)
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
+
   // A probe of the line allocated in the same cycle attaches to it, so no line is allocated twice
   a_probe_new_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,6 +129,9 @@ module alb_lb_beat_chk (
   c_poison_s0_amo :
   cover property (@(posedge clk) disable iff (!rst_n)
       lb_r_good && ax_lb_inv_valid && lb_inv_hit[lb_r_line_s0] && (lb_beat_walks != '0));
+  c_poison_s0_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lb_r_good && lb_r_last_s0 && lb_inv_hit[lb_r_line_s0]);
   c_poison_s0_all :
   cover property (@(posedge clk) disable iff (!rst_n)
       lb_r_good && cq_inv_all && (lb_beat_walks != '0));
