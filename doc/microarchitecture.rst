@@ -965,8 +965,9 @@ becomes hittable when its four beats are written. A poisoned or failed line with
 walks still waiting is read again in the same line. An invalidation poisons the
 beats placed from the cycle after its arrival. A beat at the port in the
 invalidation's own cycle still reaches its walks, which the record of
-consumed lines replays, and a line that it completes is made invalid in the
-next cycle. An invalidation poisons a
+consumed lines replays. A last beat in that cycle does not make its line
+valid, and the line is read again for the walks still waiting on it or
+attaching to it in that cycle. An invalidation poisons a
 filling line only when its read has been accepted by the memory master. A
 read still queued is held there by the snoop or AtomicCompare hold and
 returns the new data. An AtomicCompare's invalidation arrives in the cycle
@@ -992,10 +993,10 @@ the queue. A waiting walk's state is also written one cycle after its
 request, and the answer stands in for it until then. When the only walk left
 for a poisoned or failed line is a request attaching in the cycle of the last
 beat, the line is read again one cycle later and counts as filling in
-between. Only a poisoned last beat can leave walks waiting, because an error
-beat reaches every walk waiting on its line and a good last beat completes
-it, so the walks left on the line of each read ID are found from the waiter
-registers before the beat arrives.
+between. An error beat reaches every walk waiting on its line, so the walks left at
+a last beat are found for each read ID from the waiter registers before the
+beat arrives, counting the walks that take a good beat, which at most makes
+a spare read.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line
