@@ -532,8 +532,8 @@ The check stage serves one walk per cycle and runs ``alb_radix_step`` on it.
 The walk is picked one cycle ahead and the pick is registered as a one-hot,
 with its index, whether it takes the beat and the PTE half, so that the check
 cycle starts from flops for every select. The walks that ``lb_we_take_s0``
-names for the next beat are picked first, then the walks that hold a PTE and
-are not checked in the picking cycle, each group round-robin. A PTE that
+names for the next beat are picked first, lowest walk first, then the walks
+that hold a PTE and are not checked in the picking cycle, round-robin. A PTE that
 arrives in a cycle is picked in the next one, except a HIT answer in a cycle
 with nothing picked, whose walk is checked at once from the line buffer's
 answer registers. The check fires only for the picked walk while it still
