@@ -139,11 +139,11 @@ module alb_walk_bank (
     wk_count,
     wk_hrestore,
     wk_hrestore_pos,
-    arrive_pte_flat,
     arrive_err,
     st_free,
     chk_req,
     step_req,
+    step_cand,
     lk_req,
     amo_req,
     out_req,
@@ -273,7 +273,6 @@ module alb_walk_bank (
   output wire [ALB_WALK_N*ALB_RC_W-1:0] wk_count;
   output wire [ALB_WALK_N-1:0] wk_hrestore;
   output wire [ALB_WALK_N*ALB_HPOS_W-1:0] wk_hrestore_pos;
-  output wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   output wire [ALB_WALK_N-1:0] arrive_err;
   output wire [ALB_WALK_N-1:0] st_free;
   output wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_leaf_level_flat;
@@ -342,6 +341,7 @@ module alb_walk_bank (
   input wire [ALB_LINE_W-1:0] rec_hit_line;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] step_req;
+  output wire [ALB_WALK_N-1:0] step_cand;
   output wire [ALB_WALK_N-1:0] lk_req;
   output wire [ALB_WALK_N-1:0] rec_free_walks;
   output wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
@@ -529,6 +529,7 @@ module alb_walk_bank (
           .wk_hrestore_pos(wk_hrestore_pos[g*ALB_HPOS_W+:ALB_HPOS_W]),
           .wk_chk_req    (chk_req[g]),
           .wk_step_req   (step_req[g]),
+          .wk_step_cand  (step_cand[g]),
           .wk_lk_req     (lk_req[g]),
           .wk_amo_req    (amo_req[g]),
           .wk_out_req    (out_req[g]),
@@ -555,7 +556,6 @@ module alb_walk_bank (
           .wk_table      (wk_table_flat[g*ALB_PPN_W+:ALB_PPN_W]),
           .wk_addr       (wk_addr_flat[g*ALB_PA_W+:ALB_PA_W]),
           .wk_pte        (wk_pte_flat[g*ALB_PTE_W+:ALB_PTE_W]),
-          .wk_arrive_pte (arrive_pte_flat[g*ALB_PTE_W+:ALB_PTE_W]),
           .wk_arrive_err (arrive_err[g]),
           .wk_send       (wk_send[g]),
           .wk_kind       (wk_kind[g]),

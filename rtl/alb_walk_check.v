@@ -21,8 +21,15 @@ module alb_walk_check (
     wk_level_flat,
     wk_addr_flat,
     hash_positions,
-    arrive_pte_flat,
     arrive_err,
+    wk_pte_flat,
+    lb_we_take_s0,
+    lb_we_beat_data,
+    lb_we_beat_err,
+    lb_we_rsp_valid,
+    lb_we_rsp_walk,
+    lb_we_rsp_status,
+    lb_we_rsp_data,
     chk_req,
     hash_pass,
     wk_rewalk,
@@ -90,6 +97,7 @@ module alb_walk_check (
 
   localparam ACC_N = 3;
   localparam VPN_PART_W = 9;
+  localparam HALF_SEL = 3;
 
   input wire clk;
   input wire rst_n;
@@ -114,12 +122,23 @@ module alb_walk_check (
   input wire [ALB_WALK_N*ALB_PERM_W-1:0] wk_tbl_perm2_flat;
   input wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_level_flat;
   input wire [ALB_WALK_N*ALB_PA_W-1:0] wk_addr_flat;
-  input wire [ALB_WALK_N*ALB_PTE_W-1:0] arrive_pte_flat;
   input wire [ALB_WALK_N-1:0] arrive_err;
+  input wire [ALB_WALK_N*ALB_PTE_W-1:0] wk_pte_flat;
   input wire [ALB_WALK_N-1:0] wk_rewalk;
   input wire [ALB_S1MODE_W-1:0] start_mode;
   output wire [ALB_WALK_N-1:0] wk_hashed;
   output wire [ALB_WALK_N-1:0] wk_hstep;
+
+  // Beats decided by the line buffer a cycle ahead, and the beat of this cycle
+  input wire [ALB_WALK_N-1:0] lb_we_take_s0;
+  input wire [ALB_AXI_DATA_W-1:0] lb_we_beat_data;
+  input wire lb_we_beat_err;
+
+  // Answers of the line buffer
+  input wire lb_we_rsp_valid;
+  input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
+  input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
+  input wire [ALB_PTE_W-1:0] lb_we_rsp_data;
 
   // Check stage
   input wire [ALB_WALK_N-1:0] chk_req;
@@ -223,7 +242,8 @@ module alb_walk_check (
   wire [ALB_PERM_W-1:0] wk_tbl_perm2[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
   wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
-  wire [ALB_PTE_W-1:0] arrive_pte[0:ALB_WALK_N-1];
+  wire [ALB_PTE_W-1:0] wk_pte[0:ALB_WALK_N-1];
+  wire [ALB_WALK_N-1:0] wk_half;
 
   genvar g;
 
@@ -335,25 +355,100 @@ module alb_walk_check (
       assign wk_tbl_perm2[g] = wk_tbl_perm2_flat[g*ALB_PERM_W+:ALB_PERM_W];
       assign wk_level[g] = wk_level_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W];
       assign wk_addr[g] = wk_addr_flat[g*ALB_PA_W+:ALB_PA_W];
-      assign arrive_pte[g] = arrive_pte_flat[g*ALB_PTE_W+:ALB_PTE_W];
+      assign wk_pte[g] = wk_pte_flat[g*ALB_PTE_W+:ALB_PTE_W];
+      assign wk_half[g] = wk_addr[g][HALF_SEL];
     end
   endgenerate
 
-  // Arbitrate the check stage
+  // Pick the walk that the check stage serves in the next cycle, the walks of the next beat
+  // first, lowest walk first, then in turn the walks that hold a PTE and are not checked now. A
+  // walk whose PTE arrives in this cycle is picked in the next. A walk that loses a beat holds
+  // its PTE and is picked in turn. The pick is kept in registers, so that every select of the
+  // check cycle starts from flops, and the check fires only for a picked walk that still asks,
+  // which drops the pick of a walk restarted or redirected since.
+  wire [ALB_WALK_N-1:0] pick_beat;
+  wire [ALB_WALK_N-1:0] pick_park;
+  reg [ALB_WALK_N-1:0] pick_beat_grant;
+  reg [ALB_WALK_W-1:0] pick_beat_idx;
+  wire [ALB_WALK_N-1:0] pick_park_grant;
+  wire [ALB_WALK_W-1:0] pick_park_idx;
+  wire [ALB_WALK_N-1:0] pick_grant;
+  wire [ALB_WALK_W-1:0] pick_idx;
+  wire pick_any;
+  wire pick_from_beat;
+  reg [ALB_WALK_N-1:0] chk_pick_q;
+  reg [ALB_WALK_W-1:0] chk_pick_idx_q;
+  reg chk_pick_any_q;
+  reg chk_beat_q;
+  reg chk_half_q;
+
+  assign pick_beat = lb_we_take_s0 & ~wk_hstep;
+  assign pick_park = chk_req & ~chk_grant;
+  assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}});
+  assign pick_any = pick_from_beat || (pick_park != {ALB_WALK_N{1'b0}});
+
+  integer p;
+
+  always @(*) begin
+    pick_beat_grant = {ALB_WALK_N{1'b0}};
+    pick_beat_idx = {ALB_WALK_W{1'b0}};
+    for (p = ALB_WALK_N - 1; p >= 0; p = p - 1) begin
+      if (pick_beat[p]) begin
+        pick_beat_grant = {ALB_WALK_N{1'b0}};
+        pick_beat_grant[p] = 1'b1;
+        pick_beat_idx = p[ALB_WALK_W-1:0];
+      end
+    end
+  end
+
   alb_rr_arb #(
       .N  (ALB_WALK_N),
       .N_W(ALB_WALK_W)
   ) u_chk_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (chk_req),
-      .advance  (1'b1),
-      .grant    (chk_grant),
-      .grant_idx(chk_idx)
+      .req      (pick_park),
+      .advance  (!pick_from_beat),
+      .grant    (pick_park_grant),
+      .grant_idx(pick_park_idx)
   );
-  assign chk_fire = (chk_req != 0);
-  assign chk_pte  = arrive_pte[chk_idx];
-  assign chk_err  = arrive_err[chk_idx];
+
+  assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
+  assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pick_q <= {ALB_WALK_N{1'b0}};
+      chk_pick_idx_q <= {ALB_WALK_W{1'b0}};
+      chk_pick_any_q <= 1'b0;
+      chk_beat_q <= 1'b0;
+      chk_half_q <= 1'b0;
+    end else begin
+      chk_pick_q <= pick_any ? pick_grant : {ALB_WALK_N{1'b0}};
+      chk_pick_idx_q <= pick_idx;
+      chk_pick_any_q <= pick_any;
+      chk_beat_q <= pick_from_beat;
+      chk_half_q <= |(pick_grant & wk_half);
+    end
+  end
+
+  // Check a HIT answer in its own cycle when nothing was picked, which keeps the line-buffer hit
+  // to the check at two cycles; the answer's walk and status are registers of the line buffer
+  wire chk_hit_now;
+  wire [ALB_WALK_N-1:0] chk_hit_oh;
+  wire [ALB_WALK_N-1:0] chk_sel;
+
+  assign chk_hit_now = !chk_pick_any_q && lb_we_rsp_valid && (lb_we_rsp_status == ALB_LB_HIT);
+  assign chk_hit_oh = {{(ALB_WALK_N - 1) {1'b0}}, chk_hit_now} << lb_we_rsp_walk;
+  assign chk_sel = chk_pick_q | chk_hit_oh;
+
+  // Take the PTE half of the beat, the PTE of the answer or the PTE the walk holds
+  assign chk_grant = chk_sel & chk_req;
+  assign chk_idx = chk_pick_any_q ? chk_pick_idx_q : lb_we_rsp_walk;
+  assign chk_fire = (chk_grant != {ALB_WALK_N{1'b0}});
+  assign chk_pte = chk_hit_now ? lb_we_rsp_data : !chk_beat_q ? wk_pte[chk_idx] :
+      chk_half_q ? lb_we_beat_data[ALB_AXI_DATA_W-1:ALB_PTE_W] : lb_we_beat_data[ALB_PTE_W-1:0];
+  assign chk_err = chk_hit_now ? 1'b0 : chk_beat_q ? lb_we_beat_err : arrive_err[chk_idx];
 
   // Check the PTE against its stage; a guest table page is checked for a read
   assign chk_s2 = wk_s2[chk_idx];

@@ -82,6 +82,7 @@ module alb_walk_ctx (
     wk_hrestore_pos,
     wk_chk_req,
     wk_step_req,
+    wk_step_cand,
     wk_lk_req,
     wk_amo_req,
     wk_out_req,
@@ -108,7 +109,6 @@ module alb_walk_ctx (
     wk_table,
     wk_addr,
     wk_pte,
-    wk_arrive_pte,
     wk_arrive_err,
     wk_send,
     wk_kind,
@@ -244,6 +244,7 @@ module alb_walk_ctx (
   output wire [ALB_HPOS_W-1:0] wk_hrestore_pos;
   output wire wk_chk_req;
   output wire wk_step_req;
+  output wire wk_step_cand;
   output wire wk_lk_req;
   output wire wk_amo_req;
   output wire wk_out_req;
@@ -276,7 +277,6 @@ module alb_walk_ctx (
   output wire [ALB_PPN_W-1:0] wk_table;
   output wire [ALB_PA_W-1:0] wk_addr;
   output reg [ALB_PTE_W-1:0] wk_pte;
-  output wire [ALB_PTE_W-1:0] wk_arrive_pte;
   output wire wk_arrive_err;
 
   // Walk result
@@ -324,6 +324,7 @@ module alb_walk_ctx (
   wire amo_fail;
   wire ev_line;
   wire [ALB_PTE_W-1:0] beat_half;
+  wire [ALB_PTE_W-1:0] wk_arrive_pte;
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;
@@ -387,6 +388,9 @@ module alb_walk_ctx (
                        ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
                         (!wk_rs_valid && (wk_state == ST_LOOKUP) && wk_s2 && lk_grant));
   assign wk_lk_req = !wk_rs_valid && (wk_state == ST_LOOKUP) && !wk_noncanon;
+
+  // Ask for the line-buffer request pick of the next cycle from registered state
+  assign wk_step_cand = (!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir);
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
 
