@@ -320,6 +320,10 @@
   function automatic void prq_take_late(longint unsigned w0, longint unsigned w1, longint unsigned w2,
                                         longint unsigned w3);
     int rc;
+    // Take the answers logged at this edge first. A RESUME or STALL_TERM may answer the request
+    // while its record is still being written, and the client can log that answer at the edge
+    // that completes the record, ahead of the process that moves the log to the answered list.
+    prq_take_responses();
     for (int k = prq_done.size() - 1; k >= 0; k--) begin
       if (prq_done[k].client == w0[11:8] && prq_done[k].tag == w0[23:16] && prq_done[k].ctxid == w0[47:32] &&
           (prq_done[k].va & ~64'hFFF) == w1) begin
