@@ -556,12 +556,11 @@ message model and the pipeline model run by ``make model``.
        a walk-cache fill, so the restart is lost and the walk ends from a
        PTE that was invalidated.
      - high
-     - The grant and every request picked a cycle ahead carry the walk's
-       restart count. A walk that restarts or replays in cycle 0 or 1 has
-       the step's keep, record slot, walk-cache fill and result cleared in
-       cycle 2, and the restart wins over the cycle-1 writes. The current
-       RTL decides the beat's control in cycle 1, where the case cannot
-       arise.
+     - The pick made in cycle 0 fires in cycle 1 only for a walk that
+       still asks for the check. A restart, replay or redirect in cycle 0
+       clears the walk's request, so the pick is dropped and nothing of the
+       step is written, and the restart stands. The walk-engine checker
+       asserts that a restart wins over a pick (``a_restart_wins``).
      - top-level test ``c0_restart``, by snoop and by INVAL with SYNC, with
        requests of the same page joined after the rewrite
    * - DR-44
@@ -570,10 +569,13 @@ message model and the pipeline model run by ``make model``.
        is checked on the old data, or, on the last beat, the line ends
        without being read again and stays filling with walks waiting.
      - high
-     - The poison is registered as a flag on the beat. In cycle 2 it
-       cancels every take of that beat (each parked PTE is dropped and its
-       walk goes back on the line's waiter list) and turns an end of line
-       decided in cycle 0 into a read made again.
+     - An invalidation in the beat's own cycle leaves that beat to every
+       walk that waits on it, because the line was read before the write.
+       Each such walk holds a record slot for the line from its request, so
+       the snoop replays it from that level, and later beats of the line
+       are poisoned. A last beat met by an invalidation leaves the line
+       invalid, and the line is read again for walks that still wait. The
+       line-buffer checker asserts the poison of later beats.
      - top-level tests ``c0_snoop_poison`` (two takers, and two takers of
        the last beat) and ``c0_amo_poison``
    * - DR-45
@@ -601,8 +603,12 @@ message model and the pipeline model run by ``make model``.
        master's ID table and the line buffer's waiter compare to the walk
        engine's grant register, across two unit boundaries.
      - medium
-     - The unit that decides keeps copies of the tables it reads (the line
-       of each read ID, and the waiters and beat of each line), written when
-       the read is issued and when a walk attaches.
+     - The line buffer keeps its own copy of the read-ID table (owner, line
+       and next beat of each ID), written when the memory master takes a
+       read, and works out each ID's walks, poison and end of line from
+       registers before the beat. The ID at the port only selects among
+       them, and the walks of the beat reach the walk engine's pick in the
+       same cycle. A top-level checker compares the copy with the memory
+       master's routing.
      - ``make synth`` for the path, and top-level test ``c0_port_path`` for
        the copied tables
