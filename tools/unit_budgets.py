@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 # Unit port budgets from the cross-unit paths of the block's synthesis
 
+import math
 import pathlib
 import re
 import sys
 
 PERIOD = 3000.0
 UNCERTAINTY = 100.0
+BLOCK_BUDGET = 900.0
+MIN_PATHS = 12
+STEP = 10.0
 PIN = re.compile(r"^\s*(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+[\^v]\s+(\S+)\s+\((\S+)\)")
 SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack")
 
@@ -50,20 +54,35 @@ def crossings(pins):
         last_unit, last_time = unit, time
 
 
+def budget(figure, paths):
+    """Round a figure up to the step, keeping the block's budget as the floor."""
+    if paths < MIN_PATHS:
+        return BLOCK_BUDGET
+    return max(BLOCK_BUDGET, math.ceil(figure / STEP) * STEP)
+
+
 def main():
     if len(sys.argv) < 2:
         print("usage: unit_budgets.py REPORT...")
         return 2
-    inputs, outputs, counts = {}, {}, {}
+    inputs, outputs, counts_in, counts_out = {}, {}, {}, {}
     for name in sys.argv[1:]:
         for pins, slack in read_paths(pathlib.Path(name)):
             for source, sink, time in crossings(pins):
                 inputs[sink] = max(inputs.get(sink, 0.0), time)
                 outputs[source] = max(outputs.get(source, 0.0), PERIOD - UNCERTAINTY - slack - time)
-                counts[sink] = counts.get(sink, 0) + 1
-    print(f"{'unit':<16}{'input max':>10}{'output max':>11}{'paths in':>9}")
+                counts_in[sink] = counts_in.get(sink, 0) + 1
+                counts_out[source] = counts_out.get(source, 0) + 1
+
+    # Print the measured figures, then the budgets that they give
+    print(f"{'unit':<16}{'input max':>10}{'paths in':>9}{'output max':>11}{'paths out':>10}"
+          f"{'input budget':>13}{'output budget':>14}")
     for unit in sorted(set(inputs) | set(outputs)):
-        print(f"{unit:<16}{inputs.get(unit, 0.0):>10.1f}{outputs.get(unit, 0.0):>11.1f}{counts.get(unit, 0):>9}")
+        paths_in = counts_in.get(unit, 0)
+        paths_out = counts_out.get(unit, 0)
+        print(f"{unit:<16}{inputs.get(unit, 0.0):>10.1f}{paths_in:>9}{outputs.get(unit, 0.0):>11.1f}"
+              f"{paths_out:>10}{budget(inputs.get(unit, 0.0), paths_in):>13.0f}"
+              f"{budget(outputs.get(unit, 0.0), paths_out):>14.0f}")
     return 0
 
 
