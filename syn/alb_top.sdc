@@ -6,22 +6,23 @@ set clk_period 3000
 # maximum and minimum. A unit's maxima are the latest arrival at its inputs
 # and the longest time that its outputs' loads take after them, on the worst
 # cross-unit paths of the block's synthesis, rounded up to 10 ps. Where those
-# paths give no figure, or rest on fewer than 12 paths, the block's 900 ps
-# stays. A unit's minimum input delay stands for the clock latency of the
-# flops that launch into it, so that hold repair does not pad its inputs.
+# paths give no figure, rest on fewer than 12 paths or stay below 900 ps, the
+# block's 900 ps stays. A unit's minimum input delay stands for the clock
+# latency of the flops that launch into it, so that hold repair does not pad
+# its inputs.
 set port_delays {
-  alb_top            {900  50  900 50}
-  alb_intake         {900  150 900 50}
-  alb_snoop          {900  150 900 50}
-  alb_regs           {900  150 2250 50}
-  alb_faultq         {900  150 900 50}
-  alb_cmdq           {900  150 900 50}
-  alb_axi_master     {900  150 1440 50}
-  alb_ctx_cache      {900  150 900 50}
-  alb_line_buf       {1120 150 900 50}
-  alb_pending        {900  150 900 50}
-  alb_walk_cache     {1020 150 900 50}
-  alb_walk_engine    {1120 150 900 50}
+  alb_top            {900  50  900  50}
+  alb_intake         {900  150 900  50}
+  alb_snoop          {900  150 900  50}
+  alb_regs           {900  150 900  50}
+  alb_faultq         {900  150 1450 50}
+  alb_cmdq           {900  150 900  50}
+  alb_axi_master     {900  150 900  50}
+  alb_ctx_cache      {900  150 900  50}
+  alb_line_buf       {1120 150 900  50}
+  alb_pending        {900  150 1470 50}
+  alb_walk_cache     {900  150 900  50}
+  alb_walk_engine    {1120 150 1710 50}
 }
 
 # Take the unit from the layout flow, or the block
@@ -44,9 +45,19 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# Give the block's ports that a unit drives the block's own budget, because a unit's measured
-# output figure describes only its paths into other units
-set top_out_max [lindex [dict get $port_delays alb_top] 2]
+# Give the block's ports that a unit drives or reads the block's own budget, because a unit's
+# measured figures describe only its paths to and from other units
+lassign [dict get $port_delays alb_top] top_in_max top_in_min top_out_max
+set block_inputs {}
+foreach port $inputs {
+  if {[regexp {^(cl_|m_axi_|snp_|apb_)} [get_name $port]]} {
+    lappend block_inputs $port
+  }
+}
+if {[llength $block_inputs] > 0} {
+  set_input_delay -max $top_in_max -clock clk $block_inputs
+  set_input_delay -min $top_in_min -clock clk $block_inputs
+}
 set block_outputs {}
 foreach port [all_outputs] {
   if {[regexp {^(cl_|m_axi_|snp_|apb_|irq_)} [get_name $port]]} {
