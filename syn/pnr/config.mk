@@ -38,6 +38,13 @@ export PLACE_DENSITY = 0.65
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# Pack the pending buffer tighter, to shorten the wires of its paths from the
+# registers' page-request limit to the record address
+ifeq ($(PNR_UNIT),pending)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
+endif
+
 # Place the walk cache's payload macros by hand, pins facing the core
 ifeq ($(PNR_UNIT),walk_cache)
 export MACRO_PLACEMENT_TCL = $(ALB_ROOT)/syn/pnr/place_macros.tcl
