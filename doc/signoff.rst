@@ -12,7 +12,7 @@ and their versions are listed in ``tools/README.rst``.
 Layout unit by unit
 ===================
 
-The whole block synthesizes to about 964,000 cells, because every RAM
+The whole block synthesizes to about 990,000 cells, because every RAM
 wrapper is built from flops until the arrays are mapped to the PDK's macros.
 That is far beyond a layout that the flow can finish here, so the block is
 laid out unit by unit, with the units of ``alb_top`` as the tops. Every unit
@@ -59,16 +59,18 @@ every checker bound (see the test plan). That size has its own limit. Its
 the walk engine laid out here cannot guarantee that such a walk finishes.
 
 A unit enters the layout when its layout and the proof of its routed netlist
-finish in well under an hour. Every unit below 40,000 cells does, and so does
-``alb_pending``, although its flop arrays put it above 40,000 cells. Synthesis times ideal clocks before any repair, so a
-small miss there can be met after layout. The command queue misses by 111 ps, the
-line buffer by 90 ps and the pending buffer by 197 ps in synthesis, and all
-three meet the clock after layout. The walk cache and the walk engine are laid out by ``make pnr-UNIT
-PNR_UNITS=UNIT`` at the reduced size, and are not in the default
-``PNR_UNITS``, because the walk engine misses the clock and the walk cache's
-layout and proof take about 20 minutes. The cell counts come from the
-same unit synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the
-layout.
+finish in well under an hour. Every unit below 50,000 cells does, and so does
+``alb_pending``, although its flop arrays put it above 120,000 cells.
+Synthesis times ideal clocks before any repair, so a small miss there can be
+met after layout. The command queue misses by 111 ps, the line buffer by
+101 ps and the pending buffer by 542 ps in synthesis, and all three meet the
+clock after layout. The walk engine misses by 1,140 ps, on paths from an
+input to an output that its port budgets leave too little time for (see
+Constraints). The walk cache and the walk engine are laid out by ``make
+pnr-UNIT PNR_UNITS=UNIT`` at the reduced size, and are not in the default
+``PNR_UNITS``, because the walk engine misses the clock and their layouts and
+proofs take about 20 minutes each. The cell counts come from the same unit
+synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
 
 .. list-table::
    :header-rows: 1
@@ -84,47 +86,48 @@ layout.
      - 1,337
      - Laid out.
    * - ``alb_regs``
-     - 2,049
+     - 2,052
      - Laid out.
    * - ``alb_faultq``
-     - 15,300
-     - Laid out.
+     - 16,827
+     - Laid out. Its latest path runs from the registers' ring head
+       (``rg_fq_head``) to the page-request room (``fq_pb_prq_room``), and
+       meets the clock with 49 ps to spare at WC.
    * - ``alb_cmdq``
      - 14,485
      - Laid out.
    * - ``alb_axi_master``
-     - 15,721
+     - 15,702
      - Laid out.
    * - ``alb_ctx_cache``
      - 26,897
      - Laid out. The 64 by 200 bit context array is in four
        ``fakeregfile_64x64`` macros.
    * - ``alb_line_buf``
-     - 24,559
+     - 42,528
      - Laid out. The four 32 by 128 bit data banks are in 12
        ``fakeregfile_32x46`` macros. Synthesis reports a worst slack of
-       -90 ps, with ideal clocks and before any repair, and the routed
-       layout meets the clock with 264 ps to spare.
+       -101 ps, with ideal clocks and before any repair, and the routed
+       layout meets the clock with 327 ps to spare.
    * - ``alb_pending``
-     - 124,226
-     - Laid out. 64 entries with their per-request state are held in
-       flops (22,647 registers), and the unit has no array that a macro can
-       take. Synthesis reports a worst slack of -197 ps, and the routed
-       layout meets the clock with 196 ps to spare.
+     - 125,342
+     - Laid out at 50% utilization. 64 entries with their per-request
+       state are held in flops, and the unit has no array that a macro can
+       take. Synthesis reports a worst slack of -542 ps, and the routed
+       layout meets the clock with 6.8 ps to spare.
    * - ``alb_walk_cache``
-     - 137,678 (reduced)
+     - 136,643 (reduced)
      - Laid out at the reduced size. The 128 by 55 bit payload is in one
        ``fakeregfile_128x64`` macro, and the 128 entries' tags, compares
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 191,320 (reduced)
-     - Laid out at the reduced size, with no router violation, but 609 ps
-       short of setup and 0.8 ps short of hold at WC, on paths from its
-       line-buffer response inputs through the check to its next request's
-       address. The record of consumed lines (136 slots of a 50-bit line
-       address) is held in flops. At the full size it synthesized to
-       446,335 cells, from earlier RTL.
+     - 190,164 (reduced)
+     - Routed at the reduced size with no router violation and proved
+       equal, but 1,111.7 ps short of setup at WC and
+       508.7 ps at BC, and 9.5 ps short of hold at WC. The record of consumed lines (136 slots
+       of a 50-bit line address) is held in flops. At the full size it
+       synthesized to 446,335 cells, from earlier RTL.
 
 Constraints
 ===========
@@ -163,18 +166,25 @@ the ASAP7 libraries.
 
 Each unit has its own port delays, in a table of the SDC that is chosen by
 the unit's name (``DESIGN_NAME``). ``make synth`` times the whole block with
-900 ps and 50 ps at its ports. The maximum input delay of a unit is the
-latest arrival at its inputs, and its maximum output delay the longest time
-that the loads of its outputs take after them, both measured on the 20,000
-worst endpoints of the block's synthesis (``make synth`` on the RTL of
-commit ``64256e0``) where a path crosses from one unit to another, and
-rounded up to 10 ps. The block's synthesis moves logic across the unit
-borders, so the delay of logic that sits between two units in the netlist
-is split evenly between them. The minimum input delay of every unit is
-150 ps, which stands for the clock latency of the flops that launch into it.
-At the fast corner the walk cache's clock tree reaches its leaves in about
-165 ps. With 50 ps, the hold repair of the full-size walk engine padded
-inputs against a launch earlier than any real one and did not converge.
+900 ps and 50 ps at its ports. A unit port that is also a port of the block
+(``cl_``, ``m_axi_``, ``snp_``, ``apb_`` and ``irq_``) keeps the block's
+figures, because the unit figures describe only paths between units. The line
+buffer reads the R channel's ports directly, so its R-beat decisions are
+timed from 900 ps.
+
+The maximum input delay of a unit is the latest arrival at its inputs, and
+its maximum output delay the longest time that the loads of its outputs take
+after them. Both are measured on the 20,000 worst endpoints of the block's
+synthesis where a path crosses from one unit to another, and rounded up to
+10 ps. The block's synthesis moves logic across the unit borders, so the
+delay of logic that sits between two units in the netlist is split evenly
+between them. A figure that rests on fewer than 12 crossing paths, or that
+is below 900 ps, is not used, and the unit keeps 900 ps, which is not a
+measured budget. The minimum input delay of every unit is 150 ps, which
+stands for the clock latency of the flops that launch into it. At the fast
+corner the walk cache's clock tree reaches its leaves in about 165 ps. With
+50 ps, the hold repair of the full-size walk engine padded inputs against a
+launch earlier than any real one and did not converge.
 
 .. list-table::
    :header-rows: 1
@@ -198,22 +208,17 @@ inputs against a launch earlier than any real one and did not converge.
    * - ``alb_walk_engine``
      - 1,120
      - 150
-     - 900
+     - 1,710
      - 50
-   * - ``alb_walk_cache``
-     - 1,020
-     - 150
-     - 900
-     - 50
-   * - ``alb_axi_master``
+   * - ``alb_faultq``
      - 900
      - 150
-     - 1,440
+     - 1,450
      - 50
-   * - ``alb_regs``
+   * - ``alb_pending``
      - 900
      - 150
-     - 2,250
+     - 1,470
      - 50
    * - every other unit
      - 900
@@ -221,14 +226,67 @@ inputs against a launch earlier than any real one and did not converge.
      - 900
      - 50
 
-Of the 20,000 worst endpoints, 15,100 are reached from the memory master's
-registers and run through the line buffer's beat logic to the walk engine,
-the walk cache and the line buffer itself. They set the three input maxima over 900 ps. The
-memory master's output maximum comes from the same paths, and that of the
-registers from their paths into the fault queue's and command queue's
-address adders. Every other unit's cross-unit paths are faster than these
-20,000 endpoints, or too few among them, so their maxima stay at 900 ps,
-which is not a measured budget.
+The budgets come from ``make synth`` on the RTL of commit ``409f903`` merged
+with ``2eb1ed3`` (985,483 cells, worst slack -376 ps), which holds the
+restructured R-beat cycle and the rewritten fault queue. You can derive them
+again from the netlist of ``make synth`` with the two commands that
+``tools/README.rst`` gives. The measured figures are listed below, with the
+crossing paths behind each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Unit
+     - Input figure
+     - Paths in
+     - Output figure
+     - Paths out
+   * - ``alb_faultq``
+     - none
+     - 0
+     - 1,442.5
+     - 2,672
+   * - ``alb_pending``
+     - 858.5
+     - 2,672
+     - 1,464.2
+     - 479
+   * - ``alb_line_buf``
+     - 1,115.0
+     - 124
+     - none
+     - 0
+   * - ``alb_walk_engine``
+     - 1,115.7
+     - 356
+     - 1,702.8
+     - 60
+   * - ``alb_walk_cache``
+     - 822.1
+     - 59
+     - none
+     - 0
+
+Of the crossing paths, 2,672 run from the fault queue into the pending
+buffer, 356 from the pending buffer into the walk engine, and 123 from the
+pending buffer's dispatch (``sk_rd_q``) into the registers of the line
+buffer's request stage, through walk-engine logic that synthesis moved to
+the top level. The walk engine's
+output figure is set by its one path into the line buffer's allocation, and
+its 59 paths into the walk cache need at most 1,374 ps.
+
+Two limits of these budgets must be kept in mind. A unit's maxima apply to
+every port, so an input-to-output path of a unit is left the period less
+both of them, which is 70 ps in the walk engine, although such a path in the
+block starts at a register of the line buffer or the walk cache. Also, a path
+that starts at a block port is not counted. The R-beat paths now start at
+the R channel's ports, and synthesis puts the line buffer's decisions of the
+beat's cycle between those ports and the walk engine at the top level, so
+312 of the 20,000 endpoints, among them the worst of the block (``m_axi_rid``
+to the walk engine's check pick), give no figure. The split of that path
+between the line buffer (``lb_we_take_s0``) and the walk engine is not
+measured, and only the block's synthesis times it.
 
 The hold uncertainty is kept below the setup uncertainty because a hold
 check launches and captures on the same clock edge, so jitter does not
@@ -281,8 +339,11 @@ there and in a spot short of tracks. The script stands the macro at 65% of
 the core's width and centred in height, unturned, so that its pin edge faces
 the core and no die edge. It also puts the pin edge 17 nm to the right of an
 M5 track, between two tracks. A run with an M5 track over the pins left 270
-spacing and end-of-line violations along the pin edge, and nowhere else. The walk engine is placed at 50% utilization and
-a placement density of 0.65, and without the repair during global routing.
+spacing and end-of-line violations along the pin edge, and nowhere else.
+
+The walk engine is placed at 50% utilization and a placement density of
+0.65, and without the repair during global routing. The pending buffer is
+placed at the same utilization and density, with the repair.
 
 Running the layouts
 ===================
@@ -322,9 +383,8 @@ counts the failing setup endpoints of each corner, their total slack and the
 worst 20 paths. The context cache holds its payload in four
 ``fakeregfile_64x64`` macros, and the line buffer its data banks in 12
 ``fakeregfile_32x46`` macros. The hold repair of the pending buffer adds
-about 27,700 delay buffers, most of them on paths that start at a register.
-The repair after clock tree synthesis stops at its buffer limit, and the
-repair after global routing clears the rest.
+about 10,200 delay buffers, 8,859 after clock tree synthesis and 1,360 after
+global routing, most of them on paths that start at a register.
 
 Each routed netlist is proved equal to its RTL with free registers, the
 reference powering up in whatever state serves, and the netlist must agree
@@ -334,13 +394,42 @@ entry open. The FIFO now reads zero there, and the proof passes.
 
 The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
-elaborated with the same define. The walk engine at the reduced
-size (RTL of commit ``b7232ed``) routes with no violation and meets the
-clock at BC, but misses setup by 609 ps and hold by 0.8 ps at WC. The worst
-setup paths run from its line-buffer response inputs through the check to
-the next request's address, in the same cycle, which its port budget leaves
-880 ps. An earlier variant of its RTL, since taken back, missed by 447 ps
-under the same budget.
+elaborated with the same define.
+
+The layouts of the walk engine and the line buffer come from the RTL of the
+R-beat restructure, the walk engine from commit ``42b663a`` and the line
+buffer from ``7a91b02``. That of the memory master comes from ``409f903``,
+whose memory master is that of both. The other units come from the RTL of
+commit ``2eb1ed3``, which the restructure leaves unchanged for them. Every
+layout was made under the budgets above.
+
+The walk engine at the reduced size routes with no violation, and its
+routed netlist is proved equal to its RTL, but it misses setup at both
+corners and hold at WC. Its 270 failing setup endpoints at
+each corner are outputs reached from inputs in the same cycle, the worst
+from the line buffer's answer (``lb_we_rsp_walk``, ``lb_we_rsp_valid``)
+through the check of a HIT answer to the walk-cache lookup of the next
+stage (``we_wc_lk_vmid``, ``we_wc_lk_s2root``), 1,111.7 ps short. The
+layout of commit ``409f903`` missed by 1,197.8 ps, worst on the same start
+to the next line-buffer request (``we_lb_req_addr``). Such a path takes
+about 1,200 ps at WC after layout, and the unit's budget of 1,120 ps at its
+inputs and 1,710 ps at its outputs leaves it 70 ps. Because that miss is far beyond the clock, the unit
+synthesis relaxes the whole clock for the rest of the unit, and a path from
+a register of the hash context (``turn_sel_q``) to the lookup address
+misses by 846 ps at WC too. Paths between registers meet the clock. The
+hold misses are on seven registers of the fill links, from the walk cache's
+fill walk (``wc_we_fill_walk``), whose minimum input delay of 150 ps is
+below the unit's clock latency of about 350 ps at WC.
+
+The pending buffer's latest paths run from an input to an output, from the
+page-request limit (``rg_pb_prq_limit``) through the stall decision to the
+record address (``pb_fq_rec_addr``). They are about 590 ps of logic, and the
+budget of 900 ps at the input and 1,470 ps at the output leaves them 530 ps,
+although in the block the limit comes from a register of the registers unit
+and the address goes straight to a register of the fault queue. At 40%
+utilization the layout missed them by 55.9 ps at WC, with every path that
+starts or ends at a register met. At 50% utilization and a placement
+density of 0.65 it meets them with 6.8 ps to spare.
 
 On the synthesized netlist of the whole block from the RTL of commit
 ``b7232ed`` (995,371 cells with 18 register-file macros, run with the macro
