@@ -410,10 +410,19 @@ each corner are outputs reached from inputs in the same cycle, the worst
 from the line buffer's answer (``lb_we_rsp_walk``, ``lb_we_rsp_valid``)
 through the check of a HIT answer to the walk-cache lookup of the next
 stage (``we_wc_lk_vmid``, ``we_wc_lk_s2root``), 1,111.7 ps short. The
-layout of commit ``409f903`` missed by 1,197.8 ps, worst on the same start
-to the next line-buffer request (``we_lb_req_addr``). Such a path takes
-about 1,200 ps at WC after layout, and the unit's budget of 1,120 ps at its
-inputs and 1,710 ps at its outputs leaves it 70 ps. Because that miss is far beyond the clock, the unit
+others end at the next line-buffer request (``we_lb_req_addr``, 927.9 ps
+short), the walk-cache fill and the results to the pending buffer and the
+command queue. The layout of commit ``409f903`` missed by 1,197.8 ps, worst
+on the same start to ``we_lb_req_addr``. Such a path takes about 1,200 ps at
+WC after layout, and the unit's budget of 1,120 ps at its inputs and
+1,710 ps at its outputs leaves it 70 ps. In the block, the answer comes from
+registers of the line buffer, and the walk cache registers every lookup
+input (``wc_lk1_*``) as it arrives. The block's synthesis (``make synth`` on
+the RTL of ``42b663a`` merged with ``2eb1ed3``) lists its 5,000 worst
+endpoints, all with 153 ps of slack or less, and the only one among them
+that the walk engine reaches in another unit is a lookup register of the
+walk cache, at 139 ps. The block's synthesis meets these paths, so the
+unit's misses come from its budget rather than from its logic. Because that miss is far beyond the clock, the unit
 synthesis relaxes the whole clock for the rest of the unit, and a path from
 a register of the hash context (``turn_sel_q``) to the lookup address
 misses by 846 ps at WC too. Paths between registers meet the clock. The
