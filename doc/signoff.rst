@@ -396,12 +396,11 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-The layouts of the walk engine and the line buffer come from the RTL of the
-R-beat restructure, the walk engine from commit ``42b663a`` and the line
-buffer from ``7a91b02``. That of the memory master comes from ``409f903``,
-whose memory master is that of both. The other units come from the RTL of
-commit ``2eb1ed3``, which the restructure leaves unchanged for them. Every
-layout was made under the budgets above.
+Every layout is of the RTL of commit ``d22c644``, which merges the R-beat
+restructure, and was made under the budgets above. The walk engine was laid
+out from commit ``42b663a``, the line buffer from ``7a91b02``, the memory
+master from ``409f903`` and the other units from ``2eb1ed3``, and each of
+these holds the unit's RTL as ``d22c644`` has it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at both
