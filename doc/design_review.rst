@@ -12,8 +12,9 @@ record's size under the replay rule, row DR-28 by the pipeline model with
 restart counts, rows DR-30 to DR-32 by a review of the merged rules, rows
 DR-33 and DR-36 by the random stress test, rows DR-34 and DR-35 by
 reviews of the fix of DR-33, and rows DR-37 to DR-42 by a review of the
-page-request queue and of the line buffer's split tag compare. The
-rows without a fix are in the README's known issues. Each row gives the
+page-request queue and of the line buffer's split tag compare, and rows
+DR-43 to DR-47 by a review of the R beat's control decided in the beat's
+cycle at the port. The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
