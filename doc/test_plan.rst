@@ -1704,6 +1704,37 @@ report as ``checker.label``.
    * - ``alb_faultq_chk.c_prq_disable_queued``
      - ``PRQ_CTRL.EN`` is cleared while page-request records are queued or
        being written
+   * - ``alb_lb_beat_chk.c_attach_s0``, ``c_attach_s1``
+     - A walk attaches to a filling line in the cycle a beat of it is at the
+       port, and in the cycle after
+   * - ``alb_lb_beat_chk.c_two_walks``, ``alb_chk_pick_chk.c_two_on_beat``
+     - Two walks take one beat
+   * - ``alb_chk_pick_chk.c_park_and_beat``
+     - A walk with a parked PTE and a walk on the beat both ask for the
+       check in one cycle
+   * - ``alb_lb_beat_chk.c_poison_s0_snoop``, ``_amo``, ``_all``, ``_last``
+     - A snoop, an AtomicCompare or INVAL ALL names a filling line in the
+       cycle one of its beats is at the port, and the same at its last beat
+   * - ``alb_lb_beat_chk.c_error_beat``
+     - An error beat is at the port for a line with waiting walks
+   * - ``alb_lb_beat_chk.c_interleave``
+     - Beats of two read IDs arrive in consecutive cycles
+   * - ``alb_chk_pick_chk.c_restart_s0``, ``c_pick_dropped``
+     - A walk picked for the check in the beat's cycle restarts before the
+       check, and the pick is dropped
+   * - ``alb_chk_pick_chk.c_step_pick_held``, ``c_lk_pick_held``
+     - A line-buffer request or a walk-cache lookup picked a cycle ahead is
+       preempted and held
+   * - ``alb_lb_beat_chk.c_bucket_last``, ``c_bucket_now``
+     - A bucket waiter is left at a line's last beat, and a bucket request
+       attaches in that cycle
+   * - ``alb_lb_beat_chk.c_probe_new_line``
+     - A probe names the line allocated in the cycle before and attaches
+   * - ``alb_chk_pick_chk.c_alloc_back_to_back``
+     - Record slots are chosen in consecutive cycles
+   * - ``alb_faultq_chk.c_drop_behind_owed``
+     - A record is dropped while writes issued ahead of it wait for their
+       responses
 
 The checkers carry a few more cover points of their own (for example
 ``alb_walk_cache_chk.c_replay`` and ``alb_line_buf_chk.c_beat_many``), and
