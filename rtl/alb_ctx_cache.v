@@ -14,6 +14,7 @@ module alb_ctx_cache (
     cc_pb_fill_valid,
     cc_pb_fill_ctxid,
     cc_pb_fill_fault,
+    cc_pb_fill_retry,
     cc_pb_fill_ctx,
     rg_cc_base,
     rg_cc_num,
@@ -82,6 +83,7 @@ module alb_ctx_cache (
   output wire cc_pb_fill_valid;
   output wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   output wire cc_pb_fill_fault;
+  output wire cc_pb_fill_retry;
   output wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Context table registers
@@ -486,6 +488,7 @@ module alb_ctx_cache (
   assign cc_pb_fill_valid = cc_fill_valid_q;
   assign cc_pb_fill_ctxid = cc_fill_ctxid_q;
   assign cc_pb_fill_fault = cc_fill_fault_q;
+  assign cc_pb_fill_retry = 1'b0;
 
   // Pass the bundle from the slot that filled
   // The slot is idle in the notice cycle, so its captured beats still hold the entry that

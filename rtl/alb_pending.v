@@ -23,8 +23,10 @@ module alb_pending (
     cc_pb_fill_valid,
     cc_pb_fill_ctxid,
     cc_pb_fill_fault,
+    cc_pb_fill_retry,
     cc_pb_fill_ctx,
     we_pb_free,
+    pb_we_starve,
     pb_we_start_valid,
     pb_we_start_walk,
     pb_we_start_ctxid,
@@ -133,10 +135,14 @@ module alb_pending (
   input wire cc_pb_fill_valid;
   input wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   input wire cc_pb_fill_fault;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire cc_pb_fill_retry;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Walk start and join
   input wire [ALB_WALK_N-1:0] we_pb_free;
+  output wire pb_we_starve;
   output wire pb_we_start_valid;
   output wire [ALB_WALK_W-1:0] pb_we_start_walk;
   output wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
@@ -669,5 +675,8 @@ module alb_pending (
   assign pb_fq_rec_addr = sd_stall ? stall_addr
       : (pb_fq_rec_cause != ALB_FAULT_CONTEXT) ? rec_addr_q
       : rec_ctx_known ? rec_ctx_addr : {ALB_PA_W{1'b0}};
+
+  // Walk-context starvation of the dispatch head
+  assign pb_we_starve = 1'b0;
 
 endmodule

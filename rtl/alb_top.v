@@ -235,6 +235,7 @@ module alb_top (
   wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
   wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   wire cc_pb_fill_fault;
+  wire cc_pb_fill_retry;
   wire cc_pb_fill_valid;
   wire cc_pb_lk_ready;
   wire [ALB_CTXB_W-1:0] cc_pb_lk_rsp_ctx;
@@ -321,6 +322,7 @@ module alb_top (
   wire we_lb_req_valid;
   wire [ALB_WALK_W-1:0] we_lb_req_walk;
   wire [ALB_WALK_N-1:0] we_pb_free;
+  wire pb_we_starve;
   wire we_pb_join_ok;
   wire [ALB_WALK_N-1:0] we_pb_open;
   wire [ALB_FAULT_W-1:0] we_pb_res_fault;
@@ -567,8 +569,10 @@ module alb_top (
       .cc_pb_fill_valid(cc_pb_fill_valid),
       .cc_pb_fill_ctxid(cc_pb_fill_ctxid),
       .cc_pb_fill_fault(cc_pb_fill_fault),
+      .cc_pb_fill_retry(cc_pb_fill_retry),
       .cc_pb_fill_ctx(cc_pb_fill_ctx),
       .we_pb_free(we_pb_free),
+      .pb_we_starve(pb_we_starve),
       .pb_we_start_valid(pb_we_start_valid),
       .pb_we_start_walk(pb_we_start_walk),
       .pb_we_start_ctxid(pb_we_start_ctxid),
@@ -702,6 +706,7 @@ module alb_top (
       .cc_pb_fill_valid(cc_pb_fill_valid),
       .cc_pb_fill_ctxid(cc_pb_fill_ctxid),
       .cc_pb_fill_fault(cc_pb_fill_fault),
+      .cc_pb_fill_retry(cc_pb_fill_retry),
       .cc_pb_fill_ctx(cc_pb_fill_ctx),
       .rg_cc_base(rg_cc_base),
       .rg_cc_num(rg_cc_num),
@@ -733,6 +738,7 @@ module alb_top (
       .pb_we_start_ctx(pb_we_start_ctx),
       .pb_we_start_ctx_line(pb_we_start_ctx_line),
       .we_pb_free(we_pb_free),
+      .pb_we_starve(pb_we_starve),
       .we_pb_open(we_pb_open),
       .pb_we_join_valid(pb_we_join_valid),
       .pb_we_join_walk(pb_we_join_walk),

@@ -11,6 +11,7 @@ module alb_walk_engine (
     pb_we_start_ctx,
     pb_we_start_ctx_line,
     we_pb_free,
+    pb_we_starve,
     we_pb_open,
     pb_we_join_valid,
     pb_we_join_walk,
@@ -145,6 +146,9 @@ module alb_walk_engine (
   input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   input wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
   output wire [ALB_WALK_N-1:0] we_pb_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire pb_we_starve;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] we_pb_open;
   input wire pb_we_join_valid;
   input wire [ALB_WALK_W-1:0] pb_we_join_walk;

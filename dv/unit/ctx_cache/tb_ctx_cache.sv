@@ -83,6 +83,7 @@ module tb_ctx_cache;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .cc_pb_fill_retry   (),
       .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .rg_cc_base         (rg_cc_base),
       .rg_cc_num          (rg_cc_num),

@@ -207,6 +207,7 @@ module walk_env #(
       .pb_we_start_ctx(pb_we_start_ctx),
       .pb_we_start_ctx_line(pb_we_start_ctx_line),
       .we_pb_free(we_pb_free),
+      .pb_we_starve(1'b0),
       .we_pb_open(we_pb_open),
       .pb_we_join_valid(pb_we_join_valid),
       .pb_we_join_walk(pb_we_join_walk),
