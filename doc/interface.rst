@@ -125,9 +125,10 @@ Request credits limit what one client can hold in the block. A request is
 outstanding from its handshake until its response is sent. ``cl_req_ready[i]``
 is low while client ``i`` has ``CLIENT_CFG.LIMIT`` requests outstanding (4
 after reset, so a limit of 0 stops the client), and for every client while the
-pending buffer is full. A credit taken back by a response can be used from the
-cycle after that response. Tags need not be unique, but a client that reuses a
-tag while it is outstanding cannot tell the two responses apart.
+pending buffer is full. An entry freed by a response can take a request
+accepted in the same cycle. A credit taken back by a response can be used from
+the cycle after that response. Tags need not be unique, but a client that
+reuses a tag while it is outstanding cannot tell the two responses apart.
 
 Client response ports
 ---------------------
@@ -1127,8 +1128,10 @@ update can join a walk that holds the old PTE. A PTE of the line held in the
 step pipeline is dropped and its walk retried. The walk cache is not
 invalidated, because an AtomicCompare changes only ``A`` and ``D`` of one leaf
 PTE, from which no pointer entry is built. No read of the line is issued from
-the issue until both R and B have arrived. An AtomicCompare is never issued in
-the cycle after an invalidating snoop's AC handshake.
+the issue until both R and B have arrived. The hold covers every read whose
+``m_axi_arvalid`` rises after the issue cycle. A read presented in that cycle
+or earlier is poisoned and read again after both responses. An AtomicCompare
+is never issued in the cycle after an invalidating snoop's AC handshake.
 
 A walk has at most one AtomicCompare outstanding, from the cycle the block
 creates it (before it has an AXI ID or the write channel) until both of its
@@ -1278,10 +1281,13 @@ block and queued for every enabled client, past a RESUME or STALL_TERM once
 it has been applied, and past a SYNC once the SYNC has completed. You may
 reuse a slot once the head has moved past it.
 
-Clearing ``CMDQ_CTRL.EN`` stops the fetch of new commands. A command already
-started completes, a SYNC included. Writing ``CMDQ_LOG2`` sets ``CMDQ_HEAD``
-and ``CMDQ_TAIL`` to zero. Change ``CMDQ_BASE`` and ``CMDQ_LOG2`` only while
-``CMDQ_CTRL.EN`` is clear and ``CMDQ_STATUS.BUSY`` is clear.
+Clearing ``CMDQ_CTRL.EN`` stops the fetch of new commands. A command starts
+when it is at ``CMDQ_HEAD``, has been fetched and ``EN`` is set. After ``EN``
+is cleared the started command completes, a SYNC included, and the other
+commands, fetched or not, wait until ``EN`` is set again. Writing
+``CMDQ_LOG2`` sets ``CMDQ_HEAD`` and ``CMDQ_TAIL`` to zero. Change
+``CMDQ_BASE`` and ``CMDQ_LOG2`` only while ``CMDQ_CTRL.EN`` is clear and
+``CMDQ_STATUS.BUSY`` is clear.
 
 Command formats
 ---------------
@@ -1429,7 +1435,9 @@ the same for the second-stage mode).
      - All
 
 A walk in scope restarts from its context lookup and fills no walk-cache
-entry before it does. A done entry in scope goes back to dispatch, keeping its
+entry before it does. A walk in the scope of INVALs that keep coming faster
+than it can finish makes no progress, and it completes once they stop.
+A done entry in scope goes back to dispatch, keeping its
 pending-buffer entry and its request credit, so a response built before the
 INVAL is replayed, never sent. A context fetch in flight for an invalidated
 context is issued again, and a filling line hit by INVAL ALL is poisoned (see
@@ -1515,7 +1523,8 @@ The ring has ``2^FQ_LOG2`` slots, and slot ``i`` is at ``FQ_BASE + 32*i``.
 The block writes a record after the fault response has been sent, into the
 slot that follows the fault records still being written, without waiting for
 their B responses. Records are written in the
-order in which the responses were sent. Each OKAY response advances
+order in which the responses were sent (in any order for responses sent in
+one cycle). Each OKAY response advances
 ``FQ_TAIL`` by one slot, so ``FQ_TAIL`` passes a slot only once the record in
 it has been written. You read the records from ``FQ_HEAD`` up to ``FQ_TAIL``
 and then write ``FQ_HEAD`` past them. ``IRQ_STATUS.FAULT`` is set while the
@@ -1530,6 +1539,10 @@ record stays in that queue from its fault response until the B response of
 its write, or until it is dropped (see `Page-request ring`_). Faults are
 always answered, so a full fault queue never delays a response. While
 ``FQ_CTRL.EN`` is clear no record is written and none is counted as dropped.
+Clearing ``FQ_CTRL.EN`` drops the fault records whose writes have not been
+issued. A write already issued completes, and its OKAY response moves
+``FQ_TAIL``. Records dropped by clearing ``FQ_CTRL.EN`` or by a write of
+``FQ_LOG2`` do not set ``FQ_STATUS.OVF``.
 
 A record whose write returns an error is lost, ``FQ_TAIL`` does not move,
 ``FQ_STATUS.ERR`` and ``IRQ_STATUS.ERROR`` are set, and later records are
@@ -1563,7 +1576,7 @@ Fault record
      - Fault cause, as sent to the client
    * - 5:4
      - ``ACC``
-     - Access type of the request
+     - Access type of the request as received, so code 3 stays 3
    * - 6
      - ``S2``
      - The fault was found in a second-stage walk. ``GPA`` is valid.
@@ -1592,16 +1605,18 @@ Fault record
    * - 191:128
      - ``GPA``
      - With ``S2`` set, the guest-physical address being translated: the
-       guest PTE or bucket address during a table fetch, or the final page
-       with bits 11:0 zero. Under a bare first stage it is the VA, all 64
+       guest address of the first-stage PTE or bucket being read or updated
+       (the bucket's address for an update of a hashed entry), or the final
+       page with bits 11:0 zero. Under a bare first stage it is the VA, all 64
        bits of it, also when it is too wide for the second stage. Otherwise
        0.
    * - 255:192
      - ``ADDR``
      - Physical address of the PTE, hashed entry or context entry that
-       failed its check or whose read failed. For a hashed-chain fault it is
-       the address of the last bucket read. It is 0 when there is none (a
-       canonical-address fault, a context ID beyond ``CTX_NUM``, a bare
+       failed its check, whose read failed or whose AtomicCompare returned an
+       error. For a hashed-chain fault it is the address of the last bucket
+       read. It is 0 when there is none (a canonical-address fault, a GPA too
+       wide for the second stage, a context ID beyond ``CTX_NUM``, a bare
        access fault, or a hash miss).
 
 Bits not named are zero.
@@ -1788,8 +1803,9 @@ with ``FQ_STATUS.OVF`` as before.
 
 A record that is dropped by clearing ``PRQ_CTRL.EN`` or ``FQ_CTRL.EN``, or by
 a write of ``FQ_LOG2``, gives up its place at once, even while writes issued
-ahead of it still wait for their responses. This holds as well for a dropped
-record whose write was already issued, although its response is still owed.
+ahead of it still wait for their responses. For a clear of ``PRQ_CTRL.EN`` or
+a write of ``FQ_LOG2``, this holds as well for a dropped record whose write
+was already issued, although its response is still owed.
 The place is free for a fault sent in the cycle after the access phase of
 that write or later, or from the access phase itself for ``FQ_LOG2``, and the
 stall decision counts it as free one cycle after that.
@@ -2268,8 +2284,8 @@ Fields
      - ``INDEX``
      - RW
      - 0
-     - Next slot that software writes. The block uses bits ``LOG2-1:0``
-       only.
+     - Next slot that software writes. The block stores bits
+       ``LOG2-1:0`` only, and the others read as 0.
    * - ``CMDQ_CTRL``
      - 0
      - ``EN``
@@ -2306,8 +2322,8 @@ Fields
      - ``INDEX``
      - RW
      - 0
-     - Next record that software reads. The block uses bits ``LOG2-1:0``
-       only.
+     - Next record that software reads. The block stores bits
+       ``LOG2-1:0`` only, and the others read as 0.
    * - ``FQ_TAIL``
      - 15:0
      - ``INDEX``
@@ -2325,7 +2341,7 @@ Fields
      - ``OVF``
      - W1C
      - 0
-     - A record was dropped
+     - A record was dropped for lack of room
    * - ``FQ_STATUS``
      - 1
      - ``ERR``
@@ -2396,8 +2412,8 @@ Fields
      - ``INDEX``
      - RW
      - 0
-     - Next record that software reads. The block uses bits ``LOG2-1:0``
-       only.
+     - Next record that software reads. The block stores bits
+       ``LOG2-1:0`` only, and the others read as 0.
    * - ``PRQ_TAIL``
      - 15:0
      - ``INDEX``
