@@ -83,8 +83,9 @@ Unit tests
        and 4 slots, B responses with random delays and errors,
        ``FQ_CTRL.EN`` toggled and ``FQ_LOG2`` written under traffic, reset in
        mid-traffic. A software model reads the ring at the head and accounts
-       for every record as committed, lost to an error or dropped with OVF,
-       and no write may land between the head and the tail
+       for every record as committed, lost to an error, dropped with OVF or
+       lost to a ring turned off, and no write may land between the head and
+       the tail
    * - ``cmdq``
      - Ring fetch against a poisoned memory image (a slot beyond the tail is
        never executed), rings of 4 to 64 slots with the wrap, every INVAL
