@@ -77,6 +77,7 @@ module alb_regs (
   localparam [ALB_RING_LOG2_W-1:0] RG_PRQ_LOG2_MIN = ALB_PRQ_LOG2_MIN;
   localparam [ALB_RING_LOG2_W-1:0] RG_PRQ_LOG2_MAX = ALB_PRQ_LOG2_MAX;
   localparam [ALB_PRQ_LIMIT_W-1:0] RG_PRQ_LIMIT_MAX = ALB_PRQ_LIMIT_MAX;
+  localparam [ALB_CTX_NUM_W-1:0] RG_CTX_NUM_MAX = ALB_CTX_NUM_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -85,10 +86,7 @@ module alb_regs (
   input wire apb_psel;
   input wire apb_penable;
   input wire apb_pwrite;
-  // Offset bits 1:0 are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_APB_ADDR_W-1:0] apb_paddr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RG_DATA_W-1:0] apb_pwdata;
   input wire [RG_STRB_W-1:0] apb_pstrb;
   // Protection attributes do not restrict access.
@@ -193,10 +191,7 @@ module alb_regs (
   wire rg_prq_open;
   wire rg_access;
   wire [ALB_APB_ADDR_W-1:0] rg_addr;
-  // Offset bits below the register index are zero by construction.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ALB_APB_ADDR_W-1:0] rg_cfg_off;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rg_sel_cfg;
   wire [ALB_CLI_W-1:0] rg_cfg_idx;
   reg rg_mapped;
@@ -219,13 +214,15 @@ module alb_regs (
   wire [ALB_RING_LOG2_W-1:0] rg_new_prq_log2;
   wire [ALB_PRQ_LIMIT_W-1:0] rg_new_limit;
   wire [ALB_PRQ_LIMIT_W-1:0] rg_new_prq_limit;
+  wire [ALB_CTX_NUM_W-1:0] rg_new_num;
+  wire [ALB_CTX_NUM_W-1:0] rg_new_ctx_num;
 
   // Register the offset in the setup phase
   // APB4 holds the address and direction from the setup phase through the access phase, so the
   // access decodes from a flop and the ring clears are flops set by the setup phase of a write.
   // This keeps the APB inputs off the fault queue's and command queue's pointer paths.
   assign rg_setup = apb_psel && !apb_penable;
-  assign rg_setup_addr = {apb_paddr[ALB_APB_ADDR_W-1:RG_CFG_IDX_LO], {RG_CFG_IDX_LO{1'b0}}};
+  assign rg_setup_addr = apb_paddr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +243,8 @@ module alb_regs (
   assign rg_addr = rg_addr_q;
   assign rg_cfg_off = rg_addr - ALB_REG_CLIENT_CFG0;
   assign rg_sel_cfg = (rg_addr >= ALB_REG_CLIENT_CFG0) &&
-      (rg_cfg_off[ALB_APB_ADDR_W-1:RG_CFG_IDX_HI+1] == {(ALB_APB_ADDR_W - RG_CFG_IDX_HI - 1) {1'b0}});
+      (rg_cfg_off[ALB_APB_ADDR_W-1:RG_CFG_IDX_HI+1] == {(ALB_APB_ADDR_W - RG_CFG_IDX_HI - 1) {1'b0}}) &&
+      (rg_cfg_off[RG_CFG_IDX_LO-1:0] == {RG_CFG_IDX_LO{1'b0}});
   assign rg_cfg_idx = rg_cfg_off[RG_CFG_IDX_HI:RG_CFG_IDX_LO];
 
   always @(*) begin
@@ -370,6 +368,10 @@ module alb_regs (
   assign rg_new_limit = rg_new[ALB_PRQ_LIMIT_W-1:0];
   assign rg_new_prq_limit = (rg_new_limit > RG_PRQ_LIMIT_MAX) ? RG_PRQ_LIMIT_MAX : rg_new_limit;
 
+  // Saturate the context count
+  assign rg_new_num = rg_new[ALB_CTX_NUM_W-1:0];
+  assign rg_new_ctx_num = (rg_new_num > RG_CTX_NUM_MAX) ? RG_CTX_NUM_MAX : rg_new_num;
+
   // Keep ring indexes inside the ring
   assign rg_cmdq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_cmdq_log2);
   assign rg_fq_idx_mask = ~({ALB_RING_IDX_W{1'b1}} << rg_fq_log2_q);
@@ -437,7 +439,7 @@ module alb_regs (
         ALB_REG_CTRL: rg_ctrl_en <= rg_new[ALB_CTRL_EN];
         ALB_REG_CTX_BASE_LO: rg_ctx_base_lo <= rg_new[31:ALB_LINE_SHIFT];
         ALB_REG_CTX_BASE_HI: rg_ctx_base_hi <= rg_new[RG_BASE_HI_W-1:0];
-        ALB_REG_CTX_NUM: rg_ctx_num <= rg_new[ALB_CTX_NUM_W-1:0];
+        ALB_REG_CTX_NUM: rg_ctx_num <= rg_new_ctx_num;
         ALB_REG_CMDQ_BASE_LO: rg_cmdq_base_lo <= rg_new[31:ALB_LINE_SHIFT];
         ALB_REG_CMDQ_BASE_HI: rg_cmdq_base_hi <= rg_new[RG_BASE_HI_W-1:0];
         ALB_REG_CMDQ_LOG2: begin

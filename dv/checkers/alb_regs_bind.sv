@@ -23,6 +23,7 @@ bind alb_regs alb_regs_chk u_chk (
     .rg_prq_en  (rg_prq_en),
     .rg_prq_ring_clr(rg_prq_ring_clr),
     .rg_pb_prq_limit(rg_pb_prq_limit),
+    .rg_cc_num  (rg_cc_num),
     .fq_rg_prq_busy(fq_rg_prq_busy)
 );
 

@@ -6,7 +6,8 @@ module alb_regs_chk #(
     parameter int PA_W   = 56,
     parameter int LOG2_W = 5,
     parameter int IDX_W  = 16,
-    parameter int LIMIT_W = 7
+    parameter int LIMIT_W = 7,
+    parameter int NUM_W   = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,7 @@ module alb_regs_chk #(
     input logic rg_prq_en,
     input logic rg_prq_ring_clr,
     input logic [LIMIT_W-1:0] rg_pb_prq_limit,
+    input logic [NUM_W-1:0] rg_cc_num,
     input logic fq_rg_prq_busy
 );
 
@@ -35,7 +37,7 @@ module alb_regs_chk #(
   logic [ADDR_W-1:0] offset;
 
   assign access = apb_psel && apb_penable;
-  assign offset = {apb_paddr[ADDR_W-1:2], 2'b00};
+  assign offset = apb_paddr;
 
   // Offsets of the register map
   always_comb begin
@@ -45,7 +47,8 @@ module alb_regs_chk #(
       12'h060, 12'h064, 12'h070, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC, 12'h0D0, 12'h0D4, 12'h0D8,
       12'h0DC:
       mapped = 1'b1;
-      default: mapped = (offset >= 12'h080) && (offset < 12'h080 + 12'(4 * NCLI));
+      default:
+      mapped = (offset >= 12'h080) && (offset < 12'h080 + 12'(4 * NCLI)) && (offset[1:0] == 2'b00);
     endcase
   end
 
@@ -138,6 +141,14 @@ module alb_regs_chk #(
   // Stall limit never above 64
   a_prq_limit :
   assert property (@(posedge clk) disable iff (!rst_n) rg_pb_prq_limit <= LIMIT_W'(64))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Context count never above 65536
+  a_ctx_num :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_cc_num <= NUM_W'(65536))
   else begin
     alb_chk_pkg::note_failure();
     $error;
