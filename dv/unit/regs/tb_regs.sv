@@ -220,8 +220,8 @@ module tb_regs;
     m_irq_out = 0;
   endfunction
 
-  function automatic bit is_mapped(logic [11:0] addr);
-    logic [11:0] a = {addr[11:2], 2'b00};
+  // Offsets with bits 1:0 set are unmapped
+  function automatic bit is_mapped(logic [11:0] a);
     int list[] = '{
         'h000,
         'h004,
@@ -255,6 +255,7 @@ module tb_regs;
         'h0D8,
         'h0DC
     };
+    if (a[1:0] != 2'b00) return 1'b0;
     foreach (list[i]) if (int'(a) == list[i]) return 1'b1;
     return (a >= 12'h080) && (a <= 12'h0BC);
   endfunction
@@ -263,8 +264,8 @@ module tb_regs;
     return {m_prq_head != fq_rg_prq_tail, m_irq_err, m_fq_head != fq_rg_tail, m_irq_cmd};
   endfunction
 
-  function automatic logic [31:0] model_read(logic [11:0] addr);
-    logic [11:0] a = {addr[11:2], 2'b00};
+  function automatic logic [31:0] model_read(logic [11:0] a);
+    if (!is_mapped(a)) return 32'h0;
     case (a)
       12'h000: return 32'h414C4201;
       12'h004: return {31'b0, m_en};
@@ -314,8 +315,7 @@ module tb_regs;
   endfunction
 
   // Apply one write with its strobes; events of the same cycle are applied after
-  function automatic void model_write(logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb);
-    logic [11:0] a = {addr[11:2], 2'b00};
+  function automatic void model_write(logic [11:0] a, logic [31:0] wdata, logic [3:0] strb);
     logic [31:0] m = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     logic [31:0] v = (model_read(a) & ~m) | (wdata & m);
     logic [31:0] c = wdata & m;
@@ -323,7 +323,7 @@ module tb_regs;
       12'h004: m_en = v[0];
       12'h010: m_ctx_lo = v[31:6];
       12'h014: m_ctx_hi = v[23:0];
-      12'h018: m_ctx_num = v[16:0];
+      12'h018: m_ctx_num = (v[16:0] > 17'd65536) ? 17'd65536 : v[16:0];
       12'h020: m_cq_lo = v[31:6];
       12'h024: m_cq_hi = v[23:0];
       12'h028: begin
@@ -424,8 +424,8 @@ module tb_regs;
       check(rg_prq_ring_clr == m_prq_clr, "rg_prq_ring_clr a cycle after an accepted PRQ_LOG2 write");
       check({irq_prq, irq_error, irq_fault, irq_cmd} == m_irq_out, $sformatf(
             "interrupts %b, expected %b", {irq_prq, irq_error, irq_fault, irq_cmd}, m_irq_out));
-      check(rg_cq_ring_clr == (wr && ({apb_paddr[11:2], 2'b00} == 12'h028)), "rg_cq_ring_clr");
-      check(rg_fq_ring_clr == (wr && ({apb_paddr[11:2], 2'b00} == 12'h048)), "rg_fq_ring_clr");
+      check(rg_cq_ring_clr == (wr && (apb_paddr == 12'h028)), "rg_cq_ring_clr");
+      check(rg_fq_ring_clr == (wr && (apb_paddr == 12'h048)), "rg_fq_ring_clr");
 
       // Access phase
       if (acc) begin
@@ -574,6 +574,111 @@ module tb_regs;
       wr(ALB_REG_FQ_HEAD, 32'hFFFF);
       rd(ALB_REG_FQ_HEAD, v);
     end
+  endtask
+
+  // Offsets with bits 1:0 set beside every register: each read returns 0 and each write
+  // changes nothing, and both signal an error
+  task automatic test_unaligned();
+    logic [31:0] v;
+    logic [31:0] held;
+    logic [31:0] after;
+    bit err;
+    logic [31:0] patterns[] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h5A5A_A5A5};
+    int failed = n_fail;
+    $display("test: unaligned offsets");
+
+    // Give every register a value that a write of ones, zeros or a pattern would change
+    wr(ALB_REG_CTRL, 32'h1);
+    wr(ALB_REG_CTX_BASE_LO, 32'h1357_9BC0);
+    wr(ALB_REG_CTX_BASE_HI, 32'h0024_6801);
+    wr(ALB_REG_CTX_NUM, 32'h0000_1234);
+    wr(ALB_REG_CMDQ_LOG2, 32'd5);
+    wr(ALB_REG_CMDQ_TAIL, 32'd7);
+    wr(ALB_REG_FQ_LOG2, 32'd6);
+    wr(ALB_REG_FQ_HEAD, 32'd9);
+    wr(ALB_REG_IRQ_ENABLE, 32'h5);
+    wr(ALB_REG_CLIENT_EN, 32'h0000_A5C3);
+    wr(ALB_REG_PRQ_LOG2, 32'd3);
+    wr(ALB_REG_PRQ_HEAD, 32'd2);
+    wr(ALB_REG_PRQ_LIMIT, 32'd17);
+    for (int i = 0; i < NCLI; i++) wr(12'(ALB_REG_CLIENT_CFG0 + 4 * i), 32'h0000_0300 | i);
+    pulse(1, 1, ALB_CMDQ_ERR_FETCH, 1, 1);
+    @(negedge clk);
+    fq_rg_prq_ovf = 1'b1;
+    fq_rg_prq_err = 1'b1;
+    @(negedge clk);
+    fq_rg_prq_ovf = 1'b0;
+    fq_rg_prq_err = 1'b0;
+
+    for (int a = 0; a < 12'h0E0; a += 4) begin
+      if (!is_mapped(12'(a))) continue;
+      for (int b = 1; b < 4; b++) begin
+        rd(12'(a), held);
+        apb(1'b0, 12'(a + b), 32'h0, 4'h0, v, err);
+        check(err, $sformatf("read of unaligned offset %h signals pslverr", a + b));
+        check(v == 32'h0, $sformatf("read of unaligned offset %h returns %h", a + b, v));
+        foreach (patterns[k]) begin
+          apb(1'b1, 12'(a + b), patterns[k], 4'hF, v, err);
+          check(err, $sformatf("write of unaligned offset %h signals pslverr", a + b));
+          rd(12'(a), after);
+          check(after == held, $sformatf(
+                "write of %h to unaligned offset %h changed register %h from %h to %h",
+                patterns[k], a + b, a, held, after));
+        end
+      end
+    end
+
+    // The offset beside IRQ_ENABLE, with every strobe set
+    wr(ALB_REG_IRQ_ENABLE, 32'h0);
+    apb(1'b1, 12'h065, 32'hF, 4'hF, v, err);
+    check(err, "write of 0xF to offset 065 signals pslverr");
+    rd(ALB_REG_IRQ_ENABLE, v);
+    check(v == 32'h0, $sformatf("IRQ_ENABLE %h after a write of 0xF to offset 065, expected 0", v));
+
+    // Clear the flags again
+    wr(ALB_REG_CMDQ_STATUS, 32'h1);
+    wr(ALB_REG_FQ_STATUS, 32'h3);
+    wr(ALB_REG_PRQ_STATUS, 32'h3);
+    wr(ALB_REG_IRQ_STATUS, 32'h5);
+    $display("regs: unaligned offsets, %0d checks failed", n_fail - failed);
+  endtask
+
+  // CTX_NUM holds 0 to 65536, and a write of a larger value stores 65536
+  task automatic test_ctx_num();
+    logic [31:0] v;
+    logic [31:0] values[] = '{
+        32'h0000_0000,
+        32'h0000_0001,
+        32'h0000_FFFF,
+        32'h0001_0000,
+        32'h0001_0001,
+        32'h0001_8000,
+        32'h0001_FFFF,
+        32'h0002_0000,
+        32'h0003_0001,
+        32'hFFFF_FFFF
+    };
+    logic [31:0] want;
+    int failed = n_fail;
+    $display("test: CTX_NUM limit");
+    foreach (values[k]) begin
+      wr(ALB_REG_CTX_NUM, values[k]);
+      rd(ALB_REG_CTX_NUM, v);
+      want = (values[k][16:0] > 17'd65536) ? 32'd65536 : {15'b0, values[k][16:0]};
+      check(v == want, $sformatf("CTX_NUM %h after writing %h, expected %h", v, values[k], want));
+      check(rg_cc_num == want[16:0], $sformatf("rg_cc_num %h after writing %h, expected %h",
+                                              rg_cc_num, values[k], want));
+    end
+
+    // A write of byte 2 alone that makes the count larger than 65536
+    wr(ALB_REG_CTX_NUM, 32'h0000_0005);
+    wr(ALB_REG_CTX_NUM, 32'h0001_0000, 4'b0100);
+    rd(ALB_REG_CTX_NUM, v);
+    check(v == 32'h0001_0000, $sformatf("CTX_NUM %h after setting bit 16 over 5", v));
+    wr(ALB_REG_CTX_NUM, 32'h0000_0000, 4'b0100);
+    rd(ALB_REG_CTX_NUM, v);
+    check(v == 32'h0000_0000, $sformatf("CTX_NUM %h after clearing bit 16 of 65536", v));
+    $display("regs: CTX_NUM limit, %0d checks failed", n_fail - failed);
   endtask
 
   // Status bits and interrupts
@@ -908,6 +1013,8 @@ module tb_regs;
     test_reset_values();
     test_decode();
     test_access();
+    test_unaligned();
+    test_ctx_num();
     test_interrupts();
     test_prq();
     test_random(4000);
