@@ -3,7 +3,11 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_top alb_beat_id_chk u_beat_id_chk (
+bind alb_top alb_beat_id_chk #(
+    .TAG_W (ALB_RD_TAG_W),
+    .LB_W  (ALB_LB_W),
+    .BEAT_W(ALB_BEAT_IDX_W)
+) u_beat_id_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ax_lb_r_valid(ax_lb_r_valid),

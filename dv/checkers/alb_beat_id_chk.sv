@@ -1,15 +1,19 @@
 // Read-ID copy checker
 
-module alb_beat_id_chk (
+module alb_beat_id_chk #(
+    parameter int TAG_W  = 5,
+    parameter int LB_W   = 5,
+    parameter int BEAT_W = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic ax_lb_r_valid,
-    input logic [4:0] ax_lb_r_tag,
-    input logic [1:0] ax_lb_r_beat,
+    input logic [TAG_W-1:0] ax_lb_r_tag,
+    input logic [BEAT_W-1:0] ax_lb_r_beat,
     input logic ax_lb_r_err,
     input logic lb_r_valid_s0,
-    input logic [4:0] lb_r_line_q,
-    input logic [1:0] lb_r_beat_q,
+    input logic [LB_W-1:0] lb_r_line_q,
+    input logic [BEAT_W-1:0] lb_r_beat_q,
     input logic lb_r_err_q
 );
 

@@ -4,8 +4,8 @@
 `default_nettype none
 
 bind alb_walk_engine alb_chk_pick_chk #(
-    .WALK_N(16),
-    .WALK_W(4),
+    .WALK_N(ALB_WALK_N),
+    .WALK_W(ALB_WALK_W),
     .SLOT_N(REC_SLOTS)
 ) u_pick_chk (
     .clk(clk),

@@ -3,7 +3,16 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_faultq alb_faultq_chk u_chk (
+bind alb_faultq alb_faultq_chk #(
+    .PA_W  (ALB_PA_W),
+    .IDX_W (ALB_RING_IDX_W),
+    .LOG2_W(ALB_RING_LOG2_W),
+    .DATA_W(ALB_WR_BEATS_MAX * ALB_AXI_DATA_W),
+    .STRB_W(ALB_WR_BEATS_MAX * ALB_AXI_STRB_W),
+    .Q_N   (FQ_N),
+    .Q_W   (FQ_W),
+    .STAG_W(ALB_STAG_W)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .rg_fq_log2    (rg_fq_log2),

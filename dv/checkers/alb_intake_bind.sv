@@ -3,7 +3,12 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_intake alb_intake_chk u_chk (
+bind alb_intake alb_intake_chk #(
+    .NCLI  (ALB_NCLI),
+    .CLI_W (ALB_CLI_W),
+    .CRED_W(ALB_CRED_W),
+    .TAG_W (ALB_TAG_W)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .cl_req_valid  (cl_req_valid),

@@ -3,6 +3,12 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_line_buf alb_lb_beat_chk u_beat_chk (.*);
+bind alb_line_buf alb_lb_beat_chk #(
+    .WALK_N(ALB_WALK_N),
+    .LB_N  (ALB_LB_N),
+    .LB_W  (ALB_LB_W),
+    .LINE_W(ALB_LINE_W),
+    .TAG_W (ALB_RD_TAG_W)
+) u_beat_chk (.*);
 
 `default_nettype wire

@@ -1,46 +1,52 @@
 // Line-buffer beat checker
 
-module alb_lb_beat_chk (
+module alb_lb_beat_chk #(
+    parameter int WALK_N = 16,
+    parameter int LB_N   = 32,
+    parameter int LB_W   = 5,
+    parameter int LINE_W = 50,
+    parameter int TAG_W  = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic m_axi_rvalid,
-    input logic [4:0] m_axi_rid,
+    input logic [TAG_W-1:0] m_axi_rid,
     input logic lb_r_valid_s0,
-    input logic [4:0] lb_r_line_s0,
+    input logic [LB_W-1:0] lb_r_line_s0,
     input logic lb_r_last_s0,
     input logic lb_r_good,
     input logic lb_r_bad,
     input logic lb_r_full,
-    input logic [15:0] lb_take_s0,
-    input logic [15:0] lb_beat_walks,
-    input logic [15:0] lb_we_beat_walks,
+    input logic [WALK_N-1:0] lb_take_s0,
+    input logic [WALK_N-1:0] lb_beat_walks,
+    input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic lb_late_s0,
-    input logic [15:0] lb_req_walk_oh_s0,
+    input logic [WALK_N-1:0] lb_req_walk_oh_s0,
     input logic lb_conv_s1,
-    input logic [15:0] lb_wait_v,
-    input logic [4:0] lb_wait_line[16],
-    input logic [15:0] lb_wait_bucket,
-    input logic [15:0] lb_dlv_new,
+    input logic [WALK_N-1:0] lb_wait_v,
+    input logic [LB_W-1:0] lb_wait_line[WALK_N],
+    input logic [WALK_N-1:0] lb_wait_bucket,
+    input logic [WALK_N-1:0] lb_dlv_new,
     input logic lb_dlv_now_s0,
-    input logic [31:0] lb_inv_hit,
-    input logic [31:0] lb_inv_hit_q,
-    input logic [31:0] lb_inv_keep_q,
-    input logic [31:0] lb_inv_apply,
-    input logic [31:0] lb_poison,
+    input logic [LB_N-1:0] lb_inv_hit,
+    input logic [LB_N-1:0] lb_inv_hit_q,
+    input logic [LB_N-1:0] lb_inv_keep_q,
+    input logic [LB_N-1:0] lb_inv_apply,
+    input logic [LB_N-1:0] lb_poison,
     input logic ax_lb_inv_valid,
     input logic sn_lb_inv_valid,
     input logic cq_inv_all,
     input logic we_lb_req_valid,
-    input logic [49:0] lb_req_line_s0,
+    input logic [LINE_W-1:0] lb_req_line_s0,
     input logic lb_new_valid,
-    input logic [49:0] lb_new_line,
+    input logic [LINE_W-1:0] lb_new_line,
     input logic lb_match_fill_s0
 );
 
   // Every walk that takes a beat waits on its line
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int w = 0; w < 16; w++) begin
+      for (int w = 0; w < WALK_N; w++) begin
         if (lb_take_s0[w]) begin
           a_take_waiter :
           assert (lb_wait_v[w] && (lb_wait_line[w] == lb_r_line_s0))
@@ -96,7 +102,7 @@ module alb_lb_beat_chk (
 
   // Record what happened
   logic r_valid_q;
-  logic [4:0] r_id_q;
+  logic [TAG_W-1:0] r_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,8 +1,15 @@
 // Table-line buffer checker
 
 module alb_line_buf_chk #(
-    parameter int WALK_N = 16,
-    parameter int WALK_W = 4
+    parameter int WALK_N     = 16,
+    parameter int WALK_W     = 4,
+    parameter int LB_N       = 32,
+    parameter int LB_W       = 5,
+    parameter int LINE_W     = 50,
+    parameter int PA_W       = 56,
+    parameter int LINE_SHIFT = 6,
+    parameter int TAG_W      = 5,
+    parameter int BEATS      = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,21 +24,21 @@ module alb_line_buf_chk #(
     input logic lb_ax_rd_valid,
     input logic ax_lb_rd_ready,
     input logic lb_r_valid_s0,
-    input logic [4:0] lb_r_line_s0,
+    input logic [LB_W-1:0] lb_r_line_s0,
     input logic lb_r_last_s0,
     input logic lb_r_err_s0,
-    input logic [31:0] lb_valid,
-    input logic [31:0] lb_fill,
+    input logic [LB_N-1:0] lb_valid,
+    input logic [LB_N-1:0] lb_fill,
     input logic lb_new_valid,
-    input logic [31:0] lb_new_oh,
-    input logic [31:0] lb_fill_q,
+    input logic [LB_N-1:0] lb_new_oh,
+    input logic [LB_N-1:0] lb_fill_q,
     input logic lb_retry_s1,
     input logic lb_r_full,
     input logic [WALK_N-1:0] lb_wait_v,
-    input logic [31:0] lb_inv_apply,
-    input logic [49:0] lb_tag[32],
+    input logic [LB_N-1:0] lb_inv_apply,
+    input logic [LINE_W-1:0] lb_tag[LB_N],
     input logic [WALK_N-1:0] lb_dlv_pend,
-    input logic [31:0] lb_dlv_pin,
+    input logic [LB_N-1:0] lb_dlv_pin,
     input logic lb_dlv_s1,
     input logic lb_valid_s1,
     input logic lb_req_s1,
@@ -41,21 +48,21 @@ module alb_line_buf_chk #(
     input logic lb_we_line_valid,
     input logic [WALK_W-1:0] lb_we_line_walk,
     input logic lb_r_poison,
-    input logic [55:0] lb_ax_rd_addr,
-    input logic [4:0] lb_ax_rd_tag,
+    input logic [PA_W-1:0] lb_ax_rd_addr,
+    input logic [TAG_W-1:0] lb_ax_rd_tag,
     input logic ax_lb_inv_valid,
-    input logic [49:0] ax_lb_inv_line,
+    input logic [LINE_W-1:0] ax_lb_inv_line,
     input logic sn_lb_inv_valid,
-    input logic [49:0] sn_lb_inv_line,
+    input logic [LINE_W-1:0] sn_lb_inv_line,
     input logic cq_inv_all
 );
 
   localparam int WAIT_LIMIT = 20000;
 
   // Line allocated for the previous cycle's request, applied in this cycle
-  logic [31:0] lb_alloc_oh;
+  logic [LB_N-1:0] lb_alloc_oh;
 
-  assign lb_alloc_oh = lb_new_valid ? lb_new_oh : 32'd0;
+  assign lb_alloc_oh = lb_new_valid ? lb_new_oh : '0;
 
   // Answer exactly two cycles after each request that is kept, and drop the others whole
   property p_answer_delay;
@@ -106,7 +113,7 @@ module alb_line_buf_chk #(
 
   // Never evict a filling line
   a_no_evict_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_alloc_oh & lb_fill_q) == '0)
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -122,7 +129,7 @@ module alb_line_buf_chk #(
 
   // A line is never valid and filling at once
   a_valid_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_valid & lb_fill) == '0)
   else begin
     alb_chk_pkg::note_failure();
     $error;
@@ -131,24 +138,24 @@ module alb_line_buf_chk #(
   // RETRY only when every line is filling or holds a queued bucket delivery
   a_retry_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_retry_s1 |-> ($past(lb_fill | lb_dlv_pin) == 32'hffff_ffff))
+      lb_retry_s1 |-> (&$past(lb_fill | lb_dlv_pin)))
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
 
-  // A line becomes valid only after a clean burst of four beats
-  int burst_beats[32];
-  bit burst_bad  [32];
+  // A line becomes valid only after a clean burst of a whole line
+  int burst_beats[LB_N];
+  bit burst_bad  [LB_N];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < LB_N; i++) begin
         burst_beats[i] <= 0;
         burst_bad[i]   <= 1'b0;
       end
     end else begin
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < LB_N; i++) begin
         if (lb_alloc_oh[i]) begin
           burst_beats[i] <= 0;
           burst_bad[i]   <= 1'b0;
@@ -157,7 +164,7 @@ module alb_line_buf_chk #(
           burst_bad[i]   <= lb_r_last_s0 ? 1'b0 : (burst_bad[i] || lb_r_err_s0);
           if (lb_r_last_s0) begin
             a_burst_len :
-            assert (burst_beats[i] == 3)
+            assert (burst_beats[i] == BEATS - 1)
             else begin
               alb_chk_pkg::note_failure();
               $error("line %0d burst ended after %0d beats", i, burst_beats[i] + 1);
@@ -166,7 +173,7 @@ module alb_line_buf_chk #(
         end
         if (lb_r_full && (lb_r_line_s0 == i)) begin
           a_full_clean :
-          assert (!burst_bad[i] && !lb_r_err_s0 && (burst_beats[i] == 3))
+          assert (!burst_bad[i] && !lb_r_err_s0 && (burst_beats[i] == BEATS - 1))
           else begin
             alb_chk_pkg::note_failure();
             $error("line %0d made valid from a bad burst", i);
@@ -186,14 +193,14 @@ module alb_line_buf_chk #(
 
   // One fill per line: no two present lines share a tag. A valid line whose invalidation is
   // being applied is gone already for lookups.
-  logic [31:0] present;
+  logic [LB_N-1:0] present;
 
   assign present = (lb_valid & ~lb_inv_apply) | lb_fill;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int i = 0; i < 32; i++) begin
-        for (int j = i + 1; j < 32; j++) begin
+      for (int i = 0; i < LB_N; i++) begin
+        for (int j = i + 1; j < LB_N; j++) begin
           a_one_copy :
           assert (!(present[i] && present[j] && (lb_tag[i] == lb_tag[j])))
           else begin
@@ -208,18 +215,18 @@ module alb_line_buf_chk #(
   // One read per line at the memory port: a line is read only while no read of it is in
   // flight, and a tag is reused only after the last beat of its read
   logic rd_issue;
-  logic [49:0] rd_issue_line;
-  logic [31:0] rd_open;
-  logic [49:0] rd_line[32];
-  logic [31:0] rd_poison;
+  logic [LINE_W-1:0] rd_issue_line;
+  logic [LB_N-1:0] rd_open;
+  logic [LINE_W-1:0] rd_line[LB_N];
+  logic [LB_N-1:0] rd_poison;
   logic rd_dup;
 
   assign rd_issue = lb_ax_rd_valid && ax_lb_rd_ready;
-  assign rd_issue_line = lb_ax_rd_addr[55:6];
+  assign rd_issue_line = lb_ax_rd_addr[PA_W-1:LINE_SHIFT];
 
   always_comb begin
     rd_dup = 1'b0;
-    for (int t = 0; t < 32; t++) begin
+    for (int t = 0; t < LB_N; t++) begin
       if (rd_open[t] && rd_line[t] == rd_issue_line) rd_dup = 1'b1;
     end
   end
@@ -231,8 +238,8 @@ module alb_line_buf_chk #(
       rd_open <= '0;
       rd_poison <= '0;
     end else begin
-      for (int t = 0; t < 32; t++) begin
-        logic [49:0] line;
+      for (int t = 0; t < LB_N; t++) begin
+        logic [LINE_W-1:0] line;
         logic inv;
         line = (rd_issue && lb_ax_rd_tag == t) ? rd_issue_line : rd_line[t];
         inv = cq_inv_all || (ax_lb_inv_valid && ax_lb_inv_line == line) ||

@@ -3,7 +3,15 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_regs alb_regs_chk u_chk (
+bind alb_regs alb_regs_chk #(
+    .ADDR_W (ALB_APB_ADDR_W),
+    .NCLI   (ALB_NCLI),
+    .PA_W   (ALB_PA_W),
+    .LOG2_W (ALB_RING_LOG2_W),
+    .IDX_W  (ALB_RING_IDX_W),
+    .LIMIT_W(ALB_PRQ_LIMIT_W),
+    .NUM_W  (ALB_CTX_NUM_W)
+) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .apb_psel   (apb_psel),

@@ -3,7 +3,13 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_top alb_snoop_chk u_snoop_chk (
+bind alb_top alb_snoop_chk #(
+    .PA_W      (ALB_PA_W),
+    .LINE_W    (ALB_LINE_W),
+    .LINE_SHIFT(ALB_LINE_SHIFT),
+    .HOLD_N    (ALB_SNP_WIN_N),
+    .CTXID_W   (ALB_CTXID_W)
+) u_snoop_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .ac_valid    (snp_ac_valid),
