@@ -10,8 +10,10 @@ module alb_pb_dispatch (
     head_ctxid,
     head_vpn,
     head_acc,
+    head_solo,
     fill_vpn,
     fill_acc,
+    fill_solo,
     rg_pb_en,
     cc_pb_lk_ready,
     cc_pb_lk_rsp_valid,
@@ -20,6 +22,7 @@ module alb_pb_dispatch (
     cc_pb_fill_valid,
     cc_pb_fill_ctxid,
     cc_pb_fill_fault,
+    cc_pb_fill_retry,
     cc_pb_fill_ctx,
     cq_inv_valid,
     sn_pb_inv_valid,
@@ -30,6 +33,7 @@ module alb_pb_dispatch (
     pb_cc_lk_valid,
     pb_cc_lk_ctxid,
     pb_cc_lk_entry,
+    pb_we_starve,
     pb_we_start_valid,
     pb_we_start_walk,
     pb_we_start_ctxid,
@@ -91,6 +95,13 @@ module alb_pb_dispatch (
   localparam PB_SK_W = 2;
   localparam PB_SK_FILL_ROOM = PB_SK_N - 2;
 
+  // Cycles that the head waits for a walk context before the walk engine must free one
+  // Full load ends a walk about every 7 cycles, so ordinary traffic stays well below this. The
+  // count lags the wait by two register stages, so it stops two short of the limit.
+  localparam PB_STARVE_CYCLES = 32;
+  localparam PB_STARVE_COUNT = PB_STARVE_CYCLES - 2;
+  localparam PB_STARVE_W = 5;
+
   // Bits of VA above the physical address in a bare context
   localparam PB_BARE_HI_W = ALB_VA_W - ALB_PA_W;
 
@@ -105,8 +116,10 @@ module alb_pb_dispatch (
   input wire [ALB_CTXID_W-1:0] head_ctxid;
   input wire [ALB_VPN_W-1:0] head_vpn;
   input wire [ALB_ACC_W-1:0] head_acc;
+  input wire head_solo;
   input wire [ALB_VPN_W-1:0] fill_vpn;
   input wire [ALB_ACC_W-1:0] fill_acc;
+  input wire fill_solo;
   input wire rg_pb_en;
 
   // Context lookup
@@ -117,6 +130,7 @@ module alb_pb_dispatch (
   input wire cc_pb_fill_valid;
   input wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   input wire cc_pb_fill_fault;
+  input wire cc_pb_fill_retry;
   input wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Invalidation
@@ -135,6 +149,7 @@ module alb_pb_dispatch (
   output wire [ALB_PEND_W-1:0] pb_cc_lk_entry;
 
   // Walk start and join requests
+  output reg pb_we_starve;
   output wire pb_we_start_valid;
   output wire [ALB_WALK_W-1:0] pb_we_start_walk;
   output wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
@@ -200,6 +215,8 @@ module alb_pb_dispatch (
   reg [ALB_VPN_W-1:0] lk2_vpn_q;
   reg [ALB_ACC_W-1:0] lk1_acc_q;
   reg [ALB_ACC_W-1:0] lk2_acc_q;
+  reg lk1_solo_q;
+  reg lk2_solo_q;
   wire lk_space;
   wire lk_answer;
   reg sn_ctx_hit;
@@ -214,6 +231,7 @@ module alb_pb_dispatch (
   reg [ALB_VPN_W-1:0] sk_vpn_q[0:PB_SK_N-1];
   reg [ALB_ACC_W-1:0] sk_acc_q[0:PB_SK_N-1];
   reg [ALB_CTXB_W-1:0] sk_ctx_q[0:PB_SK_N-1];
+  reg [PB_SK_N-1:0] sk_solo_q;
   reg [PB_SK_W-1:0] sk_wr_q;
   reg [PB_SK_W-1:0] sk_rd_q;
   reg [PB_SK_W:0] sk_count_q;
@@ -224,6 +242,7 @@ module alb_pb_dispatch (
   wire [ALB_CTXID_W-1:0] c_ctxid;
   wire [ALB_ACC_W-1:0] c_acc;
   wire [ALB_CTXB_W-1:0] c_ctx;
+  wire c_solo;
   wire [ALB_S1MODE_W-1:0] c_s1mode;
   wire [ALB_S2MODE_W-1:0] c_s2mode;
   wire c_bare_fault;
@@ -239,10 +258,16 @@ module alb_pb_dispatch (
   reg [ALB_WALK_W-1:0] c_free_walk;
   wire c_pop;
 
+  // Wait of the head for a walk context
+  reg c_wait_walk_q;
+  reg [PB_STARVE_W-1:0] c_wait_count_q;
+  wire c_walk_free;
+
   // Own copy of each walk
   reg [ALB_CTXID_W-1:0] wk_ctxid_q[0:ALB_WALK_N-1];
   reg [ALB_VPN_W-1:0] wk_vpn_q[0:ALB_WALK_N-1];
   reg [ALB_WALK_N-1:0] wk_started_q;
+  reg [ALB_WALK_N-1:0] wk_solo_q;
   wire [ALB_WALK_N-1:0] wk_open;
 
 
@@ -335,12 +360,14 @@ module alb_pb_dispatch (
       lk1_ctxid_q <= head_ctxid;
       lk1_vpn_q   <= head_vpn;
       lk1_acc_q   <= head_acc;
+      lk1_solo_q  <= head_solo;
     end
     if (lk1_valid_q) begin
       lk2_entry_q <= lk1_entry_q;
       lk2_ctxid_q <= lk1_ctxid_q;
       lk2_vpn_q   <= lk1_vpn_q;
       lk2_acc_q   <= lk1_acc_q;
+      lk2_solo_q  <= lk1_solo_q;
     end
   end
 
@@ -357,7 +384,8 @@ module alb_pb_dispatch (
   // second lookup. It goes only into room that no lookup in flight or about to issue has
   // counted on, behind a hit answered in the same cycle. A snoop of the context line in the
   // notice cycle kills the bypass, because the cache drops the installed entry in that cycle
-  // and the bundle is stale. An INVAL kills it through the flush.
+  // and the bundle is stale. An INVAL kills it through the flush. A retry notice carries no
+  // bundle, so every parked entry of its context looks up again.
   always @(*) begin
     fl_entry = {ALB_PEND_W{1'b0}};
     for (i = ALB_PEND_N - 1; i >= 0; i = i - 1) begin
@@ -367,7 +395,7 @@ module alb_pb_dispatch (
     end
   end
 
-  assign fl_try = cc_pb_fill_valid && !cc_pb_fill_fault &&
+  assign fl_try = cc_pb_fill_valid && !cc_pb_fill_fault && !cc_pb_fill_retry &&
       (({1'b0, sk_count_q} + {{(PB_SK_W + 1) {1'b0}}, lk1_valid_q} +
         {{(PB_SK_W + 1) {1'b0}}, lk2_valid_q}) <= PB_SK_FILL_ROOM[PB_SK_W+1:0]);
   assign fl_kill = sn_pb_inv_valid && (sn_pb_inv_ctxid == cc_pb_fill_ctxid);
@@ -385,6 +413,7 @@ module alb_pb_dispatch (
       sk_vpn_q[sk_wr_q]   <= lk2_vpn_q;
       sk_acc_q[sk_wr_q]   <= lk2_acc_q;
       sk_ctx_q[sk_wr_q]   <= cc_pb_lk_rsp_ctx;
+      sk_solo_q[sk_wr_q]  <= lk2_solo_q;
     end
     if (fl_insert) begin
       sk_entry_q[sk_fill_slot] <= fl_entry;
@@ -392,6 +421,7 @@ module alb_pb_dispatch (
       sk_vpn_q[sk_fill_slot]   <= fill_vpn;
       sk_acc_q[sk_fill_slot]   <= fill_acc;
       sk_ctx_q[sk_fill_slot]   <= cc_pb_fill_ctx;
+      sk_solo_q[sk_fill_slot]  <= fill_solo;
     end
   end
 
@@ -419,6 +449,7 @@ module alb_pb_dispatch (
   assign c_vpn = sk_vpn_q[sk_rd_q];
   assign c_acc = sk_acc_q[sk_rd_q];
   assign c_ctx = sk_ctx_q[sk_rd_q];
+  assign c_solo = sk_solo_q[sk_rd_q];
 
   assign c_s1mode = c_ctx[ALB_CTX_S1MODE_HI:ALB_CTX_S1MODE_LO];
   assign c_s2mode = c_ctx[ALB_CTX_S2MODE_HI:ALB_CTX_S2MODE_LO];
@@ -454,8 +485,9 @@ module alb_pb_dispatch (
     1'b1  // V
   };
 
-  // Compare with every open walk, including one started last cycle
-  assign wk_open = we_pb_open | wk_started_q;
+  // Compare with every open walk, including one started last cycle, except a walk started by an
+  // entry that walks alone
+  assign wk_open = (we_pb_open | wk_started_q) & ~wk_solo_q;
 
   generate
     for (w = 0; w < ALB_WALK_N; w = w + 1) begin : g_match
@@ -476,8 +508,9 @@ module alb_pb_dispatch (
     end
   end
 
-  // Join an open walk
-  assign c_join_try = c_valid && c_radix && (c_match != {ALB_WALK_N{1'b0}}) && !c_no_join_q;
+  // Join an open walk, unless the head walks alone
+  assign c_join_try = c_valid && c_radix && (c_match != {ALB_WALK_N{1'b0}}) && !c_no_join_q &&
+      !c_solo;
   assign c_joined = c_join_try && we_pb_join_ok;
   assign c_refused = c_join_try && !c_joined;
 
@@ -486,7 +519,8 @@ module alb_pb_dispatch (
   assign pb_we_join_acc = c_acc;
 
   // Start a walk in a free context, else stall
-  assign c_start_try = c_valid && c_radix && ((c_match == {ALB_WALK_N{1'b0}}) || c_no_join_q);
+  assign c_start_try = c_valid && c_radix &&
+      ((c_match == {ALB_WALK_N{1'b0}}) || c_no_join_q || c_solo);
   assign c_free = we_pb_free & ~wk_started_q;
   assign c_started = c_start_try && (c_free != {ALB_WALK_N{1'b0}});
 
@@ -516,6 +550,37 @@ module alb_pb_dispatch (
     if (c_started) begin
       wk_ctxid_q[c_free_walk] <= c_ctxid;
       wk_vpn_q[c_free_walk]   <= c_vpn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_solo_q <= {ALB_WALK_N{1'b0}};
+    end else if (c_started) begin
+      wk_solo_q[c_free_walk] <= c_solo;
+    end
+  end
+
+  // Count the cycles in which the head waits for a walk context
+  // The wait is taken from a register to keep the counter off the join compare. Any free walk
+  // context clears the count, and an INVAL or a snoop that empties the context buffer meanwhile
+  // only holds it, so a flush cannot hide a head that keeps waiting.
+  assign c_walk_free = c_free != {ALB_WALK_N{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_wait_walk_q <= 1'b0;
+      c_wait_count_q <= {PB_STARVE_W{1'b0}};
+      pb_we_starve <= 1'b0;
+    end else begin
+      c_wait_walk_q <= c_start_try && !c_walk_free;
+      if (c_walk_free) begin
+        c_wait_count_q <= {PB_STARVE_W{1'b0}};
+      end else if (c_wait_walk_q && (c_wait_count_q != PB_STARVE_COUNT[PB_STARVE_W-1:0])) begin
+        c_wait_count_q <= c_wait_count_q + {{(PB_STARVE_W - 1) {1'b0}}, 1'b1};
+      end
+      pb_we_starve <= c_wait_walk_q && !c_walk_free &&
+          (c_wait_count_q == PB_STARVE_COUNT[PB_STARVE_W-1:0]);
     end
   end
 

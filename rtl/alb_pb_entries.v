@@ -88,8 +88,10 @@ module alb_pb_entries (
     head_ctxid,
     head_vpn,
     head_acc,
+    head_solo,
     fill_vpn,
     fill_acc,
+    fill_solo,
     pb_client_q,
     pick_tag,
     pick_fault,
@@ -259,8 +261,10 @@ module alb_pb_entries (
   output wire [ALB_CTXID_W-1:0] head_ctxid;
   output wire [ALB_VPN_W-1:0] head_vpn;
   output wire [ALB_ACC_W-1:0] head_acc;
+  output wire head_solo;
   output wire [ALB_VPN_W-1:0] fill_vpn;
   output wire [ALB_ACC_W-1:0] fill_acc;
+  output wire fill_solo;
 
   // Fields of the picked response
   output reg [ALB_PEND_N*ALB_CLI_W-1:0] pb_client_q;
@@ -326,6 +330,9 @@ module alb_pb_entries (
   // Fault that writes a record when sent, kept apart from the payload array for the response pick
   reg [ALB_PEND_N-1:0] pb_frec_q;
 
+  // Request sent back by a fault for the writes only, which from then on walks alone
+  reg [ALB_PEND_N-1:0] pb_solo_q;
+
   // Results
   wire res_back;
   wire res_done;
@@ -367,8 +374,10 @@ module alb_pb_entries (
   assign head_ctxid = pb_ctxid_q[dq_head];
   assign head_vpn = pb_vpn_q[dq_head];
   assign head_acc = pb_acc_q[dq_head];
+  assign head_solo = pb_solo_q[dq_head];
   assign fill_vpn = pb_vpn_q[fl_entry];
   assign fill_acc = pb_acc_q[fl_entry];
+  assign fill_solo = pb_solo_q[fl_entry];
   assign pick_tag = pb_tag_q[rp_pick_entry];
   assign pick_fault = pb_fault_q[rp_pick_entry];
   assign pick_ppn = pb_ppn_q[rp_pick_entry];
@@ -619,6 +628,7 @@ module alb_pb_entries (
           pb_nostall_q[e] <= 1'b0;
           pb_abort_q[e] <= 1'b0;
           pb_frec_q[e] <= 1'b0;
+          pb_solo_q[e] <= 1'b0;
         end else begin
           pb_state_q[e] <= st_d;
 
@@ -636,6 +646,14 @@ module alb_pb_entries (
             pb_cand_q[e] <= (st == PB_ST_WALK) && stallable;
           end else if (sd_here) begin
             pb_cand_q[e] <= 1'b0;
+          end
+
+          // Walk alone after a fault for the writes only, until freed
+          // Joined again, the request could meet another write's walk that ends the same way.
+          if (st_d == PB_ST_FREE) begin
+            pb_solo_q[e] <= 1'b0;
+          end else if ((st == PB_ST_WALK) && attached && res_done && write_only_back) begin
+            pb_solo_q[e] <= 1'b1;
           end
 
           // Suppress stalling after a release that software did not ask for, until freed

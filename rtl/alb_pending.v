@@ -135,9 +135,7 @@ module alb_pending (
   input wire cc_pb_fill_valid;
   input wire [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   input wire cc_pb_fill_fault;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire cc_pb_fill_retry;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
 
   // Walk start and join
@@ -273,8 +271,10 @@ module alb_pending (
   wire [ALB_CTXID_W-1:0] head_ctxid;
   wire [ALB_VPN_W-1:0] head_vpn;
   wire [ALB_ACC_W-1:0] head_acc;
+  wire head_solo;
   wire [ALB_VPN_W-1:0] fill_vpn;
   wire [ALB_ACC_W-1:0] fill_acc;
+  wire fill_solo;
 
   // Fields of the picked response
   wire [ALB_PEND_N*ALB_CLI_W-1:0] pb_client_q;
@@ -373,8 +373,10 @@ module alb_pending (
       .head_ctxid         (head_ctxid),
       .head_vpn           (head_vpn),
       .head_acc           (head_acc),
+      .head_solo          (head_solo),
       .fill_vpn           (fill_vpn),
       .fill_acc           (fill_acc),
+      .fill_solo          (fill_solo),
       .rg_pb_en           (rg_pb_en),
       .cc_pb_lk_ready     (cc_pb_lk_ready),
       .cc_pb_lk_rsp_valid (cc_pb_lk_rsp_valid),
@@ -383,6 +385,7 @@ module alb_pending (
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
+      .cc_pb_fill_retry   (cc_pb_fill_retry),
       .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .cq_inv_valid       (cq_inv_valid),
       .sn_pb_inv_valid    (sn_pb_inv_valid),
@@ -393,6 +396,7 @@ module alb_pending (
       .pb_cc_lk_valid     (pb_cc_lk_valid),
       .pb_cc_lk_ctxid     (pb_cc_lk_ctxid),
       .pb_cc_lk_entry     (pb_cc_lk_entry),
+      .pb_we_starve       (pb_we_starve),
       .pb_we_start_valid  (pb_we_start_valid),
       .pb_we_start_walk   (pb_we_start_walk),
       .pb_we_start_ctxid  (pb_we_start_ctxid),
@@ -524,8 +528,10 @@ module alb_pending (
       .head_ctxid          (head_ctxid),
       .head_vpn            (head_vpn),
       .head_acc            (head_acc),
+      .head_solo           (head_solo),
       .fill_vpn            (fill_vpn),
       .fill_acc            (fill_acc),
+      .fill_solo           (fill_solo),
       .pb_client_q         (pb_client_q),
       .pick_tag            (pick_tag),
       .pick_fault          (pick_fault),
@@ -677,6 +683,5 @@ module alb_pending (
       : rec_ctx_known ? rec_ctx_addr : {ALB_PA_W{1'b0}};
 
   // Walk-context starvation of the dispatch head
-  assign pb_we_starve = 1'b0;
 
 endmodule
