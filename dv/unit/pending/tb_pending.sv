@@ -11,6 +11,8 @@ module tb_pending;
   localparam int ACC_W = 2;
   localparam int PEND_W = 6;
   localparam int WALK_N = 16;
+  // Cycles that the dispatch head waits for a walk context before the starve output rises
+  localparam int STARVE_CYCLES = 32;
   localparam int WALK_W = 4;
   localparam int CTXB_W = 200;
   localparam int FAULT_W = 4;
@@ -93,8 +95,10 @@ module tb_pending;
   logic cc_pb_fill_valid;
   logic [CTXID_W-1:0] cc_pb_fill_ctxid;
   logic cc_pb_fill_fault;
+  logic cc_pb_fill_retry;
   logic [CTXB_W-1:0] cc_pb_fill_ctx;
   logic [WALK_N-1:0] we_pb_free;
+  logic pb_we_starve;
   logic pb_we_start_valid;
   logic [WALK_W-1:0] pb_we_start_walk;
   logic [CTXID_W-1:0] pb_we_start_ctxid;
@@ -194,10 +198,10 @@ module tb_pending;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
-      .cc_pb_fill_retry   (1'b0),
+      .cc_pb_fill_retry   (cc_pb_fill_retry),
       .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .we_pb_free         (we_pb_free),
-      .pb_we_starve       (),
+      .pb_we_starve       (pb_we_starve),
       .pb_we_start_valid  (pb_we_start_valid),
       .pb_we_start_walk   (pb_we_start_walk),
       .pb_we_start_ctxid  (pb_we_start_ctxid),
@@ -952,6 +956,11 @@ module tb_pending;
   int fill_kill_rate = 0;
   int snoop_rate = 0;
   int fill_kills = 0;
+  int fill_retry_rate = 0;
+  bit fill_retry_once = 1'b0;
+  int fill_retries = 0;
+  int fill_retry_cycle = -1;
+  logic [CTXID_W-1:0] fill_retry_ctxid;
   bit cached[NCTX];
   int fill_due[NCTX];
   logic p1_valid;
@@ -964,6 +973,7 @@ module tb_pending;
       cc_pb_lk_ready <= 1'b0;
       cc_pb_lk_rsp_valid <= 1'b0;
       cc_pb_fill_valid <= 1'b0;
+      cc_pb_fill_retry <= 1'b0;
       mdl_inv_valid <= 1'b0;
       sn_pb_inv_valid <= 1'b0;
       p1_valid <= 1'b0;
@@ -984,12 +994,27 @@ module tb_pending;
       // Now and then a snoop of the context line or an INVAL of the context comes in the
       // notice cycle. The entry is then dropped, and the notice carries a bundle with another
       // root, which no walk may start with.
+      // A retry notice gives the fetch up: no bundle, no fault, nothing installed
       fired = 1'b0;
       cc_pb_fill_valid <= 1'b0;
+      cc_pb_fill_retry <= 1'b0;
       mdl_inv_valid <= 1'b0;
       sn_pb_inv_valid <= 1'b0;
       for (int i = 0; i < NCTX; i++) begin
-        if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1) begin
+        if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1 &&
+            (fill_retry_once || $urandom_range(1, 100) <= fill_retry_rate)) begin
+          fired = 1'b1;
+          fill_due[i] = -1;
+          fill_retry_once = 1'b0;
+          fill_retries++;
+          fill_retry_cycle = cycle + 1;
+          fill_retry_ctxid = CTXID_W'(i);
+          cc_pb_fill_valid <= 1'b1;
+          cc_pb_fill_retry <= 1'b1;
+          cc_pb_fill_ctxid <= CTXID_W'(i);
+          cc_pb_fill_fault <= 1'b0;
+          cc_pb_fill_ctx   <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        end else if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1) begin
           bit kill;
           kill = $urandom_range(1, 100) <= fill_kill_rate;
           fired = 1'b1;
@@ -1057,6 +1082,7 @@ module tb_pending;
   bit redo_once = 1'b0;
   bit write_only_once = 1'b0;
   bit refuse_join = 1'b0;
+  bit hold_walks = 1'b0;
   bit busy[WALK_N];
   bit wopen[WALK_N];
   bit wdone[WALK_N];
@@ -1152,7 +1178,7 @@ module tb_pending;
           wopen[w]   = 1'b0;
           wdone[w]   = 1'b1;
           res_cnt[w] = $urandom_range(0, 3);
-        end else if (wopen[w]) begin
+        end else if (wopen[w] && !hold_walks) begin
           close_cnt[w]--;
         end
       end
@@ -1359,6 +1385,51 @@ module tb_pending;
     end
   end
 
+  // Starve output, lookups and starts after a retry notice, and results, by cycle
+  int starve_rise = -1;
+  int starve_fall = -1;
+  int starve_cycles = 0;
+  int retry_lookups = 0;
+  int retry_starts_early = 0;
+  int redo_res_cycle = -1;
+  int redo_res_walk = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && pb_we_starve) starve_cycles++;
+    if (rst_n && pb_we_starve && starve_rise < 0) starve_rise = cycle;
+    if (rst_n && !pb_we_starve && starve_rise >= 0 && starve_fall < 0) starve_fall = cycle;
+    if (pb_cc_lk_valid && cc_pb_lk_ready && fill_retry_cycle >= 0 &&
+        pb_cc_lk_ctxid == fill_retry_ctxid) begin
+      retry_lookups++;
+    end
+    if (pb_we_start_valid && fill_retry_cycle >= 0 && cycle <= fill_retry_cycle + 2 &&
+        pb_we_start_ctxid == fill_retry_ctxid) begin
+      retry_starts_early++;
+    end
+    if (we_pb_res_valid && we_pb_res_kind && redo_res_cycle < 0) begin
+      redo_res_cycle = cycle;
+      redo_res_walk  = int'(we_pb_res_walk);
+    end
+  end
+
+  // First cycle of a lookup handshake and of a walk start of one context
+  int lk_seen_cycle = -1;
+  int start_seen_cycle = -1;
+  int start_seen_walk = -1;
+  logic [CTXID_W-1:0] seen_ctxid = '1;
+  logic [51:0] seen_vpn = '0;
+
+  always @(posedge clk) begin
+    if (pb_cc_lk_valid && cc_pb_lk_ready && pb_cc_lk_ctxid == seen_ctxid && lk_seen_cycle < 0) begin
+      lk_seen_cycle = cycle;
+    end
+    if (pb_we_start_valid && pb_we_start_ctxid == seen_ctxid && pb_we_start_va[63:12] == seen_vpn &&
+        start_seen_cycle < 0) begin
+      start_seen_cycle = cycle;
+      start_seen_walk  = int'(pb_we_start_walk);
+    end
+  end
+
   // Random requests, INVALs, retries, redos and backpressure
   task automatic random_traffic(int ncycles);
     int n;
@@ -1368,6 +1439,7 @@ module tb_pending;
     lk_retry_rate = 5;
     lk_ready_rate = 80;
     fill_kill_rate = 20;
+    fill_retry_rate = 10;
     snoop_rate = 5;
     for (int c = 0; c < NCLI; c++) cap[c] = $urandom_range(0, 15);
     n = 0;
@@ -1894,7 +1966,128 @@ module tb_pending;
     send(5, 3, 64'h0000_0000_7400_0000, ACC_W_);
     send(6, 3, 64'h0000_0000_7400_0000, ACC_X);
     drain("write only");
-    check(page_starts(3, 64'h0000_0000_7400_0000) == 2, "reads and executes walk again");
+    check(page_starts(3, 64'h0000_0000_7400_0000) == 3, "read and execute walk again, each alone");
+
+    // A request sent back by a fault for the writes only joins no open walk of its page
+    $display("pending: walk alone, never joining");
+    begin
+      walk_res_t r;
+      r = leaf(44'h7A, SZ_4K, PERM_RWXUAD);
+      r.fault = F_GUEST;
+      set_page(3, 64'h0000_0000_7A00_0000, r);
+    end
+    close_min = 30;
+    close_max = 30;
+    n = joins;
+    write_only_once = 1'b1;
+    send(4, 3, 64'h0000_0000_7A00_0000, ACC_W_);
+    wait_cycles(8);
+    send(5, 3, 64'h0000_0000_7A00_0000, ACC_R);
+    wait_cycles(8);
+    // The second write is refused at the first walk's leaf and opens a long walk of its own,
+    // which is open when the read comes back
+    close_min = 60;
+    close_max = 60;
+    refuse_join = 1'b1;
+    send(6, 3, 64'h0000_0000_7A00_0000, ACC_W_);
+    t0 = cycle;
+    while (page_starts(3, 64'h0000_0000_7A00_0000) < 2 && cycle < t0 + 200) wait_cycles(1);
+    refuse_join = 1'b0;
+    drain("walk alone");
+    check(page_starts(3, 64'h0000_0000_7A00_0000) == 3, "returned read starts its own walk");
+    check(joins == n + 1, $sformatf("only the first read joined (%0d joins)", joins - n));
+
+    // No request joins the walk of a request that walks alone
+    $display("pending: walk alone, never joined");
+    begin
+      walk_res_t r;
+      r = leaf(44'h7B, SZ_4K, PERM_RWXUAD);
+      r.fault = F_GUEST;
+      set_page(3, 64'h0000_0000_7B00_0000, r);
+    end
+    close_min = 10;
+    close_max = 10;
+    n = joins;
+    write_only_once = 1'b1;
+    send(4, 3, 64'h0000_0000_7B00_0000, ACC_W_);
+    wait_cycles(4);
+    send(5, 3, 64'h0000_0000_7B00_0000, ACC_R);
+    wait_cycles(2);
+    close_min = 60;
+    close_max = 60;
+    t0 = cycle;
+    while (page_starts(3, 64'h0000_0000_7B00_0000) < 2 && cycle < t0 + 200) wait_cycles(1);
+    check(page_starts(3, 64'h0000_0000_7B00_0000) == 2, "returned read starts its own walk");
+    wait_cycles(4);
+    send(6, 3, 64'h0000_0000_7B00_0010, ACC_R);
+    send(7, 3, 64'h0000_0000_7B00_0020, ACC_X);
+    drain("walk alone joined");
+    check(page_starts(3, 64'h0000_0000_7B00_0000) == 3, "later requests open a walk of their own");
+    check(joins == n + 2, $sformatf("later requests join each other only (%0d joins)", joins - n));
+
+    // Every walk context held: starve rises after the head's limit of waiting, and the walk
+    // context that a REDO frees goes to the head at once
+    $display("pending: head starved of walk contexts");
+    close_min = 5;
+    close_max = 5;
+    hold_walks = 1'b1;
+    n = starts;
+    for (int i = 0; i < WALK_N; i++) begin
+      send(i % NCLI, 2, 64'h0000_0000_7C00_0000 + 64'(i) * 64'h1000, ACC_R);
+    end
+    t0 = cycle;
+    while (starts < n + WALK_N && cycle < t0 + 400) wait_cycles(1);
+    check(starts == n + WALK_N, "every walk context taken");
+    wait_cycles(STARVE_CYCLES * 2);
+    check(starve_rise < 0, "no starve while nobody waits");
+    seen_ctxid = 2;
+    seen_vpn = 64'h0000_0000_7D00_0000 >> 12;
+    lk_seen_cycle = -1;
+    start_seen_cycle = -1;
+    send(3, 2, 64'h0000_0000_7D00_0000, ACC_R);
+    t0 = cycle;
+    while (starve_rise < 0 && cycle < t0 + 400) wait_cycles(1);
+    // The head waits from the cycle after the lookup answer
+    check(lk_seen_cycle >= 0 && starve_rise == lk_seen_cycle + 3 + STARVE_CYCLES, $sformatf(
+          "starve %0d cycles after the head began to wait, budget %0d",
+          starve_rise - lk_seen_cycle - 3, STARVE_CYCLES));
+    wait_cycles(100);
+    check(starve_fall < 0 && starve_cycles == cycle - starve_rise, $sformatf(
+          "starve held while every walk context stays held (%0d of %0d cycles)", starve_cycles,
+          cycle - starve_rise));
+    redo_res_cycle = -1;
+    redo_once = 1'b1;
+    close_cnt[5] = 0;
+    t0 = cycle;
+    while (start_seen_cycle < 0 && cycle < t0 + 400) wait_cycles(1);
+    check(redo_res_walk == 5 && start_seen_walk == 5 && start_seen_cycle == redo_res_cycle,
+          $sformatf("starved head starts in the freed walk context %0d cycles after the REDO",
+                    start_seen_cycle - redo_res_cycle));
+    wait_cycles(2);
+    check(starve_fall == start_seen_cycle + 1, $sformatf(
+          "starve falls %0d cycles after the start, budget 1", starve_fall - start_seen_cycle));
+    hold_walks = 1'b0;
+    drain("starved head");
+    seen_ctxid = '1;
+    check(starve_cycles == starve_fall - starve_rise, "starve low after the walks drained");
+
+    // A retry notice sends every parked entry of its context back to look up again, and no
+    // walk starts from it
+    $display("pending: fill notice with retry");
+    close_min = 5;
+    close_max = 10;
+    inval(SC_ALL, 0, '0, '0, '0);
+    wait_cycles(4);
+    fill_retry_once = 1'b1;
+    retry_lookups = 0;
+    for (int i = 0; i < 3; i++) begin
+      send(i, 3, 64'h0000_0000_7E00_0000 + 64'(i) * 64'h1000, ACC_R);
+    end
+    drain("retry notice");
+    check(fill_retries == 1 && fill_retry_ctxid == 3, "one retry notice sent");
+    check(retry_lookups >= 3, $sformatf("%0d lookups after the retry notice", retry_lookups));
+    check(retry_starts_early == 0, "no walk started from the retry notice");
+    fill_retry_cycle = -1;
 
     // A fault that carries the final second-stage leaf goes to the requests that leaf allows
     $display("pending: fault with the final second-stage leaf");
@@ -2018,6 +2211,8 @@ module tb_pending;
     set_caps(15);
     drain("random", 40000);
     $display("pending: %0d fill notices killed by a snoop or INVAL in their cycle", fill_kills);
+    $display("pending: %0d retry notices", fill_retries);
+    check(fill_retries > 1, "retry notices in random traffic");
     check(fill_kills > 0, "fill notices killed in their cycle");
     $display("pending: %0d requests, %0d responses, %0d starts, %0d joins, %0d redos", requests,
              responses, starts, joins, redos);
