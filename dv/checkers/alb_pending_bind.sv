@@ -78,7 +78,14 @@ bind alb_pending alb_pending_chk #(
     .stall_count       (u_stall.sc_count),
     .gen               (u_stall.sc_gen_q),
     .entry_ctxid       (u_entries.pb_ctxid_q),
-    .entry_cand        (u_entries.pb_cand_q)
+    .entry_cand        (u_entries.pb_cand_q),
+    .pb_we_starve      (pb_we_starve),
+    .head_wait_try     (u_dispatch.c_start_try),
+    .walk_free         (u_dispatch.c_free),
+    .cc_pb_fill_valid  (cc_pb_fill_valid),
+    .cc_pb_fill_retry  (cc_pb_fill_retry),
+    .cc_pb_fill_ctxid  (cc_pb_fill_ctxid),
+    .fl_insert         (fl_insert)
 );
 
 `default_nettype wire

@@ -31,7 +31,10 @@ module alb_pending_chk #(
     parameter int LIMIT_W = 7,
     parameter logic [1:0] REL_RETRY = 2'd0,
     parameter logic [1:0] REL_ABORT = 2'd1,
-    parameter logic [1:0] REL_TERM = 2'd2
+    parameter logic [1:0] REL_TERM = 2'd2,
+    parameter logic [ST_W-1:0] ST_QUEUED = 4'd1,
+    parameter logic [ST_W-1:0] ST_PARKED = 4'd4,
+    parameter int STARVE_CYCLES = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,7 +107,14 @@ module alb_pending_chk #(
     input logic [LIMIT_W-1:0] stall_count,
     input logic [GEN_W-1:0] gen[PEND_N],
     input logic [CTXID_W-1:0] entry_ctxid[PEND_N],
-    input logic [PEND_N-1:0] entry_cand
+    input logic [PEND_N-1:0] entry_cand,
+    input logic pb_we_starve,
+    input logic head_wait_try,
+    input logic [WALK_N-1:0] walk_free,
+    input logic cc_pb_fill_valid,
+    input logic cc_pb_fill_retry,
+    input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
+    input logic fl_insert
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -451,6 +461,120 @@ module alb_pending_chk #(
       $error;
     end
   end
+
+  // Starve: rise only after the head has waited its limit for a walk context with none free,
+  // rise once it has, and fall once a walk context is free
+  logic head_wait;
+  int wait_run;
+
+  assign head_wait = head_wait_try && walk_free == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_run <= 0;
+    end else if (walk_free != '0) begin
+      wait_run <= 0;
+    end else if (head_wait && wait_run < STARVE_CYCLES) begin
+      wait_run <= wait_run + 1;
+    end
+  end
+
+  a_starve_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_we_starve |-> $past(wait_run) >= STARVE_CYCLES - 1)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_starve_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_wait [* STARVE_CYCLES] |=> pb_we_starve)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_starve_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_free != '0 |=> !pb_we_starve)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  c_starve :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(pb_we_starve) && pb_we_start_valid);
+
+  // A retry notice is never taken by the fill bypass and sends every parked entry of its
+  // context back to dispatch
+  a_retry_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cc_pb_fill_valid && cc_pb_fill_retry |-> !fl_insert)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  for (genvar e = 0; e < PEND_N; e++) begin : gen_retry
+    a_retry_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cc_pb_fill_valid && cc_pb_fill_retry && pb_state[e] == ST_PARKED &&
+        entry_ctxid[e] == cc_pb_fill_ctxid |=>
+        pb_state[e] == ST_RETURN || pb_state[e] == ST_QUEUED)
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+  c_retry_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) cc_pb_fill_valid && cc_pb_fill_retry &&
+      $past(pb_cc_lk_valid));
+
+  // A request that a fault for the writes only sent back walks alone until freed: it never
+  // joins, and nothing joins the walk that it starts
+  logic [PEND_N-1:0] att;
+  logic [WALK_W-1:0] att_walk[PEND_N];
+  logic [PEND_N-1:0] solo;
+  logic [WALK_N-1:0] walk_solo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      att <= '0;
+      solo <= '0;
+      walk_solo <= '0;
+    end else begin
+      for (int e = 0; e < PEND_N; e++) begin
+        if (in_pb_valid && alloc_entry == e) begin
+          att[e]  <= 1'b0;
+          solo[e] <= 1'b0;
+        end else if (c_valid && c_entry == e && pb_state[e] == ST_CTXQ &&
+                     (pb_we_start_valid || (pb_we_join_valid && we_pb_join_ok))) begin
+          att[e] <= 1'b1;
+          att_walk[e] <= pb_we_start_valid ? pb_we_start_walk : pb_we_join_walk;
+        end else if (att[e] && we_pb_res_valid && we_pb_res_walk == att_walk[e]) begin
+          att[e] <= 1'b0;
+          if (!we_pb_res_kind && !cq_inv_valid && we_pb_res_write_only && req_acc[e] != ACC_WRITE) begin
+            solo[e] <= 1'b1;
+          end
+        end else if (pb_state[e] == ST_RETURN) begin
+          att[e] <= 1'b0;
+        end
+      end
+      if (pb_we_start_valid) walk_solo[pb_we_start_walk] <= solo[c_entry];
+    end
+  end
+
+  a_solo_no_join :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_we_join_valid |-> !solo[c_entry])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_solo_not_joined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pb_we_join_valid |-> !walk_solo[pb_we_join_walk])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  c_solo_start :
+  cover property (@(posedge clk) disable iff (!rst_n) pb_we_start_valid && solo[c_entry]);
 
   // Stalls and their releases
 
