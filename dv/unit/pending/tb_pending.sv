@@ -2074,9 +2074,9 @@ module tb_pending;
     // A retry notice sends every parked entry of its context back to look up again, and no
     // walk starts from it
     $display("pending: fill notice with retry");
-    close_min = 5;
+    close_min = 10;
     close_max = 10;
-    inval(SC_ALL, 0, '0, '0, '0);
+    inval(SC_CTX, 3, '0, '0, '0);
     wait_cycles(4);
     fill_retry_once = 1'b1;
     retry_lookups = 0;
