@@ -17,7 +17,8 @@ module alb_pending_prop #(
     parameter int PTE_V = 0,
     parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2,
     parameter int STAG_W = 14,
-    parameter int LIMIT_W = 7
+    parameter int LIMIT_W = 7,
+    parameter int CTXID_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,10 +64,20 @@ module alb_pending_prop #(
     input logic pb_fq_rec_valid,
     input logic pb_fq_rec_prq,
     input logic [STAG_W-1:0] pb_fq_rec_stag,
-    input logic [LIMIT_W-1:0] stall_count
+    input logic [LIMIT_W-1:0] stall_count,
+    input logic cc_pb_fill_valid,
+    input logic cc_pb_fill_retry,
+    input logic cc_pb_fill_fault,
+    input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
+    input logic fl_insert,
+    input logic head_solo,
+    input logic join_walk_solo,
+    input logic [CTXID_W-1:0] entry_ctxid
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
+  localparam logic [3:0] ST_QUEUED = 4'd1;
+  localparam logic [3:0] ST_PARKED = 4'd4;
   localparam logic [3:0] ST_CTXQ = 4'd3;
   localparam logic [3:0] ST_WALK = 4'd5;
   localparam logic [3:0] ST_DONE = 4'd6;
@@ -335,6 +346,32 @@ module alb_pending_prop #(
   assert property (@(posedge clk) !rst_n ||
       f_answered == alb_pending.u_entries.pb_abort_q[f_entry_q]);
 
+  // A retry notice is never taken by the fill bypass, and sends the tracked entry back to
+  // dispatch when it is parked on that context
+  logic f_retry_q;
+
+  always @(*) begin
+    if (rst_n && cc_pb_fill_valid && cc_pb_fill_retry) assume (!cc_pb_fill_fault);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) f_retry_q <= 1'b0;
+    else f_retry_q <= cc_pb_fill_valid && cc_pb_fill_retry && f_state == ST_PARKED &&
+        entry_ctxid == cc_pb_fill_ctxid;
+  end
+
+  a_retry_bypass :
+  assert property (@(posedge clk) !rst_n || !(cc_pb_fill_valid && cc_pb_fill_retry) || !fl_insert);
+  a_retry_parked :
+  assert property (@(posedge clk) !rst_n || !f_retry_q || f_state == ST_RETURN ||
+      f_state == ST_QUEUED);
+
+  // A head that walks alone never joins, and no head joins a walk started by one
+  a_solo_join :
+  assert property (@(posedge clk) !rst_n || !pb_we_join_valid || !head_solo);
+  a_solo_joined :
+  assert property (@(posedge clk) !rst_n || !pb_we_join_valid || !join_walk_solo);
+
 endmodule
 
 bind alb_pending alb_pending_prop #(
@@ -354,7 +391,8 @@ bind alb_pending alb_pending_prop #(
     .PTE_V(ALB_PTE_V),
     .FAULT_GUEST_PAGE(ALB_FAULT_GUEST_PAGE),
     .STAG_W(ALB_STAG_W),
-    .LIMIT_W(ALB_PRQ_LIMIT_W)
+    .LIMIT_W(ALB_PRQ_LIMIT_W),
+    .CTXID_W(ALB_CTXID_W)
 ) u_prop (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -400,5 +438,13 @@ bind alb_pending alb_pending_prop #(
     .pb_fq_rec_valid  (pb_fq_rec_valid),
     .pb_fq_rec_prq    (pb_fq_rec_prq),
     .pb_fq_rec_stag   (pb_fq_rec_stag),
-    .stall_count      (u_stall.sc_count)
+    .stall_count      (u_stall.sc_count),
+    .cc_pb_fill_valid (cc_pb_fill_valid),
+    .cc_pb_fill_retry (cc_pb_fill_retry),
+    .cc_pb_fill_fault (cc_pb_fill_fault),
+    .cc_pb_fill_ctxid (cc_pb_fill_ctxid),
+    .fl_insert        (fl_insert),
+    .head_solo        (u_dispatch.c_solo),
+    .join_walk_solo   (u_dispatch.wk_solo_q[pb_we_join_walk]),
+    .entry_ctxid      (u_entries.pb_ctxid_q[u_prop.f_entry_q])
 );
