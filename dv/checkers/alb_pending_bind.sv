@@ -84,6 +84,7 @@ bind alb_pending alb_pending_chk #(
     .walk_free         (u_dispatch.c_free),
     .cc_pb_fill_valid  (cc_pb_fill_valid),
     .cc_pb_fill_retry  (cc_pb_fill_retry),
+    .cc_pb_fill_fault  (cc_pb_fill_fault),
     .cc_pb_fill_ctxid  (cc_pb_fill_ctxid),
     .fl_insert         (fl_insert)
 );

@@ -113,6 +113,7 @@ module alb_pending_chk #(
     input logic [WALK_N-1:0] walk_free,
     input logic cc_pb_fill_valid,
     input logic cc_pb_fill_retry,
+    input logic cc_pb_fill_fault,
     input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
     input logic fl_insert
 );
@@ -504,6 +505,13 @@ module alb_pending_chk #(
 
   // A retry notice is never taken by the fill bypass and sends every parked entry of its
   // context back to dispatch
+  a_retry_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cc_pb_fill_valid && cc_pb_fill_retry |-> !cc_pb_fill_fault)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
   a_retry_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
       cc_pb_fill_valid && cc_pb_fill_retry |-> !fl_insert)
