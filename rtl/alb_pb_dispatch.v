@@ -96,11 +96,12 @@ module alb_pb_dispatch (
   localparam PB_SK_FILL_ROOM = PB_SK_N - 2;
 
   // Cycles that the head waits for a walk context before the walk engine must free one
-  // Full load ends a walk about every 7 cycles, so ordinary traffic stays well below this. The
-  // count lags the wait by two register stages, so it stops two short of the limit.
-  localparam PB_STARVE_CYCLES = 32;
+  // Walks started together also end together, so at full load the head can wait about 400
+  // cycles with no replay at all. The count lags the wait by two register stages, so it stops
+  // two short of the limit.
+  localparam PB_STARVE_CYCLES = 512;
   localparam PB_STARVE_COUNT = PB_STARVE_CYCLES - 2;
-  localparam PB_STARVE_W = 5;
+  localparam PB_STARVE_W = 9;
 
   // Bits of VA above the physical address in a bare context
   localparam PB_BARE_HI_W = ALB_VA_W - ALB_PA_W;
