@@ -34,7 +34,7 @@ module alb_pending_chk #(
     parameter logic [1:0] REL_TERM = 2'd2,
     parameter logic [ST_W-1:0] ST_QUEUED = 4'd1,
     parameter logic [ST_W-1:0] ST_PARKED = 4'd4,
-    parameter int STARVE_CYCLES = 32
+    parameter int STARVE_CYCLES = 512
 ) (
     input logic clk,
     input logic rst_n,
@@ -467,16 +467,25 @@ module alb_pending_chk #(
   // rise once it has, and fall once a walk context is free
   logic head_wait;
   int wait_run;
+  int wait_streak;
 
   assign head_wait = head_wait_try && walk_free == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_run <= 0;
-    end else if (walk_free != '0) begin
-      wait_run <= 0;
-    end else if (head_wait && wait_run < STARVE_CYCLES) begin
-      wait_run <= wait_run + 1;
+      wait_streak <= 0;
+    end else begin
+      if (walk_free != '0) begin
+        wait_run <= 0;
+      end else if (head_wait && wait_run < STARVE_CYCLES) begin
+        wait_run <= wait_run + 1;
+      end
+      if (!head_wait) begin
+        wait_streak <= 0;
+      end else if (wait_streak < STARVE_CYCLES) begin
+        wait_streak <= wait_streak + 1;
+      end
     end
   end
 
@@ -489,7 +498,7 @@ module alb_pending_chk #(
   end
   a_starve_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_wait [* STARVE_CYCLES] |=> pb_we_starve)
+      head_wait && wait_streak >= STARVE_CYCLES - 1 |=> pb_we_starve)
   else begin
     alb_chk_pkg::note_failure();
     $error;

@@ -12,7 +12,7 @@ module tb_pending;
   localparam int PEND_W = 6;
   localparam int WALK_N = 16;
   // Cycles that the dispatch head waits for a walk context before the starve output rises
-  localparam int STARVE_CYCLES = 32;
+  localparam int STARVE_CYCLES = 512;
   localparam int WALK_W = 4;
   localparam int CTXB_W = 200;
   localparam int FAULT_W = 4;
@@ -2038,7 +2038,7 @@ module tb_pending;
     t0 = cycle;
     while (starts < n + WALK_N && cycle < t0 + 400) wait_cycles(1);
     check(starts == n + WALK_N, "every walk context taken");
-    wait_cycles(STARVE_CYCLES * 2);
+    wait_cycles(STARVE_CYCLES + 100);
     check(starve_rise < 0, "no starve while nobody waits");
     seen_ctxid = 2;
     seen_vpn = 64'h0000_0000_7D00_0000 >> 12;
@@ -2046,7 +2046,7 @@ module tb_pending;
     start_seen_cycle = -1;
     send(3, 2, 64'h0000_0000_7D00_0000, ACC_R);
     t0 = cycle;
-    while (starve_rise < 0 && cycle < t0 + 400) wait_cycles(1);
+    while (starve_rise < 0 && cycle < t0 + STARVE_CYCLES + 400) wait_cycles(1);
     // The head waits from the cycle after the lookup answer
     check(lk_seen_cycle >= 0 && starve_rise == lk_seen_cycle + 3 + STARVE_CYCLES, $sformatf(
           "starve %0d cycles after the head began to wait, budget %0d",
