@@ -539,9 +539,17 @@ module alb_pending_chk #(
       $error;
     end
   end
+  logic [PEND_N-1:0] retry_parked;
+
+  always_comb begin
+    for (int e = 0; e < PEND_N; e++) begin
+      retry_parked[e] = pb_state[e] == ST_PARKED && entry_ctxid[e] == cc_pb_fill_ctxid;
+    end
+  end
+
   c_retry_parked :
   cover property (@(posedge clk) disable iff (!rst_n) cc_pb_fill_valid && cc_pb_fill_retry &&
-      $past(pb_cc_lk_valid));
+      $countones(retry_parked) > 1);
 
   // A request that a fault for the writes only sent back walks alone until freed: it never
   // joins, and nothing joins the walk that it starts
