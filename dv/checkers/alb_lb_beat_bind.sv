@@ -3,6 +3,8 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_line_buf alb_lb_beat_chk u_beat_chk (.*);
+bind alb_line_buf alb_lb_beat_chk #(
+    .WALK_N(ALB_WALK_N)
+) u_beat_chk (.*);
 
 `default_nettype wire

@@ -1,6 +1,8 @@
 // Line-buffer beat checker
 
-module alb_lb_beat_chk (
+module alb_lb_beat_chk #(
+    parameter int WALK_N = 16
+) (
     input logic clk,
     input logic rst_n,
     input logic m_axi_rvalid,
@@ -11,16 +13,16 @@ module alb_lb_beat_chk (
     input logic lb_r_good,
     input logic lb_r_bad,
     input logic lb_r_full,
-    input logic [15:0] lb_take_s0,
-    input logic [15:0] lb_beat_walks,
-    input logic [15:0] lb_we_beat_walks,
+    input logic [WALK_N-1:0] lb_take_s0,
+    input logic [WALK_N-1:0] lb_beat_walks,
+    input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic lb_late_s0,
-    input logic [15:0] lb_req_walk_oh_s0,
+    input logic [WALK_N-1:0] lb_req_walk_oh_s0,
     input logic lb_conv_s1,
-    input logic [15:0] lb_wait_v,
-    input logic [4:0] lb_wait_line[16],
-    input logic [15:0] lb_wait_bucket,
-    input logic [15:0] lb_dlv_new,
+    input logic [WALK_N-1:0] lb_wait_v,
+    input logic [4:0] lb_wait_line[WALK_N],
+    input logic [WALK_N-1:0] lb_wait_bucket,
+    input logic [WALK_N-1:0] lb_dlv_new,
     input logic lb_dlv_now_s0,
     input logic [31:0] lb_inv_hit,
     input logic [31:0] lb_inv_hit_q,
@@ -40,7 +42,7 @@ module alb_lb_beat_chk (
   // Every walk that takes a beat waits on its line
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int w = 0; w < 16; w++) begin
+      for (int w = 0; w < WALK_N; w++) begin
         if (lb_take_s0[w]) begin
           a_take_waiter :
           assert (lb_wait_v[w] && (lb_wait_line[w] == lb_r_line_s0))
