@@ -88,6 +88,9 @@ module tb_axi_mem
   int unsigned tail_delay;
   bit tail_delay_line[longint unsigned];
   int amo_latency = -1;
+  // Upper ends of a drawn read and AtomicCompare latency, each used while above its lower end
+  int unsigned latency_max;
+  int amo_latency_max = -1;
   // Extra latency of the reads of chosen 64-byte lines
   int unsigned line_latency[longint unsigned];
 
@@ -300,6 +303,7 @@ module tb_axi_mem
     r.len = arlen;
     r.burst = arburst;
     r.due = cycle_now + 64'(latency);
+    if (latency_max > latency) r.due += 64'(draw(latency_max - latency + 1));
     if (line_latency.exists(line_of(r.addr))) r.due += 64'(line_latency[line_of(r.addr)]);
     for (int k = 0; k <= int'(r.len); k++) begin
       line = line_of(beat_addr(r.addr, r.len, r.burst, k));
@@ -413,6 +417,8 @@ module tb_axi_mem
       b.resp = b_err ? (write_error.exists(line_of(a.addr)) ? ALB_AXI_RESP_SLVERR : error_code()) : ALB_AXI_RESP_OKAY;
       b.due = cycle_now + 64'(write_latency);
       if (a.atop == ALB_AXI_ATOP_COMPARE && amo_latency >= 0) b.due = cycle_now + 64'(amo_latency);
+      if (a.atop == ALB_AXI_ATOP_COMPARE && amo_latency >= 0 && amo_latency_max > amo_latency)
+        b.due += 64'(draw(amo_latency_max - amo_latency + 1));
       if (a.atop == ALB_AXI_ATOP_COMPARE) begin
         w = w_q.pop_front();
         if (!w.last) tb_fail_kind("AXI AtomicCompare beat without WLAST", "AXI: AtomicCompare beat without WLAST");
@@ -445,6 +451,8 @@ module tb_axi_mem
         r.len = 0;
         r.burst = ALB_AXI_BURST_INCR;
         r.due = cycle_now + 64'(amo_latency >= 0 ? amo_latency : latency);
+        if (amo_latency >= 0 && amo_latency_max > amo_latency) r.due = cycle_now + 64'(amo_latency) +
+            64'(draw(amo_latency_max - amo_latency + 1));
         r.amo = 1;
         r.amo_data = a.addr[3] ? {old, 64'h0} : {64'h0, old};
         r.error = r_err;

@@ -82,6 +82,11 @@ module tb_clients
   int unsigned dropped_by_reset;
   int unsigned total_answered;
 
+  // Requests accepted and answered per context, and the longest wait of an answered one
+  int unsigned ctx_accepted[int unsigned];
+  int unsigned ctx_answered[int unsigned];
+  longint unsigned ctx_worst[int unsigned];
+
   // Waits counted from a settle point (0 while unset): cycles to each response from the later of
   // its acceptance and that point, checked against a bound when one is set
   longint unsigned settle_from;
@@ -244,6 +249,12 @@ module tb_clients
     total_answered++;
     last_rsp_cycle = cycle_now;
     last_latency[i] = cycle_now - out_cycle[i][tag];
+    if (!ctx_answered.exists(r.ctxid)) begin
+      ctx_answered[r.ctxid] = 0;
+      ctx_worst[r.ctxid] = 0;
+    end
+    ctx_answered[r.ctxid]++;
+    if (last_latency[i] > ctx_worst[r.ctxid]) ctx_worst[r.ctxid] = last_latency[i];
     if (settle_from != 0) begin
       settle_answered++;
       if (settle_wait(i, tag) > settle_worst) settle_worst = settle_wait(i, tag);
@@ -412,6 +423,8 @@ module tb_clients
     out_count[i]++;
     total_outstanding++;
     accepted[i]++;
+    if (!ctx_accepted.exists(r.ctxid)) ctx_accepted[r.ctxid] = 0;
+    ctx_accepted[r.ctxid]++;
     last_accept_cycle[i] = cycle_now;
     if (first_accept_cycle == 0) first_accept_cycle = cycle_now;
     last_progress = cycle_now;
