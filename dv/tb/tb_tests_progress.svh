@@ -189,13 +189,15 @@
     fork
       pg_rewriter();
       begin
-        // Keep four reads per client and two of context 77 outstanding from cycle 200
+        // Keep four reads per client and two of context 77 outstanding from cycle 200. Each client
+        // alternates between its two contexts, starting with the later one, so that every rewritten
+        // context has a walk.
         wait_cycles(200);
         while (pg_feed) begin
           @(negedge clk);
           for (int unsigned i = 0; i + 1 < n; i++)
             while (pg_feed && pg_in_flight(i) < 4) begin
-              id = i + brand(2);
+              id = i + (u_cli.accepted[i] + u_cli.queue[i].size() + (u_cli.req_valid[i] ? 1 : 0)) % 2;
               send(i, 200 + id, 64'h6000_0000 + 64'(id) * 64'h20_0000 + 64'(brand(4096)), ALB_ACC_READ);
             end
           while (pg_feed && pg_in_flight(ALB_NCLI - 1) < 2)
