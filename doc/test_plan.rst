@@ -657,6 +657,72 @@ root line.
        cycles of the SYNC latency target, and prints the worst of the
        others without a bound
 
+Progress tests
+--------------
+
+These runs are listed in ``dv/tests/cases/top_progress.txt``, and at the
+reduced size in ``dv/tests/cases/reduced.txt``. Each test disturbs some walks
+without end and checks that the requests of a watched client, whose own
+lines are left alone, are answered within a bound while the disturbance goes
+on. The specification gives no cycle count for this, so the bound is derived
+from the walk of the watched request with every cache cold. For ``D``
+dependent reads it is (``D`` + 1) x (``L`` + 4 x 32) cycles, where ``L`` is
+the longest read latency of the run and 4 x 32 the beats of every other read
+ID that can come first on R. The added read time covers the wait for a walk
+context or a fetch slot, and a run whose walks make AtomicCompares adds their
+longest latency. The bound is printed when the test starts and again in its
+closing line, and ``+BOUND`` sets another one. The disturbance lasts ``+RUN``
+cycles (four times the bound in the first two tests, and twice the bound but
+at least 4,000 cycles in the others).
+
+Every response is checked against the model, and the run prints the requests
+accepted and answered per context. After the disturbance stops, every
+accepted request must be answered exactly once. Memory returns the beats of
+a burst back to back, every ready is high, the clients return credits at once
+and every client has a limit of 15 and a weight of 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``progress_walk_ctx``
+     - One Sv39 context per walk context (IDs from 200), each with its own
+       three tables and a 4 KiB leaf, while the snoop agent rewrites the
+       three table lines of each with unchanged values, raising an
+       invalidating snoop in every cycle in which the block takes one.
+       Reads return after 60 cycles. Client ``i`` sends one read of context
+       200 + ``i`` at the start, and from cycle 200 keeps four reads in
+       flight, alternating between contexts 201 + ``i`` and 200 + ``i``, so
+       that every walk context holds a walk whose lines are rewritten.
+       Client 15 keeps two reads of context 77, each of which must be
+       answered within 940 cycles (four dependent reads)
+   * - ``progress_ctx_fetch``
+     - Twice ``ALB_CC_FETCH_N`` Sv39 context entries from ID 400 over one
+       set of tables, rewritten with unchanged values in the same way.
+       Client ``i`` keeps two reads of context 400 + ``i`` in flight, and
+       client 15 keeps one read of context 77, whose entry is never
+       rewritten and is not cached at the start. Its entry must be fetched
+       and each read answered within 940 cycles. The run prints the context
+       fetches per context
+   * - ``progress_amo_error``
+     - Context 1 is Sv39 with ``S1ADUE`` set and a leaf with ``V``, ``R``,
+       ``W`` and ``A`` set and ``D`` clear. Every AtomicCompare gets SLVERR
+       or DECERR on R, on B or on both after 10 to 60 cycles, and reads
+       return after 20 to 100 cycles. Clients 0 to 13 keep 15 writes to the
+       page in flight, which take access faults, and clients 14 and 15 keep
+       15 reads each. Each read must get its translation within 1,200 cycles
+       (four dependent reads and the AtomicCompare), as it would alone
+   * - ``progress_write_gpf``
+     - The same traffic over Sv39 over Sv39x4 with ``S1ADUE`` and
+       ``S2ADUE`` set. The guest leaf has ``V``, ``R``, ``W``, ``X`` and
+       ``A`` set and ``D`` clear, and the second-stage leaf of the guest
+       table page that holds it has ``W`` clear, so every write takes a
+       guest-page fault. Clients 14 and 15 keep reads and executes in
+       flight, and each must get its translation within 3,876 cycles
+       (sixteen dependent reads of a cold nested walk and its context fetch)
+
 Snoop pair tests
 ----------------
 
@@ -1750,7 +1816,8 @@ design with the define in ``build/reduced``, runs the ``walk_cache`` and
 ``walk_engine`` unit tests in both simulators, and runs the top-level runs of
 ``dv/tests/cases/reduced.txt`` in both simulators. The list covers smoke,
 random traffic and a random start state, stress, joins, snoops with replays,
-the record pool, and nested and hashed walks. The unit testbenches, their
+the record pool, nested and hashed walks, and the progress tests, whose
+walk-context test rewrites one context per walk context at either size. The unit testbenches, their
 models and the bound checkers take the walk count, the ways, the record
 size and their widths from ``alb_params.vh``, so the same sources run at both
 sizes. The ``walk_engine`` unit test allows 128 / ``ALB_WALK_N`` cycles a walk
