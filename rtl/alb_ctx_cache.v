@@ -136,6 +136,10 @@ module alb_ctx_cache (
   reg [CC_B0_W-1:0] cc_slot_beat0[0:ALB_CC_FETCH_N-1];
   reg [CC_B1_W-1:0] cc_slot_beat1[0:ALB_CC_FETCH_N-1];
 
+  // Slot reservation for a context refused for lack of a slot
+  reg cc_resv_valid_q;
+  reg [ALB_CTXID_W-1:0] cc_resv_ctxid_q;
+
   // Lookup pipeline
   reg cc_ready_q;
   reg cc_valid_s1;
@@ -149,6 +153,7 @@ module alb_ctx_cache (
   reg cc_fill_valid_q;
   reg [ALB_CTXID_W-1:0] cc_fill_ctxid_q;
   reg cc_fill_fault_q;
+  reg cc_fill_retry_q;
   reg [CC_SLOT_W-1:0] cc_fill_slot_q;
 
   // Combinational lookup signals
@@ -164,6 +169,11 @@ module alb_ctx_cache (
   reg cc_free_any;
   reg [CC_SLOT_W-1:0] cc_free_idx;
   wire cc_alloc_s1;
+  wire cc_needs_slot_s1;
+  wire cc_resv_own_s1;
+  wire cc_resv_other_s1;
+  wire cc_resv_set_s1;
+  wire cc_resv_clear_s1;
   reg [CC_ST_W-1:0] cc_status_s1;
 
   // Combinational invalidation signals
@@ -180,7 +190,9 @@ module alb_ctx_cache (
   wire cc_r_done;
   wire cc_r_poisoned;
   wire cc_r_finish;
-  reg [ALB_CC_FETCH_N-1:0] cc_slot_finish;
+  wire cc_r_give_up;
+  wire cc_r_end;
+  reg [ALB_CC_FETCH_N-1:0] cc_slot_end;
   reg [CC_B0_W-1:0] cc_r_beat0;
   reg [CC_B1_W-1:0] cc_r_beat1;
   wire cc_r_fault;
@@ -289,6 +301,11 @@ module alb_ctx_cache (
     end
   end
 
+  // Match the lookup against the reservation
+  assign cc_needs_slot_s1 = cc_valid_s1 && !cc_beyond_s1 && !cc_hit_s1 && !(|cc_slot_match_s1);
+  assign cc_resv_own_s1 = cc_resv_valid_q && (cc_resv_ctxid_q == cc_ctxid_s1);
+  assign cc_resv_other_s1 = cc_resv_valid_q && !cc_resv_own_s1;
+
   // Decide the answer
   // A slot that ends in this cycle sends its notice before the MISS answer would
   // leave, so that lookup is answered RETRY instead.
@@ -297,18 +314,38 @@ module alb_ctx_cache (
       cc_status_s1 = CC_ST_FAULT;
     end else if (cc_hit_s1) begin
       cc_status_s1 = cc_hit_killed_s1 ? CC_ST_RETRY : CC_ST_HIT;
-    end else if (|(cc_slot_match_s1 & cc_slot_finish)) begin
+    end else if (|(cc_slot_match_s1 & cc_slot_end)) begin
       cc_status_s1 = CC_ST_RETRY;
     end else if (|cc_slot_match_s1) begin
       cc_status_s1 = CC_ST_MISS;
-    end else if (cc_free_any) begin
+    end else if (cc_free_any && !cc_resv_other_s1) begin
       cc_status_s1 = CC_ST_MISS;
     end else begin
       cc_status_s1 = CC_ST_RETRY;
     end
   end
 
-  assign cc_alloc_s1 = cc_valid_s1 && !cc_beyond_s1 && !cc_hit_s1 && !(|cc_slot_match_s1) && cc_free_any;
+  assign cc_alloc_s1 = cc_needs_slot_s1 && cc_free_any && !cc_resv_other_s1;
+
+  // Reserve the next free slot for a context refused for lack of one
+  // While the reservation is held, other contexts allocate nothing and a poisoned fetch gives
+  // its slot up, so the reserved context gets a slot however often other entries are
+  // rewritten. Any answer but RETRY to the reserved context clears it, and a RETRY sends
+  // the request back to dispatch, so its lookup always comes again.
+  assign cc_resv_set_s1 = cc_needs_slot_s1 && !cc_free_any && !cc_resv_valid_q;
+  assign cc_resv_clear_s1 = cc_valid_s1 && cc_resv_own_s1 && (cc_status_s1 != CC_ST_RETRY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_resv_valid_q <= 1'b0;
+      cc_resv_ctxid_q <= {ALB_CTXID_W{1'b0}};
+    end else if (cc_resv_set_s1) begin
+      cc_resv_valid_q <= 1'b1;
+      cc_resv_ctxid_q <= cc_ctxid_s1;
+    end else if (cc_resv_clear_s1) begin
+      cc_resv_valid_q <= 1'b0;
+    end
+  end
 
   // Register the answer
   always @(posedge clk or negedge rst_n) begin
@@ -365,10 +402,12 @@ module alb_ctx_cache (
   assign cc_r_done = ax_cc_r_valid && ax_cc_r_last && (cc_slot_state[cc_r_slot] == CC_SLOT_WAIT);
   assign cc_r_poisoned = cc_slot_poison[cc_r_slot] || cc_slot_inv[cc_r_slot];
   assign cc_r_finish = cc_r_done && !cc_r_poisoned;
+  assign cc_r_give_up = cc_r_done && cc_r_poisoned && cc_resv_valid_q;
+  assign cc_r_end = cc_r_finish || cc_r_give_up;
 
   always @(*) begin
     for (i = 0; i < ALB_CC_FETCH_N; i = i + 1) begin
-      cc_slot_finish[i] = cc_r_finish && (cc_r_slot == i[CC_SLOT_W-1:0]);
+      cc_slot_end[i] = cc_r_end && (cc_r_slot == i[CC_SLOT_W-1:0]);
     end
   end
 
@@ -448,11 +487,12 @@ module alb_ctx_cache (
           cc_slot_err[i] <= 1'b1;
         end
 
-        // End the fetch on its last beat, or issue a poisoned one again
+        // End the fetch on its last beat, or issue a poisoned one again unless a
+        // reservation waits for its slot
         if (cc_r_done && (cc_r_slot == i[CC_SLOT_W-1:0])) begin
           cc_slot_err[i] <= 1'b0;
           cc_slot_poison[i] <= 1'b0;
-          cc_slot_state[i] <= cc_r_poisoned ? CC_SLOT_REQ : CC_SLOT_IDLE;
+          cc_slot_state[i] <= cc_slot_end[i] ? CC_SLOT_IDLE : CC_SLOT_REQ;
         end
       end
     end
@@ -468,18 +508,20 @@ module alb_ctx_cache (
     end
   end
 
-  // Send the fill notice
+  // Send the fill notice, or the retry notice of a fetch given up
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_fill_valid_q <= 1'b0;
       cc_fill_ctxid_q <= {ALB_CTXID_W{1'b0}};
       cc_fill_fault_q <= 1'b0;
+      cc_fill_retry_q <= 1'b0;
       cc_fill_slot_q  <= {CC_SLOT_W{1'b0}};
     end else begin
-      cc_fill_valid_q <= cc_r_finish;
-      if (cc_r_finish) begin
+      cc_fill_valid_q <= cc_r_end;
+      cc_fill_retry_q <= cc_r_give_up;
+      if (cc_r_end) begin
         cc_fill_ctxid_q <= cc_slot_ctxid[cc_r_slot];
-        cc_fill_fault_q <= cc_r_fault;
+        cc_fill_fault_q <= cc_r_finish && cc_r_fault;
         cc_fill_slot_q  <= cc_r_slot;
       end
     end
@@ -488,7 +530,7 @@ module alb_ctx_cache (
   assign cc_pb_fill_valid = cc_fill_valid_q;
   assign cc_pb_fill_ctxid = cc_fill_ctxid_q;
   assign cc_pb_fill_fault = cc_fill_fault_q;
-  assign cc_pb_fill_retry = 1'b0;
+  assign cc_pb_fill_retry = cc_fill_retry_q;
 
   // Pass the bundle from the slot that filled
   // The slot is idle in the notice cycle, so its captured beats still hold the entry that
