@@ -15,6 +15,7 @@ module tb_ctx_cache;
   localparam logic [1:0] ST_RETRY = 2'd3;
   localparam int FETCH_N = ALB_CC_FETCH_N;
   localparam int TIMEOUT = 20000;
+  localparam int STARVE_BOUND = 1000;
 
   // Entry kinds written to the table
   typedef enum int {
@@ -48,6 +49,7 @@ module tb_ctx_cache;
   logic cc_pb_fill_valid;
   logic [ALB_CTXID_W-1:0] cc_pb_fill_ctxid;
   logic cc_pb_fill_fault;
+  logic cc_pb_fill_retry;
   logic [ALB_CTXB_W-1:0] cc_pb_fill_ctx;
   logic [ALB_PA_W-1:0] rg_cc_base;
   logic [ALB_CTX_NUM_W-1:0] rg_cc_num;
@@ -83,7 +85,7 @@ module tb_ctx_cache;
       .cc_pb_fill_valid   (cc_pb_fill_valid),
       .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
       .cc_pb_fill_fault   (cc_pb_fill_fault),
-      .cc_pb_fill_retry   (),
+      .cc_pb_fill_retry   (cc_pb_fill_retry),
       .cc_pb_fill_ctx     (cc_pb_fill_ctx),
       .rg_cc_base         (rg_cc_base),
       .rg_cc_num          (rg_cc_num),
@@ -210,6 +212,7 @@ module tb_ctx_cache;
     logic [127:0] b0;
     logic [127:0] b1;
     bit err;
+    bit poisoned;
     int err_beat;
     longint ready_at;
     int beat;
@@ -230,6 +233,21 @@ module tb_ctx_cache;
   int notice_count[int];
   bit strict = 1'b1;
   bit inv_prev = 1'b0;
+
+  // Slot reservation as the model expects it
+  bit resv_valid = 1'b0;
+  bit resv_unknown = 1'b0;
+  int resv_c = -1;
+  longint resv_since = 0;
+  longint resv_longest = 0;
+  bit done_poison[int];
+  bit done_resv[int];
+  int n_resv = 0;
+  int n_give_up = 0;
+
+  // Requests sent back to lookup, as the pending buffer does on RETRY and on a retry notice
+  int requeue[$];
+  bit requeue_on = 1'b0;
 
   // Print the events of one context with +TRACE=id
   int trace_c = -1;
@@ -272,6 +290,31 @@ module tb_ctx_cache;
     lk_pipe.delete();
     strict   = 1'b1;
     inv_prev = 1'b0;
+    resv_valid = 1'b0;
+    resv_unknown = 1'b0;
+    resv_c = -1;
+    requeue.delete();
+  endfunction
+
+  // Tell whether this cycle's invalidation inputs hit a fetch of context c
+  function automatic bit inv_hits_fetch(int c);
+    return (cq_inv_valid && ((cq_inv_scope == ALB_SCOPE_ALL) ||
+                             ((cq_inv_scope == ALB_SCOPE_CTX) && (int'(cq_inv_ctxid) == c)))) ||
+        (sn_cc_inv_valid && (ctx_line(c) == sn_cc_inv_line));
+  endfunction
+
+  // Take or drop the reservation as answers arrive
+  function automatic void resv_take(int c);
+    resv_valid = 1'b1;
+    resv_c = c;
+    resv_since = cycle;
+    n_resv++;
+  endfunction
+
+  function automatic void resv_drop();
+    if (resv_valid && (cycle - resv_since > resv_longest)) resv_longest = cycle - resv_since;
+    resv_valid = 1'b0;
+    resv_c = -1;
   endfunction
 
   // Check every output against the model
@@ -325,21 +368,40 @@ module tb_ctx_cache;
                 fetching[c] = 1'b1;
                 fetch_count++;
                 check(cc_ax_rd_valid, "read valid with the MISS that starts it");
+                if (resv_unknown) begin
+                  resv_unknown = 1'b0;
+                  resv_drop();
+                end
+                check(!resv_valid || (resv_c == c), $sformatf(
+                      "context %0d takes a slot reserved for context %0d", c, resv_c));
               end
               parked[c] = parked.exists(c) ? parked[c] + 1 : 1;
               check(!(cc_pb_fill_valid && (int'(cc_pb_fill_ctxid) == c)), $sformatf(
                     "MISS in the cycle of its notice, context %0d", c));
             end
             ST_RETRY: begin
+              automatic bit no_slot = !fetching.exists(c) && (fetch_count >= FETCH_N);
+              automatic bit held_off = resv_valid && (resv_c != c) && !fetching.exists(c);
               n_retry++;
               if (cc_pb_fill_valid && (int'(cc_pb_fill_ctxid) == c)) n_collide++;
-              check((!fetching.exists(c
-                    ) && (fetch_count >= FETCH_N)) || inv_prev ||
+              check(no_slot || inv_prev || held_off || resv_unknown ||
                         (cc_pb_fill_valid && (int'(cc_pb_fill_ctxid) == c)),
                     $sformatf("RETRY without cause, context %0d", c));
+              check(!(resv_valid && (resv_c == c) && !no_slot && !inv_prev &&
+                      !present.exists(c) && !fetching.exists(c)), $sformatf(
+                    "reserved context %0d refused with a free slot", c));
+
+              // A refusal for lack of a slot reserves, unless a hit killed in its compare
+              // cycle may have caused it
+              if (no_slot && !resv_valid && !resv_unknown) begin
+                if (present.exists(c) || inv_prev) resv_unknown = 1'b1;
+                else resv_take(c);
+              end
+              if (requeue_on) requeue.push_back(c);
             end
             default: n_fault++;
           endcase
+          if ((cc_pb_lk_rsp_status != ST_RETRY) && resv_valid && (resv_c == c)) resv_drop();
           if (strict && present.exists(c) && !inv_prev && !beyond) begin
             check(cc_pb_lk_rsp_status == ST_HIT, $sformatf("resident context %0d hits", c));
           end
@@ -352,8 +414,22 @@ module tb_ctx_cache;
         check(fetching.exists(c), $sformatf("notice without a fetch, context %0d", c));
         check(done_cycle.exists(c) && (done_cycle[c] == cycle - 1), $sformatf(
               "notice follows the last beat, context %0d", c));
-        if (done_fault.exists(c)) begin
-          check(cc_pb_fill_fault == done_fault[c], $sformatf("notice fault of context %0d", c));
+        if (cc_pb_fill_retry) begin
+          n_give_up++;
+          check(!cc_pb_fill_fault, $sformatf("retry notice without fault, context %0d", c));
+          check(done_poison.exists(c) && done_poison[c], $sformatf(
+                "only a poisoned fetch gives its slot up, context %0d", c));
+          check(done_resv.exists(c) && done_resv[c], $sformatf(
+                "fetch of context %0d given up with no reservation", c));
+          if (requeue_on && parked.exists(c)) begin
+            repeat (parked[c]) requeue.push_back(c);
+          end
+        end else begin
+          check(!(done_poison.exists(c) && done_poison[c]), $sformatf(
+                "notice of a poisoned fetch, context %0d", c));
+          if (done_fault.exists(c)) begin
+            check(cc_pb_fill_fault == done_fault[c], $sformatf("notice fault of context %0d", c));
+          end
         end
         if (c == trace_c) $display("[%0t] trace notice %0d", $time, cc_pb_fill_fault);
         notice_count[c] = notice_count.exists(c) ? notice_count[c] + 1 : 1;
@@ -363,7 +439,7 @@ module tb_ctx_cache;
         end
         parked.delete(c);
         if (cc_pb_fill_fault) n_notice_fault++;
-        if (!cc_pb_fill_fault && done_ctx.exists(c)) begin
+        if (!cc_pb_fill_fault && !cc_pb_fill_retry && done_ctx.exists(c)) begin
           check(cc_pb_fill_ctx == done_ctx[c], $sformatf("notice bundle of context %0d", c));
           present[c] = 1'b1;
           exp_ctx[c] = done_ctx[c];
@@ -383,6 +459,7 @@ module tb_ctx_cache;
         rd.b0 = mem_b0.exists(c) ? mem_b0[c] : '0;
         rd.b1 = mem_b1.exists(c) ? mem_b1[c] : '0;
         rd.err = force_err || ($urandom_range(0, 99) < p_err);
+        rd.poisoned = 1'b0;
         rd.err_beat = $urandom_range(0, 3);
         rd.ready_at = cycle + $urandom_range(lat_min, lat_max);
         rd.beat = 0;
@@ -399,10 +476,23 @@ module tb_ctx_cache;
           automatic int c = rd_q[t].ctxid;
           done_ctx[c]   = bundle(rd_q[t].b0, rd_q[t].b1);
           done_fault[c] = rd_q[t].err || entry_bad(rd_q[t].b0, rd_q[t].b1);
+          done_poison[c] = rd_q[t].poisoned || inv_hits_fetch(c);
+          done_resv[c] = (resv_valid && (resv_c != c)) || resv_unknown;
           done_cycle[c] = cycle;
           if (c == trace_c) $display("[%0t] trace last beat %h", $time, rd_q[t].b0[31:0]);
           rd_q.delete(t);
         end
+      end
+
+      // Poison the reads in flight that an invalidation hits
+      foreach (rd_q[t]) begin
+        if (inv_hits_fetch(rd_q[t].ctxid)) rd_q[t].poisoned = 1'b1;
+      end
+
+      // Hold the reservation only while its context comes back
+      if (resv_valid) begin
+        check(cycle - resv_since < TIMEOUT, $sformatf(
+              "reservation of context %0d held since cycle %0d", resv_c, resv_since));
       end
 
       // Invalidations
@@ -847,9 +937,188 @@ module tb_ctx_cache;
     expect_status(564, ST_HIT, "65th context resident");
   endtask
 
+  // Look every refused request up again until none is left
+  task automatic drain_requeue();
+    int n = 0;
+    while (((requeue.size() != 0) || resv_valid || (lk_pipe.size() != 0)) && (n < TIMEOUT)) begin
+      if (requeue.size() != 0) drive(1, requeue.pop_front(), 0, ALB_SCOPE_ALL, 0, 0, '0);
+      else idle();
+      n++;
+    end
+    check(n < TIMEOUT, "refused requests drain");
+    requeue_on = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Rewrite an entry in memory, and snoop its line in the cycle of a lookup of another context
+  task automatic rewrite_lookup(int w, kind_e kind, int c);
+    @(negedge clk);
+    prev_bundle[w]   = mem_b0.exists(w) ? mem_bundle(w) : '0;
+    rewrite_cycle[w] = cycle + 1;
+    set_entry(w, kind);
+    pb_cc_lk_valid = 1'b1;
+    pb_cc_lk_ctxid = ALB_CTXID_W'(c);
+    seq_drv = seq_next;
+    seq_next++;
+    pb_cc_lk_entry = ALB_PEND_W'(seq_drv);
+    cq_inv_valid = 1'b0;
+    sn_cc_inv_valid = 1'b1;
+    sn_cc_inv_line = ctx_line(w);
+  endtask
+
+  task automatic test_reservation();
+    longint seq[8];
+    int st;
+    int reads_before;
+    $display("test: slot reservation and fetches given up");
+    inval(ALB_SCOPE_ALL, 0);
+    idle(2);
+    lat_min = 60;
+    lat_max = 60;
+    for (int c = 700; c < 704; c++) set_entry(c, K_RADIX);
+    set_entry(710, K_RADIX);
+    set_entry(720, K_RADIX);
+
+    // Fill every slot, then refuse a fifth context, which reserves
+    for (int c = 700; c < 704; c++) lookup(c, seq[c-700]);
+    lookup(700, seq[4]);
+    for (int k = 0; k < 5; k++) begin
+      wait_answer(seq[k], st);
+      check(st == int'(ST_MISS), "four fetches start and a second lookup parks");
+    end
+    expect_status(710, ST_RETRY, "fifth context refused for lack of a slot");
+    check(resv_valid && (resv_c == 710), "refusal reserves for its context");
+    expect_status(720, ST_RETRY, "sixth context refused too");
+    check(resv_valid && (resv_c == 710), "a second refusal keeps the first reservation");
+
+    // Rewrite the first context while its fetch is in flight, so the fetch gives its slot up
+    wait_read_of(700);
+    rewrite(700, K_RADIX);
+    reads_before = count_of(ar_count, 700);
+    wait_fetch_end(700);
+    check(n_give_up == 1, $sformatf("poisoned fetch gives its slot up under a reservation (%0d)",
+                                    n_give_up));
+    idle(2);
+    check(count_of(ar_count, 700) == reads_before, "no read again for the fetch given up");
+    check(!present.exists(700), "fetch given up installs nothing");
+    expect_status(720, ST_RETRY, "free slot held for the reserved context");
+    check(count_of(ar_count, 720) == 0, "no read for a context refused by the reservation");
+    expect_status(700, ST_RETRY, "context given up is refused while reserved");
+
+    // The reserved context takes the slot and clears the reservation
+    expect_status(710, ST_MISS, "reserved context takes the free slot");
+    check(!resv_valid, "reservation cleared by the allocation");
+    wait_quiet();
+    expect_status(710, ST_HIT, "reserved context resident");
+    expect_status(700, ST_MISS, "context given up fetches again");
+    wait_quiet();
+    expect_status(700, ST_HIT, "context given up resident after its fetch");
+
+    // Reset and INVAL ALL with a reservation held
+    for (int c = 730; c < 736; c++) set_entry(c, K_RADIX);
+    for (int c = 730; c < 734; c++) lookup(c, seq[c-730]);
+    expect_status(734, ST_RETRY, "refused before an INVAL ALL");
+    check(resv_valid && (resv_c == 734), "reserved before an INVAL ALL");
+    inval(ALB_SCOPE_ALL, 0);
+    wait_quiet();
+    expect_status(735, ST_RETRY, "INVAL ALL keeps the reservation");
+    expect_status(734, ST_MISS, "reserved context after INVAL ALL");
+    wait_quiet();
+    for (int c = 730; c < 734; c++) lookup(c, seq[c-730]);
+    expect_status(735, ST_RETRY, "refused before a reset");
+    check(resv_valid && (resv_c == 735), "reserved before a reset");
+    do_reset(3);
+    idle(2);
+    expect_status(733, ST_MISS, "reset clears the reservation");
+    wait_quiet();
+    lat_min = 2;
+    lat_max = 10;
+  endtask
+
+  // Eight contexts rewritten round robin keep their fetches poisoned, while the requests of a
+  // quiet context come back to lookup as dispatch sends them, and must get their entry
+  task automatic test_starvation(int cycles);
+    int quiet_c = 777;
+    int quiet_served = 0;
+    int quiet_asked = 0;
+    int rewrite_next = 0;
+    int c;
+    longint first_quiet_hit = -1;
+    longint begin_cycle = cycle;
+    longint asked_cycle = cycle;
+    longint longest_wait = 0;
+    bit was_present[8];
+    $display("test: fetches of rewritten contexts against a quiet context, %0d cycles", cycles);
+    inval(ALB_SCOPE_ALL, 0);
+    idle(2);
+    lat_min = 40;
+    lat_max = 60;
+    for (int k = 0; k < 8; k++) set_entry(800 + k, K_RADIX);
+    set_entry(quiet_c, K_RADIX);
+    n_give_up = 0;
+    requeue_on = 1'b1;
+    for (int k = 0; k < 8; k++) requeue.push_back(800 + k);
+    requeue.push_back(quiet_c);
+    for (int n = 0; n < cycles; n++) begin
+      c = -1;
+      if (requeue.size() != 0) c = requeue.pop_front();
+      if (c == quiet_c) quiet_asked++;
+
+      // Rewrite one of the eight every sixth cycle
+      if ((n % 6) == 0) begin
+        rewrite_lookup(800 + rewrite_next, K_RADIX, (c < 0) ? 0 : c);
+        if (c < 0) pb_cc_lk_valid = 1'b0;
+        rewrite_next = (rewrite_next + 1) % 8;
+      end else if (c >= 0) begin
+        drive(1, c, 0, ALB_SCOPE_ALL, 0, 0, '0);
+      end else begin
+        idle();
+      end
+      // Ask again for a context once it is filled
+      if (present.exists(quiet_c)) begin
+        if (first_quiet_hit < 0) first_quiet_hit = cycle - begin_cycle;
+        if (cycle - asked_cycle > longest_wait) longest_wait = cycle - asked_cycle;
+        asked_cycle = cycle;
+        quiet_served++;
+        inval(ALB_SCOPE_CTX, quiet_c);
+        requeue.push_back(quiet_c);
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (present.exists(800 + k) && !was_present[k]) requeue.push_back(800 + k);
+        was_present[k] = present.exists(800 + k);
+      end
+    end
+    if (cycles - (asked_cycle - begin_cycle) > longest_wait) begin
+      longest_wait = cycles - (asked_cycle - begin_cycle);
+    end
+    $display("  quiet context: %0d lookups, %0d fills, first at cycle %0d, longest wait %0d;",
+             quiet_asked, quiet_served, first_quiet_hit, longest_wait);
+    $display("  %0d fetches given up", n_give_up);
+    check(longest_wait < STARVE_BOUND, $sformatf(
+          "quiet context gets its entry within %0d cycles while others are rewritten",
+          STARVE_BOUND));
+    check(n_give_up > 0, "rewritten fetches give their slots up");
+    drain_requeue();
+    inval(ALB_SCOPE_ALL, 0);
+    wait_quiet();
+    lat_min = 2;
+    lat_max = 10;
+  endtask
+
+  // Wait for the notice that ends the fetch of a context
+  task automatic wait_fetch_end(int c);
+    int n = 0;
+    while (fetching.exists(c) && (n < TIMEOUT)) begin
+      idle();
+      n++;
+    end
+    check(n < TIMEOUT, $sformatf("fetch of context %0d ends", c));
+  endtask
+
   // Random traffic against the model
   task automatic test_random(int cycles, int pool, bit with_reset);
     int c;
+    bit from_queue;
     $display("test: random traffic, %0d cycles, %0d contexts", cycles, pool);
     rg_cc_num = ALB_CTX_NUM_W'(pool - pool / 8);
     for (int k = 0; k < pool; k++) begin
@@ -862,29 +1131,38 @@ module tb_ctx_cache;
     p_ready = 70;
     p_rvalid = 80;
     p_err = 3;
+    requeue_on = 1'b1;
     for (int n = 0; n < cycles; n++) begin
       int r = $urandom_range(0, 999);
       c = $urandom_range(0, pool - 1);
+
+      // Look a refused request up again, as dispatch does
+      from_queue = 1'b0;
+      if ((requeue.size() > 16) || ((requeue.size() != 0) && ($urandom_range(0, 1) == 0))) begin
+        c = requeue.pop_front();
+        from_queue = 1'b1;
+      end
       if (with_reset && (n == cycles / 2)) begin
         $display("  reset in mid-traffic");
         do_reset(3);
         drive(1, c, 0, ALB_SCOPE_ALL, 0, 0, '0);
-      end else if (r < 20) begin
+      end else if ((r < 20) && !from_queue) begin
         rewrite(c, ($urandom_range(0, 4) == 0) ? kind_e'($urandom_range(2, 10
                 )) : kind_e'($urandom_range(0, 1)));
       end else if (r < 30) begin
-        drive($urandom_range(0, 1), c, 1, ALB_SCOPE_CTX, $urandom_range(0, pool - 1), 0, '0);
+        drive(from_queue || $urandom_range(0, 1), c, 1, ALB_SCOPE_CTX, $urandom_range(0, pool - 1),
+              0, '0);
       end else if (r < 32) begin
-        drive($urandom_range(0, 1), c, 1, ALB_SCOPE_ALL, 0, 0, '0);
+        drive(from_queue || $urandom_range(0, 1), c, 1, ALB_SCOPE_ALL, 0, 0, '0);
       end else if (r < 40) begin
         drive(1, c, 0, ALB_SCOPE_ALL, 0, 1, ctx_line($urandom_range(0, pool - 1)));
-      end else if (r < 650) begin
+      end else if ((r < 650) || from_queue) begin
         drive(1, c, 0, ALB_SCOPE_ALL, 0, 0, '0);
       end else begin
         idle();
       end
     end
-    wait_quiet();
+    drain_requeue();
     p_ready = 100;
     p_rvalid = 100;
     p_err = 0;
@@ -893,6 +1171,8 @@ module tb_ctx_cache;
     $display("  answers: %0d HIT, %0d MISS, %0d FAULT, %0d RETRY, %0d fault notices", n_hit,
              n_miss, n_fault, n_retry, n_notice_fault);
     $display("  lookups in the cycle of their fill: %0d", n_collide);
+    $display("  reservations: %0d, longest held %0d cycles, fetches given up: %0d", n_resv,
+             resv_longest, n_give_up);
     check(n_hit > 100 && n_miss > 100 && n_retry > 0, "random traffic reaches every answer");
   endtask
 
@@ -932,6 +1212,8 @@ module tb_ctx_cache;
     test_invalidate();
     test_poison();
     test_capacity();
+    test_reservation();
+    test_starvation(8000);
 
     // Carry through the base add
     $display("test: table base with carries");
