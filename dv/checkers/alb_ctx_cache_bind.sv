@@ -16,6 +16,7 @@ bind alb_ctx_cache alb_ctx_cache_chk u_chk (
     .cc_pb_fill_valid   (cc_pb_fill_valid),
     .cc_pb_fill_ctxid   (cc_pb_fill_ctxid),
     .cc_pb_fill_fault   (cc_pb_fill_fault),
+    .cc_pb_fill_retry   (cc_pb_fill_retry),
     .cc_pb_fill_ctx     (cc_pb_fill_ctx),
     .cc_install         (cc_install),
     .cc_install_data    ({cc_r_beat1, cc_r_beat0}),
@@ -29,7 +30,15 @@ bind alb_ctx_cache alb_ctx_cache_chk u_chk (
     .cc_valid           (cc_valid),
     .cc_tag             (cc_tag),
     .cc_slot_state      (cc_slot_state),
-    .cc_slot_ctxid      (cc_slot_ctxid)
+    .cc_slot_ctxid      (cc_slot_ctxid),
+    .cc_resv_valid_q    (cc_resv_valid_q),
+    .cc_resv_ctxid_q    (cc_resv_ctxid_q),
+    .cc_needs_slot_s1   (cc_needs_slot_s1),
+    .cc_ctxid_s1        (cc_ctxid_s1),
+    .cc_free_any        (cc_free_any),
+    .cc_alloc_s1        (cc_alloc_s1),
+    .cc_r_done          (cc_r_done),
+    .cc_r_poisoned      (cc_r_poisoned)
 );
 
 `default_nettype wire

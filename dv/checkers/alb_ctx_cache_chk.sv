@@ -8,7 +8,8 @@ module alb_ctx_cache_chk #(
     parameter int PA_W = 56,
     parameter int RD_TAG_W = 5,
     parameter int CTXB_W = 199,
-    parameter int MISS_BOUND = 20000
+    parameter int MISS_BOUND = 20000,
+    parameter int RESV_BOUND = 20000
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module alb_ctx_cache_chk #(
     input logic cc_pb_fill_valid,
     input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
     input logic cc_pb_fill_fault,
+    input logic cc_pb_fill_retry,
     input logic [CTXB_W-1:0] cc_pb_fill_ctx,
     input logic cc_install,
     input logic [CTXB_W-1:0] cc_install_data,
@@ -35,7 +37,15 @@ module alb_ctx_cache_chk #(
     input logic [CC_N-1:0] cc_valid,
     input logic [CTXID_W-1:0] cc_tag[CC_N],
     input logic [1:0] cc_slot_state[FETCH_N],
-    input logic [CTXID_W-1:0] cc_slot_ctxid[FETCH_N]
+    input logic [CTXID_W-1:0] cc_slot_ctxid[FETCH_N],
+    input logic cc_resv_valid_q,
+    input logic [CTXID_W-1:0] cc_resv_ctxid_q,
+    input logic cc_needs_slot_s1,
+    input logic [CTXID_W-1:0] cc_ctxid_s1,
+    input logic cc_free_any,
+    input logic cc_alloc_s1,
+    input logic cc_r_done,
+    input logic cc_r_poisoned
 );
 
   localparam logic [1:0] ST_MISS = 2'd1;
@@ -56,6 +66,7 @@ module alb_ctx_cache_chk #(
   logic [CTXID_W-1:0] lk_ctxid_d1;
   logic [CTXID_W-1:0] lk_ctxid_d2;
   longint cycle;
+  int resv_age;
   longint miss_time[$];
   logic [CTXID_W-1:0] miss_ctxid[$];
 
@@ -106,10 +117,12 @@ module alb_ctx_cache_chk #(
       lk_ctxid_d1 <= '0;
       lk_ctxid_d2 <= '0;
       cycle <= 0;
+      resv_age <= 0;
       miss_time.delete();
       miss_ctxid.delete();
     end else begin
       cycle <= cycle + 1;
+      resv_age <= cc_resv_valid_q ? resv_age + 1 : 0;
       lk_ctxid_d1 <= pb_cc_lk_ctxid;
       lk_ctxid_d2 <= lk_ctxid_d1;
       if (r_done) read_out[ax_cc_r_tag] <= 1'b0;
@@ -235,6 +248,53 @@ module alb_ctx_cache_chk #(
       cc_ax_rd_addr
   ) && $stable(
       cc_ax_rd_tag
+  )))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // A held reservation lets only its own context allocate
+  a_resv_alloc_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cc_alloc_s1 && cc_resv_valid_q) |-> (cc_ctxid_s1 == cc_resv_ctxid_q))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  a_resv_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cc_needs_slot_s1 && cc_free_any && cc_resv_valid_q && (cc_ctxid_s1 == cc_resv_ctxid_q)) |->
+      cc_alloc_s1)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // The reserved context comes back to lookup and clears the reservation
+  a_resv_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_age < RESV_BOUND)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // A poisoned fetch gives its slot up exactly while a reservation is held
+  a_give_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cc_r_done && cc_r_poisoned && cc_resv_valid_q) |=> (cc_pb_fill_valid && cc_pb_fill_retry))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  a_retry_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cc_pb_fill_retry |-> (cc_pb_fill_valid && !cc_pb_fill_fault && $past(
+      cc_resv_valid_q
+  ) && $past(
+      cc_r_done && cc_r_poisoned
   )))
   else begin
     alb_chk_pkg::note_failure();
