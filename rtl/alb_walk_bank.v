@@ -9,6 +9,7 @@ module alb_walk_bank (
     pb_we_start_va,
     pb_we_start_acc,
     pb_we_start_ctx,
+    pb_we_starve,
     pb_we_join_valid,
     pb_we_join_walk,
     pb_we_join_acc,
@@ -182,6 +183,7 @@ module alb_walk_bank (
   input wire [ALB_VA_W-1:0] pb_we_start_va;
   input wire [ALB_ACC_W-1:0] pb_we_start_acc;
   input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
+  input wire pb_we_starve;
   input wire pb_we_join_valid;
   input wire [ALB_WALK_W-1:0] pb_we_join_walk;
   input wire [ALB_ACC_W-1:0] pb_we_join_acc;
@@ -373,6 +375,9 @@ module alb_walk_bank (
   wire [ACC_N-1:0] start_acc;
   wire [ACC_N-1:0] join_acc;
 
+  // Dispatch waiting for a free walk context, registered once for all walks
+  reg dispatch_starved_q;
+
   genvar g;
 
   // Functions take whole fields and use the bits they need
@@ -404,6 +409,15 @@ module alb_walk_bank (
                         pb_we_start_ctx[ALB_CTX_S2ROOT_HI:ALB_CTX_S2ROOT_LO];
   assign start_bare = (start_mode == ALB_S1_BARE);
   assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_spec_lk;
+
+  // Register the starved dispatch head ahead of the restart merge of every walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_starved_q <= 1'b0;
+    end else begin
+      dispatch_starved_q <= pb_we_starve;
+    end
+  end
 
   // Walk contexts
   generate
@@ -511,6 +525,7 @@ module alb_walk_bank (
           .out_grant     (out_fire && out_grant[g] && !chk_direct),
           .fill_pending  (fill_valid_q && (fill_walk_q == g)),
           .inv_hit       (inv_now[g]),
+          .starve        (dispatch_starved_q),
           .snoop_hit     (rec_hit_walks[g]),
           .snoop_point   (rec_hit_points[g*ALB_RP_W+:ALB_RP_W]),
           .snoop_count   (rec_hit_counts[g*ALB_RC_W+:ALB_RC_W]),

@@ -64,6 +64,7 @@ module alb_walk_ctx (
     out_grant,
     fill_pending,
     inv_hit,
+    starve,
     snoop_hit,
     snoop_point,
     snoop_count,
@@ -224,6 +225,7 @@ module alb_walk_ctx (
 
   // Restart sources
   input wire inv_hit;
+  input wire starve;
   input wire snoop_hit;
   input wire [ALB_RP_W-1:0] snoop_point;
   input wire [ALB_RC_W-1:0] snoop_count;
@@ -543,6 +545,7 @@ module alb_walk_ctx (
       .lk_perm        (lk_perm),
       .ev_amo_done    (ev_amo_done),
       .inv_hit        (inv_hit),
+      .starve         (starve),
       .snoop_hit      (snoop_hit),
       .snoop_point    (snoop_point),
       .snoop_count    (snoop_count),

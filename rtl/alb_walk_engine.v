@@ -146,9 +146,7 @@ module alb_walk_engine (
   input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   input wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
   output wire [ALB_WALK_N-1:0] we_pb_free;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire pb_we_starve;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] we_pb_open;
   input wire pb_we_join_valid;
   input wire [ALB_WALK_W-1:0] pb_we_join_walk;
@@ -454,6 +452,7 @@ module alb_walk_engine (
       .pb_we_start_va     (pb_we_start_va),
       .pb_we_start_acc    (pb_we_start_acc),
       .pb_we_start_ctx    (pb_we_start_ctx),
+      .pb_we_starve       (pb_we_starve),
       .pb_we_join_valid   (pb_we_join_valid),
       .pb_we_join_walk    (pb_we_join_walk),
       .pb_we_join_acc     (pb_we_join_acc),

@@ -39,6 +39,7 @@ module alb_walk_restart (
     lk_perm,
     ev_amo_done,
     inv_hit,
+    starve,
     snoop_hit,
     snoop_point,
     snoop_count,
@@ -118,6 +119,7 @@ module alb_walk_restart (
 
   // Restart sources
   input wire inv_hit;
+  input wire starve;
   input wire snoop_hit;
   input wire [ALB_RP_W-1:0] snoop_point;
   input wire [ALB_RC_W-1:0] snoop_count;
@@ -158,6 +160,8 @@ module alb_walk_restart (
   wire st_result;
   wire quiet;
   wire rq_accept;
+  wire rq_lookup;
+  wire rq_promote;
   wire rq_new;
   wire rq_below;
   reg [ALB_RP_W:0] rq_best;
@@ -205,12 +209,20 @@ module alb_walk_restart (
   // old context
   assign rq_accept = !st_free && !wk_ending && !(st_result && wk_send && (wk_kind == KIND_REDO)) &&
                      !(apply && (wk_rs_point == ALB_RP_CTX));
-  assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail);
+  // Send the walk back to its context lookup, as an INVAL does, for a restart of any kind while
+  // dispatch waits for a free walk context, and move a pending restart there too
+  // A walk whose own lines are rewritten without end would otherwise hold its walk context
+  // from requests that nobody writes. The REDO hands its requests back to dispatch.
+  assign rq_promote = starve && wk_rs_valid && !apply && (wk_rs_point != ALB_RP_CTX);
+  assign rq_lookup = inv_hit || (starve && (snoop_take || replay || victim || amo_fail)) ||
+                     rq_promote;
+  assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail ||
+                                rq_promote);
 
   // Tell a new restart from the context lookup from each request on its own
   // The context lookup is the lowest point, so the merged point is that point exactly when one
   // of the requests names it, and the late snoop then needs no merge ahead of this.
-  assign rq_ctx = rq_new && (inv_hit || (wk_rs_valid && !apply && (wk_rs_point == ALB_RP_CTX)) ||
+  assign rq_ctx = rq_new && (rq_lookup || (wk_rs_valid && !apply && (wk_rs_point == ALB_RP_CTX)) ||
                              (amo_fail && (amo_point == ALB_RP_CTX)) ||
                              (snoop_take && (snoop_eff == ALB_RP_CTX)));
 
@@ -242,7 +254,7 @@ module alb_walk_restart (
     if ((replay || victim) && ({1'b0, ALB_RP_START} < rq_best)) begin
       rq_best = {1'b0, ALB_RP_START};
     end
-    if (inv_hit) begin
+    if (rq_lookup) begin
       rq_best = {1'b0, ALB_RP_CTX};
     end
   end
@@ -252,7 +264,7 @@ module alb_walk_restart (
   assign rq_below = (amo_fail && (amo_point < wk_rs_point)) ||
                     (snoop_take && (snoop_eff < wk_rs_point)) ||
                     ((replay || victim) && (ALB_RP_START < wk_rs_point)) ||
-                    (inv_hit && (ALB_RP_CTX < wk_rs_point));
+                    (rq_lookup && (ALB_RP_CTX < wk_rs_point));
 
   // Release record slots at a restart request, again when it is applied, and at the end
   // A walk can still read between the request and the application, and the slots of those reads
