@@ -172,6 +172,7 @@ module walk_env #(
   logic we_wc_rel_valid;
   logic [ALB_WALK_W-1:0] we_wc_rel_walk;
   logic [ALB_WALK_N-1:0] wc_we_replay;
+  logic pb_we_starve;
   logic we_ax_amo_valid;
   logic ax_we_amo_ready;
   logic [ALB_WALK_W-1:0] we_ax_amo_walk;
@@ -207,7 +208,7 @@ module walk_env #(
       .pb_we_start_ctx(pb_we_start_ctx),
       .pb_we_start_ctx_line(pb_we_start_ctx_line),
       .we_pb_free(we_pb_free),
-      .pb_we_starve(1'b0),
+      .pb_we_starve(pb_we_starve),
       .we_pb_open(we_pb_open),
       .pb_we_join_valid(pb_we_join_valid),
       .pb_we_join_walk(pb_we_join_walk),
@@ -1709,6 +1710,98 @@ module walk_env #(
     check(w_last_kind[w] == 1'b1, "context-line snoop answers REDO");
   endtask
 
+  // While dispatch is starved of walk contexts, a restart of any kind ends the walk with REDO
+  task automatic test_starve();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] a2;
+    logic [55:0] a1;
+    logic [55:0] leaf;
+    int w;
+    int count;
+    int amos_before;
+    $display("[%0t] test: restarts while dispatch is starved", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+    pb_we_starve = 1'b1;
+
+    // A walk with no restart still completes
+    c  = new_ctx(16'(530), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    start_walk(c, va, 2'd0, -1, w);
+    wait_idle(2000, "walk without a restart while starved");
+    check(w_last_kind[w] == 1'b0, "walk without a restart while starved answers DONE");
+
+    // Snoop replay of a consumed pointer line
+    c  = new_ctx(16'(531), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a2 = path_addr(c, va, 2);
+    a1 = path_addr(c, va, 1);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    w_expect_redo[w] = 1;
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a2)>>6];
+    mem_wr(a2, make_pte(new_page(), F_V));
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    snoop(a2[55:6]);
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "snoop replay while starved");
+    check(w_last_kind[w] == 1'b1, "snoop replay while starved answers REDO");
+    check(lb_count[longint'(a2)>>6] == count, "no read of the snooped line before the REDO");
+
+    // Replay through an invalidated walk-cache entry
+    c  = new_ctx(16'(532), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 0);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, 1, w);
+    w_expect_redo[w] = 1;
+    repeat (20) @(negedge clk);
+    wc_we_replay[w] = 1'b1;
+    @(negedge clk);
+    wc_we_replay = '0;
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "walk-cache replay while starved");
+    check(w_last_kind[w] == 1'b1, "walk-cache replay while starved answers REDO");
+
+    // AtomicCompare compare failure
+    c = new_ctx(16'(533), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    leaf = map(c, va, 1, leaf_pte(1, F_V | F_R | F_W));
+    amo_mutate[longint'(leaf)] = leaf_pte(1, F_V | F_R | F_W);
+    amos_before = w_amos.sum();
+    start_walk(c, va, 2'd1, -1, w);
+    w_expect_redo[w] = 1;
+    wait_idle(2000, "compare failure while starved");
+    check(w_last_kind[w] == 1'b1, "compare failure while starved answers REDO");
+    check(w_amos.sum() - amos_before == 1, "no second AtomicCompare after the REDO");
+
+    // The same snoop with dispatch not starved replays from its level
+    pb_we_starve = 1'b0;
+    c  = new_ctx(16'(534), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a2 = path_addr(c, va, 2);
+    a1 = path_addr(c, va, 1);
+    hold_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a2)>>6];
+    mem_wr(a2, make_pte(new_page(), F_V));
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    snoop(a2[55:6]);
+    repeat (3) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+    wait_idle(2000, "snoop replay not starved");
+    check(w_last_kind[w] == 1'b0, "snoop replay not starved answers DONE");
+    check(lb_count[longint'(a2)>>6] == count + 1, "snoop replay not starved reads its line again");
+  endtask
+
   // Restart counts and the pins kept across a replay
   task automatic test_replay_points();
     ctx_t c;
@@ -2047,6 +2140,7 @@ module walk_env #(
     sn_we_inv_valid = 0;
     sn_we_inv_line = 0;
     wc_we_replay = 0;
+    pb_we_starve = 0;
     for (int w = 0; w < WALK_N; w++) begin
       w_active[w] = 0;
       w_replays[w] = 0;
@@ -2077,6 +2171,7 @@ module walk_env #(
       test_nested();
       test_nested_inval();
       test_throughput(400, 100);
+      test_starve();
     end
     repeat (10) @(negedge clk);
     check(we_pb_free == '1, "every walk context free at the end");
