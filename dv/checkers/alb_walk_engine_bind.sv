@@ -77,4 +77,20 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .we_cq_amo_new_walk(we_cq_amo_new_walk)
 );
 
+bind alb_walk_restart alb_walk_restart_chk #(
+    .RP_W  (ALB_RP_W),
+    .RP_CTX(ALB_RP_CTX)
+) u_restart_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .starve       (starve),
+    .inv_hit      (inv_hit),
+    .rq_new       (rq_new),
+    .rq_ctx       (rq_ctx),
+    .wk_rs_valid  (wk_rs_valid),
+    .wk_rs_point  (wk_rs_point),
+    .wk_free_slots(wk_free_slots),
+    .wk_free_point(wk_free_point)
+);
+
 `default_nettype wire

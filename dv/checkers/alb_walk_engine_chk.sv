@@ -459,3 +459,44 @@ module alb_walk_engine_chk #(
     we_pb_res_valid && we_pb_res_fault == FAULT_HASH_CHAIN);
 
 endmodule
+
+// Restart checker of one walk
+
+module alb_walk_restart_chk #(
+    parameter int RP_W = 7,
+    parameter logic [RP_W-1:0] RP_CTX = '0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic starve,
+    input logic inv_hit,
+    input logic rq_new,
+    input logic rq_ctx,
+    input logic wk_rs_valid,
+    input logic [RP_W-1:0] wk_rs_point,
+    input logic wk_free_slots,
+    input logic [RP_W-1:0] wk_free_point
+);
+
+  // Restart from the context lookup for every request while dispatch is starved
+  a_starve_to_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (starve && rq_new) |=> (wk_rs_valid && (wk_rs_point == RP_CTX)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Close to joins and free every record slot as an INVAL does
+  a_starve_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (starve && rq_new) |-> (rq_ctx && wk_free_slots && (wk_free_point == RP_CTX)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  c_starve_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) starve && rq_new && !inv_hit);
+
+endmodule
