@@ -13,11 +13,13 @@ include tools/tools.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
+# The top-level build optimizes the Verilator library, whose coverage calls cost about a second
+# in every run. Unit testbenches run for seconds, so their builds are not optimized at all.
 VL_SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Isw/include $(addprefix -D,$(SIM_DEFINES))
-VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j $(VL_JOBS) --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VL_TOP_FLAGS = --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -j $(VL_JOBS) --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 VL_LINT_FLAGS = --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt
 VL_COV_FLAGS = --coverage-line --coverage-user dv/coverage/alb_coverage.vlt dv/coverage/alb_cov_fatal.cpp -CFLAGS -DVL_USER_FATAL
-VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VL_UNIT_COV_FLAGS = -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_FILE ?= $(BUILD)/vl/coverage.dat
 
 .PHONY: pnr pnr-check gate-sim gate-xstart
