@@ -23,11 +23,26 @@ copy() {
   mkdir -p "$1" && cp -r rtl dv sw tools Makefile "$1/"
 }
 
-# Run a unit test, or top:NAME at the top level, in a copy under a limit of CPU seconds
+# Lines by which a test reports a failure
+failure='^(\[[0-9]+\] )?(FAIL|ERROR)|^TEST FAILED|^FATAL'
+
+# Run a unit test, or top:NAME at the top level, in a copy under a limit of CPU seconds, with its
+# output in a log. Stop it at the first failure that it reports, because a test of a broken design
+# can go on reporting until the limit.
 run_test() {
-  local target="unit UNIT=$2"
+  local target="unit UNIT=$2" pid
   [ "${2#top:}" != "$2" ] && target="top TEST=${2#top:}"
-  (cd "$1" && ulimit -t "$3" && timeout -k 10 $(($3 * 10)) make -s $target SEED=1 </dev/null)
+  (cd "$1" && ulimit -t "$3" && exec timeout -k 10 $(($3 * 10)) make -s $target SEED=1 </dev/null) >"$4" 2>&1 &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -m1 -qE "$failure" "$4" 2>/dev/null; then
+      kill -TERM "$pid" 2>/dev/null
+      echo "mutants: stopped at the first failure" >>"$4"
+      break
+    fi
+    sleep 1
+  done
+  wait "$pid"
 }
 
 # Give the CPU seconds of the children in the output of times, rounded up
@@ -44,7 +59,7 @@ slot() {
 copy "$out/unmodified" || exit 1
 for test in $(cut -f6 "$out/rows" | sort -u); do
   slot
-  (run_test "$out/unmodified" "$test" 3600 >"$out/unmodified/${test#top:}.log" 2>&1 && times >"$out/base.${test#top:}") &
+  (run_test "$out/unmodified" "$test" 3600 "$out/unmodified/${test#top:}.log" && times >"$out/base.${test#top:}") &
 done
 wait
 
@@ -68,11 +83,13 @@ mutate() {
     echo "cannot run: does not build (log $dir/build.log)" >"$dir/verdict"
     return
   fi
-  run_test "$dir" "$test" "$limit" >"$dir/test.log" 2>&1
+  run_test "$dir" "$test" "$limit" "$dir/test.log"
   status=$?
   if [ "$status" = 0 ]; then
     echo "survived" >"$dir/verdict"
-  elif [ "$status" = 124 ] || [ "$status" = 137 ] || grep -q 'Error 1[35][27]$' "$dir/test.log"; then
+  elif grep -m1 -qE "$failure" "$dir/test.log"; then
+    echo "killed" >"$dir/verdict"
+  elif [ "$status" = 124 ] || [ "$status" = 137 ] || grep -qE 'Error 1[35][27]$|\] Killed$' "$dir/test.log"; then
     echo "survived: limit of $limit s CPU, no kill" >"$dir/verdict"
   else
     echo "killed" >"$dir/verdict"
@@ -119,7 +136,7 @@ while IFS=$'\t' read -r id file old new kind test status; do
   where=$(cat "$out/$id/where" 2>/dev/null || echo "$file")
   note=$(grep -E '^[A-Za-z0-9_]+: [0-9]+ checks passed|^TEST (PASSED|FAILED)|^FAIL ' "$out/$id/test.log" 2>/dev/null | tail -1)
   case "$verdict:$status" in
-    killed:*) killed=$((killed + 1)) word=killed ;;
+    killed:*) killed=$((killed + 1)) word=killed note=$(grep -m1 -E "$failure" "$out/$id/test.log" | cut -c1-120) ;;
     cannot*) unrun=$((unrun + 1)) word="CANNOT RUN" note=${verdict#cannot run: } ;;
     survived*:waived*) waived=$((waived + 1)) word=waived note=${status#waived: } ;;
     survived*:equivalent*)
