@@ -229,8 +229,11 @@ outstanding request needs every A/D update.
 A run marked ``expect-fail`` tests a feature that this release does not build,
 or shows a fault that is listed among the README's known issues.
 It is run and reported, and it does not fail the suite.
-A run marked ``long`` is a further seed or a longer variant of a test whose
-first run stays in ``make test``. Only ``make test-long`` runs it, in both
+A run marked ``long`` is a further seed or a longer variant of a test, or of
+a case that the test's plusargs select (such as ``+KIND``, ``+GROUP``,
+``+BEAT`` or ``+S2BARE``), whose first run stays in ``make test``. A run that
+this plan or a comment of its list names as the one that shows a rule stays
+in ``make test``. Only ``make test-long`` runs the long runs, in both
 simulators, because the whole set does not fit the CI time limit on two
 cores. Merged coverage data of every run shows no line, branch or cover
 point that only the long runs reach.
