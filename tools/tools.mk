@@ -11,21 +11,25 @@ SIM ?= poppy
 # Macros of the simulated design, from SIM_DEFINES
 POPPY_DEFINES = $(addprefix -D,$(SIM_DEFINES))
 
+# Run each simulation on one thread. The regression runs its jobs in parallel already, and the
+# simulator's own threads took about a third more CPU time for the same output.
+POPPY_THREADS = --threads 1 --build-threads 1
+
 include tools/pnr.mk
 
 # Run a unit test: $(1) unit name, $(2) seed
 define sim_unit_poppy
-	$(POPPY) sim -Irtl/include -Isw/include $(POPPY_DEFINES) -f dv/unit/$(1)/files.f --top tb_$(1) --seed $(2) +SEED=$(2)
+	$(POPPY) sim $(POPPY_THREADS) -Irtl/include -Isw/include $(POPPY_DEFINES) -f dv/unit/$(1)/files.f --top tb_$(1) --seed $(2) +SEED=$(2)
 endef
 
 # Run a top-level test: $(1) test name, $(2) seed, $(3) extra plusargs
 define sim_top_poppy
-	$(POPPY) sim -Irtl/include $(POPPY_DEFINES) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) +TEST=$(1) +SEED=$(2) $(3)
+	$(POPPY) sim $(POPPY_THREADS) -Irtl/include $(POPPY_DEFINES) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) +TEST=$(1) +SEED=$(2) $(3)
 endef
 
 # Run a top-level test from a random start state of the design
 define sim_top_poppy_random
-	$(POPPY) sim -Irtl/include $(POPPY_DEFINES) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
+	$(POPPY) sim $(POPPY_THREADS) -Irtl/include $(POPPY_DEFINES) -f rtl/alb.f -f dv/tb/files.f dv/model/alb_model.c --top tb --seed $(2) --two-state=random:$(2) --two-state-module alb_top +TEST=$(1) +SEED=$(2) $(3)
 endef
 
 # Macro models, read as trusted files by the elaboration check, with the macros as black boxes
