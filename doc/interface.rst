@@ -759,7 +759,10 @@ Joins
 Two requests join when they carry the same context ID and the same
 ``VA[63:12]``, whatever their clients and access types. A request joins a
 walk only while that walk has not checked its leaf. A request that finds a
-walk past that point starts its own. Every request attached to a walk is
+walk past that point starts its own. A read or execute that a fault for the
+writes only sent back to dispatch (see `A/D update by AtomicCompare`_) walks
+alone until it is answered. It joins no walk, and no other request joins
+the walk that it starts. Every request attached to a walk is
 checked against the leaf with its own access type, so a read that joined a
 refused write can still succeed. Whether a request joins or walks alone is
 free and never changes what a response may contain (see `Invariants`_).
@@ -870,7 +873,9 @@ A request gets a context fault when:
   8, ``HNPROBE`` is 0 or above 5, or one of the first ``HNPROBE`` codes of
   ``HORDER`` is above 4.
 
-A faulting entry is not kept in the context cache, so the next request for
+The block fetches up to 4 entries at once, each in a fetch slot of its own,
+and requests for an entry being fetched wait for that fetch. A faulting
+entry is not kept in the context cache, so the next request for
 that ID fetches it again. Every request waiting for the same fetch gets the
 fault.
 
@@ -1106,7 +1111,8 @@ is an error and the old value equals the compare value. If the old value
 differs, the walk restarts from the level of that PTE and reads it again. If R
 or B is an error, the walk ends with an access fault for the attached requests
 that needed the update, and every other attached request gets the response it
-would get alone. When the leaf already had ``A`` set, only the attached writes
+would get alone. Those requests go back to dispatch and walk again alone (see
+`Joins`_). When the leaf already had ``A`` set, only the attached writes
 needed the update. The second-stage ``D`` update of a guest table page is
 needed by the requests that need the first-stage update it allows. A request
 that a leaf refuses by its privilege or permission check needs no update of
@@ -1440,7 +1446,8 @@ than it can finish makes no progress, and it completes once they stop.
 A done entry in scope goes back to dispatch, keeping its
 pending-buffer entry and its request credit, so a response built before the
 INVAL is replayed, never sent. A context fetch in flight for an invalidated
-context is issued again, and a filling line hit by INVAL ALL is poisoned (see
+context is issued again, or given up while another context waits for a
+fetch slot, and a filling line hit by INVAL ALL is poisoned (see
 `Snooping and coherence`_). ``G`` is ignored, so an INVAL by VA or ASID also
 removes global translations. A queued context fault or disabled fault has no
 ASID or VMID, so only scopes context and all match it. The block may replay
@@ -1976,7 +1983,10 @@ Holders
    * - Context-cache entry
      - Invalidated when the entry lies in the snooped line.
    * - Context fetch in flight
-     - Poisoned and issued again the same way.
+     - Poisoned. When its last beat arrives it is issued again the same way,
+       unless a lookup of another context waits for a fetch slot. The fetch
+       is then given up. It installs nothing, and the requests that wait for
+       it look up their context again.
    * - Walk-cache entry
      - Invalidated when its PTE came from the snooped line, and then every
        entry reached through it.
@@ -2015,6 +2025,15 @@ rewritten forever by another agent has no progress guarantee, because each
 rewrite may change its answer. Every other walk completes, and so does a
 walk whose lines stop being rewritten, however long they were rewritten
 before.
+
+Walks and fetches that keep replaying never hold a walk context or a
+context-fetch slot from other work for long. When the request at the head
+of dispatch has waited 512 cycles for a free walk context, every walk that
+replays or restarts for a reason other than an INVAL restarts from its
+context lookup instead, as on an INVAL, and its walk context goes to the
+waiting request. When a lookup finds every context-fetch slot busy, its
+context is given the next slot that frees, and a poisoned fetch whose last
+beat arrives meanwhile is given up, as the holders table says.
 
 A result that has left its walk but whose response is not yet sent is not
 affected by a snoop, and the block keeps no record of its lines. A request can
@@ -2553,8 +2572,9 @@ correct.
    * - Two requests for the same context and ``VA[63:12]``, from one or two
        clients
      - The later one joins the earlier walk if that walk has not checked its
-       leaf, and starts its own walk otherwise. Each is checked with its own
-       access type. The order of the two responses is free.
+       leaf, and starts its own walk otherwise. A request that walks alone
+       never joins, and no request joins its walk. Each is checked with its
+       own access type. The order of the two responses is free.
    * - Two requests for different pages, from one client
      - Responses in any order, matched by tag.
    * - Invalidating snoop against a read of the same line that the block has
@@ -2622,8 +2642,9 @@ correct.
      - One read is issued. Both walks take the PTE from it.
    * - Invalidating snoop against requests waiting for a context fetch of
        the snooped line
-     - The fetch is poisoned and issued again, and the requests get the
-       entry as it is after the write.
+     - The fetch is poisoned. It is issued again, or given up while another
+       context waits for a fetch slot and the requests then look up again.
+       Either way they get the entry as it is after the write.
    * - Invalidating snoop and INVAL applied in the same cycle
      - Both take effect. Their order is free.
    * - APB write of ``CTRL.EN`` against traffic
