@@ -50,6 +50,7 @@ module alb_pb_dispatch (
     ctx_flush,
     lk2_valid_q,
     lk2_entry_q,
+    lk2_drop,
     lk_hit,
     lk_miss,
     lk_fault,
@@ -58,6 +59,7 @@ module alb_pb_dispatch (
     fl_insert,
     fl_entry,
     c_valid,
+    c_drop,
     c_entry,
     c_vpn,
     c_umode,
@@ -169,6 +171,7 @@ module alb_pb_dispatch (
   output wire ctx_flush;
   output reg lk2_valid_q;
   output reg [ALB_PEND_W-1:0] lk2_entry_q;
+  output wire lk2_drop;
   output wire lk_hit;
   output wire lk_miss;
   output wire lk_fault;
@@ -179,6 +182,7 @@ module alb_pb_dispatch (
 
   // Dispatch decision of the head entry
   output wire c_valid;
+  output wire c_drop;
   output wire [ALB_PEND_W-1:0] c_entry;
   output wire [ALB_VPN_W-1:0] c_vpn;
   output wire c_umode;
@@ -218,10 +222,11 @@ module alb_pb_dispatch (
   reg [ALB_ACC_W-1:0] lk2_acc_q;
   reg lk1_solo_q;
   reg lk2_solo_q;
+  reg lk2_snooped_q;
+  wire lk1_snooped;
+  wire lk2_snooped;
   wire lk_space;
   wire lk_answer;
-  reg sn_ctx_hit;
-  reg [PB_SK_W-1:0] sk_off;
 
   // Fill bypass of the lookup
   wire fl_kill;
@@ -233,6 +238,11 @@ module alb_pb_dispatch (
   reg [ALB_ACC_W-1:0] sk_acc_q[0:PB_SK_N-1];
   reg [ALB_CTXB_W-1:0] sk_ctx_q[0:PB_SK_N-1];
   reg [PB_SK_N-1:0] sk_solo_q;
+  reg [PB_SK_N-1:0] sk_stale_q;
+  wire [PB_SK_N-1:0] sk_snooped;
+  wire [PB_SK_N-1:0] sk_push_slot;
+  wire sk_any;
+  wire c_head_stale;
   reg [PB_SK_W-1:0] sk_wr_q;
   reg [PB_SK_W-1:0] sk_rd_q;
   reg [PB_SK_W:0] sk_count_q;
@@ -274,6 +284,7 @@ module alb_pb_dispatch (
 
   integer i;
   genvar w;
+  genvar s;
 
   // Dispatch queue, taking an allocation and a return in one cycle
 
@@ -331,27 +342,26 @@ module alb_pb_dispatch (
   assign lk_accept = pb_cc_lk_valid && cc_pb_lk_ready;
   assign dq_pop = lk_accept;
 
-  // Drop the context answers in flight and buffered on an INVAL, or on a snoop of the line of
-  // one of their entries
-  always @(*) begin
-    sn_ctx_hit = (lk1_valid_q && (lk1_ctxid_q == sn_pb_inv_ctxid)) ||
-                 (lk2_valid_q && (lk2_ctxid_q == sn_pb_inv_ctxid));
-    for (i = 0; i < PB_SK_N; i = i + 1) begin
-      sk_off = i[PB_SK_W-1:0] - sk_rd_q;
-      if ({1'b0, sk_off} < sk_count_q) begin
-        sn_ctx_hit = sn_ctx_hit || (sk_ctxid_q[i] == sn_pb_inv_ctxid);
-      end
-    end
-  end
-  assign ctx_flush = cq_inv_valid || (sn_pb_inv_valid && sn_ctx_hit);
+  // Drop every context answer in flight and buffered on an INVAL
+  assign ctx_flush = cq_inv_valid;
+
+  // Match a snoop of a context line against each lookup stage
+  // A stage that the snoop names is dropped at the answer, so that only the answer stage tells
+  // the entries. The lookup accepted in the snoop cycle needs no mark, because the cache applies
+  // the snoop before it compares the tags.
+  assign lk1_snooped = sn_pb_inv_valid && lk1_valid_q && (lk1_ctxid_q == sn_pb_inv_ctxid);
+  assign lk2_snooped = sn_pb_inv_valid && (lk2_ctxid_q == sn_pb_inv_ctxid);
+  assign lk2_drop = lk2_valid_q && (lk2_snooped_q || lk2_snooped);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk1_valid_q <= 1'b0;
       lk2_valid_q <= 1'b0;
+      lk2_snooped_q <= 1'b0;
     end else begin
       lk1_valid_q <= lk_accept && !ctx_flush;
       lk2_valid_q <= lk1_valid_q && !ctx_flush;
+      lk2_snooped_q <= lk1_snooped;
     end
   end
 
@@ -373,8 +383,9 @@ module alb_pb_dispatch (
   end
 
   // Take the answer
-  // An INVAL in the answer cycle makes it stale, and the entry is looked up again.
-  assign lk_answer = lk2_valid_q && cc_pb_lk_rsp_valid && !ctx_flush;
+  // An INVAL or a snoop of the context line in the answer cycle makes it stale, and the entry is
+  // looked up again.
+  assign lk_answer = lk2_valid_q && cc_pb_lk_rsp_valid && !ctx_flush && !lk2_drop;
   assign lk_hit = lk_answer && (cc_pb_lk_rsp_status == PB_LK_HIT);
   assign lk_miss = lk_answer && (cc_pb_lk_rsp_status == PB_LK_MISS);
   assign lk_fault = lk_answer && (cc_pb_lk_rsp_status == PB_LK_FAULT);
@@ -406,6 +417,24 @@ module alb_pb_dispatch (
 
   assign sk_push = {1'b0, lk_hit} + {1'b0, fl_insert};
   assign sk_fill_slot = sk_wr_q + {{(PB_SK_W - 1) {1'b0}}, lk_hit};
+
+  // Mark a buffered bundle stale when a snoop names its context
+  // A slot written in the snoop cycle is never named, because the lookup answer and the fill
+  // bypass are both dropped by that snoop. The mark of a free slot is cleared by its next push.
+  generate
+    for (s = 0; s < PB_SK_N; s = s + 1) begin : g_stale
+      assign sk_snooped[s] = sn_pb_inv_valid && (sk_ctxid_q[s] == sn_pb_inv_ctxid);
+      assign sk_push_slot[s] = (lk_hit && (sk_wr_q == s)) || (fl_insert && (sk_fill_slot == s));
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sk_stale_q <= {PB_SK_N{1'b0}};
+    end else begin
+      sk_stale_q <= (sk_stale_q | sk_snooped) & ~sk_push_slot;
+    end
+  end
 
   always @(posedge clk) begin
     if (lk_hit) begin
@@ -443,8 +472,12 @@ module alb_pb_dispatch (
   end
 
   // Dispatch decision at the head of the context buffer
-
-  assign c_valid = (sk_count_q != {(PB_SK_W + 1) {1'b0}}) && !ctx_flush;
+  // A head whose bundle is stale, or named by a snoop in this cycle, is popped without dispatch,
+  // and its entry looks the context up again.
+  assign sk_any = (sk_count_q != {(PB_SK_W + 1) {1'b0}}) && !ctx_flush;
+  assign c_head_stale = sk_stale_q[sk_rd_q] || sk_snooped[sk_rd_q];
+  assign c_valid = sk_any && !c_head_stale;
+  assign c_drop = sk_any && c_head_stale;
   assign c_entry = sk_entry_q[sk_rd_q];
   assign c_ctxid = sk_ctxid_q[sk_rd_q];
   assign c_vpn = sk_vpn_q[sk_rd_q];
@@ -532,7 +565,7 @@ module alb_pb_dispatch (
   assign pb_we_start_acc = c_acc;
   assign pb_we_start_ctx = c_ctx;
 
-  assign c_pop = c_finish || c_joined || c_started;
+  assign c_pop = c_finish || c_joined || c_started || c_drop;
   assign c_walk = c_joined ? c_match_walk : c_free_walk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -564,8 +597,8 @@ module alb_pb_dispatch (
 
   // Count the cycles in which the head waits for a walk context
   // The wait is taken from a register to keep the counter off the join compare. Any free walk
-  // context clears the count, and an INVAL or a snoop that empties the context buffer meanwhile
-  // only holds it, so a flush cannot hide a head that keeps waiting.
+  // context clears the count, and an INVAL that empties the context buffer or a stale head that
+  // is dropped meanwhile only holds it, so neither can hide a head that keeps waiting.
   assign c_walk_free = c_free != {ALB_WALK_N{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin

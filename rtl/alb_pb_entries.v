@@ -18,6 +18,7 @@ module alb_pb_entries (
     ctx_flush,
     lk2_valid_q,
     lk2_entry_q,
+    lk2_drop,
     cc_pb_lk_rsp_valid,
     lk_hit,
     lk_miss,
@@ -30,6 +31,7 @@ module alb_pb_entries (
     fl_insert,
     fl_entry,
     c_valid,
+    c_drop,
     c_entry,
     c_vpn,
     c_umode,
@@ -173,6 +175,7 @@ module alb_pb_entries (
   input wire ctx_flush;
   input wire lk2_valid_q;
   input wire [ALB_PEND_W-1:0] lk2_entry_q;
+  input wire lk2_drop;
   input wire cc_pb_lk_rsp_valid;
   input wire lk_hit;
   input wire lk_miss;
@@ -187,6 +190,7 @@ module alb_pb_entries (
 
   // Dispatch decision
   input wire c_valid;
+  input wire c_drop;
   input wire [ALB_PEND_W-1:0] c_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_VPN_W-1:0] c_vpn;
@@ -440,6 +444,7 @@ module alb_pb_entries (
       wire alloc_here;
       wire pop_here;
       wire answer_here;
+      wire c_head_here;
       wire c_here;
       wire parked_fill;
       wire attached;
@@ -482,7 +487,8 @@ module alb_pb_entries (
       assign alloc_here = in_pb_valid && (pb_alloc_entry == e);
       assign pop_here = lk_accept && (dq_head == e);
       assign answer_here = lk2_valid_q && (lk2_entry_q == e);
-      assign c_here = c_valid && (c_entry == e);
+      assign c_head_here = c_entry == e;
+      assign c_here = c_valid && c_head_here;
       assign parked_fill = cc_pb_fill_valid && (cc_pb_fill_ctxid == pb_ctxid_q[e]);
       assign attached = we_pb_res_valid && (pb_walk_q[e] == we_pb_res_walk);
       // Send a read or execute request back to walk alone when the fault is for the writes only
@@ -553,7 +559,7 @@ module alb_pb_entries (
             if (ctx_flush) begin
               st_d = PB_ST_RETURN;
             end else if (answer_here) begin
-              if (!cc_pb_lk_rsp_valid) begin
+              if (!cc_pb_lk_rsp_valid || lk2_drop) begin
                 st_d = PB_ST_RETURN;
               end else if (lk_hit) begin
                 st_d = PB_ST_CTXQ;
@@ -570,7 +576,7 @@ module alb_pb_entries (
             end
           end
           PB_ST_CTXQ: begin
-            if (ctx_flush) begin
+            if (ctx_flush || (c_drop && c_head_here)) begin
               st_d = PB_ST_RETURN;
             end else if (c_here && c_finish) begin
               st_d = PB_ST_DONE;

@@ -240,6 +240,7 @@ module alb_pending (
   wire ctx_flush;
   wire lk2_valid_q;
   wire [ALB_PEND_W-1:0] lk2_entry_q;
+  wire lk2_drop;
   wire lk_hit;
   wire lk_miss;
   wire lk_fault;
@@ -251,6 +252,7 @@ module alb_pending (
 
   // Dispatch decision
   wire c_valid;
+  wire c_drop;
   wire [ALB_PEND_W-1:0] c_entry;
   wire [ALB_VPN_W-1:0] c_vpn;
   wire c_umode;
@@ -413,6 +415,7 @@ module alb_pending (
       .ctx_flush          (ctx_flush),
       .lk2_valid_q        (lk2_valid_q),
       .lk2_entry_q        (lk2_entry_q),
+      .lk2_drop           (lk2_drop),
       .lk_hit             (lk_hit),
       .lk_miss            (lk_miss),
       .lk_fault           (lk_fault),
@@ -421,6 +424,7 @@ module alb_pending (
       .fl_insert          (fl_insert),
       .fl_entry           (fl_entry),
       .c_valid            (c_valid),
+      .c_drop             (c_drop),
       .c_entry            (c_entry),
       .c_vpn              (c_vpn),
       .c_umode            (c_umode),
@@ -458,6 +462,7 @@ module alb_pending (
       .ctx_flush           (ctx_flush),
       .lk2_valid_q         (lk2_valid_q),
       .lk2_entry_q         (lk2_entry_q),
+      .lk2_drop            (lk2_drop),
       .cc_pb_lk_rsp_valid  (cc_pb_lk_rsp_valid),
       .lk_hit              (lk_hit),
       .lk_miss             (lk_miss),
@@ -470,6 +475,7 @@ module alb_pending (
       .fl_insert           (fl_insert),
       .fl_entry            (fl_entry),
       .c_valid             (c_valid),
+      .c_drop              (c_drop),
       .c_entry             (c_entry),
       .c_vpn               (c_vpn),
       .c_umode             (c_umode),
