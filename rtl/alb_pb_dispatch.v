@@ -92,9 +92,9 @@ module alb_pb_dispatch (
   localparam PB_PICK_GROUPS = 4;
   localparam PB_PICK_GROUP_W = 2;
 
-  // Context buffer between lookup and walk start
-  localparam PB_SK_N = 4;
-  localparam PB_SK_W = 2;
+  // Context buffer between lookup and walk start, sized by the pending buffer
+  parameter PB_SK_N = 4;
+  parameter PB_SK_W = 2;
   localparam PB_SK_FILL_ROOM = PB_SK_N - 2;
 
   // Cycles that the head waits for a walk context before the walk engine must free one

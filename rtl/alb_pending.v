@@ -106,6 +106,10 @@ module alb_pending (
   `include "alb_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Slots of the context buffer in dispatch, also read by the bound checker
+  localparam PB_SK_N = 4;
+  localparam PB_SK_W = 2;
+
   input wire clk;
   input wire rst_n;
 
@@ -365,7 +369,10 @@ module alb_pending (
 
   // Dispatch queue, context lookup and walk start
 
-  alb_pb_dispatch u_dispatch (
+  alb_pb_dispatch #(
+      .PB_SK_N(PB_SK_N),
+      .PB_SK_W(PB_SK_W)
+  ) u_dispatch (
       .clk                (clk),
       .rst_n              (rst_n),
       .in_pb_valid        (in_pb_valid),

@@ -4,8 +4,19 @@
 `default_nettype none
 
 bind alb_pending alb_pending_chk #(
-    .WALK_N(ALB_WALK_N),
-    .WALK_W(ALB_WALK_W)
+    .NCLI   (ALB_NCLI),
+    .CLI_W  (ALB_CLI_W),
+    .TAG_W  (ALB_TAG_W),
+    .PEND_N (ALB_PEND_N),
+    .PEND_W (ALB_PEND_W),
+    .WALK_N (ALB_WALK_N),
+    .WALK_W (ALB_WALK_W),
+    .CTXID_W(ALB_CTXID_W),
+    .CRED_W (ALB_CRED_W),
+    .GEN_W  (ALB_GEN_W),
+    .STAG_W (ALB_STAG_W),
+    .SK_N   (PB_SK_N),
+    .SK_W   (PB_SK_W)
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -21,6 +32,7 @@ bind alb_pending alb_pending_chk #(
     .pb_cc_lk_entry    (pb_cc_lk_entry),
     .lk2_valid         (lk2_valid_q),
     .lk2_entry         (lk2_entry_q),
+    .lk2_drop          (lk2_drop),
     .cc_pb_lk_rsp_valid(cc_pb_lk_rsp_valid),
     .cc_pb_lk_rsp_entry(cc_pb_lk_rsp_entry),
     .we_pb_free        (we_pb_free),
@@ -29,6 +41,7 @@ bind alb_pending alb_pending_chk #(
     .pb_we_join_valid  (pb_we_join_valid),
     .lk2_state         (u_entries.pb_state_q[lk2_entry_q]),
     .c_valid           (c_valid),
+    .c_drop            (c_drop),
     .c_state           (u_entries.pb_state_q[c_entry]),
     .state             (u_entries.pb_state_q),
     .rp_pick_valid     (rp_pick_valid),
@@ -86,7 +99,9 @@ bind alb_pending alb_pending_chk #(
     .cc_pb_fill_retry  (cc_pb_fill_retry),
     .cc_pb_fill_fault  (cc_pb_fill_fault),
     .cc_pb_fill_ctxid  (cc_pb_fill_ctxid),
-    .fl_insert         (fl_insert)
+    .fl_insert         (fl_insert),
+    .sn_pb_inv_valid   (sn_pb_inv_valid),
+    .sn_pb_inv_ctxid   (sn_pb_inv_ctxid)
 );
 
 `default_nettype wire

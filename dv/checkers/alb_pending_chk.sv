@@ -10,6 +10,7 @@ module alb_pending_chk #(
     parameter int CRED_W = 4,
     parameter int RSP_CRED_MAX = 15,
     parameter int SK_N = 4,
+    parameter int SK_W = 2,
     parameter int CLI_W = 4,
     parameter int TAG_W = 8,
     parameter int FAULT_W = 4,
@@ -43,13 +44,14 @@ module alb_pending_chk #(
     input logic pb_in_full,
     input logic [PEND_W:0] free_count,
     input logic [PEND_W:0] dq_count,
-    input logic [2:0] sk_count,
+    input logic [SK_W:0] sk_count,
     input logic pb_cc_lk_valid,
     input logic cc_pb_lk_ready,
     input logic [CTXID_W-1:0] pb_cc_lk_ctxid,
     input logic [PEND_W-1:0] pb_cc_lk_entry,
     input logic lk2_valid,
     input logic [PEND_W-1:0] lk2_entry,
+    input logic lk2_drop,
     input logic cc_pb_lk_rsp_valid,
     input logic [PEND_W-1:0] cc_pb_lk_rsp_entry,
     input logic [WALK_N-1:0] we_pb_free,
@@ -58,6 +60,7 @@ module alb_pending_chk #(
     input logic pb_we_join_valid,
     input logic [ST_W-1:0] lk2_state,
     input logic c_valid,
+    input logic c_drop,
     input logic [ST_W-1:0] c_state,
     input logic [ST_W-1:0] state[PEND_N],
     input logic rp_pick_valid,
@@ -115,7 +118,9 @@ module alb_pending_chk #(
     input logic cc_pb_fill_retry,
     input logic cc_pb_fill_fault,
     input logic [CTXID_W-1:0] cc_pb_fill_ctxid,
-    input logic fl_insert
+    input logic fl_insert,
+    input logic sn_pb_inv_valid,
+    input logic [CTXID_W-1:0] sn_pb_inv_ctxid
 );
 
   logic [PEND_N-1:0] chk_used;
@@ -275,6 +280,79 @@ module alb_pending_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
+
+  // Mark each entry whose context line is snooped after its lookup was accepted
+  // A lookup accepted in the snoop cycle compares its tag after the snoop is applied, so the
+  // pop cycle does not mark. A fill passed to the buffer in the snoop cycle is refused.
+  logic [PEND_N-1:0] chk_named;
+  logic [PEND_N-1:0] chk_snooped;
+
+  always_comb begin
+    for (int e = 0; e < PEND_N; e++) begin
+      chk_named[e] = sn_pb_inv_valid && entry_ctxid[e] == sn_pb_inv_ctxid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_snooped <= '0;
+    end else begin
+      for (int e = 0; e < PEND_N; e++) begin
+        chk_snooped[e] <= (pb_state[e] == ST_LOOKUP || pb_state[e] == ST_CTXQ) &&
+            (chk_snooped[e] || chk_named[e]);
+      end
+    end
+  end
+
+  // Never dispatch a bundle read before a snoop of its context line
+  a_snoop_no_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> !chk_snooped[c_entry] && !chk_named[c_entry])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_snoop_answer_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk2_valid && (chk_snooped[lk2_entry] || chk_named[lk2_entry]) |-> lk2_drop)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Drop only the stages and slots whose context a snoop named
+  a_snoop_answer_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk2_drop |-> lk2_valid && (chk_snooped[lk2_entry] || chk_named[lk2_entry]))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_snoop_slot_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_drop |-> !c_valid && c_state == ST_CTXQ && (chk_snooped[c_entry] || chk_named[c_entry]))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  for (genvar e = 0; e < PEND_N; e++) begin : gen_snoop_keep
+    a_ctxq_keep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pb_state[e] == ST_CTXQ && !cq_inv_valid && !(c_drop && c_entry == PEND_W'(e)) |=>
+        pb_state[e] != ST_RETURN)
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+  c_snoop_answer_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) lk2_drop);
+  c_snoop_slot_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) c_drop);
+  c_snoop_other_dispatch :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && sn_pb_inv_valid);
 
   // A walk starts only in a free context, never twice in a row
   a_start_free :
