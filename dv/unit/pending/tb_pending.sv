@@ -13,6 +13,7 @@ module tb_pending;
   localparam int WALK_N = 16;
   // Cycles that the dispatch head waits for a walk context before the starve output rises
   localparam int STARVE_CYCLES = 512;
+  localparam int STORM_BOUND = 40;
   localparam int WALK_W = 4;
   localparam int CTXB_W = 200;
   localparam int FAULT_W = 4;
@@ -360,6 +361,11 @@ module tb_pending;
     b[126] = ctx_umode[id];
     b[199] = ctx_stall[id];
     return b;
+  endfunction
+
+  // Mark a bundle with the snoop generation of its line
+  function automatic logic [CTXB_W-1:0] gen_bundle(int id, int gen);
+    return ctx_bundle(id) ^ (CTXB_W'(gen % 256) << 100);
   endfunction
 
   function automatic logic [31:0] mix(logic [63:0] x);
@@ -955,6 +961,28 @@ module tb_pending;
   int lk_retry_rate = 0;
   int fill_kill_rate = 0;
   int snoop_rate = 0;
+
+  // Snoop generations of the context lines, as the cache model has applied them. Each bundle
+  // that the model sends carries the generation it was read at, so that a walk start can tell a
+  // bundle read before a later snoop.
+  int cc_gen[NCTX];
+
+  // Snoops of the contexts storm_lo to storm_hi, one every cycle, in turn
+  bit storm = 1'b0;
+  int storm_lo = 4;
+  int storm_hi = 7;
+  int storm_next = 4;
+
+  // Snoops of one context at set cycles after its lookup is accepted. Offset 0 holds every
+  // lookup until the context's own is presented, then accepts it in the cycle of the snoop.
+  logic [CTXID_W-1:0] hz_ctxid = '1;
+  int hz_offsets[$];
+  bit hz_hold = 1'b0;
+  int hz_due[$];
+  int hz_lookups = 0;
+  int hz_snoops = 0;
+  int hazards = 0;
+  bit hz_fill_snoop = 1'b0;
   int fill_kills = 0;
   int fill_retry_rate = 0;
   bit fill_retry_once = 1'b0;
@@ -984,11 +1012,42 @@ module tb_pending;
     end else begin
       bit fired;
       int id;
+      bit p1_cached;
+      int p1_gen;
+      bit hz_now;
       p1_valid <= pb_cc_lk_valid && cc_pb_lk_ready;
       p1_entry <= pb_cc_lk_entry;
       p1_ctxid <= pb_cc_lk_ctxid;
       if (pb_cc_lk_valid && cc_pb_lk_ready) lookups++;
       cc_pb_lk_ready <= $urandom_range(1, 100) <= lk_ready_rate;
+
+      // Read the entry of the lookup in its first stage, ahead of a snoop sent now. The cache
+      // then answers from the RAM as it was, so a snoop in the answer cycle leaves it stale.
+      p1_cached = p1_valid && int'(p1_ctxid) < NCTX && cached[int'(p1_ctxid) % NCTX];
+      p1_gen = p1_valid ? cc_gen[int'(p1_ctxid) % NCTX] : 0;
+
+      // Time the snoops of one context from its lookup
+      hz_now = 1'b0;
+      for (int i = 0; i < hz_due.size(); i++) hz_due[i]--;
+      if (pb_cc_lk_valid && cc_pb_lk_ready && pb_cc_lk_ctxid == hz_ctxid) begin
+        hz_lookups++;
+        if (hz_offsets.size() != 0) begin
+          foreach (hz_offsets[i]) hz_due.push_back(hz_offsets[i] - 1);
+          hz_offsets.delete();
+        end
+      end
+      if (hz_hold) begin
+        cc_pb_lk_ready <= 1'b0;
+        if (pb_cc_lk_valid && pb_cc_lk_ctxid == hz_ctxid && !cc_pb_lk_ready) begin
+          cc_pb_lk_ready <= 1'b1;
+          hz_hold = 1'b0;
+          hz_now = 1'b1;
+        end
+      end
+      while (hz_due.size() != 0 && hz_due[0] <= 0) begin
+        if (hz_due[0] == 0) hz_now = 1'b1;
+        void'(hz_due.pop_front());
+      end
 
       // Send one due fill notice
       // Now and then a snoop of the context line or an INVAL of the context comes in the
@@ -1016,17 +1075,23 @@ module tb_pending;
           cc_pb_fill_ctx   <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
         end else if (!fired && fill_due[i] >= 0 && fill_due[i] <= cycle + 1) begin
           bit kill;
-          kill = $urandom_range(1, 100) <= fill_kill_rate;
+          kill = !hz_now && (($urandom_range(1, 100) <= fill_kill_rate) ||
+                             (hz_fill_snoop && CTXID_W'(i) == hz_ctxid));
           fired = 1'b1;
           fill_due[i] = -1;
           cc_pb_fill_valid <= 1'b1;
           cc_pb_fill_ctxid <= CTXID_W'(i);
           cc_pb_fill_fault <= ctx_kind[i] == K_FILL_FAULT;
-          cc_pb_fill_ctx   <= ctx_bundle(i) ^ (kill ? CTXB_W'(1) << 38 : '0);
+          cc_pb_fill_ctx   <= gen_bundle(i, cc_gen[i]) ^ (kill ? CTXB_W'(1) << 38 : '0);
           cached[i] = (ctx_kind[i] == K_OK) && !kill;
-          if (kill && $urandom_range(0, 1)) begin
+          if (kill && (hz_fill_snoop || $urandom_range(0, 1))) begin
+            if (hz_fill_snoop) begin
+              hz_snoops++;
+              hz_fill_snoop = 1'b0;
+            end
             sn_pb_inv_valid <= 1'b1;
             sn_pb_inv_ctxid <= CTXID_W'(i);
+            cc_gen[i]++;
           end else if (kill) begin
             mdl_inv_valid <= 1'b1;
             mdl_inv_ctxid <= CTXID_W'(i);
@@ -1035,12 +1100,28 @@ module tb_pending;
         end
       end
 
-      // Snoop a context line at random
-      if (!fired && $urandom_range(1, 1000) <= snoop_rate) begin
+      // Snoop a context line at random, at a set time or in a storm
+      // A timed snoop goes before the others.
+      if (hz_now) begin
+        id = int'(hz_ctxid);
+        hz_snoops++;
+        sn_pb_inv_valid <= 1'b1;
+        sn_pb_inv_ctxid <= CTXID_W'(id);
+        cached[id] = 1'b0;
+        cc_gen[id]++;
+      end else if (!fired && storm) begin
+        id = storm_next;
+        storm_next = (storm_next == storm_hi) ? storm_lo : storm_next + 1;
+        sn_pb_inv_valid <= 1'b1;
+        sn_pb_inv_ctxid <= CTXID_W'(id);
+        cached[id] = 1'b0;
+        cc_gen[id]++;
+      end else if (!fired && $urandom_range(1, 1000) <= snoop_rate) begin
         id = $urandom_range(0, NCTX - 1);
         sn_pb_inv_valid <= 1'b1;
         sn_pb_inv_ctxid <= CTXID_W'(id);
         cached[id] = 1'b0;
+        cc_gen[id]++;
       end
 
       // Answer the lookup accepted last cycle
@@ -1053,9 +1134,9 @@ module tb_pending;
           cc_pb_lk_rsp_status <= LK_FAULT;
         end else if ($urandom_range(1, 100) <= lk_retry_rate) begin
           cc_pb_lk_rsp_status <= LK_RETRY;
-        end else if (cached[id]) begin
+        end else if (p1_cached) begin
           cc_pb_lk_rsp_status <= LK_HIT;
-          cc_pb_lk_rsp_ctx <= ctx_bundle(id);
+          cc_pb_lk_rsp_ctx <= gen_bundle(id, p1_gen);
         end else begin
           cc_pb_lk_rsp_status <= LK_MISS;
           if (fill_due[id] < 0) fill_due[id] = cycle + 2 + $urandom_range(0, 15);
@@ -1097,6 +1178,7 @@ module tb_pending;
   int results = 0;
   int start_page_count[logic [CTXID_W+51:0]];
   int last_res_cycle = 0;
+  int dut_gen[NCTX];
 
   always_comb begin
     for (int w = 0; w < WALK_N; w++) begin
@@ -1107,6 +1189,8 @@ module tb_pending;
   end
 
   always @(posedge clk) begin
+    // Count the snoops that the unit has seen, up to the cycle that ends now
+    if (sn_pb_inv_valid && int'(sn_pb_inv_ctxid) < NCTX) dut_gen[int'(sn_pb_inv_ctxid)]++;
     if (!rst_n) begin
       we_pb_free <= '1;
       we_pb_open <= '0;
@@ -1196,8 +1280,10 @@ module tb_pending;
         wk_ctxid[w] = pb_we_start_ctxid;
         wk_vpn[w] = pb_we_start_va[63:12];
         check(pb_we_start_va[11:0] == 12'd0, "start VA page aligned");
-        check(pb_we_start_ctx == ctx_bundle(int'(pb_we_start_ctxid) % NCTX),
-              "start context bundle");
+        check(pb_we_start_ctx == gen_bundle(int'(pb_we_start_ctxid) % NCTX,
+                                            dut_gen[int'(pb_we_start_ctxid) % NCTX]),
+              $sformatf("start context bundle of context %0d, read after its last snoop",
+                        pb_we_start_ctxid));
         starts++;
         key = {pb_we_start_ctxid, pb_we_start_va[63:12]};
         if (start_page_count.exists(key)) start_page_count[key]++;
@@ -1429,6 +1515,71 @@ module tb_pending;
       start_seen_walk  = int'(pb_we_start_walk);
     end
   end
+
+  // Count the lookups and the snoops dropped in the lookup stages and the context buffer
+  int stage_drops = 0;
+  int slot_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.lk2_drop) stage_drops++;
+    if (rst_n && u_dut.c_drop) slot_drops++;
+  end
+
+  // Snoop the line of context 2 at set cycles after its lookup is accepted, and check that the
+  // request went back for a new lookup exactly when a snoop named it after acceptance
+  task automatic snoop_hazard(string name, int offsets[$], bit hold, bit fill_snoop,
+                              int blocker_walks, int exp_lookups);
+    int n;
+    int t0;
+    logic [63:0] va;
+    va = 64'h0000_0000_6100_0000 + 64'(hazards) * 64'h1000;
+    hazards++;
+    $display("pending: snoop of the own context line, %s", name);
+
+    // Fill the cache with context 2, or drop it for a fill notice
+    if (fill_snoop) begin
+      inval(SC_CTX, 2, '0, '0, '0);
+      wait_cycles(4);
+    end else begin
+      send(0, 2, va + 64'h0800_0000, ACC_R);
+      drain({name, " warm"});
+    end
+
+    // Keep every walk context busy, so that a blocker waits at the head of the buffer
+    if (blocker_walks != 0) begin
+      hold_walks = 1'b1;
+      n = starts;
+      for (int i = 0; i < WALK_N; i++) send(i % NCLI, 3, va + 64'h1000_0000 + 64'(i) * 64'h1000, ACC_R);
+      t0 = cycle;
+      while (starts < n + WALK_N && cycle < t0 + 400) wait_cycles(1);
+      check(starts == n + WALK_N, {name, ": every walk context taken"});
+      send(1, 3, va + 64'h2000_0000, ACC_R);
+      wait_cycles(8);
+    end
+
+    hz_ctxid = 2;
+    hz_lookups = 0;
+    hz_snoops = 0;
+    hz_offsets = offsets;
+    hz_hold = hold;
+    hz_fill_snoop = fill_snoop;
+    n = slot_drops + stage_drops;
+    send(2, 2, va, ACC_R);
+    if (blocker_walks != 0) begin
+      wait_cycles(20);
+      hold_walks = 1'b0;
+    end
+    drain(name);
+    check(hz_snoops == ((offsets.size() != 0) ? offsets.size() : 1), $sformatf(
+          "%s: %0d snoops sent", name, hz_snoops));
+    check(hz_lookups == exp_lookups, $sformatf("%s: %0d lookups, expected %0d", name, hz_lookups,
+                                               exp_lookups));
+    hz_ctxid = '1;
+    hz_hold = 1'b0;
+    hz_fill_snoop = 1'b0;
+    hz_offsets.delete();
+    hz_due.delete();
+  endtask
 
   // Random requests, INVALs, retries, redos and backpressure
   task automatic random_traffic(int ncycles);
@@ -2088,6 +2239,60 @@ module tb_pending;
     check(retry_lookups >= 3, $sformatf("%0d lookups after the retry notice", retry_lookups));
     check(retry_starts_early == 0, "no walk started from the retry notice");
     fill_retry_cycle = -1;
+
+    // Snoops of other contexts' lines on every cycle never send back a request of a context
+    // that nobody writes. It is looked up once and starts its walk within STORM_BOUND cycles.
+    $display("pending: snoops of other contexts on every cycle");
+    close_min = 4;
+    close_max = 4;
+    send(0, 2, 64'h0000_0000_6000_0000, ACC_R);
+    drain("storm warm");
+    storm = 1'b1;
+    n = stage_drops + slot_drops;
+    for (int r = 0; r < 3; r++) begin
+      for (int i = 0; i < 8; i++) begin
+        send((i + 1) % NCLI, 4 + i % 4, 64'h0000_0000_6800_0000 + 64'(r * 8 + i) * 64'h1000,
+             ACC_R);
+      end
+      wait_cycles(12);
+      hz_ctxid = 2;
+      hz_lookups = 0;
+      seen_ctxid = 2;
+      seen_vpn = (64'h0000_0000_6000_0000 >> 12) + 52'(r + 1);
+      start_seen_cycle = -1;
+      t0 = cycle;
+      send(0, 2, 64'h0000_0000_6000_0000 + 64'(r + 1) * 64'h1000, ACC_R);
+      while (start_seen_cycle < 0 && cycle < t0 + 400) wait_cycles(1);
+      check(start_seen_cycle >= 0 && start_seen_cycle - t0 <= STORM_BOUND, $sformatf(
+            "walk start %0d cycles after the request amid the storm, budget %0d",
+            start_seen_cycle - t0, STORM_BOUND));
+      $display("pending: storm round %0d, walk start %0d cycles after the request", r,
+               start_seen_cycle - t0);
+      check(hz_lookups == 1, $sformatf("%0d lookups of the unwritten context amid the storm",
+                                       hz_lookups));
+      hz_ctxid = '1;
+      seen_ctxid = '1;
+    end
+    check(stage_drops + slot_drops > n, $sformatf(
+          "storm dropped other lookups and slots (%0d)", stage_drops + slot_drops - n));
+    $display("pending: storm dropped %0d lookups and %0d slots", stage_drops,
+             slot_drops);
+    storm = 1'b0;
+    drain("storm");
+
+    // A snoop of the own context line after the lookup was accepted sends it back, at every
+    // stage. One in the cycle of acceptance is applied by the cache before its tag compare.
+    snoop_hazard("in the cycle of acceptance", '{}, 1'b1, 1'b0, 0, 1);
+    snoop_hazard("in the first lookup stage", '{1}, 1'b0, 1'b0, 0, 2);
+    snoop_hazard("in the answer cycle", '{2}, 1'b0, 1'b0, 0, 2);
+    snoop_hazard("at the head in its dispatch cycle", '{3}, 1'b0, 1'b0, 0, 2);
+    snoop_hazard("in two consecutive cycles, lookup stages", '{1, 2}, 1'b0, 1'b0, 0, 2);
+    snoop_hazard("in two consecutive cycles, answer and head", '{2, 3}, 1'b0, 1'b0, 0, 2);
+    snoop_hazard("behind a waiting head", '{6}, 1'b0, 1'b0, 1, 2);
+    snoop_hazard("behind a waiting head, twice", '{5, 6}, 1'b0, 1'b0, 1, 2);
+    snoop_hazard("with the fill notice that passes the lookup", '{}, 1'b0, 1'b1, 0, 2);
+    check(stage_drops >= 6 && slot_drops >= 4, $sformatf(
+          "%0d answers and %0d slots dropped by snoops", stage_drops, slot_drops));
 
     // A fault that carries the final second-stage leaf goes to the requests that leaf allows
     $display("pending: fault with the final second-stage leaf");
