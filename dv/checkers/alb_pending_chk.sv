@@ -320,6 +320,14 @@ module alb_pending_chk #(
     $error;
   end
 
+  a_snoop_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_insert |-> !(sn_pb_inv_valid && cc_pb_fill_ctxid == sn_pb_inv_ctxid))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
   // Drop only the stages and slots whose context a snoop named
   a_snoop_answer_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

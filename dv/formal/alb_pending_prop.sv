@@ -18,7 +18,9 @@ module alb_pending_prop #(
     parameter logic [FAULT_W-1:0] FAULT_GUEST_PAGE = 4'd2,
     parameter int STAG_W = 14,
     parameter int LIMIT_W = 7,
-    parameter int CTXID_W = 16
+    parameter int CTXID_W = 16,
+    parameter int SK_N = 4,
+    parameter int SK_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,7 +74,22 @@ module alb_pending_prop #(
     input logic fl_insert,
     input logic head_solo,
     input logic join_walk_solo,
-    input logic [CTXID_W-1:0] entry_ctxid
+    input logic [CTXID_W-1:0] entry_ctxid,
+    input logic sn_pb_inv_valid,
+    input logic [CTXID_W-1:0] sn_pb_inv_ctxid,
+    input logic lk1_valid,
+    input logic lk2_valid,
+    input logic [CTXID_W-1:0] lk2_ctxid,
+    input logic lk2_snooped,
+    input logic lk_hit,
+    input logic [CTXID_W-1:0] head_ctxid,
+    input logic [SK_N-1:0] sk_stale,
+    input logic [CTXID_W-1:0] sk_ctxid[SK_N],
+    input logic [SK_W-1:0] sk_rd,
+    input logic [SK_W-1:0] sk_wr,
+    input logic [SK_W:0] sk_count,
+    input logic c_pop,
+    input logic ctx_flush
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -366,6 +383,48 @@ module alb_pending_prop #(
   assert property (@(posedge clk) !rst_n || !f_retry_q || f_state == ST_RETURN ||
       f_state == ST_QUEUED);
 
+  // A snoop drops the lookup answer and the head that it names, in its own cycle or, for the
+  // answer, the cycle before, and a fill that it names never passes the lookup
+  a_snoop_answer :
+  assert property (@(posedge clk) !rst_n || !lk_hit ||
+      !(lk2_snooped || (sn_pb_inv_valid && lk2_ctxid == sn_pb_inv_ctxid)));
+  a_snoop_head :
+  assert property (@(posedge clk) !rst_n || !c_valid ||
+      !(sn_pb_inv_valid && head_ctxid == sn_pb_inv_ctxid));
+  a_snoop_fill :
+  assert property (@(posedge clk) !rst_n || !fl_insert ||
+      !(sn_pb_inv_valid && cc_pb_fill_ctxid == sn_pb_inv_ctxid));
+
+  // Room for every lookup in flight, and pointers that agree with the count, for the induction
+  // step
+  a_inv_sk_ptr :
+  assert property (@(posedge clk) !rst_n || sk_wr == sk_rd + sk_count[SK_W-1:0]);
+  a_inv_sk_room :
+  assert property (@(posedge clk) !rst_n ||
+      ({1'b0, sk_count} + {{SK_W{1'b0}}, lk1_valid} + {{SK_W{1'b0}}, lk2_valid}) <= (SK_W + 1)'(SK_N));
+
+  // A slot that a snoop names stays stale until it leaves the buffer, and a stale head is never
+  // dispatched
+  logic [SK_N-1:0] f_slot_named_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_slot_named_q <= '0;
+    end else begin
+      for (int i = 0; i < SK_N; i++) begin
+        f_slot_named_q[i] <= sn_pb_inv_valid && sk_ctxid[i] == sn_pb_inv_ctxid && !ctx_flush &&
+            (SK_W'(i - int'(sk_rd)) < sk_count) && !(c_pop && sk_rd == SK_W'(i));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < SK_N; i++) begin : g_slot
+    a_snoop_slot :
+    assert property (@(posedge clk) !rst_n || !f_slot_named_q[i] || sk_stale[i]);
+  end
+  a_stale_head :
+  assert property (@(posedge clk) !rst_n || !c_valid || !sk_stale[sk_rd]);
+
   // A head that walks alone never joins, and no head joins a walk started by one
   a_solo_join :
   assert property (@(posedge clk) !rst_n || !pb_we_join_valid || !head_solo);
@@ -392,7 +451,9 @@ bind alb_pending alb_pending_prop #(
     .FAULT_GUEST_PAGE(ALB_FAULT_GUEST_PAGE),
     .STAG_W(ALB_STAG_W),
     .LIMIT_W(ALB_PRQ_LIMIT_W),
-    .CTXID_W(ALB_CTXID_W)
+    .CTXID_W(ALB_CTXID_W),
+    .SK_N(PB_SK_N),
+    .SK_W(PB_SK_W)
 ) u_prop (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -446,5 +507,20 @@ bind alb_pending alb_pending_prop #(
     .fl_insert        (fl_insert),
     .head_solo        (u_dispatch.c_solo),
     .join_walk_solo   (u_dispatch.wk_solo_q[pb_we_join_walk]),
-    .entry_ctxid      (u_entries.pb_ctxid_q[u_prop.f_entry_q])
+    .entry_ctxid      (u_entries.pb_ctxid_q[u_prop.f_entry_q]),
+    .sn_pb_inv_valid  (sn_pb_inv_valid),
+    .sn_pb_inv_ctxid  (sn_pb_inv_ctxid),
+    .lk1_valid        (u_dispatch.lk1_valid_q),
+    .lk2_valid        (lk2_valid_q),
+    .lk2_ctxid        (u_dispatch.lk2_ctxid_q),
+    .lk2_snooped      (u_dispatch.lk2_snooped_q),
+    .lk_hit           (lk_hit),
+    .head_ctxid       (u_dispatch.c_ctxid),
+    .sk_stale         (u_dispatch.sk_stale_q),
+    .sk_ctxid         (u_dispatch.sk_ctxid_q),
+    .sk_rd            (u_dispatch.sk_rd_q),
+    .sk_wr            (u_dispatch.sk_wr_q),
+    .sk_count         (u_dispatch.sk_count_q),
+    .c_pop            (u_dispatch.c_pop),
+    .ctx_flush        (ctx_flush)
 );
