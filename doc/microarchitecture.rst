@@ -347,8 +347,41 @@ return picker one cycle later than they would otherwise. The bypass is
 dropped, and the entry returns to dispatch, when an INVAL or a snoop of the
 context's line comes in the notice cycle, because the cache drops the
 installed entry from that cycle on and a walk must not start with it. From
-the next cycle on the entry sits in the buffer, where every INVAL and
-matching snoop flushes it like any other.
+the next cycle on the entry sits in the buffer like any other. A fill notice
+with ``cc_pb_fill_retry`` set carries no bundle, because the cache gave the
+fetch up. The bypass is not taken, and every parked entry of the context goes
+back to dispatch to be looked up again.
+
+A snoop of a line of the context table names one context, and dispatch drops
+only the work of that context. The two lookup stages and the four buffer
+slots each compare their context ID with the snoop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Snoop in the cycle of
+     - Effect
+   * - Lookup acceptance
+     - None in dispatch. The cache applies the snoop before its tag compare.
+   * - First lookup stage
+     - The stage is marked, and its answer is dropped in the next cycle.
+   * - Answer
+     - The answer is dropped, because the cache read its RAM a cycle earlier.
+   * - Fill notice
+     - The bypass is dropped.
+   * - Buffered slot
+     - The slot is marked stale until it leaves the buffer.
+   * - Head of the buffer
+     - The head is not dispatched.
+
+A dropped answer, and a stale or named head, send their entry back to the
+dispatch queue. The head leaves the buffer in one cycle, as a dispatch would.
+An entry learns that it was dropped from the index of the answer stage or of
+the head, in the same way as it learns its answer, so no entry compares a
+context ID. The lookups and slots of every other context go on, so snoops of
+other lines never send back a request whose own context line is not written.
+An INVAL still drops every lookup in flight and the whole buffer.
 
 A result updates every entry attached to its walk in the cycle it arrives.
 The per-request check runs there, and the outcome is stored in the entry. In
@@ -358,6 +391,17 @@ leaves from registers one cycle later. An INVAL drops the lookups in flight,
 the context buffer and that cycle's result, starts and joins nothing in its
 cycle, and sends every done entry in scope back to the queue, where it keeps
 its request credit.
+
+A read or execute request that goes back to dispatch after a fault for the
+writes only is marked to walk alone (``pb_solo_q``) until its entry is freed.
+It never joins a walk, and the walk that it starts is marked in ``wk_solo_q``,
+so that no other request joins it. Joined again, the request could meet
+another write's walk that ends the same way.
+
+The head of the context buffer counts the cycles in which it tries to start a
+walk and finds no walk context free. After 512 such cycles ``pb_we_starve``
+rises, and it falls in the cycle after a walk context is free. Any free walk
+context clears the count, and an INVAL or a dropped head only holds it.
 
 The unit is built from four modules. ``alb_pb_entries`` holds the 64 entries
 with their state machines, fields, per-request checks and INVAL match.
