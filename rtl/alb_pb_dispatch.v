@@ -355,12 +355,12 @@ module alb_pb_dispatch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk1_valid_q <= 1'b0;
-      lk2_valid_q <= 1'b0;
+      lk1_valid_q   <= 1'b0;
+      lk2_valid_q   <= 1'b0;
       lk2_snooped_q <= 1'b0;
     end else begin
-      lk1_valid_q <= lk_accept && !ctx_flush;
-      lk2_valid_q <= lk1_valid_q && !ctx_flush;
+      lk1_valid_q   <= lk_accept && !ctx_flush;
+      lk2_valid_q   <= lk1_valid_q && !ctx_flush;
       lk2_snooped_q <= lk1_snooped;
     end
   end
@@ -423,7 +423,7 @@ module alb_pb_dispatch (
   // bypass are both dropped by that snoop. The mark of a free slot is cleared by its next push.
   generate
     for (s = 0; s < PB_SK_N; s = s + 1) begin : g_stale
-      assign sk_snooped[s] = sn_pb_inv_valid && (sk_ctxid_q[s] == sn_pb_inv_ctxid);
+      assign sk_snooped[s]   = sn_pb_inv_valid && (sk_ctxid_q[s] == sn_pb_inv_ctxid);
       assign sk_push_slot[s] = (lk_hit && (sk_wr_q == s)) || (fl_insert && (sk_fill_slot == s));
     end
   endgenerate
@@ -603,9 +603,9 @@ module alb_pb_dispatch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_wait_walk_q <= 1'b0;
+      c_wait_walk_q  <= 1'b0;
       c_wait_count_q <= {PB_STARVE_W{1'b0}};
-      pb_we_starve <= 1'b0;
+      pb_we_starve   <= 1'b0;
     end else begin
       c_wait_walk_q <= c_start_try && !c_walk_free;
       if (c_walk_free) begin
