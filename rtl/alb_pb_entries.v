@@ -446,6 +446,7 @@ module alb_pb_entries (
       wire answer_here;
       wire c_head_here;
       wire c_here;
+      wire c_leave;
       wire parked_fill;
       wire attached;
       wire write_only_back;
@@ -489,6 +490,9 @@ module alb_pb_entries (
       assign answer_here = lk2_valid_q && (lk2_entry_q == e);
       assign c_head_here = c_entry == e;
       assign c_here = c_valid && c_head_here;
+      // Take the dispatch from the head alone, not from the next state, to keep the fill notice
+      // off the field enables
+      assign c_leave = (st == PB_ST_CTXQ) && c_here && (c_finish || c_joined || c_started);
       assign parked_fill = cc_pb_fill_valid && (cc_pb_fill_ctxid == pb_ctxid_q[e]);
       assign attached = we_pb_res_valid && (pb_walk_q[e] == we_pb_res_walk);
       // Send a read or execute request back to walk alone when the fault is for the writes only
@@ -639,7 +643,7 @@ module alb_pb_entries (
           pb_state_q[e] <= st_d;
 
           // Follow the fault written below
-          if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+          if (c_leave) begin
             pb_frec_q[e] <= c_frec;
           end else if (((st == PB_ST_LOOKUP) || (st == PB_ST_PARKED)) && (st_d == PB_ST_DONE)) begin
             pb_frec_q[e] <= rg_pb_en;
@@ -676,7 +680,7 @@ module alb_pb_entries (
             pb_known_q[e] <= 1'b0;
           end else if ((st == PB_ST_PARKED) && (st_d == PB_ST_DONE)) begin
             pb_known_q[e] <= 1'b0;
-          end else if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+          end else if (c_leave) begin
             pb_known_q[e] <= !c_disabled;
             pb_umode_q[e] <= c_umode;
             pb_stall_ctx_q[e] <= c_stall;
@@ -686,7 +690,7 @@ module alb_pb_entries (
 
       // Context fields and results
       always @(posedge clk) begin
-        if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+        if (c_leave) begin
           pb_asid_q[e] <= c_asid;
           pb_vmid_q[e] <= c_vmid;
           pb_inv_size_q[e] <= c_bare ? ALB_SIZE_4K : c_inv_size;
