@@ -1572,8 +1572,10 @@ module tb_pending;
     drain(name);
     check(hz_snoops == ((offsets.size() != 0) ? offsets.size() : 1), $sformatf(
           "%s: %0d snoops sent", name, hz_snoops));
-    check(hz_lookups == exp_lookups, $sformatf("%s: %0d lookups, expected %0d", name, hz_lookups,
-                                               exp_lookups));
+    // A lookup sent back may meet the fill notice of its own dropped MISS and go round again
+    check(exp_lookups == 1 ? hz_lookups == 1 : hz_lookups >= exp_lookups, $sformatf(
+          "%s: %0d lookups, expected %s%0d", name, hz_lookups, exp_lookups == 1 ? "" : "at least ",
+          exp_lookups));
     hz_ctxid = '1;
     hz_hold = 1'b0;
     hz_fill_snoop = 1'b0;
