@@ -378,8 +378,8 @@ slots each compare their context ID with the snoop:
 A dropped answer, and a stale or named head, send their entry back to the
 dispatch queue. The head leaves the buffer in one cycle, as a dispatch would.
 An entry learns that it was dropped from the index of the answer stage or of
-the head, in the same way as it learns its answer, so no entry compares a
-context ID. The lookups and slots of every other context go on, so snoops of
+the head, in the same way as it learns its answer, so no entry compares its
+context ID with the snoop. The lookups and slots of every other context go on, so snoops of
 other lines never send back a request whose own context line is not written.
 An INVAL still drops every lookup in flight and the whole buffer.
 
