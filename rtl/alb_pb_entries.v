@@ -18,6 +18,7 @@ module alb_pb_entries (
     ctx_flush,
     lk2_valid_q,
     lk2_entry_q,
+    lk2_drop,
     cc_pb_lk_rsp_valid,
     lk_hit,
     lk_miss,
@@ -30,6 +31,7 @@ module alb_pb_entries (
     fl_insert,
     fl_entry,
     c_valid,
+    c_drop,
     c_entry,
     c_vpn,
     c_umode,
@@ -173,6 +175,7 @@ module alb_pb_entries (
   input wire ctx_flush;
   input wire lk2_valid_q;
   input wire [ALB_PEND_W-1:0] lk2_entry_q;
+  input wire lk2_drop;
   input wire cc_pb_lk_rsp_valid;
   input wire lk_hit;
   input wire lk_miss;
@@ -187,6 +190,7 @@ module alb_pb_entries (
 
   // Dispatch decision
   input wire c_valid;
+  input wire c_drop;
   input wire [ALB_PEND_W-1:0] c_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [ALB_VPN_W-1:0] c_vpn;
@@ -440,7 +444,9 @@ module alb_pb_entries (
       wire alloc_here;
       wire pop_here;
       wire answer_here;
+      wire c_head_here;
       wire c_here;
+      wire c_leave;
       wire parked_fill;
       wire attached;
       wire write_only_back;
@@ -482,7 +488,11 @@ module alb_pb_entries (
       assign alloc_here = in_pb_valid && (pb_alloc_entry == e);
       assign pop_here = lk_accept && (dq_head == e);
       assign answer_here = lk2_valid_q && (lk2_entry_q == e);
-      assign c_here = c_valid && (c_entry == e);
+      assign c_head_here = c_entry == e;
+      assign c_here = c_valid && c_head_here;
+      // Take the dispatch from the head alone, not from the next state, to keep the fill notice
+      // off the field enables
+      assign c_leave = (st == PB_ST_CTXQ) && c_here && (c_finish || c_joined || c_started);
       assign parked_fill = cc_pb_fill_valid && (cc_pb_fill_ctxid == pb_ctxid_q[e]);
       assign attached = we_pb_res_valid && (pb_walk_q[e] == we_pb_res_walk);
       // Send a read or execute request back to walk alone when the fault is for the writes only
@@ -553,7 +563,7 @@ module alb_pb_entries (
             if (ctx_flush) begin
               st_d = PB_ST_RETURN;
             end else if (answer_here) begin
-              if (!cc_pb_lk_rsp_valid) begin
+              if (!cc_pb_lk_rsp_valid || lk2_drop) begin
                 st_d = PB_ST_RETURN;
               end else if (lk_hit) begin
                 st_d = PB_ST_CTXQ;
@@ -570,7 +580,7 @@ module alb_pb_entries (
             end
           end
           PB_ST_CTXQ: begin
-            if (ctx_flush) begin
+            if (ctx_flush || (c_drop && c_head_here)) begin
               st_d = PB_ST_RETURN;
             end else if (c_here && c_finish) begin
               st_d = PB_ST_DONE;
@@ -633,7 +643,7 @@ module alb_pb_entries (
           pb_state_q[e] <= st_d;
 
           // Follow the fault written below
-          if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+          if (c_leave) begin
             pb_frec_q[e] <= c_frec;
           end else if (((st == PB_ST_LOOKUP) || (st == PB_ST_PARKED)) && (st_d == PB_ST_DONE)) begin
             pb_frec_q[e] <= rg_pb_en;
@@ -670,7 +680,7 @@ module alb_pb_entries (
             pb_known_q[e] <= 1'b0;
           end else if ((st == PB_ST_PARKED) && (st_d == PB_ST_DONE)) begin
             pb_known_q[e] <= 1'b0;
-          end else if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+          end else if (c_leave) begin
             pb_known_q[e] <= !c_disabled;
             pb_umode_q[e] <= c_umode;
             pb_stall_ctx_q[e] <= c_stall;
@@ -680,7 +690,7 @@ module alb_pb_entries (
 
       // Context fields and results
       always @(posedge clk) begin
-        if ((st == PB_ST_CTXQ) && (st_d != PB_ST_CTXQ) && (st_d != PB_ST_RETURN)) begin
+        if (c_leave) begin
           pb_asid_q[e] <= c_asid;
           pb_vmid_q[e] <= c_vmid;
           pb_inv_size_q[e] <= c_bare ? ALB_SIZE_4K : c_inv_size;

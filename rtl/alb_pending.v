@@ -106,6 +106,10 @@ module alb_pending (
   `include "alb_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Slots of the context buffer in dispatch, also read by the bound checker
+  localparam PB_SK_N = 4;
+  localparam PB_SK_W = 2;
+
   input wire clk;
   input wire rst_n;
 
@@ -240,6 +244,7 @@ module alb_pending (
   wire ctx_flush;
   wire lk2_valid_q;
   wire [ALB_PEND_W-1:0] lk2_entry_q;
+  wire lk2_drop;
   wire lk_hit;
   wire lk_miss;
   wire lk_fault;
@@ -251,6 +256,7 @@ module alb_pending (
 
   // Dispatch decision
   wire c_valid;
+  wire c_drop;
   wire [ALB_PEND_W-1:0] c_entry;
   wire [ALB_VPN_W-1:0] c_vpn;
   wire c_umode;
@@ -363,7 +369,10 @@ module alb_pending (
 
   // Dispatch queue, context lookup and walk start
 
-  alb_pb_dispatch u_dispatch (
+  alb_pb_dispatch #(
+      .PB_SK_N(PB_SK_N),
+      .PB_SK_W(PB_SK_W)
+  ) u_dispatch (
       .clk                (clk),
       .rst_n              (rst_n),
       .in_pb_valid        (in_pb_valid),
@@ -413,6 +422,7 @@ module alb_pending (
       .ctx_flush          (ctx_flush),
       .lk2_valid_q        (lk2_valid_q),
       .lk2_entry_q        (lk2_entry_q),
+      .lk2_drop           (lk2_drop),
       .lk_hit             (lk_hit),
       .lk_miss            (lk_miss),
       .lk_fault           (lk_fault),
@@ -421,6 +431,7 @@ module alb_pending (
       .fl_insert          (fl_insert),
       .fl_entry           (fl_entry),
       .c_valid            (c_valid),
+      .c_drop             (c_drop),
       .c_entry            (c_entry),
       .c_vpn              (c_vpn),
       .c_umode            (c_umode),
@@ -458,6 +469,7 @@ module alb_pending (
       .ctx_flush           (ctx_flush),
       .lk2_valid_q         (lk2_valid_q),
       .lk2_entry_q         (lk2_entry_q),
+      .lk2_drop            (lk2_drop),
       .cc_pb_lk_rsp_valid  (cc_pb_lk_rsp_valid),
       .lk_hit              (lk_hit),
       .lk_miss             (lk_miss),
@@ -470,6 +482,7 @@ module alb_pending (
       .fl_insert           (fl_insert),
       .fl_entry            (fl_entry),
       .c_valid             (c_valid),
+      .c_drop              (c_drop),
       .c_entry             (c_entry),
       .c_vpn               (c_vpn),
       .c_umode             (c_umode),
