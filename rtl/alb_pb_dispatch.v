@@ -39,6 +39,7 @@ module alb_pb_dispatch (
     pb_we_start_ctxid,
     pb_we_start_va,
     pb_we_start_acc,
+    pb_we_start_alone,
     pb_we_start_ctx,
     pb_we_join_valid,
     pb_we_join_walk,
@@ -158,6 +159,7 @@ module alb_pb_dispatch (
   output wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
   output wire [ALB_VA_W-1:0] pb_we_start_va;
   output wire [ALB_ACC_W-1:0] pb_we_start_acc;
+  output wire pb_we_start_alone;
   output wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   output wire pb_we_join_valid;
   output wire [ALB_WALK_W-1:0] pb_we_join_walk;
@@ -563,6 +565,7 @@ module alb_pb_dispatch (
   assign pb_we_start_ctxid = c_ctxid;
   assign pb_we_start_va = {c_vpn, {ALB_PAGE_SHIFT{1'b0}}};
   assign pb_we_start_acc = c_acc;
+  assign pb_we_start_alone = c_solo;
   assign pb_we_start_ctx = c_ctx;
 
   assign c_pop = c_finish || c_joined || c_started || c_drop;

@@ -32,6 +32,7 @@ module alb_pending (
     pb_we_start_ctxid,
     pb_we_start_va,
     pb_we_start_acc,
+    pb_we_start_alone,
     pb_we_start_ctx,
     we_pb_open,
     pb_we_join_valid,
@@ -150,6 +151,7 @@ module alb_pending (
   output wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
   output wire [ALB_VA_W-1:0] pb_we_start_va;
   output wire [ALB_ACC_W-1:0] pb_we_start_acc;
+  output wire pb_we_start_alone;
   output wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   input wire [ALB_WALK_N-1:0] we_pb_open;
   output wire pb_we_join_valid;
@@ -411,6 +413,7 @@ module alb_pending (
       .pb_we_start_ctxid  (pb_we_start_ctxid),
       .pb_we_start_va     (pb_we_start_va),
       .pb_we_start_acc    (pb_we_start_acc),
+      .pb_we_start_alone  (pb_we_start_alone),
       .pb_we_start_ctx    (pb_we_start_ctx),
       .pb_we_join_valid   (pb_we_join_valid),
       .pb_we_join_walk    (pb_we_join_walk),

@@ -274,6 +274,7 @@ module alb_top (
   wire pb_we_join_valid;
   wire [ALB_WALK_W-1:0] pb_we_join_walk;
   wire [ALB_ACC_W-1:0] pb_we_start_acc;
+  wire pb_we_start_alone;
   wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
   wire [ALB_VA_W-1:0] pb_we_start_va;
@@ -578,6 +579,7 @@ module alb_top (
       .pb_we_start_ctxid(pb_we_start_ctxid),
       .pb_we_start_va(pb_we_start_va),
       .pb_we_start_acc(pb_we_start_acc),
+      .pb_we_start_alone(pb_we_start_alone),
       .pb_we_start_ctx(pb_we_start_ctx),
       .we_pb_open(we_pb_open),
       .pb_we_join_valid(pb_we_join_valid),
@@ -735,6 +737,7 @@ module alb_top (
       .pb_we_start_ctxid(pb_we_start_ctxid),
       .pb_we_start_va(pb_we_start_va),
       .pb_we_start_acc(pb_we_start_acc),
+      .pb_we_start_alone(pb_we_start_alone),
       .pb_we_start_ctx(pb_we_start_ctx),
       .pb_we_start_ctx_line(pb_we_start_ctx_line),
       .we_pb_free(we_pb_free),

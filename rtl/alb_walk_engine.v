@@ -10,6 +10,7 @@ module alb_walk_engine (
     pb_we_start_acc,
     pb_we_start_ctx,
     pb_we_start_ctx_line,
+    pb_we_start_alone,
     we_pb_free,
     pb_we_starve,
     we_pb_open,
@@ -145,6 +146,9 @@ module alb_walk_engine (
   input wire [ALB_ACC_W-1:0] pb_we_start_acc;
   input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   input wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire pb_we_start_alone;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] we_pb_free;
   input wire pb_we_starve;
   output wire [ALB_WALK_N-1:0] we_pb_open;

@@ -207,6 +207,7 @@ module walk_env #(
       .pb_we_start_acc(pb_we_start_acc),
       .pb_we_start_ctx(pb_we_start_ctx),
       .pb_we_start_ctx_line(pb_we_start_ctx_line),
+      .pb_we_start_alone(1'b0),
       .we_pb_free(we_pb_free),
       .pb_we_starve(pb_we_starve),
       .we_pb_open(we_pb_open),
