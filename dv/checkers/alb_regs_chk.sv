@@ -47,6 +47,9 @@ module alb_regs_chk #(
       mapped = 1'b1;
       default: mapped = (offset >= 12'h080) && (offset < 12'h080 + 12'(4 * NCLI));
     endcase
+
+    // Decode no register at an offset with bits 1:0 set
+    if (apb_paddr[1:0] != 2'b00) mapped = 1'b0;
   end
 
   // Every access phase follows a setup phase with the same offset and direction, which the
