@@ -474,6 +474,7 @@ module tb;
 `include "tb_tests_fq_drop.svh"
 `include "tb_tests_beat.svh"
 `include "tb_tests_cycle0.svh"
+`include "tb_tests_apb.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
