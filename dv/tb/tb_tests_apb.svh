@@ -131,6 +131,25 @@
     apb_log2_field("PRQ_LOG2", ALB_REG_PRQ_LOG2, ALB_REG_PRQ_HEAD, ALB_REG_PRQ_TAIL, ALB_PRQ_LOG2_MIN,
                    ALB_PRQ_LOG2_MAX);
 
+    // Ignore the page-request ring's size and base while the ring is enabled
+    apb_write(ALB_REG_PRQ_LOG2, 32'd4);
+    apb_write(ALB_REG_PRQ_BASE_LO, 32'h0010_0000);
+    apb_write(ALB_REG_PRQ_HEAD, 32'd5);
+    apb_write(ALB_REG_PRQ_CTRL, 32'h1);
+    value = '{0, 3, 31};
+    foreach (value[k]) begin
+      apb_write(ALB_REG_PRQ_LOG2, 32'(value[k]));
+      expect_reg(ALB_REG_PRQ_LOG2, 32'd4, $sformatf("PRQ_LOG2 written with %0d while enabled", value[k]));
+      expect_reg(ALB_REG_PRQ_HEAD, 32'd5, $sformatf("PRQ_LOG2 written with %0d while enabled, PRQ_HEAD", value[k]));
+    end
+    apb_write(ALB_REG_PRQ_BASE_LO, 32'h0020_0000);
+    expect_reg(ALB_REG_PRQ_BASE_LO, 32'h0010_0000, "PRQ_BASE_LO written while enabled");
+    apb_write(ALB_REG_PRQ_CTRL, 32'h0);
+    expect_reg(ALB_REG_PRQ_STATUS, 32'h0, "PRQ_STATUS after the disable");
+    apb_write(ALB_REG_PRQ_LOG2, 32'd0);
+    expect_reg(ALB_REG_PRQ_LOG2, 32'(ALB_PRQ_LOG2_MIN), "PRQ_LOG2 written with 0 after the disable");
+    expect_reg(ALB_REG_PRQ_HEAD, 32'h0, "PRQ_LOG2 written with 0 after the disable, PRQ_HEAD");
+
     // Clamp PRQ_LIMIT to 64
     value = '{0, 1, 31, 32, 63, 64, 65, 100, 127};
     value.push_back(brand(128));
