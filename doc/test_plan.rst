@@ -968,6 +968,28 @@ guest-page fault and the read and execute get their translations. With
 every response against the model, the fault records, and that neither leaf
 changed (DR-33).
 
+Register port test
+------------------
+
+``apb_regs`` (``dv/tests/cases/top_apb.txt``) checks the register fields
+that have a stated range. It reads the reset values, writes each ring's
+``LOG2`` below, inside and above its range and expects the nearest limit and
+cleared ring indexes, writes ``PRQ_LOG2`` and ``PRQ_BASE_LO`` while the
+page-request ring is enabled and expects them ignored, writes ``PRQ_LIMIT``
+up to 127 and expects at most 64, and writes every ``LIMIT`` and ``WEIGHT``
+of the 16 ``CLIENT_CFG`` registers. ``CTX_NUM`` is written with values from
+0 to ``0x1_FFFF`` and must read back at most 65536. At bounds of 0, 1, a
+random value, 65535 and 65536 (the last written as ``0x1_0000`` and as
+``0x1_8000``), bare contexts on both sides of the bound and at IDs 0, 1,
+65534 and 65535 must translate below it and get a context fault at and
+above it. The test then reads every offset with bits 1:0 set from ``0x000``
+to ``0x0FF`` and at the top of the map, and the unmapped aligned offsets,
+and expects 0 with ``apb_pslverr``. It writes 20 unaligned offsets, among
+them ``0xF`` to ``0x065``, with all strobes or random ones, and expects
+``apb_pslverr`` and an unchanged register at the aligned offset. The
+register port checker treats an offset with bits 1:0 set as unmapped.
+``+PART=ranges``, ``ctx_num`` or ``unaligned`` runs one of the three parts.
+
 Joined requests and a failed AtomicCompare
 ------------------------------------------
 
