@@ -3,7 +3,15 @@
 // Refuse implicit nets, so that a port named after a signal the unit lacks fails to build
 `default_nettype none
 
-bind alb_ctx_cache alb_ctx_cache_chk u_chk (
+bind alb_ctx_cache alb_ctx_cache_chk #(
+    .CC_N    (ALB_CC_N),
+    .FETCH_N (ALB_CC_FETCH_N),
+    .CTXID_W (ALB_CTXID_W),
+    .PEND_W  (ALB_PEND_W),
+    .PA_W    (ALB_PA_W),
+    .RD_TAG_W(ALB_RD_TAG_W),
+    .CTXB_W  (ALB_CTXB_W)
+) u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .pb_cc_lk_valid     (pb_cc_lk_valid),

@@ -7,7 +7,7 @@ module alb_ctx_cache_chk #(
     parameter int PEND_W = 6,
     parameter int PA_W = 56,
     parameter int RD_TAG_W = 5,
-    parameter int CTXB_W = 199,
+    parameter int CTXB_W = 200,
     parameter int MISS_BOUND = 20000,
     parameter int RESV_BOUND = 20000
 ) (
