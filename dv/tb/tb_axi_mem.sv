@@ -178,6 +178,14 @@ module tb_axi_mem
   int unsigned wr_busy[IDS];
   bit amo_busy[IDS];
   longint unsigned amo_line[IDS];
+  // Cycle in which each AtomicCompare was issued (its AWVALID first presented)
+  longint unsigned amo_issue_cycle[IDS];
+  // Cycles in which the AR and AW now shown were first presented
+  longint unsigned ar_shown_cycle;
+  longint unsigned aw_shown_cycle;
+  logic ar_taken_q;
+  logic aw_taken_q;
+  logic awvalid_q;
 
   longint unsigned rng;
   bit r_shown_amo;
@@ -292,8 +300,9 @@ module tb_axi_mem
     if (arid >= 32) tb_fail_kind("AXI ARID", $sformatf("AXI: ARID %0d outside 0 to 31", arid));
     if (rd_busy[arid] != 0 || amo_busy[arid])
       tb_fail_kind("AXI ARID", $sformatf("AXI: ARID %0d reused while outstanding", arid));
+    // A read shown in the issue cycle of an AtomicCompare or earlier may still be taken after it
     for (int i = 0; i < 32; i++)
-      if (amo_busy[i] && amo_line[i] == line_of(64'(araddr)))
+      if (amo_busy[i] && amo_line[i] == line_of(64'(araddr)) && ar_shown_cycle > amo_issue_cycle[i])
         tb_fail_kind("AXI read during AtomicCompare",
                      $sformatf("AXI: read of line %h issued while AtomicCompare ID %0d to it is outstanding",
                                64'(araddr) & ~64'h3F, i));
@@ -361,6 +370,7 @@ module tb_axi_mem
         tb_fail_kind("AXI AtomicCompare AWBURST", $sformatf("AXI: AtomicCompare AWBURST %0d at address %h", awburst, awaddr));
       amo_busy[awid] = 1;
       amo_line[awid] = line_of(64'(awaddr));
+      amo_issue_cycle[awid] = aw_shown_cycle;
     end else if (awatop == ALB_AXI_ATOP_NONE) begin
       if (awid != ALB_WR_ID) tb_fail_kind("AXI plain write AWID", $sformatf("AXI: plain write AWID %0d, expected %0d", awid, ALB_WR_ID));
       if (awlen > 1) tb_fail_kind("AXI plain write AWLEN", $sformatf("AXI: plain write AWLEN %0d", awlen));
@@ -595,6 +605,9 @@ module tb_axi_mem
       aw_wait_q <= 0;
       w_wait_q <= 0;
       arvalid_q <= 0;
+      awvalid_q <= 0;
+      ar_taken_q <= 0;
+      aw_taken_q <= 0;
       first_edge = 1;
     end else begin
       // Stability of valid and payload until ready
@@ -611,6 +624,12 @@ module tb_axi_mem
       aw_payload_q <= aw_payload;
       w_payload_q <= w_payload;
       arvalid_q <= arvalid;
+      awvalid_q <= awvalid;
+      ar_taken_q <= arvalid && arready;
+      aw_taken_q <= awvalid && awready;
+      // Note when the AR and AW now shown were first presented
+      if (arvalid && (!arvalid_q || ar_taken_q)) ar_shown_cycle = cycle_now;
+      if (awvalid && (!awvalid_q || aw_taken_q)) aw_shown_cycle = cycle_now;
       if (arvalid && !arvalid_q) begin
         ar_rise_cycles.push_back(cycle_now);
         ar_rise_addrs.push_back(64'(araddr));
