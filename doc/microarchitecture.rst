@@ -128,14 +128,16 @@ accepted, with one of four statuses:
    * - FAULT
      - Context fault at once (context ID beyond ``CTX_NUM``).
    * - RETRY
-     - Look up again later (no fetch slot, or a race with a fill or an
-       invalidation).
+     - Look up again later (no fetch slot, a slot reserved for another
+       context, or a race with a fill or an invalidation).
 
 A fill notice with ``fault`` clear carries the installed bundle
 (``cc_pb_fill_ctx``). The lowest parked entry of that context goes with it
 straight into the context buffer, and every other parked entry of that
 context goes back to dispatch and is looked up again. With ``fault`` set they
-are all answered with a context fault.
+are all answered with a context fault. With ``retry`` set the fetch was given
+up without installing anything, and every parked entry of that context goes
+back to dispatch.
 
 Pending buffer to walk engine
 -----------------------------
@@ -690,7 +692,11 @@ walks`_). An INVAL restarts from the context lookup (a REDO result), a
 walk-cache replay and a pool victim restart from the walk start, and a snoop
 restarts from its earliest matching point. Only a restart from the context
 lookup or the walk start passes the result stage, which releases the walk's
-walk-cache pins. Any later restart keeps every pin, those taken before its
+walk-cache pins. While the pending buffer reports its dispatch head starved of
+walk contexts (``pb_we_starve``, registered once in ``alb_walk_bank``), every
+restart other than an INVAL's is taken from the context lookup instead, and
+so is a restart already pending at a later point, so that walks kept
+replaying by rewrites free their walk contexts for the waiting request. Any later restart keeps every pin, those taken before its
 point included, so an invalidation of the entry that the walk started from
 still replays it.
 
@@ -973,6 +979,16 @@ in the slot, which is idle in the notice cycle and cannot receive new beats
 yet, so the bundle needs no register of its own. Every cycle the snoop line is compared with all 64
 entry lines and the 4 slot lines. An invalidation presented in one cycle
 affects every answer from the next cycle on.
+
+A lookup that needs a fetch and finds no free slot reserves the next free
+slot for its context ID, unless a reservation is already held, and is
+answered RETRY. While the reservation is held only a lookup of that context
+may allocate a slot, and a poisoned fetch whose last beat arrives goes idle
+instead of reading again. It installs nothing and sends a fill notice with
+``retry`` set. The reservation clears when a lookup of its context is
+answered anything but RETRY. The RETRY returns the request to the dispatch
+queue, so a lookup of the reserved context always comes back, and fetches
+that snoops keep poisoning cannot hold every slot from another context.
 
 Table-line buffer
 -----------------
