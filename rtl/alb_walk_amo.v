@@ -24,8 +24,7 @@ module alb_walk_amo (
     amo_live,
     amo_inv_valid_q,
     amo_inv_line_q,
-    amo_inv_walk_q,
-    amo_inv_skip_q,
+    amo_inv_spare,
     amo_grant,
     amo_idx,
     amo_load,
@@ -38,6 +37,9 @@ module alb_walk_amo (
   `include "alb_fields.vh"
   `include "alb_walk_states.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Byte offset bits of an 8-byte PTE
+  localparam PTE_SHIFT = 3;
 
   input wire clk;
   input wire rst_n;
@@ -69,9 +71,8 @@ module alb_walk_amo (
   input wire [ALB_WALK_N-1:0] amo_req;
   output wire [ALB_WALK_N-1:0] amo_live;
   output reg amo_inv_valid_q;
-  output reg [ALB_LINE_W-1:0] amo_inv_line_q;
-  output reg [ALB_WALK_W-1:0] amo_inv_walk_q;
-  output reg amo_inv_skip_q;
+  output wire [ALB_LINE_W-1:0] amo_inv_line_q;
+  output wire [ALB_WALK_N-1:0] amo_inv_spare;
   output wire [ALB_WALK_N-1:0] amo_grant;
   output wire [ALB_WALK_W-1:0] amo_idx;
   output wire amo_load;
@@ -87,6 +88,9 @@ module alb_walk_amo (
   reg [ALB_PA_W-1:0] amo_addr_q;
   reg [ALB_PTE_W-1:0] amo_cmp_q;
   reg [ALB_PTE_W-1:0] amo_swap_q;
+  wire [ALB_PA_W-1:0] amo_next_addr;
+  reg [ALB_PA_W-1:PTE_SHIFT] amo_pte_q[0:ALB_WALK_N-1];
+  reg [ALB_PA_W-1:PTE_SHIFT] amo_inv_pte_q;
   wire [ST_W-1:0] wk_state[0:ALB_WALK_N-1];
   wire [ALB_PERM_W-1:0] wk_upd_perm[0:ALB_WALK_N-1];
   wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
@@ -122,6 +126,9 @@ module alb_walk_amo (
   assign amo_word = wk_hstep[amo_idx] ? hash_amo_entry : wk_pte[amo_idx];
   assign amo_accessed = amo_word[ALB_PTE_A];
   assign amo_load = amo_fire && (!amo_valid_q || ax_we_amo_ready);
+  assign amo_next_addr = wk_hstep[amo_idx] ?
+                         {wk_addr[amo_idx][ALB_PA_W-1:ALB_LINE_SHIFT], hash_amo_sel, {(ALB_LINE_SHIFT - 2) {1'b0}}} :
+                         wk_addr[amo_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,9 +140,7 @@ module alb_walk_amo (
     end else if (amo_load) begin
       amo_valid_q <= 1'b1;
       amo_walk_q  <= amo_idx;
-      amo_addr_q  <= wk_hstep[amo_idx] ?
-                     {wk_addr[amo_idx][ALB_PA_W-1:ALB_LINE_SHIFT], hash_amo_sel, {(ALB_LINE_SHIFT - 2) {1'b0}}} :
-                     wk_addr[amo_idx];
+      amo_addr_q  <= amo_next_addr;
       amo_cmp_q   <= amo_word;
       amo_swap_q  <= {amo_word[ALB_PTE_W-1:ALB_PERM_W], wk_upd_perm[amo_idx]};
     end else if (ax_we_amo_ready) begin
@@ -174,25 +179,40 @@ module alb_walk_amo (
   // Count the AtomicCompare for SYNC from its creation
   assign {we_cq_amo_new, we_cq_amo_new_walk} = {amo_load, amo_idx};
 
+  // Keep the PTE address of each walk's AtomicCompare until its response
+  // The payload needs no reset because amo_out qualifies it.
+  always @(posedge clk) begin
+    if (amo_load) begin
+      amo_pte_q[amo_idx] <= amo_next_addr[ALB_PA_W-1:PTE_SHIFT];
+    end
+  end
+
   // Snoop the line of an AtomicCompare for the other walks in the cycle after its issue
-  // The sender is left out only while it still waits for this AtomicCompare. A stale one may
-  // belong to a walk that was sent back to dispatch, and the next walk of that context can hold
-  // the old PTE.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       amo_inv_valid_q <= 1'b0;
-      amo_inv_line_q  <= {ALB_LINE_W{1'b0}};
-      amo_inv_walk_q  <= {ALB_WALK_W{1'b0}};
-      amo_inv_skip_q  <= 1'b0;
+      amo_inv_pte_q   <= {(ALB_PA_W - PTE_SHIFT) {1'b0}};
     end else begin
       amo_inv_valid_q <= amo_valid_q && ax_we_amo_ready;
       if (amo_valid_q && ax_we_amo_ready) begin
-        amo_inv_line_q <= amo_addr_q[ALB_PA_W-1:ALB_LINE_SHIFT];
-        amo_inv_walk_q <= amo_walk_q;
-        amo_inv_skip_q <= amo_live[amo_walk_q];
+        amo_inv_pte_q <= amo_addr_q[ALB_PA_W-1:PTE_SHIFT];
       end
     end
   end
+  assign amo_inv_line_q = amo_inv_pte_q[ALB_PA_W-1:ALB_LINE_SHIFT];
+
+  // Spare the walks that still wait for their own AtomicCompare to the same PTE
+  // Such a walk is decided by its own response, and after a compare failure it reads the PTE
+  // again under the hold of this issue. Without the spare, two updates of one PTE that keep
+  // failing replay each other without end. The sender of a stale AtomicCompare is not spared,
+  // because its walk context may by then hold another walk that read the line. The compare is
+  // made one cycle after the issue from flops, so a walk that creates its AtomicCompare in the
+  // issue cycle is spared too, and the record registers the mask before it selects.
+  generate
+    for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_spare
+      assign amo_inv_spare[g] = amo_live[g] && (amo_pte_q[g] == amo_inv_pte_q);
+    end
+  endgenerate
 
   assign we_ax_amo_valid = amo_valid_q;
   assign we_ax_amo_walk  = amo_walk_q;

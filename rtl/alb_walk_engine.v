@@ -424,8 +424,7 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] amo_live;
   wire amo_inv_valid_q;
   wire [ALB_LINE_W-1:0] amo_inv_line_q;
-  wire [ALB_WALK_W-1:0] amo_inv_walk_q;
-  wire amo_inv_skip_q;
+  wire [ALB_WALK_N-1:0] amo_inv_spare;
   wire [ALB_WALK_N-1:0] amo_req;
   wire [ALB_WALK_N-1:0] amo_grant;
   wire [ALB_WALK_W-1:0] amo_idx;
@@ -789,8 +788,7 @@ module alb_walk_engine (
       .st_free             (st_free),
       .amo_inv_valid_q     (amo_inv_valid_q),
       .amo_inv_line_q      (amo_inv_line_q),
-      .amo_inv_walk_q      (amo_inv_walk_q),
-      .amo_inv_skip_q      (amo_inv_skip_q),
+      .amo_inv_spare       (amo_inv_spare),
       .chk_idx             (chk_idx),
       .chk_fire            (chk_fire),
       .step_req            (step_req),
@@ -870,8 +868,7 @@ module alb_walk_engine (
       .amo_live           (amo_live),
       .amo_inv_valid_q    (amo_inv_valid_q),
       .amo_inv_line_q     (amo_inv_line_q),
-      .amo_inv_walk_q     (amo_inv_walk_q),
-      .amo_inv_skip_q     (amo_inv_skip_q),
+      .amo_inv_spare      (amo_inv_spare),
       .amo_grant          (amo_grant),
       .amo_idx            (amo_idx),
       .amo_load           (amo_load),

@@ -30,8 +30,7 @@ module alb_walk_issue (
     st_free,
     amo_inv_valid_q,
     amo_inv_line_q,
-    amo_inv_walk_q,
-    amo_inv_skip_q,
+    amo_inv_spare,
     chk_idx,
     chk_fire,
     step_req,
@@ -199,8 +198,7 @@ module alb_walk_issue (
   // AtomicCompare stage
   input wire amo_inv_valid_q;
   input wire [ALB_LINE_W-1:0] amo_inv_line_q;
-  input wire [ALB_WALK_W-1:0] amo_inv_walk_q;
-  input wire amo_inv_skip_q;
+  input wire [ALB_WALK_N-1:0] amo_inv_spare;
 
   wire [ALB_HPOS_W-1:0] step_pos;
   wire [ALB_WALK_N-1:0] rr_step_grant;
@@ -516,8 +514,7 @@ module alb_walk_issue (
       .rec_snoop_line (sn_we_inv_line),
       .rec_amo_valid  (amo_inv_valid_q),
       .rec_amo_line   (amo_inv_line_q),
-      .rec_amo_walk   (amo_inv_walk_q),
-      .rec_amo_skip   (amo_inv_skip_q),
+      .rec_amo_spare  (amo_inv_spare),
       .rec_hit_walks  (rec_hit_walks),
       .rec_hit_points (rec_hit_points),
       .rec_hit_counts (rec_hit_counts),

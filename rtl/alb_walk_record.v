@@ -19,8 +19,7 @@ module alb_walk_record (
     rec_snoop_line,
     rec_amo_valid,
     rec_amo_line,
-    rec_amo_walk,
-    rec_amo_skip,
+    rec_amo_spare,
     rec_hit_walks,
     rec_hit_points,
     rec_hit_counts,
@@ -55,8 +54,7 @@ module alb_walk_record (
   input wire [ALB_LINE_W-1:0] rec_snoop_line;
   input wire rec_amo_valid;
   input wire [ALB_LINE_W-1:0] rec_amo_line;
-  input wire [ALB_WALK_W-1:0] rec_amo_walk;
-  input wire rec_amo_skip;
+  input wire [ALB_WALK_N-1:0] rec_amo_spare;
   output reg [ALB_WALK_N-1:0] rec_hit_walks;
   output reg [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
   output wire [ALB_WALK_N*ALB_RC_W-1:0] rec_hit_counts;
@@ -127,10 +125,8 @@ module alb_walk_record (
   reg [ALB_LINE_W-1:0] snoop_line_q;
   reg [ALB_WALK_N*ALB_RC_W-1:0] snoop_counts_q;
   reg compare_valid_q;
-  reg sender_valid_q;
-  reg [ALB_WALK_W-1:0] sender_walk_q;
-  reg sender_cmp_valid_q;
-  reg [ALB_WALK_W-1:0] sender_cmp_walk_q;
+  reg [ALB_WALK_N-1:0] spare_q;
+  reg [ALB_WALK_N-1:0] spare_cmp_q;
   reg [ALB_LINE_W-1:0] compare_line_q;
   reg [ALB_WALK_N*ALB_RC_W-1:0] compare_counts_q;
   wire [ALB_WALK_N*HIT_W-1:0] walk_min;
@@ -299,8 +295,8 @@ module alb_walk_record (
     end
   end
 
-  // Register the snoop line, or the line of an AtomicCompare with its sender left out, with the
-  // restart count of every walk
+  // Register the snoop line, or the line of an AtomicCompare with the walks that it spares, with
+  // the restart count of every walk
   // The memory master never issues an AtomicCompare in the cycle of an invalidating snoop, so the
   // two never arrive together. The slots compared in the next cycle hold no line that a restart
   // before this sample freed, so a walk drops a match made against an older count when a restart
@@ -309,14 +305,12 @@ module alb_walk_record (
     if (!rst_n) begin
       snoop_valid_q  <= 1'b0;
       snoop_line_q   <= {ALB_LINE_W{1'b0}};
-      sender_valid_q <= 1'b0;
-      sender_walk_q  <= {ALB_WALK_W{1'b0}};
+      spare_q        <= {ALB_WALK_N{1'b0}};
       snoop_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
       snoop_valid_q  <= rec_snoop_valid || rec_amo_valid;
       snoop_line_q   <= rec_snoop_valid ? rec_snoop_line : rec_amo_line;
-      sender_valid_q <= rec_amo_valid && rec_amo_skip && !rec_snoop_valid;
-      sender_walk_q  <= rec_amo_walk;
+      spare_q        <= (rec_amo_valid && !rec_snoop_valid) ? rec_amo_spare : {ALB_WALK_N{1'b0}};
       snoop_counts_q <= rec_walk_counts;
     end
   end
@@ -348,15 +342,13 @@ module alb_walk_record (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_valid_q <= 1'b0;
-      sender_cmp_valid_q <= 1'b0;
-      sender_cmp_walk_q <= {ALB_WALK_W{1'b0}};
+      spare_cmp_q <= {ALB_WALK_N{1'b0}};
       compare_line_q <= {ALB_LINE_W{1'b0}};
       compare_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
       compare_valid_q <= snoop_valid_q;
       compare_line_q <= snoop_line_q;
-      sender_cmp_valid_q <= sender_valid_q;
-      sender_cmp_walk_q <= sender_walk_q;
+      spare_cmp_q <= spare_q;
       compare_counts_q <= snoop_counts_q;
     end
   end
@@ -487,9 +479,7 @@ module alb_walk_record (
       rec_hit_walks[w] = walk_any[w] || !side_best[ALB_RP_W] || ctx_any;
       rec_hit_points[w*ALB_RP_W+:ALB_RP_W] = walk_best;
     end
-    if (sender_cmp_valid_q) begin
-      rec_hit_walks[sender_cmp_walk_q] = 1'b0;
-    end
+    rec_hit_walks = rec_hit_walks & ~spare_cmp_q;
   end
   assign rec_hit_line   = compare_line_q;
   assign rec_hit_counts = compare_counts_q;

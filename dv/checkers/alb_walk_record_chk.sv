@@ -26,8 +26,7 @@ module alb_walk_record_chk #(
     input logic [LINE_W-1:0] rec_snoop_line,
     input logic rec_amo_valid,
     input logic [LINE_W-1:0] rec_amo_line,
-    input logic [WALK_W-1:0] rec_amo_walk,
-    input logic rec_amo_skip,
+    input logic [WALK_N-1:0] rec_amo_spare,
     input logic [WALK_N-1:0] rec_hit_walks,
     input logic [WALK_N*RP_W-1:0] rec_hit_points,
     input logic [WALK_N*RC_W-1:0] rec_hit_counts,
@@ -51,8 +50,7 @@ module alb_walk_record_chk #(
   logic [1:0] snoop_q;
   logic [LINE_W-1:0] snoop_line_q[2];
   logic [WALK_N-1:0] pool_live_q;
-  logic [1:0] sender_q;
-  logic [WALK_W-1:0] sender_walk_q[2];
+  logic [WALK_N-1:0] spare_q[2];
 
   // Results of the checks, taken at each edge from the values before it
   logic [WALK_N-1:0] bad_replay_q;
@@ -80,7 +78,8 @@ module alb_walk_record_chk #(
       rec_pool <= '0;
       rec_full <= 1'b0;
       snoop_q <= '0;
-      sender_q <= '0;
+      spare_q[0] <= '0;
+      spare_q[1] <= '0;
       pool_live_q <= '0;
       bad_replay_q <= '0;
       bad_held_q <= '0;
@@ -149,7 +148,7 @@ module alb_walk_record_chk #(
       for (int w = 0; w < WALK_N; w++) begin
         logic [RP_W-1:0] point;
         point = rec_hit_points[w*RP_W+:RP_W];
-        if (sender_q[1] && (sender_walk_q[1] == w))
+        if (spare_q[1][w])
           bad_replay_q[w] <= rec_hit_walks[w];
         else
           bad_replay_q[w] <= snoop_q[1] && line_live[w] && !(rec_hit_walks[w] && point <= line_first[w]);
@@ -169,9 +168,8 @@ module alb_walk_record_chk #(
       snoop_q <= {snoop_q[0], rec_snoop_valid || rec_amo_valid};
       snoop_line_q[1] <= snoop_line_q[0];
       snoop_line_q[0] <= rec_snoop_valid ? rec_snoop_line : rec_amo_line;
-      sender_q <= {sender_q[0], rec_amo_valid && rec_amo_skip};
-      sender_walk_q[1] <= sender_walk_q[0];
-      sender_walk_q[0] <= rec_amo_walk;
+      spare_q[1] <= spare_q[0];
+      spare_q[0] <= rec_amo_valid ? rec_amo_spare : '0;
 
       // Add the line of a start and the line of an allocation
       slot = rec_ctx_valid ? free_slot[1] : free_slot[0];
