@@ -37,6 +37,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .we_ax_amo_valid(we_ax_amo_valid),
     .ax_we_amo_ready(ax_we_amo_ready),
     .we_ax_amo_walk(we_ax_amo_walk),
+    .we_ax_amo_addr(we_ax_amo_addr),
     .wk_state_flat(wk_state_flat),
     .wk_fill_count_flat(wk_fill_count_flat),
     .ev_rsp(ev_rsp),

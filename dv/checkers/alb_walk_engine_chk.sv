@@ -34,6 +34,7 @@ module alb_walk_engine_chk #(
     input logic we_ax_amo_valid,
     input logic ax_we_amo_ready,
     input logic [WALK_W-1:0] we_ax_amo_walk,
+    input logic [55:0] we_ax_amo_addr,
     input logic [WALK_N*4-1:0] wk_state_flat,
     input logic [WALK_N*2-1:0] wk_fill_count_flat,
     input logic [WALK_N-1:0] ev_rsp,
@@ -288,6 +289,47 @@ module alb_walk_engine_chk #(
       $error;
     end
   end
+
+  // Take each walk's PTE address from the write stage in the cycle after its creation, and the
+  // address of each issue
+  logic amo_new_q;
+  logic issue_q;
+  logic [52:0] amo_pte[WALK_N];
+  logic [52:0] issue_pte_q;
+  logic [WALK_N-1:0] spared;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_new_q <= 1'b0;
+      issue_q <= 1'b0;
+      issue_pte_q <= '0;
+    end else begin
+      amo_new_q <= we_cq_amo_new;
+      issue_q <= we_ax_amo_valid && ax_we_amo_ready;
+      if (we_ax_amo_valid && ax_we_amo_ready) issue_pte_q <= we_ax_amo_addr[55:3];
+      if (amo_new_q) amo_pte[we_ax_amo_walk] <= we_ax_amo_addr[55:3];
+    end
+  end
+
+  // A walk that waits for its own AtomicCompare to the PTE of an issue, created by the issue
+  // cycle, is decided by its own response and is not replayed by that issue
+  always_comb begin
+    for (int a = 0; a < WALK_N; a++) begin
+      spared[a] = issue_q && amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT &&
+                  amo_pte[a] == issue_pte_q;
+    end
+  end
+  for (genvar a = 0; a < WALK_N; a++) begin : g_amo_spare
+    a_amo_spare :
+    assert property (@(posedge clk) disable iff (!rst_n) spared[a] |-> ##2 !rec_hit_walks[a])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+  // Two walks waiting for AtomicCompares to one PTE at an issue
+  c_amo_spare_other :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(spared) >= 2);
 
   // AtomicCompare request held until taken
   a_amo_hold :
