@@ -1552,6 +1552,38 @@ module walk_env #(
     wait_idle(2000, "stale AtomicCompare response");
     check(amo_new_count[wa] == amos_before + 1, "one more AtomicCompare after the old response");
     check((mem_rd(leaf2) & 64'(F_A | F_D)) == 64'(F_A | F_D), "the new leaf has A and D set");
+
+    // Two writes in two walks read one leaf with D clear and send AtomicCompares to it in
+    // consecutive cycles, the second created in the issue cycle of the first. Neither issue
+    // replays the other walk. With errors both walks end with the access fault, and when the
+    // first update succeeds the second fails its compare and only that walk reads the leaf again.
+    for (int kind = 0; kind < 2; kind++) begin
+      c = new_ctx(16'(722 + kind), SV48, 1'b1, 1'b0);
+      va = canon(SV48, {$urandom(), $urandom()});
+      leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W | F_A));
+      if (kind == 0) amo_err_addr[longint'(leaf)] = 1;
+      amo_ready_pct = 0;
+      amo_block = 1'b1;
+      snap = amo_new_count;
+      start_walk(c, va, 2'd1, -1, wa);
+      start_walk(c, va, 2'd1, -1, wb);
+      while (amo_new_count[wa] == snap[wa] && amo_new_count[wb] == snap[wb]) @(negedge clk);
+      repeat (40) @(negedge clk);
+      count = lb_count[longint'(leaf)>>6];
+      amo_ready_pct = 100;
+      while (amo_new_count[wa] == snap[wa] || amo_new_count[wb] == snap[wb]) @(negedge clk);
+      repeat (40) @(negedge clk);
+      amo_block = 1'b0;
+      wait_idle(2000, $sformatf("two AtomicCompares to one PTE, kind %0d", kind));
+      check(amo_new_count[wa] == snap[wa] + 1 && amo_new_count[wb] == snap[wb] + 1,
+            $sformatf("one AtomicCompare each for walks %0d and %0d (%0d and %0d), kind %0d",
+                      wa, wb, amo_new_count[wa] - snap[wa], amo_new_count[wb] - snap[wb], kind));
+      check(lb_count[longint'(leaf)>>6] == count + kind,
+            $sformatf("leaf line read %0d more times after the two issues, kind %0d",
+                      lb_count[longint'(leaf)>>6] - count, kind));
+      if (kind == 0) amo_err_addr.delete(longint'(leaf));
+      else check((mem_rd(leaf) & 64'(F_A | F_D)) == 64'(F_A | F_D), "the leaf has A and D set");
+    end
     amo_ready_pct = 70;
   endtask
 
