@@ -38,6 +38,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .ax_we_amo_ready(ax_we_amo_ready),
     .we_ax_amo_walk(we_ax_amo_walk),
     .we_ax_amo_addr(we_ax_amo_addr),
+    .amo_inv_spare(amo_inv_spare),
     .wk_state_flat(wk_state_flat),
     .wk_fill_count_flat(wk_fill_count_flat),
     .ev_rsp(ev_rsp),

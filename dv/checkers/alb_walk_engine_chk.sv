@@ -35,6 +35,7 @@ module alb_walk_engine_chk #(
     input logic ax_we_amo_ready,
     input logic [WALK_W-1:0] we_ax_amo_walk,
     input logic [55:0] we_ax_amo_addr,
+    input logic [WALK_N-1:0] amo_inv_spare,
     input logic [WALK_N*4-1:0] wk_state_flat,
     input logic [WALK_N*2-1:0] wk_fill_count_flat,
     input logic [WALK_N-1:0] ev_rsp,
@@ -314,9 +315,17 @@ module alb_walk_engine_chk #(
   // cycle, is decided by its own response and is not replayed by that issue
   always_comb begin
     for (int a = 0; a < WALK_N; a++) begin
+      logic [52:0] pte;
+      pte = (amo_new_q && we_ax_amo_walk == a) ? we_ax_amo_addr[55:3] : amo_pte[a];
       spared[a] = issue_q && amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT &&
-                  amo_pte[a] == issue_pte_q;
+                  pte == issue_pte_q;
     end
+  end
+  a_amo_spare_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> amo_inv_spare == spared)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
   end
   for (genvar a = 0; a < WALK_N; a++) begin : g_amo_spare
     a_amo_spare :
