@@ -3,6 +3,9 @@
 module alb_walk_amo (
     clk,
     rst_n,
+    pb_we_start_valid,
+    pb_we_start_walk,
+    pb_we_start_alone,
     ax_we_amo_ready,
     ax_we_amo_done,
     ax_we_amo_done_walk,
@@ -43,6 +46,11 @@ module alb_walk_amo (
 
   input wire clk;
   input wire rst_n;
+
+  // Walk start
+  input wire pb_we_start_valid;
+  input wire [ALB_WALK_W-1:0] pb_we_start_walk;
+  input wire pb_we_start_alone;
 
   // AtomicCompare
   input wire ax_we_amo_ready;
@@ -85,6 +93,7 @@ module alb_walk_amo (
   wire [ALB_PTE_W-1:0] amo_word;
   reg amo_valid_q;
   reg [ALB_WALK_W-1:0] amo_walk_q;
+  reg [ALB_WALK_N-1:0] alone_q;
   reg [ALB_PA_W-1:0] amo_addr_q;
   reg [ALB_PTE_W-1:0] amo_cmp_q;
   reg [ALB_PTE_W-1:0] amo_swap_q;
@@ -201,6 +210,19 @@ module alb_walk_amo (
   end
   assign amo_inv_line_q = amo_inv_pte_q[ALB_PA_W-1:ALB_LINE_SHIFT];
 
+  // Note the walks that take no joins, from their start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alone_q <= {ALB_WALK_N{1'b0}};
+    end else begin
+      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+        if (pb_we_start_valid && (pb_we_start_walk == i[ALB_WALK_W-1:0])) begin
+          alone_q[i] <= pb_we_start_alone;
+        end
+      end
+    end
+  end
+
   // Spare the walks that still wait for their own AtomicCompare to the same PTE
   // Such a walk is decided by its own response, and after a compare failure it reads the PTE
   // again under the hold of this issue. Without the spare, two updates of one PTE that keep
@@ -208,9 +230,12 @@ module alb_walk_amo (
   // because its walk context may by then hold another walk that read the line. The compare is
   // made one cycle after the issue from flops, so a walk that creates its AtomicCompare in the
   // issue cycle is spared too, and the record registers the mask before it selects.
+  // A walk that takes no joins is spared as well. Every request attached to it was accepted
+  // before it consumed the line, so memory held the PTE that it took at an instant between each
+  // acceptance and its response, and no request can join after the update.
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_spare
-      assign amo_inv_spare[g] = amo_live[g] && (amo_pte_q[g] == amo_inv_pte_q);
+      assign amo_inv_spare[g] = (amo_live[g] && (amo_pte_q[g] == amo_inv_pte_q)) || alone_q[g];
     end
   endgenerate
 

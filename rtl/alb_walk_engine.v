@@ -5,6 +5,7 @@ module alb_walk_engine (
     rst_n,
     pb_we_start_valid,
     pb_we_start_walk,
+    pb_we_start_alone,
     pb_we_start_ctxid,
     pb_we_start_va,
     pb_we_start_acc,
@@ -140,6 +141,7 @@ module alb_walk_engine (
   // Start and join
   input wire pb_we_start_valid;
   input wire [ALB_WALK_W-1:0] pb_we_start_walk;
+  input wire pb_we_start_alone;
   input wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
   input wire [ALB_VA_W-1:0] pb_we_start_va;
   input wire [ALB_ACC_W-1:0] pb_we_start_acc;
@@ -847,6 +849,9 @@ module alb_walk_engine (
   alb_walk_amo u_amo (
       .clk                (clk),
       .rst_n              (rst_n),
+      .pb_we_start_valid  (pb_we_start_valid),
+      .pb_we_start_walk   (pb_we_start_walk),
+      .pb_we_start_alone  (pb_we_start_alone),
       .ax_we_amo_ready    (ax_we_amo_ready),
       .ax_we_amo_done     (ax_we_amo_done),
       .ax_we_amo_done_walk(ax_we_amo_done_walk),

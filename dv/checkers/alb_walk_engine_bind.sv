@@ -12,6 +12,7 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .rst_n(rst_n),
     .pb_we_start_valid(pb_we_start_valid),
     .pb_we_start_walk(pb_we_start_walk),
+    .pb_we_start_alone(pb_we_start_alone),
     .we_pb_free(we_pb_free),
     .pb_we_join_valid(pb_we_join_valid),
     .pb_we_join_walk(pb_we_join_walk),

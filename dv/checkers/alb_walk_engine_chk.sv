@@ -9,6 +9,7 @@ module alb_walk_engine_chk #(
     input logic rst_n,
     input logic pb_we_start_valid,
     input logic [WALK_W-1:0] pb_we_start_walk,
+    input logic pb_we_start_alone,
     input logic [WALK_N-1:0] we_pb_free,
     input logic pb_we_join_valid,
     input logic [WALK_W-1:0] pb_we_join_walk,
@@ -311,14 +312,30 @@ module alb_walk_engine_chk #(
     end
   end
 
+  // Note the walks that take no joins
+  logic [WALK_N-1:0] alone;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alone <= '0;
+    else if (pb_we_start_valid) alone[pb_we_start_walk] <= pb_we_start_alone;
+  end
+
+  // A walk that takes no joins is never joined
+  a_alone_join :
+  assert property (@(posedge clk) disable iff (!rst_n) we_pb_join_ok |-> !alone[pb_we_join_walk])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
   // A walk that waits for its own AtomicCompare to the PTE of an issue, created by the issue
-  // cycle, is decided by its own response and is not replayed by that issue
+  // cycle, is decided by its own response and is not replayed by that issue, and neither is a
+  // walk that takes no joins
   always_comb begin
     for (int a = 0; a < WALK_N; a++) begin
       logic [52:0] pte;
       pte = (amo_new_q && we_ax_amo_walk == a) ? we_ax_amo_addr[55:3] : amo_pte[a];
-      spared[a] = issue_q && amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT &&
-                  pte == issue_pte_q;
+      spared[a] = issue_q && ((amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT &&
+                               pte == issue_pte_q) || alone[a]);
     end
   end
   a_amo_spare_mask :
