@@ -82,6 +82,7 @@ module walk_env #(
   // DUT ports
   logic pb_we_start_valid;
   logic [ALB_WALK_W-1:0] pb_we_start_walk;
+  logic pb_we_start_alone;
   logic [15:0] pb_we_start_ctxid;
   logic [63:0] pb_we_start_va;
   logic [1:0] pb_we_start_acc;
@@ -202,6 +203,7 @@ module walk_env #(
       .rst_n(rst_n),
       .pb_we_start_valid(pb_we_start_valid),
       .pb_we_start_walk(pb_we_start_walk),
+      .pb_we_start_alone(pb_we_start_alone),
       .pb_we_start_ctxid(pb_we_start_ctxid),
       .pb_we_start_va(pb_we_start_va),
       .pb_we_start_acc(pb_we_start_acc),
@@ -1188,7 +1190,8 @@ module walk_env #(
 
   // Start a walk on a free context
   task automatic start_walk(input ctx_t c, input logic [63:0] va, input logic [1:0] acc,
-                            input int hit_level, output int walk, input bit with_inval = 0);
+                            input int hit_level, output int walk, input bit with_inval = 0,
+                            input bit alone = 0);
     walk = -1;
     while (walk < 0) begin
       @(negedge clk);
@@ -1205,6 +1208,7 @@ module walk_env #(
     start_order.push_back(walk);
     pb_we_start_valid = 1'b1;
     pb_we_start_walk = walk_t'(walk);
+    pb_we_start_alone = alone;
     pb_we_start_ctxid = c.ctxid;
     pb_we_start_va = va;
     pb_we_start_acc = acc;
@@ -1527,6 +1531,31 @@ module walk_env #(
     wait_idle(2000, "AtomicCompare snoops another walk");
     check(lb_count[longint'(a1)>>6] == count + 2,
           $sformatf("walk %0d alone reads the line again after the AtomicCompare of walk %0d (%0d reads)",
+                    wa, wb, lb_count[longint'(a1)>>6] - count));
+
+    // A walk that takes no joins is not replayed by the AtomicCompare
+    c = new_ctx(16'(724), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    va2 = va ^ (64'd1 << 21);
+    leaf = map(c, va2, 1, leaf_pte(1, F_V | F_R | F_W));
+    a1 = path_addr(c, va, 1);
+    a0 = path_addr(c, va, 0);
+    hold_addr[longint'(a0)] = 1;
+    start_walk(c, va, 2'd0, -1, wa, 1'b0, 1'b1);
+    repeat (20) @(negedge clk);
+    count = lb_count[longint'(a1)>>6];
+    amo_block = 1'b1;
+    snap = amo_new_count;
+    start_walk(c, va2, 2'd1, -1, wb);
+    while (amo_new_count[wb] == snap[wb]) @(negedge clk);
+    repeat (20) @(negedge clk);
+    hold_addr.delete(longint'(a0));
+    repeat (100) @(negedge clk);
+    amo_block = 1'b0;
+    wait_idle(2000, "AtomicCompare spares a walk alone");
+    check(lb_count[longint'(a1)>>6] == count + 1,
+          $sformatf("walk %0d alone keeps the line over the AtomicCompare of walk %0d (%0d reads)",
                     wa, wb, lb_count[longint'(a1)>>6] - count));
 
     // A walk replayed while its AtomicCompare is outstanding does not wait for it, sends no
@@ -2157,6 +2186,7 @@ module walk_env #(
     pool_oldest = -1;
     pool_oldest_replayed = 0;
     pb_we_start_valid = 0;
+    pb_we_start_alone = 0;
     pb_we_start_walk = 0;
     pb_we_start_ctxid = 0;
     pb_we_start_va = 0;
