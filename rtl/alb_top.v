@@ -732,6 +732,7 @@ module alb_top (
       .rst_n(rst_n),
       .pb_we_start_valid(pb_we_start_valid),
       .pb_we_start_walk(pb_we_start_walk),
+      .pb_we_start_alone(1'b0),
       .pb_we_start_ctxid(pb_we_start_ctxid),
       .pb_we_start_va(pb_we_start_va),
       .pb_we_start_acc(pb_we_start_acc),
