@@ -5,12 +5,12 @@ module alb_walk_engine (
     rst_n,
     pb_we_start_valid,
     pb_we_start_walk,
+    pb_we_start_alone,
     pb_we_start_ctxid,
     pb_we_start_va,
     pb_we_start_acc,
     pb_we_start_ctx,
     pb_we_start_ctx_line,
-    pb_we_start_alone,
     we_pb_free,
     pb_we_starve,
     we_pb_open,
@@ -141,14 +141,12 @@ module alb_walk_engine (
   // Start and join
   input wire pb_we_start_valid;
   input wire [ALB_WALK_W-1:0] pb_we_start_walk;
+  input wire pb_we_start_alone;
   input wire [ALB_CTXID_W-1:0] pb_we_start_ctxid;
   input wire [ALB_VA_W-1:0] pb_we_start_va;
   input wire [ALB_ACC_W-1:0] pb_we_start_acc;
   input wire [ALB_CTXB_W-1:0] pb_we_start_ctx;
   input wire [ALB_LINE_W-1:0] pb_we_start_ctx_line;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire pb_we_start_alone;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [ALB_WALK_N-1:0] we_pb_free;
   input wire pb_we_starve;
   output wire [ALB_WALK_N-1:0] we_pb_open;
@@ -428,8 +426,7 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] amo_live;
   wire amo_inv_valid_q;
   wire [ALB_LINE_W-1:0] amo_inv_line_q;
-  wire [ALB_WALK_W-1:0] amo_inv_walk_q;
-  wire amo_inv_skip_q;
+  wire [ALB_WALK_N-1:0] amo_inv_spare;
   wire [ALB_WALK_N-1:0] amo_req;
   wire [ALB_WALK_N-1:0] amo_grant;
   wire [ALB_WALK_W-1:0] amo_idx;
@@ -793,8 +790,7 @@ module alb_walk_engine (
       .st_free             (st_free),
       .amo_inv_valid_q     (amo_inv_valid_q),
       .amo_inv_line_q      (amo_inv_line_q),
-      .amo_inv_walk_q      (amo_inv_walk_q),
-      .amo_inv_skip_q      (amo_inv_skip_q),
+      .amo_inv_spare       (amo_inv_spare),
       .chk_idx             (chk_idx),
       .chk_fire            (chk_fire),
       .step_req            (step_req),
@@ -853,6 +849,9 @@ module alb_walk_engine (
   alb_walk_amo u_amo (
       .clk                (clk),
       .rst_n              (rst_n),
+      .pb_we_start_valid  (pb_we_start_valid),
+      .pb_we_start_walk   (pb_we_start_walk),
+      .pb_we_start_alone  (pb_we_start_alone),
       .ax_we_amo_ready    (ax_we_amo_ready),
       .ax_we_amo_done     (ax_we_amo_done),
       .ax_we_amo_done_walk(ax_we_amo_done_walk),
@@ -874,8 +873,7 @@ module alb_walk_engine (
       .amo_live           (amo_live),
       .amo_inv_valid_q    (amo_inv_valid_q),
       .amo_inv_line_q     (amo_inv_line_q),
-      .amo_inv_walk_q     (amo_inv_walk_q),
-      .amo_inv_skip_q     (amo_inv_skip_q),
+      .amo_inv_spare      (amo_inv_spare),
       .amo_grant          (amo_grant),
       .amo_idx            (amo_idx),
       .amo_load           (amo_load),
