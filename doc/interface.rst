@@ -1130,7 +1130,12 @@ rises for it, success or failure. This is its issue. A valid line-buffer copy is
 is poisoned. Every walk other than the sender that consumed the line replays
 from the level at which it consumed it, including a walk whose PTE from the
 line still waits for its check, so no request accepted after memory made the
-update can join a walk that holds the old PTE. A PTE of the line held in the
+update can join a walk that holds the old PTE. Two kinds of walk are spared.
+A walk that waits for its own AtomicCompare to the same 8-byte PTE, created
+by the issue cycle and not yet answered, does not replay, because its own
+response decides it. A walk that takes no joins (see `Joins`_) does not
+replay either, because every request attached to it was accepted before it
+consumed the line. A PTE of the line held in the
 step pipeline is dropped and its walk retried. The walk cache is not
 invalidated, because an AtomicCompare changes only ``A`` and ``D`` of one leaf
 PTE, from which no pointer entry is built. No read of the line is issued from
@@ -1146,8 +1151,9 @@ wait for it. The response then only frees its ID and counts for `SYNC`_, and
 the walk neither finishes nor restarts on it. A walk that reaches a leaf
 needing an update again sends its next AtomicCompare only after that response.
 The sender is left out of its own AtomicCompare's action only while it still
-waits for that AtomicCompare. A stale AtomicCompare acts on every walk,
-because its walk context may by then hold another walk that read the line.
+waits for that AtomicCompare. A stale AtomicCompare acts on its sender's walk
+context too, because that context may by then hold another walk that read the
+line.
 
 A hashed entry is updated the same way, on its low 8 bytes.
 
@@ -2596,8 +2602,13 @@ correct.
      - The other walk replays from that level within three cycles of the
        issue, also when its PTE waits for the check, unless it has reached
        its commit point by then (every request attached to it was then
-       accepted before the issue). The sender does not replay while it waits for this
-       AtomicCompare.
+       accepted before the issue). Neither the sender while it waits for
+       this AtomicCompare, nor a walk that waits for its own AtomicCompare
+       to the same PTE, nor a walk that takes no joins replays.
+   * - Two AtomicCompares of two walks to the same PTE
+     - Neither issue replays the other walk. Each walk is decided by its own
+       response. Success commits it, a compare failure restarts it at that
+       level and an error ends it.
    * - AtomicCompare against a fill of its line in flight
      - The fill is poisoned at the issue and read again after the responses,
        so no walk takes a PTE that memory may already have updated.
@@ -2895,9 +2906,12 @@ AtomicCompare, INVAL and SYNC
    and all get the result of its final pass.
 #. In its issue cycle (``m_axi_awvalid`` rising) an AtomicCompare acts as an
    invalidating snoop of its line. The line buffer drops a valid copy and poisons a filling one. Every
-   walk other than its sender that consumed the line replays from the point
-   at which it did, a walk whose leaf waits for its check included, and the
-   step registers that hold a PTE of the line are dropped. The walk cache is
+   walk that consumed the line replays from the point at which it did, a
+   walk whose leaf waits for its check included, except a walk that waits
+   for its own AtomicCompare to the same PTE (the sender unless its
+   AtomicCompare is stale, and any walk whose AtomicCompare to that PTE was
+   created by the issue cycle) and a walk that takes no joins. The step
+   registers that hold a PTE of the line are dropped. The walk cache is
    not touched. No read of the line is issued until the AtomicCompare's R
    and B, and the sender keeps its record. Without the replay, a walk that
    took the leaf before the update and waits for its check can take a read

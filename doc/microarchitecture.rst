@@ -669,9 +669,13 @@ sends them to the record of consumed lines through the snoop input, where they
 take the snoop compare port. The memory master issues no AtomicCompare in the
 cycle of an invalidating AC handshake, so a snoop and an AtomicCompare never
 reach the record in the same cycle, and an AtomicCompare loses at most one
-cycle for each such snoop. The record leaves the sender out of its answer, so
-every other walk that consumed the line replays from its level, including a
-walk whose PTE from the line waits for the check. The walk cache is not told,
+cycle for each such snoop. One cycle after the issue, from registers only,
+``alb_walk_amo`` forms a spare mask of every walk whose own live AtomicCompare
+has the issued PTE address (the sender included, unless its AtomicCompare is
+stale) and of every walk started alone (``pb_we_start_alone``, kept per walk).
+The record leaves the walks of the mask out of its answer, so every other walk
+that consumed the line replays from its level, including a walk whose PTE
+from the line waits for the check. The walk cache is not told,
 because no pointer entry is built from the leaf that the AtomicCompare changes.
 A second compare port in the record would avoid the lost cycle but doubles its
 256 line comparators.
