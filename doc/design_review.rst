@@ -14,7 +14,8 @@ DR-33 and DR-36 by the random stress test, rows DR-34 and DR-35 by
 reviews of the fix of DR-33, and rows DR-37 to DR-42 by a review of the
 page-request queue and of the line buffer's split tag compare, and rows
 DR-43 to DR-47 by a review of the R beat's control decided in the beat's
-cycle at the port. The rows without a fix are in the README's known issues. Each row gives the
+cycle at the port, and rows DR-48 to DR-55 by top-level runs of requests
+beside work that is disturbed without end and of the register port. The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -613,3 +614,79 @@ message model and the pipeline model run by ``make model``.
        master's routing.
      - ``make synth`` for the path, and top-level test ``c0_port_path`` for
        the copied tables
+   * - DR-48
+     - Another agent rewrites the table lines of 16 contexts through
+       invalidating snoops. Their 16 walks replay without end and hold every
+       walk context, so a request of a context whose lines nobody writes is
+       never started.
+     - high
+     - While the dispatch head has waited 512 cycles for a walk context,
+       every restart other than an INVAL's is taken from the context
+       lookup, as on an INVAL. The walk ends with REDO, its requests go back
+       to dispatch and its walk context goes to the waiting request.
+     - top-level test ``progress_walk_ctx`` (full and reduced size), pending
+       and walk-engine unit tests
+   * - DR-49
+     - Another agent rewrites the context entries of 8 contexts. Their
+       fetches are poisoned and issued again at every last beat, so they
+       hold all 4 fetch slots and a lookup of another context is answered
+       RETRY without end.
+     - high
+     - A lookup that finds no free slot reserves the next one for its
+       context. While a reservation is held, a poisoned fetch is given up at
+       its last beat and its parked requests look up again.
+     - top-level test ``progress_ctx_fetch``, context-cache unit test and
+       checker
+   * - DR-50
+     - A snoop of the context line of any request in dispatch's lookup
+       stages or context buffer sent every request there back to the
+       dispatch queue, so under a stream of snoops to other contexts' lines
+       a request of an unwritten context could be sent back without end.
+     - medium
+     - A snoop drops only the lookup stages and buffer slots of the context
+       that it names. An INVAL still drops all of them.
+     - pending unit test (snoop storm of other contexts and each snoop
+       timing), pending buffer proof
+   * - DR-51
+     - Writes to a page keep failing their ``D`` update, and reads of the
+       page joined to their walks are sent back to dispatch by each fault
+       for the writes only. Each read joins the next write's walk and is
+       sent back again for as long as the writes come.
+     - high
+     - A request sent back by a fault for the writes only walks alone until
+       it is answered. It joins no walk and no request joins its walk.
+     - top-level tests ``progress_write_gpf`` and ``progress_amo_error``,
+       pending unit test and checker
+   * - DR-52
+     - Three walks with writes attached update one PTE, and every update
+       fails with an AXI error. The issue of each AtomicCompare replays the
+       other two, whose responses are then stale, so each walk reads the
+       leaf again and sends its update again without end, and no request is
+       answered.
+     - high
+     - A walk that waits for its own AtomicCompare to the issued PTE is not
+       replayed by that issue, and its own response decides it.
+     - top-level test ``progress_amo_error``, walk-engine unit test (two
+       failing and a failing and a succeeding update of one PTE) and checker
+   * - DR-53
+     - Reads of a page wait behind a stream of writes whose AtomicCompares
+       to the page's leaf fail. Every issue replays the read's walk, so the
+       read is not answered while the writes come.
+     - medium
+     - A walk that takes no joins is not replayed by another walk's
+       AtomicCompare, because every request attached to it was accepted
+       before it consumed the line. The reads of DR-51 walk alone.
+     - top-level test ``progress_amo_error``, walk-engine unit test
+   * - DR-54
+     - An APB write above 65536 to ``CTX_NUM`` is stored as written.
+     - low
+     - The write stores 65536.
+     - top-level test ``apb_regs`` (``+PART=ctx_num``), register unit test
+   * - DR-55
+     - An APB access to an offset with bits 1:0 set reaches the register at
+       the aligned offset without ``apb_pslverr``.
+     - low
+     - The register port decodes the whole offset, and such an offset is
+       unmapped. The register checker decodes it the same way.
+     - top-level test ``apb_regs`` (``+PART=unaligned``), register unit test
+       and checker
