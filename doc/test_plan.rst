@@ -64,16 +64,30 @@ Unit tests
        turn-back of done entries (VA inside a 2 MiB span but outside the
        4 KiB page, queued faults at the largest leaf), disabled fault,
        bare/bare, random traffic with one response per request, the fault
-       record of every fault response
+       record of every fault response, the starve output (the cycle it rises,
+       held while every walk context stays held, the cycle it falls, the
+       starved head taking the walk context that a REDO frees), retry
+       notices that send parked entries back and never take the bypass, a
+       request sent back by a fault for the writes only that walks alone and
+       whose walk takes no join, snoops of other contexts on every cycle
+       while a request of an unwritten context is looked up once and
+       dispatched within 40 cycles, and a snoop of the request's own context
+       at each dispatch stage
    * - ``ctx_cache``
      - Hit, miss, parked requests released by one fill, the bundle of every
        fill notice, four fetches and
        RETRY, context ID beyond the table, invalid and misconfigured
        entries, AXI error, invalidation by context, all and snoop line
-       (poisoned fetch), replacement under random traffic
+       (poisoned fetch), replacement under random traffic, the reservation
+       of a slot for a context refused for lack of one, a poisoned fetch
+       given up with its retry notice while a reservation is held, and a
+       quiet context fetched while the entries of others are rewritten
    * - ``regs``
      - Reset value and access type of every register, strobes, unmapped
-       offsets, interrupts, an event against a write-one-to-clear of its bit
+       offsets, the three unaligned offsets beside every register (read 0
+       with the error, writes change nothing), ``CTX_NUM`` writes below, at
+       and above 65536, interrupts, an event against a write-one-to-clear of
+       its bit
    * - ``faultq``
      - Record layout, records while disabled, a full ring with the reader
        stopped, a full queue of 16 with B held, bursts of 16 and 24 faults
@@ -114,7 +128,11 @@ Unit tests
        skip, A/D update with compare failure, ADUE clear, access fault,
        INVAL REDO, walk-cache replay, snoop of a consumed line, a walk that
        replays at another walk's AtomicCompare to its line (the sender does
-       not), a walk replayed while its AtomicCompare is outstanding that sends
+       not), two walks whose AtomicCompares to one PTE fail or succeed and
+       fail their compare (neither replays the other), a walk alone that
+       another walk's AtomicCompare does not replay, snoop, walk-cache and
+       compare-failure restarts ending with REDO while dispatch is starved,
+       a walk replayed while its AtomicCompare is outstanding that sends
        no second one before the response and ignores that response, pool
        exhaustion, two snoops of one walk in consecutive cycles, the pins
        kept across a replay from the final sub-walk, every walk context in
