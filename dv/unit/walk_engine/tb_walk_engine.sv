@@ -696,6 +696,9 @@ module walk_env #(
   int lb_count[longint unsigned];
   int w_pins[WALK_N];
   int w_fills[WALK_N];
+  int w_fills_snooped[WALK_N];
+  logic [63:0] w_pte[WALK_N];
+  bit w_pte_v[WALK_N];
   int w_fills_out[WALK_N];
   int w_start_level[WALK_N];
   bit w_dropped[WALK_N];
@@ -724,6 +727,7 @@ module walk_env #(
   logic rq1_valid;
   logic [ALB_WALK_W-1:0] rq1_walk;
   logic [55:0] rq1_addr;
+  logic rq1_after_pointer;
   beat_t beats[$];
   longint wakes[$];
 
@@ -738,6 +742,7 @@ module walk_env #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq1_valid <= 1'b0;
+      rq1_after_pointer <= 1'b0;
       lb_we_rsp_valid <= 1'b0;
       lb_we_beat_valid <= 1'b0;
       lb_we_retry_wake <= 1'b0;
@@ -756,6 +761,11 @@ module walk_env #(
       rq1_walk  <= we_lb_req_walk;
       rq1_addr  <= we_lb_req_addr;
       if (we_lb_req_valid) begin
+        automatic int w = int'(we_lb_req_walk);
+        // Mark a request into the table named by the pointer last given to its walk
+        rq1_after_pointer <= w_pte_v[w] && w_pte[w][0] && w_pte[w][3:1] == 3'b000 &&
+                             we_lb_req_addr[55:12] == w_pte[w][53:10];
+        w_pte_v[w] = 0;
         check(we_lb_req_addr[2:0] == 0 && !we_lb_req_bucket, "line-buffer request aligned");
       end
       if (rq1_valid && we_lb_req_keep) begin
@@ -788,6 +798,8 @@ module walk_env #(
         end else if (pick < lb_hit_pct) begin
           lb_we_rsp_status <= 2'd0;
           lb_we_rsp_data   <= mem_rd(rq1_addr);
+          w_pte[rq1_walk] = mem_rd(rq1_addr);
+          w_pte_v[rq1_walk] = 1;
         end else begin
           lb_we_rsp_status <= 2'd2;
           wakes.push_back(cyc + $urandom_range(8));
@@ -822,7 +834,11 @@ module walk_env #(
           beat0_err   <= beats[first].err;
           beat0_data  <= {mem_rd(base + 56'd8), mem_rd(base)};
           for (int i = beats.size() - 1; i >= 0; i--) begin
-            if (walks[beats[i].walk] && beats[i].addr[55:4] == base[55:4]) beats.delete(i);
+            if (walks[beats[i].walk] && beats[i].addr[55:4] == base[55:4]) begin
+              w_pte[beats[i].walk] = mem_rd(beats[i].addr);
+              w_pte_v[beats[i].walk] = !beats[i].err;
+              beats.delete(i);
+            end
           end
         end
       end
@@ -849,6 +865,14 @@ module walk_env #(
   logic fl1_valid;
   logic [ALB_WALK_W-1:0] fl1_walk;
   logic [2:0] fl1_level;
+  int snoop_fill_drops;
+  // Snoop input of the record of consumed lines, which takes an AtomicCompare a cycle after its issue
+  logic amo_issue_d1;
+  logic [49:0] amo_line_d1;
+  logic rec_snoop_d1;
+  logic rec_snoop_d2;
+  logic [49:0] rec_line_d1;
+  logic [49:0] rec_line_d2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -865,7 +889,20 @@ module walk_env #(
       wc_we_fill_ok <= 1'b0;
       wc_we_fill_index <= '0;
       wc_next_index <= 1;
+      amo_issue_d1 <= 1'b0;
+      amo_line_d1 <= '0;
+      rec_snoop_d1 <= 1'b0;
+      rec_snoop_d2 <= 1'b0;
+      rec_line_d1 <= '0;
+      rec_line_d2 <= '0;
     end else begin
+      amo_issue_d1 <= we_ax_amo_valid && ax_we_amo_ready;
+      amo_line_d1  <= we_ax_amo_addr[55:6];
+      rec_snoop_d1 <= sn_we_inv_valid || amo_issue_d1;
+      rec_line_d1  <= sn_we_inv_valid ? sn_we_inv_line : amo_line_d1;
+      rec_snoop_d2 <= rec_snoop_d1;
+      rec_line_d2  <= rec_line_d1;
+
       lk1_valid <= we_wc_lk_valid;
       lk1_walk  <= we_wc_lk_walk;
       lk1_stage <= we_wc_lk_stage;
@@ -914,6 +951,7 @@ module walk_env #(
         end
         for (int l = 0; l < 5; l++) w_par_kind[w][l] = 0;
         w_fills[w] = 0;
+        w_fills_snooped[w] = 0;
         w_dropped[w] = 0;
         w_start_level[w] = ok ? hl : top_level(w_ctx[w].mode);
         wc_we_lk_hit <= ok;
@@ -928,6 +966,16 @@ module walk_env #(
         end else begin
           w_par_kind[w][top_level(w_ctx[w].mode)] = 1;
         end
+      end
+
+      // Count a pointer fill that the record's snoop answer drops
+      // The record answers two cycles after the snoop and drops every fill of a walk that it
+      // matches in that cycle. When the match is the line that the pointer's check has just
+      // requested, the walk restarts after that pointer and never fills it.
+      if (rec_snoop_d2 && rq1_valid && we_lb_req_keep && rq1_after_pointer &&
+          rq1_addr[55:6] == rec_line_d2 && !(we_wc_fill_valid && we_wc_fill_walk == rq1_walk)) begin
+        w_fills_snooped[int'(rq1_walk)]++;
+        snoop_fill_drops++;
       end
 
       // Check a fill against the walk's links
@@ -1157,10 +1205,11 @@ module walk_env #(
                 we_pb_res_recov, r.fault != FAULT_NONE && r.recov, r.fault));
           if (r.fault != FAULT_NONE) recov_by_kind[r.recov]++;
           if (r.fault == FAULT_NONE && !w_dropped[w]) begin
-            check(w_fills[w] >= w_start_level[w] - int'(r.level), $sformatf(
-                  "walk %0d filled every pointer it read (%0d from level %0d to %0d)",
+            check(w_fills[w] + w_fills_snooped[w] >= w_start_level[w] - int'(r.level), $sformatf(
+                  "walk %0d filled every pointer it read (%0d, %0d dropped by a snoop, from level %0d to %0d)",
                   w,
                   w_fills[w],
+                  w_fills_snooped[w],
                   w_start_level[w],
                   r.level
                   ));
@@ -1935,8 +1984,8 @@ module walk_env #(
     disturb_en = 0;
     repeat (30) @(negedge clk);
     join_en = 0;
-    $display("[%0t] random walks: %0d snoops and replays, %0d replays seen", $time, disturbs,
-             w_replays.sum());
+    $display("[%0t] random walks: %0d snoops and replays, %0d replays seen, %0d fills dropped by a snoop",
+             $time, disturbs, w_replays.sum(), snoop_fill_drops);
     wc_drop_pct = 0;
     check(peak == WALK_N, $sformatf("%0d walks in flight at once (peak %0d)", WALK_N, peak));
     check(joins_ok > 0, $sformatf("joins accepted (%0d)", joins_ok));
