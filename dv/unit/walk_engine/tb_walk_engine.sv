@@ -2338,6 +2338,7 @@ module tb_walk_engine;
   initial begin
     static int limit = 400000;
     static int timeouts = 0;
+    static int top_failed = 0;
     $display("walk_engine: %0d walks, %0d record slots", ALB_WALK_N, ALB_REC_N);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -2350,16 +2351,17 @@ module tb_walk_engine;
       timeouts++;
     end
     // Count the failed assertions of the bound checkers
-    main_failed += alb_chk_pkg::failures();
+    // The environments drive their own counts through their ports, so this block keeps its own.
+    top_failed += alb_chk_pkg::failures();
     $display("walk_engine: %0d recoverable and %0d unrecoverable single-stage faults checked",
              u_main.recov_by_kind[1], u_main.recov_by_kind[0]);
     if (u_main.recov_by_kind[1] == 0 || u_main.recov_by_kind[0] == 0) begin
       $display("walk_engine: both kinds of fault must be seen");
-      main_failed++;
+      top_failed++;
     end
     $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed,
-             main_failed + pool_failed + timeouts);
-    if (main_failed + pool_failed + timeouts != 0) $fatal(1, "walk_engine: failures");
+             main_failed + pool_failed + timeouts + top_failed);
+    if (main_failed + pool_failed + timeouts + top_failed != 0) $fatal(1, "walk_engine: failures");
     $finish;
   end
 
