@@ -14,8 +14,9 @@ DR-33 and DR-36 by the random stress test, rows DR-34 and DR-35 by
 reviews of the fix of DR-33, and rows DR-37 to DR-42 by a review of the
 page-request queue and of the line buffer's split tag compare, and rows
 DR-43 to DR-47 by a review of the R beat's control decided in the beat's
-cycle at the port, and rows DR-48 to DR-55 by top-level runs of requests
-beside work that is disturbed without end and of the register port. The rows without a fix are in the README's known issues. Each row gives the
+cycle at the port, rows DR-48 to DR-55 by top-level runs of requests
+beside work that is disturbed without end and of the register port, and row
+DR-56 by the same runs at the reduced parameter set. The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -690,3 +691,15 @@ message model and the pipeline model run by ``make model``.
        unmapped. The register checker decodes it the same way.
      - top-level test ``apb_regs`` (``+PART=unaligned``), register unit test
        and checker
+   * - DR-56
+     - Snoops rewrite the table lines of 8 contexts about every 54 cycles,
+       less than a fill takes. Every walk waits for a fill that each snoop
+       poisons and that is read again for its waiters, so no walk replays,
+       the starved dispatch frees no walk context, and a request of a
+       context that nobody writes waits until the rewrites stop.
+     - high
+     - None yet. A walk must be woken from its wait when its fill is
+       poisoned while dispatch is starved, so that it restarts from its
+       context lookup. Listed in the README's known issues.
+     - top-level test ``progress_walk_ctx`` at the reduced size, marked
+       ``expect-fail``
