@@ -114,7 +114,7 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
      - Laid out at 50% utilization. 64 entries with their per-request
        state are held in flops, and the unit has no array that a macro can
        take. Synthesis reports a worst slack of -542 ps, and the routed
-       layout meets the clock with 6.8 ps to spare.
+       layout meets the clock with 20.1 ps to spare.
    * - ``alb_walk_cache``
      - 136,643 (reduced)
      - Laid out at the reduced size. The 128 by 55 bit payload is in one
@@ -396,19 +396,22 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``d22c644``, which merges the R-beat
-restructure, and was made under the budgets above. The walk engine was laid
-out from commit ``42b663a``, the line buffer from ``7a91b02``, the memory
+Every layout is of the RTL of commit ``1e0e4cf`` and was made under the
+budgets above. The walk engine was laid out from that commit, the pending
+buffer from ``81e3aac``, the context cache from ``057916e`` and the
+registers from ``75e6b76``, whose RTL of those units is that of
+``1e0e4cf``. The line buffer was laid out from ``7a91b02``, the memory
 master from ``409f903`` and the other units from ``2eb1ed3``, and each of
-these holds the unit's RTL as ``d22c644`` has it.
+these holds the unit's RTL as ``1e0e4cf`` and ``d22c644`` have it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at both
-corners and hold at WC. Its 270 failing setup endpoints at
-each corner are outputs reached from inputs in the same cycle, the worst
-from the line buffer's answer (``lb_we_rsp_walk``, ``lb_we_rsp_valid``)
+corners. Its worst setup path at each corner is an output reached from an
+input in the same cycle, from the line buffer's answer (``lb_we_rsp_walk``)
 through the check of a HIT answer to the walk-cache lookup of the next
-stage (``we_wc_lk_vmid``, ``we_wc_lk_s2root``), 1,111.7 ps short. The
+stage (``we_wc_lk_s2root``), 1,098.4 ps short at WC and 513.2 ps at BC on
+the RTL of commit ``1e0e4cf``, where hold is met. On commit ``d22c644`` it
+missed by 1,111.7 ps, with 270 failing setup endpoints at each corner. The
 others end at the next line-buffer request (``we_lb_req_addr``, 927.9 ps
 short), the walk-cache fill and the results to the pending buffer and the
 command queue. The layout of commit ``409f903`` missed by 1,197.8 ps, worst
@@ -422,12 +425,13 @@ endpoints, all with 153 ps of slack or less, and the only one among them
 that the walk engine reaches in another unit is a lookup register of the
 walk cache, at 139 ps. The block's synthesis meets these paths, so the
 unit's misses come from its budget rather than from its logic. Because that miss is far beyond the clock, the unit
-synthesis relaxes the whole clock for the rest of the unit, and a path from
-a register of the hash context (``turn_sel_q``) to the lookup address
-misses by 846 ps at WC too. Paths between registers meet the clock. The
-hold misses are on seven registers of the fill links, from the walk cache's
-fill walk (``wc_we_fill_walk``), whose minimum input delay of 150 ps is
-below the unit's clock latency of about 350 ps at WC.
+synthesis relaxes the whole clock for the rest of the unit, and on commit
+``d22c644`` a path from a register of the hash context (``turn_sel_q``) to
+the lookup address missed by 846 ps at WC too, while paths between registers
+met the clock. Its hold misses were on seven registers of the fill links,
+from the walk cache's fill walk (``wc_we_fill_walk``), whose minimum input
+delay of 150 ps is below the unit's clock latency of about 350 ps at WC. The
+layout of commit ``1e0e4cf`` meets hold at both corners.
 
 The pending buffer's latest paths run from an input to an output, from the
 page-request limit (``rg_pb_prq_limit``) through the stall decision to the
@@ -437,7 +441,7 @@ although in the block the limit comes from a register of the registers unit
 and the address goes straight to a register of the fault queue. At 40%
 utilization the layout missed them by 55.9 ps at WC, with every path that
 starts or ends at a register met. At 50% utilization and a placement
-density of 0.65 it meets them with 6.8 ps to spare.
+density of 0.65 it meets them with 20.1 ps to spare (commit ``1e0e4cf``).
 
 On the synthesized netlist of the whole block from the RTL of commit
 ``b7232ed`` (995,371 cells with 18 register-file macros, run with the macro
