@@ -86,7 +86,7 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
      - 1,337
      - Laid out.
    * - ``alb_regs``
-     - 2,052
+     - 2,105
      - Laid out.
    * - ``alb_faultq``
      - 16,827
@@ -100,7 +100,7 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
      - 15,702
      - Laid out.
    * - ``alb_ctx_cache``
-     - 26,897
+     - 27,039
      - Laid out. The 64 by 200 bit context array is in four
        ``fakeregfile_64x64`` macros.
    * - ``alb_line_buf``
@@ -110,7 +110,7 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
        -101 ps, with ideal clocks and before any repair, and the routed
        layout meets the clock with 327 ps to spare.
    * - ``alb_pending``
-     - 125,342
+     - 126,278
      - Laid out at 50% utilization. 64 entries with their per-request
        state are held in flops, and the unit has no array that a macro can
        take. Synthesis reports a worst slack of -542 ps, and the routed
@@ -122,10 +122,10 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 190,164 (reduced)
+     - 191,605 (reduced)
      - Routed at the reduced size with no router violation and proved
-       equal, but 1,111.7 ps short of setup at WC and
-       508.7 ps at BC, and 9.5 ps short of hold at WC. The record of consumed lines (136 slots
+       equal, but 1,098.4 ps short of setup at WC and
+       513.2 ps at BC, with hold met. The record of consumed lines (136 slots
        of a 50-bit line address) is held in flops. At the full size it
        synthesized to 446,335 cells, from earlier RTL.
 
@@ -444,7 +444,7 @@ starts or ends at a register met. At 50% utilization and a placement
 density of 0.65 it meets them with 20.1 ps to spare (commit ``1e0e4cf``).
 
 On the synthesized netlist of the whole block from the RTL of commit
-``b7232ed`` (995,371 cells with 18 register-file macros, run with the macro
+``1e0e4cf`` (1,007,686 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
