@@ -448,5 +448,6 @@ On the synthesized netlist of the whole block from the RTL of commit
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
-reset and for the 32 cycles after it. With ``rst_n`` never asserted, the same
-testbench reports unknown outputs and fails, as it should.
+reset and for the 32 cycles after it. On the netlist of commit ``b7232ed``,
+with ``rst_n`` never asserted, the same testbench reported unknown outputs
+and failed, as it should. That check was not run on this netlist.
