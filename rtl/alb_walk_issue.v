@@ -326,10 +326,7 @@ module alb_walk_issue (
           ((younger_flat[g*ALB_WALK_N+:ALB_WALK_N] | st_free | (1 << g)) == {ALB_WALK_N{1'b1}});
     end
   endgenerate
-  // Choose no victim while an ended walk still holds slots, because they free in a cycle or two
-  // and the holders above leave that walk out, which could make the oldest walk the victim.
-  assign need_slot = rec_pool_empty && ((rec_holds & st_free) == {ALB_WALK_N{1'b0}}) &&
-      ((chk_fire && chk_next) || (step_req != 0));
+  assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || (step_req != 0));
   assign victim = need_slot ? youngest : {ALB_WALK_N{1'b0}};
 
   // Keep the request once the check has issued it
