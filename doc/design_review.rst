@@ -15,8 +15,9 @@ reviews of the fix of DR-33, and rows DR-37 to DR-42 by a review of the
 page-request queue and of the line buffer's split tag compare, and rows
 DR-43 to DR-47 by a review of the R beat's control decided in the beat's
 cycle at the port, rows DR-48 to DR-55 by top-level runs of requests
-beside work that is disturbed without end and of the register port, and row
-DR-56 by the same runs at the reduced parameter set. The rows without a fix are in the README's known issues. Each row gives the
+beside work that is disturbed without end and of the register port, row
+DR-56 by the same runs at the reduced parameter set, and row DR-57 by the
+walk-engine unit test. The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -703,3 +704,12 @@ message model and the pipeline model run by ``make model``.
        context lookup. Listed in the README's known issues.
      - top-level test ``progress_walk_ctx`` at the reduced size, marked
        ``expect-fail``
+   * - DR-57
+     - The record's pool is empty in the cycle in which a younger walk ends.
+       The victim choice leaves out the ended walk, whose slots the pool
+       still counts, so the oldest walk is chosen and replays from its start.
+     - medium
+     - None yet. Holding off the victim while an ended walk holds slots
+       stopped the progress of a long record-pool run, and was taken back.
+       Listed in the README's known issues.
+     - ``make unit UNIT=walk_engine SEED=6``
