@@ -122,10 +122,10 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 191,605 (reduced)
+     - 191,834 (reduced)
      - Routed at the reduced size with no router violation and proved
-       equal, but 1,098.4 ps short of setup at WC and
-       513.2 ps at BC, with hold met. The record of consumed lines (136 slots
+       equal, but 1,051.2 ps short of setup at WC and
+       494.5 ps at BC, with hold met. The record of consumed lines (136 slots
        of a 50-bit line address) is held in flops. At the full size it
        synthesized to 446,335 cells, from earlier RTL.
 
@@ -396,21 +396,22 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``1e0e4cf`` and was made under the
-budgets above. The walk engine was laid out from that commit, the pending
-buffer from ``81e3aac``, the context cache from ``057916e`` and the
-registers from ``75e6b76``, whose RTL of those units is that of
-``1e0e4cf``. The line buffer was laid out from ``7a91b02``, the memory
-master from ``409f903`` and the other units from ``2eb1ed3``, and each of
-these holds the unit's RTL as ``1e0e4cf`` and ``d22c644`` have it.
+Every layout is of the RTL of commit ``f1a3547``, which is that of this
+release, and was made under the budgets above. The walk engine was laid
+out from commit ``0ad0d07``, the pending buffer from ``81e3aac``, the
+context cache from ``057916e`` and the registers from ``75e6b76``, whose RTL
+of those units is that of ``f1a3547``. The line buffer was laid out from
+``7a91b02``, the memory master from ``409f903`` and the other units from
+``2eb1ed3``, and each of these holds the unit's RTL as ``f1a3547`` and
+``d22c644`` have it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at both
 corners. Its worst setup path at each corner is an output reached from an
 input in the same cycle, from the line buffer's answer (``lb_we_rsp_walk``)
 through the check of a HIT answer to the walk-cache lookup of the next
-stage (``we_wc_lk_s2root``), 1,098.4 ps short at WC and 513.2 ps at BC on
-the RTL of commit ``1e0e4cf``, where hold is met. On commit ``d22c644`` it
+stage (``we_wc_lk_s2root``), 1,051.2 ps short at WC and 494.5 ps at BC on
+the RTL of commit ``f1a3547``, where hold is met. On commit ``d22c644`` it
 missed by 1,111.7 ps, with 270 failing setup endpoints at each corner. The
 others end at the next line-buffer request (``we_lb_req_addr``, 927.9 ps
 short), the walk-cache fill and the results to the pending buffer and the
@@ -431,7 +432,7 @@ the lookup address missed by 846 ps at WC too, while paths between registers
 met the clock. Its hold misses were on seven registers of the fill links,
 from the walk cache's fill walk (``wc_we_fill_walk``), whose minimum input
 delay of 150 ps is below the unit's clock latency of about 350 ps at WC. The
-layout of commit ``1e0e4cf`` meets hold at both corners.
+layout of the RTL of commit ``f1a3547`` meets hold at both corners.
 
 The pending buffer's latest paths run from an input to an output, from the
 page-request limit (``rg_pb_prq_limit``) through the stall decision to the
@@ -441,10 +442,11 @@ although in the block the limit comes from a register of the registers unit
 and the address goes straight to a register of the fault queue. At 40%
 utilization the layout missed them by 55.9 ps at WC, with every path that
 starts or ends at a register met. At 50% utilization and a placement
-density of 0.65 it meets them with 20.1 ps to spare (commit ``1e0e4cf``).
+density of 0.65 it meets them with 20.1 ps to spare (the RTL of commit
+``f1a3547``).
 
 On the synthesized netlist of the whole block from the RTL of commit
-``1e0e4cf`` (1,007,686 cells with 18 register-file macros, run with the macro
+``f1a3547`` (1,002,799 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
