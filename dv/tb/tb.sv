@@ -475,6 +475,7 @@ module tb;
 `include "tb_tests_beat.svh"
 `include "tb_tests_cycle0.svh"
 `include "tb_tests_progress.svh"
+`include "tb_tests_progress_soak.svh"
 `include "tb_tests_apb.svh"
 
   initial begin
