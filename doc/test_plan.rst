@@ -744,6 +744,34 @@ and every client has a limit of 15 and a weight of 1.
        guest-page fault. Clients 14 and 15 keep reads and executes in
        flight, and each must get its translation within 3,876 cycles
        (sixteen dependent reads of a cold nested walk and its context fetch)
+   * - ``progress_soak``
+     - A random soak, listed in ``dv/tests/cases/top_progress_soak.txt`` and
+       in ``reduced.txt``. Each seed builds four to ten contexts (IDs from
+       100) of random modes, Sv39, Sv48, Sv57 or hashed, each over a random
+       second stage or none, and makes each one quiet or disturbed. The
+       snoop agent rewrites the table, bucket and context-entry lines of the
+       disturbed contexts with unchanged values. The gap between rewrites is
+       drawn from the seed's own set (none while the block takes snoops, 1
+       to 8, 10 to 59 or 100 to 399 cycles, or no rewrites) and changes
+       every 300 to 3,300 cycles. Writable leaves of disturbed contexts have
+       ``D`` clear, and their AtomicCompares get an error on R, on B or on
+       both. Half of the seeds also publish INVALs of disturbed contexts
+       with a SYNC, and each batch must complete while the disturbance goes
+       on. One to four watched clients send requests of quiet contexts only,
+       and every client has a random limit, weight and number of requests in
+       flight. Reads return after a random latency, in order or reordered.
+       Every request of a quiet context must be answered within the bound
+       of its context. With ``R`` the longest read latency plus 4 x 32
+       beats and ``W`` the walk time of a context (2R per dependent read with every cache cold, the context
+       fetch counted, and the AtomicCompare latency and one R more when its
+       leaf takes an update), the bound is 512 cycles and the longest ``W``
+       of the run for a walk context, R for a context-fetch slot, the
+       context's own ``W`` and 15 cycles for the response. Runs with
+       commands allow two more ``W``, because an INVAL may restart more
+       walks than its scope. ``+RUN`` sets the length of the disturbance
+       (20,000 cycles by default), ``+RWGAP`` one rewrite gap for the whole
+       run, ``+QUIET=1`` no rewrites, ``+CMDS`` the commands and ``+BOUND``
+       one bound for every context
 
 Snoop pair tests
 ----------------
