@@ -16,8 +16,8 @@ page-request queue and of the line buffer's split tag compare, and rows
 DR-43 to DR-47 by a review of the R beat's control decided in the beat's
 cycle at the port, rows DR-48 to DR-55 by top-level runs of requests
 beside work that is disturbed without end and of the register port, row
-DR-56 by the same runs at the reduced parameter set, and row DR-57 by the
-walk-engine unit test. The rows without a fix are in the README's known issues. Each row gives the
+DR-56 by the same runs at the reduced parameter set, row DR-57 by the
+walk-engine unit test, and row DR-58 by the random progress soak. The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -367,7 +367,7 @@ message model and the pipeline model run by ``make model``.
        every walk.
      - top-level tests ``amo_stale_sender`` and ``kill_amo_stale_sender``;
        the second places the reader in the stale sender's walk context (the
-       lowest free context) and kills the planted fault ``m57``
+       lowest free context)
    * - DR-31
      - Four statements of the changed rules could be read two ways: the
        hashed restart point (first probe or snooped bucket), the cycle in
@@ -713,3 +713,17 @@ message model and the pipeline model run by ``make model``.
        stopped the progress of a long record-pool run, and was taken back.
        Listed in the README's known issues.
      - ``make unit UNIT=walk_engine SEED=6``
+   * - DR-58
+     - Walks with writes attached update two or three PTEs of one line, and
+       every update fails with an AXI error. Each issue replays the other
+       walks, which wait for their own updates to other PTEs of the line, so
+       their responses are stale, each walk reads its leaf again and sends
+       its update again, and no request is answered, also after every
+       rewrite has stopped.
+     - high
+     - A walk that waits for its own AtomicCompare is not replayed by
+       another walk's issue to any PTE of its line. It takes no more joins,
+       the update changes only ``A`` and ``D`` of another leaf, and its own
+       response decides it.
+     - top-level test ``progress_soak`` (seeds 8, 16 and 17), walk-engine
+       checker

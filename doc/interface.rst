@@ -1131,9 +1131,11 @@ is poisoned. Every walk other than the sender that consumed the line replays
 from the level at which it consumed it, including a walk whose PTE from the
 line still waits for its check, so no request accepted after memory made the
 update can join a walk that holds the old PTE. Two kinds of walk are spared.
-A walk that waits for its own AtomicCompare to the same 8-byte PTE, created
+A walk that waits for its own AtomicCompare to any PTE of the line, created
 by the issue cycle and not yet answered, does not replay, because its own
-response decides it. A walk that takes no joins (see `Joins`_) does not
+response decides it and it takes no more joins. The update changes only
+``A`` and ``D`` of one leaf PTE, which such a walk consumed only if it is the
+PTE of its own update. A walk that takes no joins (see `Joins`_) does not
 replay either, because every request attached to it was accepted before it
 consumed the line. A PTE of the line held in the
 step pipeline is dropped and its walk retried. The walk cache is not
@@ -2604,11 +2606,13 @@ correct.
        its commit point by then (every request attached to it was then
        accepted before the issue). Neither the sender while it waits for
        this AtomicCompare, nor a walk that waits for its own AtomicCompare
-       to the same PTE, nor a walk that takes no joins replays.
-   * - Two AtomicCompares of two walks to the same PTE
-     - Neither issue replays the other walk. Each walk is decided by its own
-       response. Success commits it, a compare failure restarts it at that
-       level and an error ends it.
+       to any PTE of the line, nor a walk that takes no joins replays.
+   * - Two AtomicCompares of two walks to one PTE, or to two PTEs of one
+       line
+     - Neither issue replays the other walk once both AtomicCompares are
+       created. Each walk is decided by its own response. Success commits
+       it, a compare failure restarts it at that level and an error ends
+       it.
    * - AtomicCompare against a fill of its line in flight
      - The fill is poisoned at the issue and read again after the responses,
        so no walk takes a PTE that memory may already have updated.
@@ -2908,9 +2912,9 @@ AtomicCompare, INVAL and SYNC
    invalidating snoop of its line. The line buffer drops a valid copy and poisons a filling one. Every
    walk that consumed the line replays from the point at which it did, a
    walk whose leaf waits for its check included, except a walk that waits
-   for its own AtomicCompare to the same PTE (the sender unless its
-   AtomicCompare is stale, and any walk whose AtomicCompare to that PTE was
-   created by the issue cycle) and a walk that takes no joins. The step
+   for its own AtomicCompare to a PTE of the line (the sender unless its
+   AtomicCompare is stale, and any walk whose AtomicCompare was created by
+   the issue cycle) and a walk that takes no joins. The step
    registers that hold a PTE of the line are dropped. The walk cache is
    not touched. No read of the line is issued until the AtomicCompare's R
    and B, and the sender keeps its record. Without the replay, a walk that

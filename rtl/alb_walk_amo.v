@@ -41,9 +41,6 @@ module alb_walk_amo (
   `include "alb_walk_states.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Byte offset bits of an 8-byte PTE
-  localparam PTE_SHIFT = 3;
-
   input wire clk;
   input wire rst_n;
 
@@ -98,8 +95,7 @@ module alb_walk_amo (
   reg [ALB_PTE_W-1:0] amo_cmp_q;
   reg [ALB_PTE_W-1:0] amo_swap_q;
   wire [ALB_PA_W-1:0] amo_next_addr;
-  reg [ALB_PA_W-1:PTE_SHIFT] amo_pte_q[0:ALB_WALK_N-1];
-  reg [ALB_PA_W-1:PTE_SHIFT] amo_inv_pte_q;
+  reg [ALB_LINE_W-1:0] amo_inv_line_r;
   wire [ST_W-1:0] wk_state[0:ALB_WALK_N-1];
   wire [ALB_PERM_W-1:0] wk_upd_perm[0:ALB_WALK_N-1];
   wire [ALB_PA_W-1:0] wk_addr[0:ALB_WALK_N-1];
@@ -188,27 +184,19 @@ module alb_walk_amo (
   // Count the AtomicCompare for SYNC from its creation
   assign {we_cq_amo_new, we_cq_amo_new_walk} = {amo_load, amo_idx};
 
-  // Keep the PTE address of each walk's AtomicCompare until its response
-  // The payload needs no reset because amo_out qualifies it.
-  always @(posedge clk) begin
-    if (amo_load) begin
-      amo_pte_q[amo_idx] <= amo_next_addr[ALB_PA_W-1:PTE_SHIFT];
-    end
-  end
-
   // Snoop the line of an AtomicCompare for the other walks in the cycle after its issue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       amo_inv_valid_q <= 1'b0;
-      amo_inv_pte_q   <= {(ALB_PA_W - PTE_SHIFT) {1'b0}};
+      amo_inv_line_r  <= {ALB_LINE_W{1'b0}};
     end else begin
       amo_inv_valid_q <= amo_valid_q && ax_we_amo_ready;
       if (amo_valid_q && ax_we_amo_ready) begin
-        amo_inv_pte_q <= amo_addr_q[ALB_PA_W-1:PTE_SHIFT];
+        amo_inv_line_r <= amo_addr_q[ALB_PA_W-1:ALB_LINE_SHIFT];
       end
     end
   end
-  assign amo_inv_line_q = amo_inv_pte_q[ALB_PA_W-1:ALB_LINE_SHIFT];
+  assign amo_inv_line_q = amo_inv_line_r;
 
   // Note the walks that take no joins, from their start
   always @(posedge clk or negedge rst_n) begin
@@ -223,19 +211,21 @@ module alb_walk_amo (
     end
   end
 
-  // Spare the walks that still wait for their own AtomicCompare to the same PTE
-  // Such a walk is decided by its own response, and after a compare failure it reads the PTE
-  // again under the hold of this issue. Without the spare, two updates of one PTE that keep
-  // failing replay each other without end. The sender of a stale AtomicCompare is not spared,
-  // because its walk context may by then hold another walk that read the line. The compare is
-  // made one cycle after the issue from flops, so a walk that creates its AtomicCompare in the
-  // issue cycle is spared too, and the record registers the mask before it selects.
+  // Spare the walks that still wait for their own AtomicCompare to any PTE of the line
+  // Such a walk is closed to joins and decided by its own response, and after a compare failure
+  // it reads its PTE again under the hold of this issue. The update changes only A and D of
+  // another leaf, which such a walk never consumed. Without the spare, updates of PTEs of one
+  // line that keep failing replay each other without end. The sender of a stale AtomicCompare
+  // is not spared, because its walk context may by then hold another walk that read the line.
+  // The mask is formed one cycle after the issue from flops, so a walk that creates its
+  // AtomicCompare in the issue cycle is spared too, and the record registers the mask before it
+  // selects.
   // A walk that takes no joins is spared as well. Every request attached to it was accepted
   // before it consumed the line, so memory held the PTE that it took at an instant between each
   // acceptance and its response, and no request can join after the update.
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_spare
-      assign amo_inv_spare[g] = (amo_live[g] && (amo_pte_q[g] == amo_inv_pte_q)) || alone_q[g];
+      assign amo_inv_spare[g] = amo_live[g] || alone_q[g];
     end
   endgenerate
 

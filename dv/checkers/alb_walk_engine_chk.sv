@@ -292,24 +292,12 @@ module alb_walk_engine_chk #(
     end
   end
 
-  // Take each walk's PTE address from the write stage in the cycle after its creation, and the
-  // address of each issue
-  logic amo_new_q;
+  // Note each issue
   logic issue_q;
-  logic [52:0] amo_pte[WALK_N];
-  logic [52:0] issue_pte_q;
   logic [WALK_N-1:0] spared;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_new_q <= 1'b0;
-      issue_q <= 1'b0;
-      issue_pte_q <= '0;
-    end else begin
-      amo_new_q <= we_cq_amo_new;
-      issue_q <= we_ax_amo_valid && ax_we_amo_ready;
-      if (we_ax_amo_valid && ax_we_amo_ready) issue_pte_q <= we_ax_amo_addr[55:3];
-      if (amo_new_q) amo_pte[we_ax_amo_walk] <= we_ax_amo_addr[55:3];
-    end
+    if (!rst_n) issue_q <= 1'b0;
+    else issue_q <= we_ax_amo_valid && ax_we_amo_ready;
   end
 
   // Note the walks that take no joins
@@ -327,15 +315,12 @@ module alb_walk_engine_chk #(
     $error;
   end
 
-  // A walk that waits for its own AtomicCompare to the PTE of an issue, created by the issue
-  // cycle, is decided by its own response and is not replayed by that issue, and neither is a
-  // walk that takes no joins
+  // A walk that waits for its own AtomicCompare to any PTE, created by the issue cycle, is
+  // decided by its own response and is not replayed by that issue, and neither is a walk that
+  // takes no joins
   always_comb begin
     for (int a = 0; a < WALK_N; a++) begin
-      logic [52:0] pte;
-      pte = (amo_new_q && we_ax_amo_walk == a) ? we_ax_amo_addr[55:3] : amo_pte[a];
-      spared[a] = issue_q && ((amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT &&
-                               pte == issue_pte_q) || alone[a]);
+      spared[a] = issue_q && ((amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT) || alone[a]);
     end
   end
   a_amo_spare_mask :
