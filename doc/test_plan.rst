@@ -690,12 +690,29 @@ on. The specification gives no cycle count for this, so the bound is derived
 from the walk of the watched request with every cache cold. For ``D``
 dependent reads it is (``D`` + 1) x (``L`` + 4 x 32) cycles, where ``L`` is
 the longest read latency of the run and 4 x 32 the beats of every other read
-ID that can come first on R. The added read time covers the wait for a walk
-context or a fetch slot, and a run whose walks make AtomicCompares adds their
+ID that can come first on R. The added read time covers the wait for a
+shared resource (a walk context, a fetch slot, a check turn, a record slot or
+a line-buffer line), and a run whose walks make AtomicCompares adds their
 longest latency. The bound is printed when the test starts and again in its
 closing line, and ``+BOUND`` sets another one. The disturbance lasts ``+RUN``
-cycles (four times the bound in the first two tests, and twice the bound but
-at least 4,000 cycles in the others).
+cycles: four times the bound in ``progress_walk_ctx``,
+``progress_ctx_fetch``, ``progress_hash_check`` and
+``progress_line_buffer``, twice the bound but at least 4,000 cycles in the
+write tests, 20,000 cycles in ``progress_record_pool``, whose walks need some
+thousands of cycles to reach their last probe, and four times the bound but
+at least 1,000 cycles per SYNC and one more in ``progress_sync``.
+
+The snoop agent rewrites the chosen words round robin with their own values,
+each through an invalidating snoop. The test keeps up to ``+SNOOP_DEPTH``
+rewrites (2 by default) waiting for the AC channel, so that an AC is raised
+in every cycle in which the block takes one. The block holds at most 4
+snoops until their CRs, about 9 cycles after the AC, so the agent reaches
+about 0.44 snoops a cycle whatever the depth. Each run prints the mean,
+least and greatest number of cycles between two snoops of one rewritten
+line, the reads of rewritten lines and of other table lines, and the
+responses of the disturbed clients during the disturbance. With 48 lines
+(``progress_walk_ctx``) a line is rewritten every 108 cycles, and with 24
+(``+CONTEXTS=8``) every 54 cycles.
 
 Every response is checked against the model, and the run prints the requests
 accepted and answered per context. After the disturbance stops, every
@@ -710,16 +727,18 @@ and every client has a limit of 15 and a weight of 1.
    * - Test
      - What it checks
    * - ``progress_walk_ctx``
-     - One Sv39 context per walk context (IDs from 200), each with its own
-       three tables and a 4 KiB leaf, while the snoop agent rewrites the
-       three table lines of each with unchanged values, raising an
-       invalidating snoop in every cycle in which the block takes one.
-       Reads return after 60 cycles. Client ``i`` sends one read of context
-       200 + ``i`` at the start, and from cycle 200 keeps four reads in
-       flight, alternating between contexts 201 + ``i`` and 200 + ``i``, so
-       that every walk context holds a walk whose lines are rewritten.
-       Client 15 keeps two reads of context 77, each of which must be
-       answered within 940 cycles (four dependent reads)
+     - Sixteen Sv39 contexts (IDs 200 to 215) at either size, each with its
+       own three tables and a 4 KiB leaf, while the snoop agent rewrites
+       the three table lines of each. Reads return after 60 cycles. Client
+       ``i`` (0 to 14) sends one read of context 200 + ``i`` at the start,
+       and from cycle 200 keeps four reads in flight, alternating between
+       contexts 201 + ``i`` and 200 + ``i``, so that every walk context
+       holds a walk whose lines are rewritten. Client 15 keeps two reads of
+       context 77, each of which must be answered within 940 cycles (four
+       dependent reads). ``+CONTEXTS`` sets another number of rewritten
+       contexts. At the reduced size it fails, as do ``+SNOOP_DEPTH=4`` and
+       ``+CONTEXTS=8`` (a line rewritten every 54 cycles), because the eight
+       walk contexts wait on fills that the snoops keep poisoning
    * - ``progress_ctx_fetch``
      - Twice ``ALB_CC_FETCH_N`` Sv39 context entries from ID 400 over one
        set of tables, rewritten with unchanged values in the same way.
@@ -744,6 +763,60 @@ and every client has a limit of 15 and a weight of 1.
        guest-page fault. Clients 14 and 15 keep reads and executes in
        flight, and each must get its translation within 3,876 cycles
        (sixteen dependent reads of a cold nested walk and its context fetch)
+   * - ``progress_hash_check``
+     - Hashed contexts from ID 300, one per walk context but two (14 at the
+       full size, 6 at the reduced size), each probing one size down a chain
+       of eight buckets that hits in its last bucket, with every bucket line
+       rewritten. Client ``i`` keeps one read of its context in flight from
+       the start, so these walks are older than any of context 77, which is
+       hashed with a chain of four. Each read of context 77 needs a check
+       turn for each of its buckets and must be answered within 1,128 cycles
+       (its context fetch and four bucket reads). With ``+LAT=20 +CHAIN=2
+       +BUCKETS=1 +PAD=20`` only the head bucket of each chain of two is
+       rewritten, and 20 lines that no walk reads join the round, so that
+       the disturbed walks often reach their checks
+   * - ``progress_record_pool``
+     - Hashed contexts from ID 320 over Sv57x4, with five probed sizes and
+       chains of eight, each overflow bucket in a guest page of its own, one
+       per 32 pooled record slots (8 at the full size, 4 at the reduced size,
+       where the pool has 128 slots). Only the eight bucket lines of the last
+       probe are rewritten, so that each walk keeps the slots of its first
+       four probes while it replays in the last. Client 15 keeps two reads
+       of context 77 over 64 pages in flight, which must be answered within
+       940 cycles (four dependent reads), or within 3,196 cycles over Sv39x4
+       with ``+QUIET_S2=1`` (sixteen dependent reads). The watchdog is
+       raised to 400,000 cycles, because once the rewrites stop the hashed
+       walks finish one by one. The run ``2 +QUIET_S2=1`` fails at either
+       size: reads of context 77 wait past the bound (5,611 cycles at the
+       full size), and at the reduced size two are answered only once the
+       rewrites stop
+   * - ``progress_line_buffer``
+     - One walk per walk context but two, each of its own context from ID
+       500, with every table line that the walk reads rewritten and read
+       ``+SLOW`` cycles (200) late, so that every fill of those lines is
+       poisoned at least once. The walks are Sv39 when that gives at least
+       40 lines (the 32 lines of the line buffer and 8 more), and Sv39 over
+       Sv39x4 otherwise (the reduced size, about 50 lines). Reads return in
+       any order. Client 15 reads 64 pages of context 77 that lie in 64 leaf
+       lines, and each read must be answered within 1,940 cycles (four
+       dependent reads at the slow latency, because the reads of context 77
+       can wait for read IDs that slow reads hold). The run prints the most
+       reads outstanding, which shows how many fills were in flight at once
+   * - ``progress_sync``
+     - The rewrites and traffic of ``progress_walk_ctx`` with the command
+       ring on. Four times during the rewrites (``+SYNCS``), an INVAL of
+       context 77 by scope context and a SYNC with a completion write are
+       made visible by one tail write, and the clients take and ack each
+       shootdown at once. The completion write's last W beat must come
+       within 64 cycles of the last ack (the SYNC latency target) and within
+       440 cycles of the tail write (one read time for the command fetch,
+       one for the INVAL's application and the shootdowns, and the 64
+       cycles). A read of context 77 that an INVAL overtakes must be
+       answered within 1,880 cycles, because it can walk once more from its
+       context lookup. Reads of context 77 accepted after a SYNC must be
+       answered during the rewrites. At the reduced size it fails for the
+       reason of ``progress_walk_ctx``, and passes with ``+CONTEXTS=6``,
+       which leaves two walk contexts free
 
 Snoop pair tests
 ----------------
@@ -1861,7 +1934,7 @@ design with the define in ``build/reduced``, runs the ``walk_cache`` and
 ``dv/tests/cases/reduced.txt`` in both simulators. The list covers smoke,
 random traffic and a random start state, stress, joins, snoops with replays,
 the record pool, nested and hashed walks, and the progress tests, whose
-walk-context test rewrites one context per walk context at either size. The unit testbenches, their
+walk-context test rewrites sixteen contexts at either size. The unit testbenches, their
 models and the bound checkers take the walk count, the ways, the record
 size and their widths from ``alb_params.vh``, so the same sources run at both
 sizes. The ``walk_engine`` unit test allows 128 / ``ALB_WALK_N`` cycles a walk
