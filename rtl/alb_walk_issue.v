@@ -212,12 +212,8 @@ module alb_walk_issue (
   reg req_keep_q;
   wire [ALB_RP_W-1:0] step_point;
   wire [ALB_RP_W-1:0] issue_point;
-  wire rec_pool_empty;
   wire rec_alloc_valid;
-  wire [ALB_WALK_N-1:0] rec_holds;
   wire need_slot;
-  wire [ALB_WALK_N-1:0] youngest;
-  wire [ALB_WALK_N-1:0] holders;
   wire [ALB_VA_W-1:0] wk_va[0:ALB_WALK_N-1];
   wire [ALB_S1MODE_W-1:0] wk_mode[0:ALB_WALK_N-1];
   wire [ALB_ASID_W-1:0] wk_asid[0:ALB_WALK_N-1];
@@ -229,7 +225,6 @@ module alb_walk_issue (
   wire [ALB_LEVEL_W-1:0] wk_s1_level[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
   wire [ALB_PPN_W-1:0] wk_table[0:ALB_WALK_N-1];
-  wire [ALB_WALK_N-1:0] wk_older[0:ALB_WALK_N-1];
 
   integer i;
   genvar g;
@@ -313,21 +308,19 @@ module alb_walk_issue (
       assign wk_s1_level[g] = wk_s1_level_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W];
       assign wk_level[g] = wk_level_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W];
       assign wk_table[g] = wk_table_flat[g*ALB_PPN_W+:ALB_PPN_W];
-      assign wk_older[g] = younger_flat[g*ALB_WALK_N+:ALB_WALK_N];
     end
   endgenerate
 
-  // Choose the youngest walk that holds pooled slots when the pool is empty
-  assign holders = rec_holds & ~st_free;
+  // Find the oldest walk in flight
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_age
-      assign youngest[g] = holders[g] && ((wk_older[g] & holders) == 0);
       assign oldest[g] = !st_free[g] &&
           ((younger_flat[g*ALB_WALK_N+:ALB_WALK_N] | st_free | (1 << g)) == {ALB_WALK_N{1'b1}});
     end
   endgenerate
-  assign need_slot = rec_pool_empty && ((chk_fire && chk_next) || (step_req != 0));
-  assign victim = need_slot ? youngest : {ALB_WALK_N{1'b0}};
+
+  // Ask the record for a victim while a walk needs a slot
+  assign need_slot = (chk_fire && chk_next) || (step_req != 0);
 
   // Keep the request once the check has issued it
   always @(posedge clk or negedge rst_n) begin
@@ -506,7 +499,9 @@ module alb_walk_issue (
       .rec_alloc_line (we_lb_req_addr[ALB_PA_W-1:ALB_LINE_SHIFT]),
       .rec_alloc_point(issue_point),
       .rec_alloc_ready(rec_alloc_ready),
-      .rec_pool_empty (rec_pool_empty),
+      .rec_busy       (~st_free),
+      .rec_need       (need_slot),
+      .rec_victim     (victim),
       .rec_free_walks (rec_free_walks),
       .rec_free_points(rec_free_points),
       .rec_walk_counts(wk_count),
@@ -518,8 +513,7 @@ module alb_walk_issue (
       .rec_hit_walks  (rec_hit_walks),
       .rec_hit_points (rec_hit_points),
       .rec_hit_counts (rec_hit_counts),
-      .rec_hit_line   (rec_hit_line),
-      .rec_holds      (rec_holds)
+      .rec_hit_line   (rec_hit_line)
   );
 
 endmodule

@@ -11,7 +11,9 @@ module alb_walk_record (
     rec_alloc_line,
     rec_alloc_point,
     rec_alloc_ready,
-    rec_pool_empty,
+    rec_busy,
+    rec_need,
+    rec_victim,
     rec_free_walks,
     rec_free_points,
     rec_walk_counts,
@@ -23,8 +25,7 @@ module alb_walk_record (
     rec_hit_walks,
     rec_hit_points,
     rec_hit_counts,
-    rec_hit_line,
-    rec_holds
+    rec_hit_line
 );
 
   // The shared include files define more than this unit uses.
@@ -46,7 +47,9 @@ module alb_walk_record (
   input wire [ALB_LINE_W-1:0] rec_alloc_line;
   input wire [ALB_RP_W-1:0] rec_alloc_point;
   output wire rec_alloc_ready;
-  output wire rec_pool_empty;
+  input wire [ALB_WALK_N-1:0] rec_busy;
+  input wire rec_need;
+  output wire [ALB_WALK_N-1:0] rec_victim;
   input wire [ALB_WALK_N-1:0] rec_free_walks;
   input wire [ALB_WALK_N*ALB_RP_W-1:0] rec_free_points;
   input wire [ALB_WALK_N*ALB_RC_W-1:0] rec_walk_counts;
@@ -59,7 +62,6 @@ module alb_walk_record (
   output reg [ALB_WALK_N*ALB_RP_W-1:0] rec_hit_points;
   output wire [ALB_WALK_N*ALB_RC_W-1:0] rec_hit_counts;
   output wire [ALB_LINE_W-1:0] rec_hit_line;
-  output reg [ALB_WALK_N-1:0] rec_holds;
 
   // Earliest matching point of a walk, with a top bit set for no match
   localparam HIT_W = ALB_RP_W + 1;
@@ -135,6 +137,23 @@ module alb_walk_record (
   reg ctx_any;
   reg [HIT_W-1:0] side_best;
   reg [ALB_RP_W-1:0] walk_best;
+
+  // Walks that hold pooled slots
+  reg [ALB_WALK_N-1:0] rec_holds;
+  wire pool_empty;
+
+  // Victim order, each row naming the walks behind its walk
+  reg [ALB_WALK_N-1:0] hit_walks_q;
+  wire [ALB_WALK_N-1:0] order_move;
+  wire [ALB_WALK_N-1:0] start_onehot;
+  reg [ALB_WALK_N*ALB_WALK_N-1:0] order_behind;
+  wire [ALB_WALK_N*ALB_WALK_N-1:0] order_upto;
+  wire [ALB_WALK_N-1:0] order_first;
+  wire [ALB_WALK_N-1:0] order_last;
+  wire [ALB_WALK_N-1:0] order_holders;
+  wire first_alone;
+  reg [ALB_WALK_N-1:0] victim_pick_q;
+  reg victim_first_q;
   integer s;
   integer w;
   genvar g;
@@ -200,7 +219,7 @@ module alb_walk_record (
     end
   end
   assign rec_alloc_ready = alloc_found;
-  assign rec_pool_empty = &slot_valid[SLOT_N-1:ALB_WALK_N];
+  assign pool_empty = &slot_valid[SLOT_N-1:ALB_WALK_N];
   assign ctx_slot = {{(SLOT_W - ALB_WALK_W) {1'b0}}, ctx_walk_q};
 
   // Register the release, so the late restart decisions end at these flops
@@ -493,5 +512,80 @@ module alb_walk_record (
       end
     end
   end
+
+  // Register the walks of each answer, which leave the victim order's update off the answer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_walks_q <= {ALB_WALK_N{1'b0}};
+    end else begin
+      hit_walks_q <= rec_hit_walks;
+    end
+  end
+
+  // Move a walk behind every other at its start and when a snoop or an AtomicCompare hits it
+  // A walk whose own lines are rewritten without end then keeps no place ahead of a walk that no
+  // rewrite touches, while the pool keeps a walk's earlier lines across such a replay. Walks
+  // that move together are ordered by index.
+  assign start_onehot = rec_ctx_valid ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << rec_ctx_walk) :
+                                        {ALB_WALK_N{1'b0}};
+  assign order_move = hit_walks_q | start_onehot;
+  generate
+    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_upto
+      localparam [ALB_WALK_N-1:0] UPTO = {ALB_WALK_N{1'b1}} >> (ALB_WALK_N - 1 - v);
+      assign order_upto[v*ALB_WALK_N+:ALB_WALK_N] = UPTO;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_behind <= {(ALB_WALK_N * ALB_WALK_N) {1'b0}};
+    end else begin
+      for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+        if (order_move[w]) begin
+          order_behind[w*ALB_WALK_N+:ALB_WALK_N] <=
+              order_move & ~order_upto[w*ALB_WALK_N+:ALB_WALK_N];
+        end else begin
+          order_behind[w*ALB_WALK_N+:ALB_WALK_N] <=
+              order_behind[w*ALB_WALK_N+:ALB_WALK_N] | order_move;
+        end
+      end
+    end
+  end
+
+  // Find the first walk in flight in the order and the last walk that holds pooled slots
+  assign order_holders = rec_holds & rec_busy;
+  generate
+    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_order
+      localparam [ALB_WALK_N-1:0] SELF = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << v;
+      assign order_first[v] = rec_busy[v] &&
+          ((order_behind[v*ALB_WALK_N+:ALB_WALK_N] | ~rec_busy | SELF) == {ALB_WALK_N{1'b1}});
+      assign order_last[v] = order_holders[v] &&
+          ((order_behind[v*ALB_WALK_N+:ALB_WALK_N] & order_holders) == {ALB_WALK_N{1'b0}});
+    end
+  endgenerate
+
+  // Pick the victim a cycle ahead, the first walk in the order only when it holds every slot
+  // A walk that has ended still holds its slots for two cycles, and the pick passes it over, so
+  // when the first walk is the only other holder no victim is chosen and those slots free. The
+  // first walk can hold the whole pool only at the reduced size, where it then replays itself
+  // rather than wait for a slot that no other walk can free. A full pool gets no new holder
+  // before a release, so the first walk still holds it all in the next cycle.
+  assign first_alone = pool_empty && ((rec_holds & order_first) != {ALB_WALK_N{1'b0}}) &&
+                       ((rec_holds & ~order_first) == {ALB_WALK_N{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_pick_q  <= {ALB_WALK_N{1'b0}};
+      victim_first_q <= 1'b0;
+    end else begin
+      victim_pick_q  <= first_alone ? order_first : (order_last & ~order_first);
+      victim_first_q <= first_alone;
+    end
+  end
+
+  // Drop the pick when its place in the order has changed since
+  assign rec_victim = !(rec_need && pool_empty) ? {ALB_WALK_N{1'b0}} :
+                      victim_first_q ? (victim_pick_q & order_first) :
+                                       (victim_pick_q & ~order_first);
 
 endmodule
