@@ -9,7 +9,8 @@ bind alb_walk_record alb_walk_record_chk #(
     .LINE_W(ALB_LINE_W),
     .RP_W(ALB_RP_W),
     .RP_CTX(ALB_RP_CTX),
-    .RC_W(ALB_RC_W)
+    .RC_W(ALB_RC_W),
+    .POOL_N(SLOT_N - ALB_WALK_N)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -21,6 +22,9 @@ bind alb_walk_record alb_walk_record_chk #(
     .rec_alloc_line (rec_alloc_line),
     .rec_alloc_point(rec_alloc_point),
     .rec_alloc_ready(rec_alloc_ready),
+    .rec_busy       (rec_busy),
+    .rec_need       (rec_need),
+    .rec_victim     (rec_victim),
     .rec_free_walks (rec_free_walks),
     .rec_free_points(rec_free_points),
     .rec_walk_counts(rec_walk_counts),

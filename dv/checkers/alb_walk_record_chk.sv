@@ -7,6 +7,7 @@ module alb_walk_record_chk #(
     parameter int RP_W = 3,
     parameter logic [RP_W-1:0] RP_CTX = '0,
     parameter int RC_W = 2,
+    parameter int POOL_N = 256,
     parameter int REC_MAX = 320
 ) (
     input logic clk,
@@ -19,6 +20,9 @@ module alb_walk_record_chk #(
     input logic [LINE_W-1:0] rec_alloc_line,
     input logic [RP_W-1:0] rec_alloc_point,
     input logic rec_alloc_ready,
+    input logic [WALK_N-1:0] rec_busy,
+    input logic rec_need,
+    input logic [WALK_N-1:0] rec_victim,
     input logic [WALK_N-1:0] rec_free_walks,
     input logic [WALK_N*RP_W-1:0] rec_free_points,
     input logic [WALK_N*RC_W-1:0] rec_walk_counts,
@@ -66,6 +70,21 @@ module alb_walk_record_chk #(
   logic [WALK_N*RC_W-1:0] counts_q[2];
   logic [WALK_N-1:0] free_walks_q;
 
+  // Order of the walks by start, and by start or snoop hit, as stamps of cycle and walk
+  // A hit moves a walk in the victim order two cycles after its answer, as in the unit, and a
+  // walk counts as hit since its start from its answer on.
+  longint unsigned cycle_q;
+  longint unsigned start_stamp[WALK_N];
+  longint unsigned order_stamp[WALK_N];
+  logic [WALK_N-1:0] hit_since_start;
+  logic [WALK_N-1:0] hits_q;
+  logic [WALK_N-1:0] pool_held_q;
+  logic [WALK_N-1:0] pool_full_q;
+  logic [WALK_N-1:0] bad_victim_first_q;
+  logic [WALK_N-1:0] bad_victim_oldest_q;
+  logic [WALK_N-1:0] bad_victim_held_q;
+  logic bad_victim_need_q;
+
   function automatic logic released(input logic [WALK_W-1:0] walk, input logic [RP_W-1:0] point);
     released = rec_free_walks[walk] && rec_free_points[walk*RP_W+:RP_W] <= point;
   endfunction
@@ -92,6 +111,19 @@ module alb_walk_record_chk #(
       counts_q[0] <= '0;
       counts_q[1] <= '0;
       free_walks_q <= '0;
+      cycle_q <= 0;
+      for (int w = 0; w < WALK_N; w++) begin
+        start_stamp[w] <= 0;
+        order_stamp[w] <= 0;
+      end
+      hit_since_start <= '0;
+      hits_q <= '0;
+      pool_held_q <= '0;
+      pool_full_q <= '0;
+      bad_victim_first_q <= '0;
+      bad_victim_oldest_q <= '0;
+      bad_victim_held_q <= '0;
+      bad_victim_need_q <= 1'b0;
     end else begin
       logic take;
       int free_slot[2];
@@ -102,6 +134,7 @@ module alb_walk_record_chk #(
       logic [RP_W-1:0] line_first[WALK_N];
       logic [(1<<RP_W)-1:0] line_held[WALK_N];
       logic [(1<<RP_W)-1:0] line_at[WALK_N];
+      int pool_count[WALK_N];
 
       take = rec_alloc_valid && rec_alloc_ready;
       free_slot[0] = -1;
@@ -113,6 +146,7 @@ module alb_walk_record_chk #(
         line_first[w] = '1;
         line_held[w] = '0;
         line_at[w] = '0;
+        pool_count[w] = 0;
       end
 
       // Find two free records, the walks holding pooled lines and the holders of the snooped
@@ -124,6 +158,7 @@ module alb_walk_record_chk #(
         end else begin
           if (rec_pool[r]) begin
             pool_held[rec_walk[r]] = 1'b1;
+            pool_count[rec_walk[r]]++;
             if (rec_live[r]) pool_live[rec_walk[r]] = 1'b1;
           end
           if (rec_line[r] == rec_hit_line) begin
@@ -163,6 +198,43 @@ module alb_walk_record_chk #(
       end
       counts_q[1] <= counts_q[0];
       counts_q[0] <= rec_walk_counts;
+
+      // Check the victim against the first walk in flight by start and by victim order
+      begin
+        int first_start;
+        int first_order;
+        first_start = -1;
+        first_order = -1;
+        for (int w = 0; w < WALK_N; w++) begin
+          if (rec_busy[w]) begin
+            if (first_start < 0 || start_stamp[w] < start_stamp[first_start]) first_start = w;
+            if (first_order < 0 || order_stamp[w] < order_stamp[first_order]) first_order = w;
+          end
+        end
+        for (int w = 0; w < WALK_N; w++) begin
+          bad_victim_first_q[w] <= rec_victim[w] && w == first_order && !pool_full_q[w];
+          bad_victim_oldest_q[w] <= rec_victim[w] && w == first_start && !hit_since_start[w] &&
+                                    !pool_full_q[w];
+          bad_victim_held_q[w] <= rec_victim[w] && !(pool_held[w] || pool_held_q[w]);
+        end
+        bad_victim_need_q <= rec_victim != '0 && !rec_need;
+      end
+
+      // Move the walks started and the walks hit two cycles ago behind every other
+      cycle_q <= cycle_q + 1;
+      hits_q <= rec_hit_walks;
+      pool_held_q <= pool_held;
+      for (int w = 0; w < WALK_N; w++) pool_full_q[w] <= pool_count[w] >= POOL_N;
+      for (int w = 0; w < WALK_N; w++) begin
+        if (rec_ctx_valid && rec_ctx_walk == w) begin
+          start_stamp[w] <= (cycle_q + 1) * WALK_N + w;
+          order_stamp[w] <= (cycle_q + 1) * WALK_N + w;
+          hit_since_start[w] <= 1'b0;
+        end else begin
+          if (hits_q[w]) order_stamp[w] <= (cycle_q + 1) * WALK_N + w;
+          if (rec_hit_walks[w]) hit_since_start[w] <= 1'b1;
+        end
+      end
       free_walks_q <= rec_free_walks;
       pool_live_q <= pool_live;
       snoop_q <= {snoop_q[0], rec_snoop_valid || rec_amo_valid};
@@ -259,6 +331,41 @@ module alb_walk_record_chk #(
     // Name a pooled line that the walk still holds at that point when it has not restarted since
     a_hit_fresh :
     assert property (@(posedge clk) disable iff (!rst_n) !bad_fresh_q[w])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+  // Choose a victim only for a slot that a walk needs, among the walks that held pooled slots
+  a_victim_need :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_victim_need_q)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  for (genvar w = 0; w < WALK_N; w++) begin : g_victim
+    a_victim_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_victim_held_q[w])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+
+    // Never choose the oldest walk in flight unless a snoop has hit it since its start, or it
+    // held a record for every pooled slot in the cycle before
+    a_victim_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_victim_oldest_q[w])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+
+    // Never choose the first walk in flight by the later of its start and its last snoop hit,
+    // unless it held a record for every pooled slot in the cycle before
+    a_victim_first :
+    assert property (@(posedge clk) disable iff (!rst_n) !bad_victim_first_q[w])
     else begin
       alb_chk_pkg::note_failure();
       $error;
