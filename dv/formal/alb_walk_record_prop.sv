@@ -18,6 +18,9 @@ module alb_walk_record_prop #(
     input logic [LINE_W-1:0] rec_alloc_line,
     input logic [RP_W-1:0] rec_alloc_point,
     input logic rec_alloc_ready,
+    input logic [WALK_N-1:0] rec_busy,
+    input logic rec_need,
+    input logic [WALK_N-1:0] rec_victim,
     input logic [WALK_N-1:0] rec_free_walks,
     input logic [WALK_N*RP_W-1:0] rec_free_points,
     input logic [WALK_N*RC_W-1:0] rec_walk_counts,
@@ -194,6 +197,60 @@ module alb_walk_record_prop #(
       rec_hit_counts[f_walk_q*RC_W+:RC_W] != rec_walk_counts[f_walk_q*RC_W+:RC_W] ||
       f_live_q[f_hit_point]);
 
+  // Keep the walk moved last to the back of the victim order, by a start in the cycle before or
+  // by an answer two cycles before, the higher index last among walks moved together
+  logic [WALK_N-1:0] f_started_q;
+  logic [WALK_N-1:0] f_hits_q;
+  logic [WALK_W-1:0] f_last_q;
+  logic [WALK_N-1:0] f_moves;
+  logic [WALK_N-1:0] f_first;
+  logic [WALK_N-1:0] f_holds_q;
+
+  always @(*) begin
+    f_moves = f_hits_q;
+    if (rec_ctx_valid) f_moves[rec_ctx_walk] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_started_q <= '0;
+      f_hits_q <= '0;
+      f_last_q <= '0;
+      f_holds_q <= '0;
+    end else begin
+      f_holds_q <= rec_holds;
+      if (rec_ctx_valid) f_started_q[rec_ctx_walk] <= 1'b1;
+      f_hits_q <= rec_hit_walks;
+      for (int w = 0; w < WALK_N; w++) begin
+        if (f_moves[w]) f_last_q <= WALK_W'(w);
+      end
+    end
+  end
+
+  // A walk is in flight only after its start, and starts only when it is not in flight
+  always @(*) begin
+    if (rst_n && !f_init_q) begin
+      for (int w = 0; w < WALK_N; w++) begin
+        if (rec_busy[w]) assume (f_started_q[w]);
+      end
+      if (rec_ctx_valid) assume (!rec_busy[rec_ctx_walk]);
+    end
+  end
+
+  // Find the first walk in flight, which with two walks is the one not moved last when both are
+  always @(*) begin
+    f_first = rec_busy;
+    if (rec_busy == '1) f_first[f_last_q] = 1'b0;
+  end
+
+  // Choose a victim only while a walk needs a slot, and the first walk in flight only when it
+  // was the only walk holding pooled slots in the cycle before
+  a_victim_need :
+  assert property (@(posedge clk) !rst_n || rec_victim == '0 || rec_need);
+  a_victim_first :
+  assert property (@(posedge clk) !rst_n || (rec_victim & f_first) == '0 ||
+      (f_holds_q & ~f_first) == '0);
+
   // Report exactly the walks that hold pooled slots, allowing for the two cycles of the release
   a_holds :
   assert property (@(posedge clk) !rst_n || f_pool_q == '0 || rec_holds[f_walk_q]);
@@ -220,6 +277,9 @@ bind alb_walk_record alb_walk_record_prop #(
     .rec_alloc_line (rec_alloc_line),
     .rec_alloc_point(rec_alloc_point),
     .rec_alloc_ready(rec_alloc_ready),
+    .rec_busy       (rec_busy),
+    .rec_need       (rec_need),
+    .rec_victim     (rec_victim),
     .rec_free_walks (rec_free_walks),
     .rec_free_points(rec_free_points),
     .rec_walk_counts(rec_walk_counts),
