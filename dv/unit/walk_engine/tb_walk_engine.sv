@@ -2212,6 +2212,57 @@ module walk_env #(
     end
   endtask
 
+  // Snoops that keep replaying an older walk do not keep a younger one from finishing
+  // The older walk keeps the pooled slots of its upper levels across each replay, so with the
+  // younger walk's slots the pool is empty before either finishes.
+  task automatic test_pool_rewrite();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] line;
+    int older;
+    int younger;
+    int older_results;
+    int younger_results;
+    int snoops;
+    $display("[%0t] test: pool exhaustion while snoops replay the older walk", $time);
+    pool_oldest = -1;
+    lb_hit_pct  = 0;
+    lb_wait_pct = 100;
+    lb_wait_min = 30;
+    lb_wait_max = 10;
+
+    // Start the older walk and let it read its upper levels
+    c  = new_ctx(16'(720), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    line = path_addr(c, va, 1);
+    start_walk(c, va, 2'd0, -1, older);
+    older_results = w_results[older];
+    repeat (120) @(negedge clk);
+
+    // Start the younger walk and snoop the older walk's level-1 line until the younger finishes
+    c  = new_ctx(16'(721), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    start_walk(c, va, 2'd0, -1, younger);
+    younger_results = w_results[younger];
+    snoops = 0;
+    while (w_results[younger] == younger_results && snoops < 200) begin
+      snoop(line[55:6]);
+      repeat (20) @(negedge clk);
+      snoops++;
+    end
+    $display("[%0t] pool rewrite: younger walk %s after %0d snoops of the older walk's line", $time,
+             w_results[younger] != younger_results ? "finished" : "still walking", snoops);
+    check(w_results[younger] != younger_results,
+          "a walk finishes while snoops keep replaying an older walk that holds pooled slots");
+    check(w_results[older] == older_results, "the snooped older walk has not finished");
+
+    // Stop the snoops and let the older walk finish
+    wait_idle(4000, "the older walk once its snoops stop");
+    lb_wait_min = 0;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed * 7 + SEED));
@@ -2269,6 +2320,7 @@ module walk_env #(
     repeat (3) @(negedge clk);
     if (POOL_TEST) begin
       test_pool();
+      test_pool_rewrite();
     end else begin
       test_sizes();
       test_faults();
