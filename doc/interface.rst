@@ -2015,10 +2015,22 @@ Holders
        by the walks. The worst walk, hashed over a second stage with 5 probes,
        chains of 8 and every bucket page translated by an uncached Sv57x4
        sub-walk, needs 245 pooled slots, and 250 when the hit bucket's page
-       is walked again as a write to set its second-stage ``D``. When the pool is empty and a walk
-       needs a slot, the youngest walk that holds pooled slots replays from its
-       start and frees every pooled slot that it holds, so the oldest walk
-       always finishes.
+       is walked again as a write to set its second-stage ``D``. The walks
+       in flight are kept in a victim order. A walk goes to the back of it
+       when it starts, and again each time a snoop or another walk's
+       AtomicCompare hits a line that it recorded. When the pool is empty and
+       a walk needs a slot, the last walk in this order that holds pooled
+       slots replays from its start and frees every pooled slot that it
+       holds. The first walk in the order is chosen only when it holds every
+       pooled slot itself, which no walk needs, so it always finishes.
+       Without such hits the order is the start order, so the youngest
+       holder is chosen and the oldest walk always finishes. The oldest walk
+       is chosen only if it was hit since its start. A walk that no rewrite
+       touches is never chosen while a walk hit since its own start holds
+       pooled slots, and a walk whose lines are no longer rewritten keeps its
+       place. Either moves to the front as the walks ahead of it finish or
+       are hit, and then finishes, however long the lines of any walk were
+       rewritten before.
    * - Command fetch in flight, fetched commands
      - Not affected. Commands are read only after the tail write that covers
        them.

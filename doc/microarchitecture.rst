@@ -537,9 +537,9 @@ among the walks unpacks it into an array of the field's own name.
      - The bucket compare and probes of hashed walks (``alb_hash_ctx`` and
        ``alb_hash_step``)
    * - ``alb_walk_issue``
-     - The line-buffer and walk-cache lookup arbiters, the record of consumed
-       lines (``alb_walk_record``) and the choice of the walk that gives up
-       its slots when the pool is empty
+     - The line-buffer and walk-cache lookup arbiters and the record of
+       consumed lines (``alb_walk_record``), which also chooses the walk that
+       gives up its slots when the pool is empty
    * - ``alb_walk_amo``
      - The AtomicCompare arbiter and register, and the snoop of its line for
        the other walks
@@ -738,9 +738,29 @@ matches these registers and the request and start of its own cycle, so no
 line is missed while it is on its way to its slot. Releases at restarts and
 walk ends are registered and applied one cycle later, and they also drop a
 registered request of a walk that restarted at or before its point. A slot
-that stays valid for that cycle can only add a replay. The youngest walk
-that holds pooled slots replays from its start only when every pooled slot is
-in use, and frees every pooled slot that it holds. Its context slot stays.
+that stays valid for that cycle can only add a replay.
+
+When every pooled slot is in use and a walk needs one (a step request, or a
+check that issues its next read), the victim replays from its start and frees
+every pooled slot that it holds. Its context slot stays. The record keeps the
+victim order of the specification in 16 by 16 flops, each row naming the
+walks behind its walk. A start moves its walk to the back in the next cycle.
+Every walk of a snoop or AtomicCompare answer is moved too, from a register
+of the answer, so that the answer drives no more logic in its own cycle. Walks
+moved in one cycle are ordered by index. The victim is picked a cycle ahead
+and registered: the last walk in flight in the order that holds pooled slots
+(``rec_holds``), unless it is the first walk in flight. In the cycle of the
+need the pick is dropped if it has become the first walk since. A walk that
+has ended still holds its slots for two cycles but is no longer in flight, so
+the pick passes it over. When the first walk is then the only other holder,
+no victim is chosen, and the ended walk's slots free. A pick of a walk that
+has ended since is ignored by the walk. The first walk itself is picked only
+when the pool is full and it is the only holder, which needs more than 256
+slots at the full size and happens at the reduced size of the layout (128
+slots). A full pool gets no new holder before a release, so the pick still
+holds in the next cycle, and it is dropped if that walk is no longer first.
+After hits the first walk in the victim order can be younger than the oldest
+walk in flight, which the step arbiter still serves first.
 
 A replay from a first-stage level reads the PTE again in the table page of
 the snooped line, with the PTE's GPA and the second-stage leaf bits of that
