@@ -16,8 +16,10 @@ page-request queue and of the line buffer's split tag compare, and rows
 DR-43 to DR-47 by a review of the R beat's control decided in the beat's
 cycle at the port, rows DR-48 to DR-55 by top-level runs of requests
 beside work that is disturbed without end and of the register port, row
-DR-56 by the same runs at the reduced parameter set, and row DR-57 by the
-walk-engine unit test. The rows without a fix are in the README's known issues. Each row gives the
+DR-56 by the same runs at the reduced parameter set, row DR-57 by the
+walk-engine unit test, and row DR-58 by reasoning about the victim rule,
+later shown by that unit test. The rows without a fix are in the README's
+known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
 top-level tests are listed in the test plan. The protocol models are the
@@ -152,8 +154,8 @@ message model and the pipeline model run by ``make model``.
      - medium
      - A pool of 256 record slots shared by the walks, enough for the worst
        walk (245 beside its context slot, see DR-29). When it is empty, the
-       youngest walk holding slots replays from its start, so the oldest
-       always completes.
+       last walk in the victim order that holds slots replays from its
+       start, so the first walk always completes (see DR-57 and DR-58).
      - top-level tests ``hash_compact_snooped`` (five sizes, chains of 8,
        entries moved through the snoop port while walks run) and
        ``record_pool_full`` (radix walks)
@@ -709,7 +711,27 @@ message model and the pipeline model run by ``make model``.
        The victim choice leaves out the ended walk, whose slots the pool
        still counts, so the oldest walk is chosen and replays from its start.
      - medium
-     - None yet. Holding off the victim while an ended walk holds slots
-       stopped the progress of a long record-pool run, and was taken back.
-       Listed in the README's known issues.
-     - ``make unit UNIT=walk_engine SEED=6``
+     - The victim is picked a cycle ahead among the walks in flight and is
+       never the first walk in the victim order, so no victim is chosen
+       until the ended walk's slots free. A first attempt held off the
+       victim while an ended walk held slots and was taken back because
+       ``record_pool_exhaust 4`` stopped on its watchdog. That run had not
+       stalled. A hashed walk over Sv57x4 that was a victim while older
+       walks ran makes about 200 more dependent reads at the 200-cycle
+       latency once it is the oldest, and the longest time without a
+       response was 40,564 cycles against the watchdog of 40,000. With
+       ``+WDOG=100000`` it passed. On the earlier rule the longest time in
+       the same run was 39,999 cycles, and on the victim order it is 26,716.
+     - ``alb_walk_record_chk`` ``a_victim_oldest`` and ``a_victim_first``,
+       ``make unit UNIT=walk_engine SEED=6``
+   * - DR-58
+     - An older walk whose lines are rewritten without end keeps the pooled
+       slots recorded before its replay point. When they fill most of the
+       pool, a younger walk that no rewrite touches is the youngest holder
+       each time the pool is empty, and replays from its start without end.
+     - medium
+     - A snoop or AtomicCompare hit moves a walk to the back of the victim
+       order, so the rewritten walk is chosen before any walk that started
+       before the hit. A walk keeps its place once its rewrites stop.
+     - walk-engine unit test (pool exhaustion while snoops replay the older
+       walk), which fails on the earlier rule

@@ -134,7 +134,9 @@ Unit tests
        compare-failure restarts ending with REDO while dispatch is starved,
        a walk replayed while its AtomicCompare is outstanding that sends
        no second one before the response and ignores that response, pool
-       exhaustion, two snoops of one walk in consecutive cycles, the pins
+       exhaustion, pool exhaustion while snoops keep replaying an older walk
+       that holds pooled slots (the younger walk must finish), two snoops of
+       one walk in consecutive cycles, the pins
        kept across a replay from the final sub-walk, every walk context in
        flight,
        nested walks under every pair of
@@ -907,7 +909,10 @@ that no other sub-walk reads.
        others, and is hashed and nested in turn. Every request must get
        exactly one response, with no fault. The run prints the oldest
        walk's time and the round's, and ends on the watchdog, which is 200
-       times the read latency unless ``+WDOG`` is given
+       times the read latency unless ``+WDOG`` is given. In run 4
+       (``+LAT=200``) the longest time without a response is 26,716 of the
+       40,000 cycles, because a hashed walk that was a victim makes about
+       200 dependent reads once it is the oldest
    * - ``replay_level_reads``
      - One walk at a time, held at a line with a latency of ``+SLOW``
        cycles (18,000 by default), while clients 1 to 15 make
@@ -1770,8 +1775,8 @@ report as ``checker.label``.
        from its start only through an invalidated walk-cache entry
        (``alb_walk_cache_chk.c_replay``).
    * - ``alb_walk_engine_chk.c_pool_empty_replay``
-     - The record pool is empty and the youngest walk that holds slots
-       replays
+     - The record pool is empty and the last walk in the victim order that
+       holds slots replays
    * - ``alb_walk_engine_chk.c_amo_compare_fail``
      - An AtomicCompare returns without error and without a match
    * - ``alb_walk_engine_chk.c_hash_chain_fault``
@@ -1870,11 +1875,12 @@ every walk holds its context for the whole latency. No top-level performance
 test is listed, because the throughput and latency targets assume 16 walks.
 
 ``record_pool_exhaust 3`` runs with ``+WDOG=400000``. At the reduced size its
-two rounds take 205,768 and 220,296 cycles (44,416 and 63,078 at the full
+two rounds take 185,276 and 322,847 cycles (52,058 and 53,289 at the full
 size), and the default watchdog of 20,000 cycles without a response fires in
 the first round. Note that the reduced pool is below the 250 pooled slots of
 the worst hashed walk, so at that size the record cannot guarantee that such
-a walk finishes. No run makes that walk.
+a walk finishes. The first walk of this run holds the whole reduced pool at
+times, and then replays itself as the record's victim.
 
 CI does not run ``make test-reduced``, because it costs about 2,400
 CPU-seconds, far more than the 3 CPU-minutes that ``make test`` can add and
