@@ -199,15 +199,28 @@ module alb_hash_ctx (
     end
   endfunction
 
-  // Give the oldest waiting walk the turn at the check stage, from registered state only, so that
-  // the hashed checks read their walk's state through a registered select
-  // Age order lets the oldest walk finish while snoops keep replaying the others, where a fair
-  // turn would spread the checks so thin that no walk ends between two rewrites of its chain.
+  // Give the turn at the check stage from registered state only, so that the hashed checks read
+  // their walk's state through a registered select. Most turns go to the oldest waiting walk,
+  // which lets it finish while snoops keep replaying the others, where a fair turn would spread
+  // the checks so thin that no walk ends between two rewrites of its chain. Every TURN_RR_EVERY-th
+  // turn goes round-robin instead, so that older walks that keep replaying cannot hold a younger
+  // one from its check: a waiting walk gets the turn before ALB_WALK_N * TURN_RR_EVERY others.
+  localparam TURN_RR_EVERY = 8;
+  localparam TURN_COUNT_W = 3;
+  localparam integer TURN_RR_LAST = TURN_RR_EVERY - 1;
+
   reg [ALB_WALK_N-1:0] turn_pick;
   reg [ALB_WALK_N-1:0] turn_older;
   reg [ALB_WALK_W-1:0] turn_pick_idx;
   wire [ALB_WALK_N-1:0] turn_cand;
   wire turn_take;
+  wire turn_grant;
+  wire turn_rr;
+  wire [ALB_WALK_N-1:0] turn_rr_pick;
+  wire [ALB_WALK_W-1:0] turn_rr_idx;
+  wire [ALB_WALK_N-1:0] turn_next;
+  wire [ALB_WALK_W-1:0] turn_next_idx;
+  reg [TURN_COUNT_W-1:0] turn_count_q;
   integer h;
 
   // Keep the turn decoded in registers of this unit, apart from the turn outputs
@@ -218,7 +231,10 @@ module alb_hash_ctx (
 
   assign turn_cand = hx_ready & ~turn_own_q;
   assign turn_take = hx_turn_used || ((hx_ready & turn_own_q) == {ALB_WALK_N{1'b0}});
+  assign turn_grant = turn_take && (turn_cand != {ALB_WALK_N{1'b0}});
+  assign turn_rr = (turn_count_q == TURN_RR_LAST[TURN_COUNT_W-1:0]);
 
+  // Pick the oldest candidate
   always @(*) begin
     turn_pick_idx = {ALB_WALK_W{1'b0}};
     for (w = 0; w < ALB_WALK_N; w = w + 1) begin
@@ -232,18 +248,38 @@ module alb_hash_ctx (
     end
   end
 
+  // Pick the next candidate in turn for the round-robin turns
+  alb_rr_arb #(
+      .N  (ALB_WALK_N),
+      .N_W(ALB_WALK_W)
+  ) u_turn_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (turn_cand),
+      .advance  (turn_take && turn_rr),
+      .grant    (turn_rr_pick),
+      .grant_idx(turn_rr_idx)
+  );
+
+  assign turn_next = turn_rr ? turn_rr_pick : turn_pick;
+  assign turn_next_idx = turn_rr ? turn_rr_idx : turn_pick_idx;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hx_turn_valid <= 1'b0;
       hx_turn_walk  <= {ALB_WALK_W{1'b0}};
       turn_sel_q    <= {{(ALB_WALK_N - 1) {1'b0}}, 1'b1};
       turn_own_q    <= {ALB_WALK_N{1'b0}};
+      turn_count_q  <= {TURN_COUNT_W{1'b0}};
     end else if (turn_take) begin
-      hx_turn_valid <= (turn_cand != 0);
-      hx_turn_walk <= turn_pick_idx;
-      turn_sel_q <= {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << turn_pick_idx;
-      turn_own_q    <= (turn_cand != 0) ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << turn_pick_idx) :
-          {ALB_WALK_N{1'b0}};
+      hx_turn_valid <= turn_grant;
+      hx_turn_walk <= turn_next_idx;
+      turn_sel_q <= turn_next;
+      turn_own_q <= turn_next;
+      // Count the turns given, round-robin every TURN_RR_EVERY-th
+      if (turn_grant) begin
+        turn_count_q <= turn_rr ? {TURN_COUNT_W{1'b0}} : turn_count_q + 1'b1;
+      end
     end
   end
 

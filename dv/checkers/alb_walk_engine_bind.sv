@@ -96,4 +96,16 @@ bind alb_walk_restart alb_walk_restart_chk #(
     .wk_free_point(wk_free_point)
 );
 
+bind alb_hash_ctx alb_hash_turn_chk #(
+    .WALK_N(ALB_WALK_N),
+    .WALK_W(ALB_WALK_W),
+    .BOUND (ALB_WALK_N * TURN_RR_EVERY - 1)
+) u_turn_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hx_ready     (hx_ready),
+    .hx_turn_valid(hx_turn_valid),
+    .hx_turn_walk (hx_turn_walk)
+);
+
 `default_nettype wire

@@ -568,3 +568,61 @@ module alb_walk_restart_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) starve && rq_new && !inv_hit);
 
 endmodule
+
+// Hashed check turn checker
+
+module alb_hash_turn_chk #(
+    parameter int WALK_N = 16,
+    parameter int WALK_W = 4,
+    parameter int BOUND = 31
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [WALK_N-1:0] hx_ready,
+    input logic hx_turn_valid,
+    input logic [WALK_W-1:0] hx_turn_walk
+);
+
+  logic [WALK_N-1:0] owner;
+  logic [WALK_N-1:0] waiting;
+  logic [WALK_N-1:0] waiting_q;
+  logic turn_valid_q;
+  logic [WALK_W-1:0] turn_walk_q;
+  logic new_turn;
+  int unsigned passed[WALK_N];
+
+  assign owner = hx_turn_valid ? (WALK_N'(1) << hx_turn_walk) : '0;
+  assign waiting = hx_ready & ~owner;
+
+  // A walk never gets two turns in a row, so a change of holder is a new turn
+  assign new_turn = hx_turn_valid && (!turn_valid_q || (turn_walk_q != hx_turn_walk));
+
+  // Count the turns given to other walks that were picked while a walk waited
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      turn_valid_q <= 1'b0;
+      turn_walk_q <= '0;
+      for (int w = 0; w < WALK_N; w++) passed[w] <= 0;
+    end else begin
+      waiting_q <= waiting;
+      turn_valid_q <= hx_turn_valid;
+      turn_walk_q <= hx_turn_walk;
+      for (int w = 0; w < WALK_N; w++) begin
+        if (!waiting[w]) passed[w] <= 0;
+        else if (new_turn && waiting_q[w]) passed[w] <= passed[w] + 1;
+      end
+    end
+  end
+
+  // A ready hashed walk gets the turn before BOUND turns go to other walks
+  for (genvar w = 0; w < WALK_N; w++) begin : gen_turn
+    a_turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passed[w] <= BOUND)
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+endmodule
