@@ -83,6 +83,10 @@ module alb_cmdq (
   localparam [CQ_ST_W-1:0] CQ_STOP = 3'd6;
   localparam [CQ_ST_W-1:0] CQ_REL = 3'd7;
 
+  // Cycles from an INVAL's application by which its walk-cache cascade has ended
+  localparam CQ_AGE_W = 4;
+  localparam [CQ_AGE_W-1:0] CQ_CASCADE_LAST = 4'd11;
+
   input wire clk;
   input wire rst_n;
 
@@ -410,7 +414,24 @@ module alb_cmdq (
   wire cq_inv_applied;
   wire cq_sync_ready;
 
-  assign cq_inv_applied = (cq_state_q == CQ_INV_APPLY) && !cq_inv_valid && !wc_busy;
+  // Count the cycles since the INVAL's application
+  // The walk cache reports any invalidation in progress, so snoops and replacements of other work
+  // could keep it busy without a gap. The INVAL's own cascade ends within CQ_CASCADE_LAST cycles,
+  // as a snoop's does, so the INVAL is applied by then whatever the walk cache reports.
+  reg [CQ_AGE_W-1:0] cq_inv_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_inv_age_q <= {CQ_AGE_W{1'b0}};
+    end else if (cq_state_q != CQ_INV_APPLY) begin
+      cq_inv_age_q <= {CQ_AGE_W{1'b0}};
+    end else if (cq_inv_age_q != CQ_CASCADE_LAST) begin
+      cq_inv_age_q <= cq_inv_age_q + 1'b1;
+    end
+  end
+
+  assign cq_inv_applied = (cq_state_q == CQ_INV_APPLY) && !cq_inv_valid &&
+      (!wc_busy || (cq_inv_age_q == CQ_CASCADE_LAST));
   assign cq_sd_arm = (cq_state_q == CQ_INV_ROOM) && cq_sd_room;
   assign cq_sd_push = cq_inv_applied;
   assign cq_sync_ready = (cq_state_q == CQ_SYNC_WAIT) && cq_sd_idle &&

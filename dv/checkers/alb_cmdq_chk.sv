@@ -10,6 +10,7 @@ module alb_cmdq_chk #(
     parameter int IDX_W   = 16,
     parameter int LOG2_W  = 5,
     parameter int DATA_W  = 128,
+    parameter int CASCADE_CYCLES = 11,
     parameter int STRB_W  = 16,
     parameter int SCOPE_W = 3,
     parameter int CTXID_W = 16,
@@ -72,6 +73,7 @@ module alb_cmdq_chk #(
   logic [WALK_N-1:0] chk_amo_out;
   logic [WALK_N-1:0] chk_amo_owed;
   logic chk_applying;
+  int unsigned chk_apply_age;
   logic chk_wr_owed;
 
   assign chk_hs = cl_sd_valid & cl_sd_ready;
@@ -134,6 +136,7 @@ module alb_cmdq_chk #(
       chk_amo_out  <= '0;
       chk_amo_owed <= '0;
       chk_applying <= 1'b0;
+      chk_apply_age <= 0;
     end else begin
       logic [WALK_N-1:0] set;
       logic [WALK_N-1:0] clr;
@@ -144,6 +147,8 @@ module alb_cmdq_chk #(
           ((cq_inv_valid || chk_applying) ? (chk_amo_out & ~clr) : '0);
       if (cq_inv_valid) chk_applying <= 1'b1;
       else if (cq_sd_push) chk_applying <= 1'b0;
+      if (cq_inv_valid) chk_apply_age <= 1;
+      else if (chk_applying) chk_apply_age <= chk_apply_age + 1;
     end
   end
 
@@ -223,10 +228,19 @@ module alb_cmdq_chk #(
     $error;
   end
 
-  // Queue shootdowns only once the INVAL is applied, the cascade included
+  // Queue shootdowns only once the INVAL is applied, the cascade included, which the walk cache
+  // reports or which has ended by CASCADE_CYCLES after the application
   a_push_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_sd_push |-> (chk_applying && !cq_inv_valid && !wc_busy))
+      cq_sd_push |-> (chk_applying && !cq_inv_valid && (!wc_busy || chk_apply_age >= CASCADE_CYCLES)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Apply an INVAL within CASCADE_CYCLES, however busy other invalidations keep the walk cache
+  a_apply_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_applying |-> chk_apply_age <= CASCADE_CYCLES)
   else begin
     alb_chk_pkg::note_failure();
     $error;

@@ -247,6 +247,7 @@ module tb_cmdq;
   int amo_pct = 0;
   int amo_lat_max = 40;
   int wc_busy_max = 5;
+  bit wc_busy_hold = 1'b0;
   int ctrl_flip_pct = 0;
 
   // ---------------------------------------------------------------------------
@@ -396,7 +397,7 @@ module tb_cmdq;
       if (cq_inv_valid) wc_until = cycle + $urandom_range(1, wc_busy_max);
       else if ($urandom_range(0, 99) < 2 && wc_until < cycle)
         wc_until = cycle + $urandom_range(1, 3);
-      wc_busy <= wc_until >= cycle + 1;
+      wc_busy <= wc_busy_hold || (wc_until >= cycle + 1);
     end
   end
 
@@ -517,6 +518,7 @@ module tb_cmdq;
   exp_t exp_q[$];
   bit inv_seen = 1'b0;
   bit inv_pushed = 1'b0;
+  int inv_age = 0;
   bit wr_taken = 1'b0;
   bit wr_ok = 1'b0;
   bit irq_seen = 1'b0;
@@ -605,6 +607,9 @@ module tb_cmdq;
         end
         check(!inv_seen, "one broadcast per INVAL");
         inv_seen = 1'b1;
+        inv_age = 0;
+      end else if (inv_seen) begin
+        inv_age++;
       end
 
       // The release pulse carries the RESUME or STALL_TERM at the head
@@ -627,7 +632,7 @@ module tb_cmdq;
       // A client enabled while an INVAL is applied may miss it, so the test follows the
       // room check of the design.
       if (u_dut.cq_sd_push) begin
-        check(inv_seen && !cq_inv_valid && !wc_busy,
+        check(inv_seen && !cq_inv_valid && (!wc_busy || inv_age >= 11),
               "shootdowns queued after the INVAL is applied");
         check(have && e.kind == K_INVAL, "shootdowns queued only for an INVAL");
         for (int c = 0; c < NCLI; c++) begin
@@ -1142,6 +1147,17 @@ module tb_cmdq;
     run_traffic(150, 0, 0);
     amo_pct = 0;
     $display("cmdq: traffic after reset done");
+
+    // INVALs and SYNCs while snoops of other lines keep the walk cache busy without a gap
+    begin
+      int syncs_then;
+      syncs_then = done_sync;
+      wc_busy_hold = 1'b1;
+      run_traffic(120, 0, 0);
+      wc_busy_hold = 1'b0;
+      check(done_sync > syncs_then, "SYNCs complete while the walk cache is kept busy");
+      $display("cmdq: %0d SYNCs completed while the walk cache was kept busy", done_sync - syncs_then);
+    end
 
     // SYNC behind an AtomicCompare that has no ID yet
     sync_waits_for_created_amo();
