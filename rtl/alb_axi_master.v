@@ -314,8 +314,23 @@ module alb_axi_master (
 
   assign ax_ar_free = !m_axi_arvalid || m_axi_arready;
   assign ax_walk_room = ax_walk_ids < AX_WALK_IDS;
-  assign ax_rd_req = ax_rd_valid & ~ax_rd_held & {AX_RD_PORTS{ax_ar_free && ax_id_any}} &
-      {1'b1, 1'b1, ax_walk_room};
+
+  // Leave the last free ID and the last walk ID to a waiting AtomicCompare. Reads win a tie for
+  // an ID, so without this the fills of walks that keep replaying could take every ID that frees
+  // and hold off the AtomicCompare, and with it a SYNC that waits for it.
+  wire [ALB_RD_IDS-1:0] ax_id_free;
+  wire ax_id_spare;
+  wire ax_walk_spare;
+  wire ax_rd_id_ok;
+  wire ax_lb_room;
+
+  assign ax_id_free = ~ax_id_busy;
+  assign ax_id_spare = (ax_id_free & (ax_id_free - 1'b1)) != {ALB_RD_IDS{1'b0}};
+  assign ax_walk_spare = (ax_walk_ids + 1'b1) < AX_WALK_IDS;
+  assign ax_rd_id_ok = ax_id_any && (ax_id_spare || !we_ax_amo_valid);
+  assign ax_lb_room = we_ax_amo_valid ? ax_walk_spare : ax_walk_room;
+  assign ax_rd_req = ax_rd_valid & ~ax_rd_held & {AX_RD_PORTS{ax_ar_free && ax_rd_id_ok}} &
+      {1'b1, 1'b1, ax_lb_room};
   assign ax_rd_issue = |ax_rd_req;
   assign ax_rd_issue_lb = ax_rd_grant[0];
 

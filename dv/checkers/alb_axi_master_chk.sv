@@ -57,6 +57,8 @@ module alb_axi_master_chk #(
     input logic ax_lb_r_valid,
     input logic ax_lb_r_last,
     input logic we_ax_amo_valid,
+    input logic [$clog2(RD_IDS):0] ax_walk_ids,
+    input logic [RD_IDS-1:0] ax_id_busy,
     input logic ax_we_amo_ready,
     input logic [WALK_W-1:0] we_ax_amo_walk,
     input logic [ADDR_W-1:0] we_ax_amo_addr,
@@ -229,6 +231,24 @@ module alb_axi_master_chk #(
         $error("%0d line-buffer and AtomicCompare IDs held", walk_ids);
       end
     end
+  end
+
+  // Leave the last free ID and the last walk ID to an AtomicCompare that waits, so that reads
+  // never hold it off
+  a_amo_walk_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (we_ax_amo_valid && lb_ax_rd_valid && ax_lb_rd_ready) |-> (int'(ax_walk_ids) + 1 < WALK_IDS))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_amo_free_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (we_ax_amo_valid && ((lb_ax_rd_valid && ax_lb_rd_ready) || (cc_ax_rd_valid && ax_cc_rd_ready) ||
+                           (cq_ax_rd_valid && ax_cq_rd_ready))) |-> ($countones(~ax_id_busy) >= 2))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
   end
 
   // Invalidate the line of every AtomicCompare in the cycle after its issue, and only then
