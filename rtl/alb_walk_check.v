@@ -382,9 +382,17 @@ module alb_walk_check (
   reg chk_beat_q;
   reg chk_half_q;
 
+  // Give the parked walks the pick after PARK_WAIT_LAST cycles in a row lost to beats. Beats of
+  // walks that keep replaying could otherwise come in every cycle and hold them off without bound.
+  localparam PARK_WAIT_W = 3;
+  localparam [PARK_WAIT_W-1:0] PARK_WAIT_LAST = 3'd7;
+  reg [PARK_WAIT_W-1:0] park_wait_q;
+  wire park_due;
+
+  assign park_due = (park_wait_q == PARK_WAIT_LAST);
   assign pick_beat = lb_we_take_s0 & ~wk_hstep;
   assign pick_park = chk_req & ~chk_grant;
-  assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}});
+  assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}}) && !park_due;
   assign pick_any = pick_from_beat || (pick_park != {ALB_WALK_N{1'b0}});
 
   integer p;
@@ -415,6 +423,17 @@ module alb_walk_check (
 
   assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
   assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
+
+  // Count the cycles in a row in which a beat won over parked walks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_wait_q <= {PARK_WAIT_W{1'b0}};
+    end else if (pick_from_beat && (pick_park != {ALB_WALK_N{1'b0}})) begin
+      park_wait_q <= park_wait_q + 1'b1;
+    end else begin
+      park_wait_q <= {PARK_WAIT_W{1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,7 @@ module alb_chk_pick_chk #(
     input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic [WALK_N-1:0] pick_beat,
     input logic [WALK_N-1:0] pick_park,
+    input logic park_due,
     input logic [WALK_N-1:0] pick_grant,
     input logic pick_any,
     input logic [WALK_N-1:0] chk_pick_q,
@@ -62,7 +63,23 @@ module alb_chk_pick_chk #(
   // The walks of the next beat go first, and a walk picked for its beat checks that beat
   a_beat_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pick_beat != '0) |-> pick_any && ((pick_grant & pick_beat) != '0))
+      (pick_beat != '0) && !park_due |-> pick_any && ((pick_grant & pick_beat) != '0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Beats hold off the parked walks for at most 7 picks in a row
+  int unsigned park_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) park_lost <= 0;
+    else if ((pick_park != '0) && ((pick_grant & pick_park) == '0)) park_lost <= park_lost + 1;
+    else park_lost <= 0;
+  end
+
+  a_park_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) park_lost <= 7)
   else begin
     alb_chk_pkg::note_failure();
     $error;
