@@ -2041,6 +2041,19 @@ waiting request. When a lookup finds every context-fetch slot busy, its
 context is given the next slot that frees, and a poisoned fetch whose last
 beat arrives meanwhile is given up, as the holders table says.
 
+Work that no rewrite touches also gets the shared stages and queues named
+here within a fixed bound, however long other work replays. A hashed walk
+that is ready for its bucket check gets the check turn after at most 127
+turns to other walks, because every eighth turn goes round-robin and the
+others go to the oldest ready walk. The walks that hold a PTE for their
+check are picked in turn, and at least once in every 8 cycles however many
+beats arrive. An AtomicCompare that waits takes the next AXI read ID that
+frees, because reads then leave it the last free ID and the last ID for
+walks. An INVAL is applied at most 11 cycles after its broadcast, however
+busy snoops of other lines keep the walk cache, and a SYNC waits for no
+walk. Line reads leave in the order of the line buffer's read queue, and a
+read held on a snooped line moves to its back.
+
 A result that has left its walk but whose response is not yet sent is not
 affected by a snoop, and the block keeps no record of its lines. A request can
 attach to a walk only until the walk checks its leaf, and the leaf check is at

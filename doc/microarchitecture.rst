@@ -310,6 +310,12 @@ line. The walk engine has an AtomicCompare port and the command and fault
 queues have plain write ports. Every AtomicCompare also invalidates its line in
 the line buffer (``ax_lb_inv_*``) in the cycle after its issue.
 
+A read takes the lowest free ID and an AtomicCompare the highest. Line reads
+and AtomicCompares hold at most 28 IDs together, so 4 stay for context and
+command fetches. While an AtomicCompare waits, reads leave it the last free ID
+and line reads the last of the 28, because a read would otherwise win every
+tie for an ID that frees.
+
 Pipelines
 =========
 
@@ -579,7 +585,9 @@ The walk is picked one cycle ahead and the pick is registered as a one-hot,
 with its index, whether it takes the beat and the PTE half, so that the check
 cycle starts from flops for every select. The walks that ``lb_we_take_s0``
 names for the next beat are picked first, lowest walk first, then the walks
-that hold a PTE and are not checked in the picking cycle, round-robin. A PTE that
+that hold a PTE and are not checked in the picking cycle, round-robin. After
+7 picks in a row in which a beat won while such walks waited, the next pick
+goes to them, and the beat's walks keep their PTE and wait in turn. A PTE that
 arrives in a cycle is picked in the next one, except a HIT answer in a cycle
 with nothing picked, whose walk is checked at once from the line buffer's
 answer registers. The check fires only for the picked walk while it still
@@ -771,9 +779,11 @@ plus its place in the chain). The line answer is compared at once by
 against the probe, the lowest hit taken, and the overflow pointer gathered
 from the ``NEXT`` bytes. The outcome (hit, entry index, the entry's low 8
 bytes, a flag for bits 127:125, the pointer) is stored for the walk. One
-waiting hashed walk at a time holds the turn, a registered index of the
-oldest waiting walk, chosen from registered state, and only that walk asks
-for the check stage. The hashed checks read the walk's state through this index, which
+waiting hashed walk at a time holds the turn, a registered index chosen from
+registered state, and only that walk asks for the check stage. Seven turns in
+eight go to the oldest waiting walk, which lets it finish while snoops keep
+replaying the others, and the eighth goes round-robin, so that a younger walk
+waits for fewer than 128 turns. The hashed checks read the walk's state through this index, which
 keeps them off the path from an R beat to the check stage. The check stage
 takes one walk per cycle and selects the hashed or the radix outcome by the
 walk's mode. For a hashed walk it runs, in one cycle, one of the steps below.
@@ -1285,7 +1295,9 @@ cache, the walk cache and the line buffer (``cq_inv_all`` for INVAL ALL).
 Every holder except the walk cache applies it in that cycle. The walk cache
 raises ``wc_busy`` from the next cycle until its cascade has ended, so the
 INVAL counts as applied in the first cycle in which the broadcast is over and
-``wc_busy`` is low. In that cycle the INVAL is queued for every client that
+``wc_busy`` is low, or 11 cycles after the broadcast. Snoops and replacements
+also raise ``wc_busy``, and the INVAL's own cascade has ended by then, as a
+snoop's has at the same age. In that cycle the INVAL is queued for every client that
 has stayed enabled since it was armed, and the head moves past it. A client
 enabled after the room check misses the INVAL, because its room was not
 counted.

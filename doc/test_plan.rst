@@ -109,7 +109,8 @@ Unit tests
        again, a client that clears what it owes with 4 acks while disabled,
        SYNC waiting
        for AtomicCompares, a SYNC held behind an AtomicCompare from the
-       cycle it is created, backpressure on every port, each command error
+       cycle it is created, INVALs and SYNCs while the walk cache stays busy
+       (each INVAL applied at the cascade bound), backpressure on every port, each command error
        with recovery, ``CMDQ_CTRL.EN`` cleared in mid-traffic, reset in
        mid-traffic, a tail write in the first access after reset, and SYNC
        latency with a 100-cycle memory
@@ -166,7 +167,8 @@ Unit tests
      - ID pool limits, routing by ID, WRAP and INCR addresses, AtomicCompare
        lanes, burst type and result, the line invalidation in the cycle
        after each AtomicCompare is taken and never at its response, no
-       AtomicCompare in the cycle of an invalidating AC handshake, the
+       AtomicCompare in the cycle of an invalidating AC handshake, the last
+       free ID and the last walk ID left to a waiting AtomicCompare, the
        hazard hold, plain writes,
        random latency, reordering, interleaving and backpressure, 16 record
        writes and one SYNC write outstanding with every B held, a SYNC write
