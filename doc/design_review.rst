@@ -713,3 +713,38 @@ message model and the pipeline model run by ``make model``.
        stopped the progress of a long record-pool run, and was taken back.
        Listed in the README's known issues.
      - ``make unit UNIT=walk_engine SEED=6``
+   * - DR-58
+     - Hashed walks that keep replaying on rewrites of their own buckets are
+       older than a hashed walk of a context that nobody writes. The check
+       turn always went to the oldest ready walk, so they could keep the
+       younger walk from its bucket check without end.
+     - medium
+     - Every eighth turn goes round-robin among the ready hashed walks, so
+       a ready walk gets the turn after at most 127 turns to others.
+     - walk-engine checker (``alb_hash_turn_chk``), top-level test
+       ``hash_rewrite_progress`` for the cost
+   * - DR-59
+     - An INVAL waited for a cycle in which the walk cache reported no
+       invalidation in progress. Snoops of lines that other work keeps
+       rewriting, and replacements, can keep that report high without a
+       gap, so the INVAL and every SYNC behind it could wait without end.
+     - high
+     - The INVAL counts as applied 11 cycles after its broadcast at the
+       latest, when its own cascade has ended, as a snoop's CR does.
+     - command-queue unit test (walk cache kept busy) and checker
+   * - DR-60
+     - Line reads won every tie for the last free read ID and the last walk
+       ID, so the fills of walks that keep replaying could hold off an
+       AtomicCompare, and a SYNC that waits for it, without end.
+     - medium
+     - While an AtomicCompare waits, reads leave it the last free ID and
+       line reads the last walk ID.
+     - memory-master unit test and checker, which fail on the old rule
+   * - DR-61
+     - The walks of the next beat always took the check pick ahead of the
+       walks that hold a PTE, so beats in every cycle could hold those walks,
+       and the hashed check turn, off without end.
+     - medium
+     - After 7 picks in a row lost to beats, the next pick goes to the
+       walks that hold a PTE.
+     - check-pick checker
