@@ -18,7 +18,9 @@ cycle at the port, rows DR-48 to DR-55 by top-level runs of requests
 beside work that is disturbed without end and of the register port, row
 DR-56 by the same runs at the reduced parameter set, row DR-57 by the
 walk-engine unit test, row DR-58 by reasoning about the victim rule,
-later shown by that unit test, and row DR-59 by the random progress soak.
+later shown by that unit test, row DR-59 by the random progress soak, and
+rows DR-60 to DR-63 by an audit of every shared resource that work which
+keeps replaying can hold.
 The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
@@ -749,3 +751,38 @@ message model and the pipeline model run by ``make model``.
        response decides it.
      - top-level test ``progress_soak`` (seeds 8, 16 and 17), walk-engine
        checker
+   * - DR-60
+     - Hashed walks that keep replaying on rewrites of their own buckets are
+       older than a hashed walk of a context that nobody writes. The check
+       turn always went to the oldest ready walk, so they could keep the
+       younger walk from its bucket check without end.
+     - medium
+     - Every eighth turn goes round-robin among the ready hashed walks, so
+       a ready walk gets the turn after at most 127 turns to others.
+     - walk-engine checker (``alb_hash_turn_chk``), top-level test
+       ``hash_rewrite_progress`` for the cost
+   * - DR-61
+     - An INVAL waited for a cycle in which the walk cache reported no
+       invalidation in progress. Snoops of lines that other work keeps
+       rewriting, and replacements, can keep that report high without a
+       gap, so the INVAL and every SYNC behind it could wait without end.
+     - high
+     - The INVAL counts as applied 11 cycles after its broadcast at the
+       latest, when its own cascade has ended, as a snoop's CR does.
+     - command-queue unit test (walk cache kept busy) and checker
+   * - DR-62
+     - Line reads won every tie for the last free read ID and the last walk
+       ID, so the fills of walks that keep replaying could hold off an
+       AtomicCompare, and a SYNC that waits for it, without end.
+     - medium
+     - While an AtomicCompare waits, reads leave it the last free ID and
+       line reads the last walk ID.
+     - memory-master unit test and checker, which fail on the old rule
+   * - DR-63
+     - The walks of the next beat always took the check pick ahead of the
+       walks that hold a PTE, so beats in every cycle could hold those walks,
+       and the hashed check turn, off without end.
+     - medium
+     - After 7 picks in a row lost to beats, the next pick goes to the
+       walks that hold a PTE.
+     - check-pick checker
