@@ -363,14 +363,18 @@ module alb_walk_issue (
   wire [ALB_WALK_N-1:0] lk_cand;
   wire [ALB_WALK_N-1:0] lk_rr_grant;
   wire [ALB_WALK_W-1:0] lk_rr_idx;
+  wire lk_asks;
   wire lk_held;
   wire [ALB_WALK_N-1:0] lk_next;
   wire [ALB_WALK_W-1:0] lk_next_idx;
   reg [ALB_WALK_N-1:0] lk_pick_q;
   reg [ALB_WALK_W-1:0] lk_pick_idx_q;
 
-  assign lk_cand = lk_req & ~(lk_fire ? lk_grant : {ALB_WALK_N{1'b0}});
-  assign lk_held = ((lk_req & lk_pick_q) != {ALB_WALK_N{1'b0}}) && !lk_fire;
+  // Leave the pick out of the candidates whether it fires or is held, to keep the start off the
+  // round-robin. A held pick does not move the pointer, and the round-robin's grant is unused.
+  assign lk_asks = (lk_req & lk_pick_q) != {ALB_WALK_N{1'b0}};
+  assign lk_cand = lk_req & ~lk_pick_q;
+  assign lk_held = lk_asks && (chk_spec_lk || start_lookup);
 
   alb_rr_arb #(
       .N  (ALB_WALK_N),
@@ -400,7 +404,7 @@ module alb_walk_issue (
 
   assign lk_grant = lk_pick_q;
   assign lk_idx = lk_pick_idx_q;
-  assign lk_fire = !chk_spec_lk && !start_lookup && ((lk_req & lk_pick_q) != {ALB_WALK_N{1'b0}});
+  assign lk_fire = lk_asks && !chk_spec_lk && !start_lookup;
 
   // Pick the line-buffer request of the next cycle from registered requests, the oldest walk
   // first, then in turn. A sub-walk is a candidate with the lookup picked for it, so that its
