@@ -262,6 +262,7 @@ module alb_pb_dispatch (
   wire c_unsupported;
   wire c_radix;
   reg c_no_join_q;
+  wire [PB_SK_N*ALB_WALK_N-1:0] sk_match;
   wire [ALB_WALK_N-1:0] c_match;
   reg [ALB_WALK_W-1:0] c_match_walk;
   wire c_join_try;
@@ -525,11 +526,18 @@ module alb_pb_dispatch (
   // entry that walks alone
   assign wk_open = (we_pb_open | wk_started_q) & ~wk_solo_q;
 
+  // Compare every slot with every walk copy and select the head's row, to keep the head's select
+  // off the compare inputs
   generate
-    for (w = 0; w < ALB_WALK_N; w = w + 1) begin : g_match
-      assign c_match[w] = wk_open[w] && (wk_ctxid_q[w] == c_ctxid) && (wk_vpn_q[w] == c_vpn);
+    for (s = 0; s < PB_SK_N; s = s + 1) begin : g_slot_match
+      for (w = 0; w < ALB_WALK_N; w = w + 1) begin : g_match
+        assign sk_match[s*ALB_WALK_N+w] = (wk_ctxid_q[w] == sk_ctxid_q[s]) &&
+            (wk_vpn_q[w] == sk_vpn_q[s]);
+      end
     end
   endgenerate
+
+  assign c_match = wk_open & sk_match[sk_rd_q*ALB_WALK_N+:ALB_WALK_N];
 
   always @(*) begin
     c_match_walk = {ALB_WALK_W{1'b0}};

@@ -7,6 +7,7 @@ module alb_pending_chk #(
     parameter int WALK_N = 16,
     parameter int WALK_W = 4,
     parameter int CTXID_W = 16,
+    parameter int VPN_W = 52,
     parameter int CRED_W = 4,
     parameter int RSP_CRED_MAX = 15,
     parameter int SK_N = 4,
@@ -80,6 +81,12 @@ module alb_pending_chk #(
     input logic [NCLI*SIZE_W-1:0] cl_rsp_size,
     input logic [NCLI*SIZE_W-1:0] cl_rsp_span,
     input logic [PEND_W-1:0] c_entry,
+    input logic [CTXID_W-1:0] c_ctxid,
+    input logic [VPN_W-1:0] c_vpn,
+    input logic [WALK_N-1:0] c_match,
+    input logic [WALK_N-1:0] wk_open,
+    input logic [CTXID_W-1:0] wk_ctxid[WALK_N],
+    input logic [VPN_W-1:0] wk_vpn[WALK_N],
     input logic [WALK_W-1:0] pb_we_join_walk,
     input logic we_pb_join_ok,
     input logic we_pb_res_valid,
@@ -686,6 +693,25 @@ module alb_pending_chk #(
   end
   c_solo_start :
   cover property (@(posedge clk) disable iff (!rst_n) pb_we_start_valid && solo[c_entry]);
+
+  // The head's join compare, selected from the compares of every slot, equals a compare of the
+  // head's own context and page with each open walk copy
+  logic [WALK_N-1:0] head_match;
+
+  always_comb begin
+    for (int w = 0; w < WALK_N; w++) begin
+      head_match[w] = wk_open[w] && wk_ctxid[w] == c_ctxid && wk_vpn[w] == c_vpn;
+    end
+  end
+
+  a_head_match :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_match == head_match)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  c_head_match :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && (c_match != '0));
 
   // Stalls and their releases
 
