@@ -335,7 +335,10 @@ At the head of that buffer dispatch decides in one cycle: the disabled fault
 while ``CTRL.EN`` is clear, an answer at once for a context with both stages
 bare, a join when the context ID and page match one of the 16 walk copies, or a
 new walk in the lowest free walk context. Every other mode, a hashed first
-stage over a second stage included, goes to the walk engine.
+stage over a second stage included, goes to the walk engine. Each of the four
+slots is compared with every walk copy, and the buffer's read pointer selects
+the head's row of match bits, so that the start decision does not wait for
+the head's fields to pass the read select before the compares.
 
 A fill notice puts the lowest parked entry of its context into the context
 buffer in the notice cycle, behind a HIT answered in the same cycle, so its
@@ -564,7 +567,11 @@ cycle of its lookup. The lookup grant is picked a cycle ahead in the same way.
 A pick that the check stage's request preempts (or, for the lookup, a start
 or the check stage's lookup) is held and leaves in a later cycle, and a pick
 whose walk no longer asks is dropped. A walk that reaches the step or the
-lookup in a cycle is picked in the next. A
+lookup in a cycle is picked in the next. The lookup round-robin leaves out
+the current pick whether that pick leaves or is held, because a held pick
+neither moves the pointer nor uses the round-robin's grant. A start, which
+reaches the walk engine late in its cycle, then only chooses between the
+held pick and the round-robin's grant. A
 redirected walk that reads with a restart pending takes no slot, because it
 never checks that read and a slot taken after the restart's release would
 stay to replay it later from a point it has not reached again. The
