@@ -818,10 +818,7 @@ and every client has a limit of 15 and a weight of 1.
        940 cycles (four dependent reads), or within 3,196 cycles over Sv39x4
        with ``+QUIET_S2=1`` (sixteen dependent reads). The watchdog is
        raised to 400,000 cycles, because once the rewrites stop the hashed
-       walks finish one by one. The run ``2 +QUIET_S2=1`` fails at either
-       size: reads of context 77 wait past the bound (5,611 cycles at the
-       full size), and at the reduced size two are answered only once the
-       rewrites stop
+       walks finish one by one
    * - ``progress_line_buffer``
      - One walk per walk context but two, each of its own context from ID
        500, with every table line that the walk reads rewritten and read
