@@ -8,6 +8,7 @@ module alb_line_buf (
     we_lb_req_addr,
     we_lb_req_bucket,
     we_lb_req_keep,
+    we_lb_leave,
     lb_we_rsp_valid,
     lb_we_rsp_walk,
     lb_we_rsp_status,
@@ -21,6 +22,7 @@ module alb_line_buf (
     lb_we_line_valid,
     lb_we_line_walk,
     lb_we_rsp_line,
+    lb_we_wait_poison,
     lb_ax_rd_valid,
     ax_lb_rd_ready,
     lb_ax_rd_addr,
@@ -57,6 +59,7 @@ module alb_line_buf (
   input wire [ALB_PA_W-1:0] we_lb_req_addr;
   input wire we_lb_req_bucket;
   input wire we_lb_req_keep;
+  input wire [ALB_WALK_N-1:0] we_lb_leave;
   output reg lb_we_rsp_valid;
   output reg [ALB_WALK_W-1:0] lb_we_rsp_walk;
   output reg [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -74,6 +77,9 @@ module alb_line_buf (
   output reg lb_we_line_valid;
   output reg [ALB_WALK_W-1:0] lb_we_line_walk;
   output wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
+
+  // Walks that wait on a poisoned fill
+  output reg [ALB_WALK_N-1:0] lb_we_wait_poison;
 
   // Line reads to the memory master
   output wire lb_ax_rd_valid;
@@ -498,10 +504,22 @@ module alb_line_buf (
     end
   end
 
-  // Leave out a walk that made a request in cycle 0, because it left its wait then
+  // Leave out a walk that made a request or left its wait in cycle 0
+  // The leave is registered here rather than taken out of the beat's walks at the port, which
+  // keeps it off the path from the R channel.
   wire [ALB_WALK_N-1:0] lb_beat_walks_s1;
+  reg [ALB_WALK_N-1:0] lb_leave_q;
 
-  assign lb_beat_walks_s1 = lb_beat_walks_q & ~(lb_req_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_leave_q <= {ALB_WALK_N{1'b0}};
+    end else begin
+      lb_leave_q <= we_lb_leave;
+    end
+  end
+
+  assign lb_beat_walks_s1 = lb_beat_walks_q & ~lb_leave_q &
+      ~(lb_req_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
   assign lb_we_take_s0 = lb_take_s0;
   assign lb_we_beat_valid = |lb_beat_walks_s1;
   assign lb_we_beat_walks = lb_beat_walks_s1;
@@ -511,7 +529,7 @@ module alb_line_buf (
   // Decide the end of a burst. An error beat reaches every walk waiting on its line, and a good
   // last beat completes its line unless invalidated in its cycle, so the walks left on the line
   // are found for each read ID ahead of the beat, counting those that take a good beat, which
-  // only makes a spare read. A walk that asks in this cycle has left.
+  // only makes a spare read. A walk that asks or leaves in this cycle has left.
   wire [ALB_WALK_N-1:0] lb_wait_left;
   reg [ALB_RD_IDS-1:0] lb_id_left;
   wire lb_left_on_line;
@@ -520,7 +538,7 @@ module alb_line_buf (
   wire lb_reissue;
   wire lb_release;
 
-  assign lb_wait_left = lb_wait_now & ~lb_req_walk_oh_s0;
+  assign lb_wait_left = lb_wait_now & ~lb_req_walk_oh_s0 & ~we_lb_leave;
 
   always @(*) begin
     for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
@@ -557,7 +575,8 @@ module alb_line_buf (
       {ALB_LB_N{1'b0}};
 
   // Hand a completed line to its bucket waiters, including a bucket request attaching now
-  assign lb_dlv_new = lb_r_full ? (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0) :
+  assign lb_dlv_new = lb_r_full ?
+      (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0 & ~we_lb_leave) :
       {ALB_WALK_N{1'b0}};
   assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
@@ -654,6 +673,9 @@ module alb_line_buf (
           lb_wait_bucket[i] <= we_lb_req_bucket;
           lb_dlv_pend_q[i] <= 1'b0;
           lb_wait_beat[i] <= lb_req_beat_s0;
+        end else if (we_lb_leave[i]) begin
+          lb_wait_v[i] <= 1'b0;
+          lb_dlv_pend_q[i] <= 1'b0;
         end else if (lb_dlv_new[i]) begin
           lb_wait_v[i] <= 1'b0;
           lb_dlv_pend_q[i] <= 1'b1;
@@ -667,6 +689,17 @@ module alb_line_buf (
         if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
           lb_wait_line[i] <= lb_idx_s1;
         end
+      end
+    end
+  end
+
+  // Flag the walks that wait on a poisoned fill, which gives them no beat before it is read again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_we_wait_poison <= {ALB_WALK_N{1'b0}};
+    end else begin
+      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+        lb_we_wait_poison[i] <= lb_wait_v[i] && lb_poison[lb_wait_line[i]];
       end
     end
   end
@@ -779,10 +812,10 @@ module alb_line_buf (
       lb_we_line_valid <= 1'b0;
       lb_we_line_walk <= {ALB_WALK_W{1'b0}};
     end else begin
-      lb_dlv_s1 <= lb_dlv_go;
+      lb_dlv_s1 <= lb_dlv_go && !we_lb_leave[lb_dlv_pick];
       lb_dlv_walk_s1 <= lb_dlv_pick;
       lb_dlv_idx_s1 <= lb_wait_at[lb_dlv_pick];
-      lb_we_line_valid <= lb_dlv_s1;
+      lb_we_line_valid <= lb_dlv_s1 && !we_lb_leave[lb_dlv_walk_s1];
       lb_we_line_walk <= lb_dlv_walk_s1;
     end
   end

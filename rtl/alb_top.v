@@ -322,6 +322,8 @@ module alb_top (
   wire we_lb_req_keep;
   wire we_lb_req_valid;
   wire [ALB_WALK_W-1:0] we_lb_req_walk;
+  wire [ALB_WALK_N-1:0] we_lb_leave;
+  wire [ALB_WALK_N-1:0] lb_we_wait_poison;
   wire [ALB_WALK_N-1:0] we_pb_free;
   wire pb_we_starve;
   wire we_pb_join_ok;
@@ -769,6 +771,7 @@ module alb_top (
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
       .we_lb_req_keep(we_lb_req_keep),
+      .we_lb_leave(we_lb_leave),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -782,6 +785,7 @@ module alb_top (
       .lb_we_line_valid(lb_we_line_valid),
       .lb_we_line_walk(lb_we_line_walk),
       .lb_we_rsp_line(lb_we_rsp_line),
+      .lb_we_wait_poison(lb_we_wait_poison),
       .we_wc_lk_valid(we_wc_lk_valid),
       .we_wc_lk_walk(we_wc_lk_walk),
       .we_wc_lk_stage(we_wc_lk_stage),
@@ -920,6 +924,7 @@ module alb_top (
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
       .we_lb_req_keep(we_lb_req_keep),
+      .we_lb_leave(we_lb_leave),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -933,6 +938,7 @@ module alb_top (
       .lb_we_line_valid(lb_we_line_valid),
       .lb_we_line_walk(lb_we_line_walk),
       .lb_we_rsp_line(lb_we_rsp_line),
+      .lb_we_wait_poison(lb_we_wait_poison),
       .lb_ax_rd_valid(lb_ax_rd_valid),
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),

@@ -24,6 +24,7 @@ module alb_walk_bank (
     lb_we_retry_wake,
     lb_we_line_valid,
     lb_we_line_walk,
+    lb_we_wait_poison,
     wc_we_lk_valid,
     wc_we_lk_walk,
     wc_we_lk_hit,
@@ -92,6 +93,7 @@ module alb_walk_bank (
     we_pb_join_ok,
     ev_rsp,
     wk_apply,
+    we_lb_leave,
     wk_ev_lookup,
     wk_ev_lookup2,
     wk_top_flat,
@@ -203,6 +205,7 @@ module alb_walk_bank (
   input wire lb_we_retry_wake;
   input wire lb_we_line_valid;
   input wire [ALB_WALK_W-1:0] lb_we_line_walk;
+  input wire [ALB_WALK_N-1:0] lb_we_wait_poison;
 
   // Walk-cache lookup
   input wire wc_we_lk_valid;
@@ -227,6 +230,7 @@ module alb_walk_bank (
   input wire start_inv;
   output wire [ALB_WALK_N-1:0] ev_rsp;
   output wire [ALB_WALK_N-1:0] wk_apply;
+  output wire [ALB_WALK_N-1:0] we_lb_leave;
   output wire [ALB_WALK_N-1:0] wk_ev_lookup;
   output wire [ALB_WALK_N-1:0] wk_ev_lookup2;
   output wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_top_flat;
@@ -524,6 +528,7 @@ module alb_walk_bank (
           .amo_err       (ax_we_amo_done_err),
           .out_grant     (out_fire && out_grant[g] && !chk_direct),
           .fill_pending  (fill_valid_q && (fill_walk_q == g)),
+          .wait_poison   (lb_we_wait_poison[g]),
           .inv_hit       (inv_now[g]),
           .starve        (dispatch_starved_q),
           .snoop_hit     (rec_hit_walks[g]),
@@ -589,6 +594,7 @@ module alb_walk_bank (
           .wk_rs_valid   (wk_rs_valid[g]),
           .wk_fill_count (wk_fill_count_flat[g*2+:2]),
           .apply         (wk_apply[g]),
+          .wk_leave      (we_lb_leave[g]),
           .ev_lookup     (wk_ev_lookup[g]),
           .ev_lookup2    (wk_ev_lookup2[g]),
           .top           (wk_top_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W]),

@@ -63,6 +63,7 @@ module alb_walk_ctx (
     amo_err,
     out_grant,
     fill_pending,
+    wait_poison,
     inv_hit,
     starve,
     snoop_hit,
@@ -128,6 +129,7 @@ module alb_walk_ctx (
     wk_rs_valid,
     wk_fill_count,
     apply,
+    wk_leave,
     ev_lookup,
     ev_lookup2,
     top,
@@ -222,6 +224,7 @@ module alb_walk_ctx (
   input wire amo_err;
   input wire out_grant;
   input wire fill_pending;
+  input wire wait_poison;
 
   // Restart sources
   input wire inv_hit;
@@ -301,6 +304,7 @@ module alb_walk_ctx (
   // Walk-cache links
   input wire [1:0] wk_fill_count;
   output wire apply;
+  output wire wk_leave;
   output wire ev_lookup;
   output wire ev_lookup2;
   output wire [ALB_LEVEL_W-1:0] top;
@@ -381,6 +385,9 @@ module alb_walk_ctx (
   assign hash_closing = hash_step && st_check && (hash_hit || wk_err);
   assign wk_hash_ready = hash_step && st_check && !wk_rs_valid;
   assign ev_line = line_valid && (wk_state == ST_BEAT);
+
+  // Tell the line buffer that a restart applied in the beat wait leaves it
+  assign wk_leave = apply && (wk_state == ST_BEAT);
 
   // Request the shared stages; a redirected walk steps from the beat wait, replacing it, even
   // with a restart pending, because only a new read frees it from that wait
@@ -516,6 +523,7 @@ module alb_walk_ctx (
       .wk_kind        (wk_kind),
       .wk_fill_count  (wk_fill_count),
       .fill_pending   (fill_pending),
+      .wait_poison    (wait_poison),
       .wk_s2lk_pend   (wk_s2lk_pend),
       .wk_redir       (wk_redir),
       .wk_hashed      (wk_hashed),

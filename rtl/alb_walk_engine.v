@@ -40,6 +40,7 @@ module alb_walk_engine (
     we_lb_req_addr,
     we_lb_req_bucket,
     we_lb_req_keep,
+    we_lb_leave,
     lb_we_rsp_valid,
     lb_we_rsp_walk,
     lb_we_rsp_status,
@@ -53,6 +54,7 @@ module alb_walk_engine (
     lb_we_line_valid,
     lb_we_line_walk,
     lb_we_rsp_line,
+    lb_we_wait_poison,
     we_wc_lk_valid,
     we_wc_lk_walk,
     we_wc_lk_stage,
@@ -180,6 +182,7 @@ module alb_walk_engine (
   output wire [ALB_PA_W-1:0] we_lb_req_addr;
   output wire we_lb_req_bucket;
   output wire we_lb_req_keep;
+  output wire [ALB_WALK_N-1:0] we_lb_leave;
   input wire lb_we_rsp_valid;
   input wire [ALB_WALK_W-1:0] lb_we_rsp_walk;
   input wire [ALB_LB_ST_W-1:0] lb_we_rsp_status;
@@ -193,6 +196,7 @@ module alb_walk_engine (
   input wire lb_we_line_valid;
   input wire [ALB_WALK_W-1:0] lb_we_line_walk;
   input wire [ALB_LINE_BITS-1:0] lb_we_rsp_line;
+  input wire [ALB_WALK_N-1:0] lb_we_wait_poison;
 
   // Walk-cache lookup
   output wire we_wc_lk_valid;
@@ -468,6 +472,7 @@ module alb_walk_engine (
       .lb_we_retry_wake   (lb_we_retry_wake),
       .lb_we_line_valid   (lb_we_line_valid),
       .lb_we_line_walk    (lb_we_line_walk),
+      .lb_we_wait_poison  (lb_we_wait_poison),
       .wc_we_lk_valid     (wc_we_lk_valid),
       .wc_we_lk_walk      (wc_we_lk_walk),
       .wc_we_lk_hit       (wc_we_lk_hit),
@@ -536,6 +541,7 @@ module alb_walk_engine (
       .we_pb_join_ok      (we_pb_join_ok),
       .ev_rsp             (ev_rsp),
       .wk_apply           (wk_apply),
+      .we_lb_leave        (we_lb_leave),
       .wk_ev_lookup       (wk_ev_lookup),
       .wk_ev_lookup2      (wk_ev_lookup2),
       .wk_top_flat        (wk_top_flat),

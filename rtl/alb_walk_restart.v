@@ -10,6 +10,7 @@ module alb_walk_restart (
     wk_kind,
     wk_fill_count,
     fill_pending,
+    wait_poison,
     wk_s2lk_pend,
     wk_redir,
     wk_hashed,
@@ -86,6 +87,7 @@ module alb_walk_restart (
   input wire wk_kind;
   input wire [1:0] wk_fill_count;
   input wire fill_pending;
+  input wire wait_poison;
   input wire wk_s2lk_pend;
   input wire wk_redir;
   input wire wk_hashed;
@@ -158,6 +160,9 @@ module alb_walk_restart (
   reg [ALB_PA_W-1:0] rs_level_gpa;
   reg [ALB_PERM_W-1:0] rs_level_perm2;
   wire st_result;
+  wire st_beat;
+  wire beat_poison;
+  wire rq_leave;
   wire quiet;
   wire rq_accept;
   wire rq_lookup;
@@ -196,10 +201,18 @@ module alb_walk_restart (
   assign st_free = (wk_state == ST_FREE);
   assign st_check = (wk_state == ST_CHECK);
   assign st_result = (wk_state == ST_RESULT);
+  assign st_beat = (wk_state == ST_BEAT);
+
+  // Let a walk leave the beat wait of a poisoned fill for its context lookup
+  // Such a fill gives it no beat before the line is read again, and the line buffer drops the
+  // walk from its waiters when the restart is applied. A restart at a later point still waits for
+  // the data, because the walk goes on from its own state.
+  assign beat_poison = st_beat && wait_poison && !wk_redir;
 
   // Restart only with no answer or fill outstanding; an AtomicCompare is not waited for
   assign quiet = ((wk_state == ST_LOOKUP) || (wk_state == ST_STEP) || (wk_state == ST_RETRY) ||
-                  st_check || (wk_state == ST_AMO) || (wk_state == ST_AMO_WAIT) || st_result) &&
+                  st_check || (wk_state == ST_AMO) || (wk_state == ST_AMO_WAIT) || st_result ||
+                  (beat_poison && (wk_rs_point == ALB_RP_CTX))) &&
                  (wk_fill_count == 2'd0) && !fill_pending && !wk_s2lk_pend && !wk_redir;
   assign apply = wk_rs_valid && quiet;
   assign wk_ending = (chk_grant && chk_direct) || (out_grant && wk_send);
@@ -213,11 +226,14 @@ module alb_walk_restart (
   // dispatch waits for a free walk context, and move a pending restart there too
   // A walk whose own lines are rewritten without end would otherwise hold its walk context
   // from requests that nobody writes. The REDO hands its requests back to dispatch.
+  // A walk that waits on a poisoned fill takes such a restart too, since a line rewritten faster
+  // than its fill would hold the walk there for good.
   assign rq_promote = starve && wk_rs_valid && !apply && (wk_rs_point != ALB_RP_CTX);
+  assign rq_leave = starve && beat_poison && !(wk_rs_valid && (wk_rs_point == ALB_RP_CTX));
   assign rq_lookup = inv_hit || (starve && (snoop_take || replay || victim || amo_fail)) ||
-                     rq_promote;
+                     rq_promote || rq_leave;
   assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail ||
-                                rq_promote);
+                                rq_promote || rq_leave);
 
   // Tell a new restart from the context lookup from each request on its own
   // The context lookup is the lowest point, so the merged point is that point exactly when one

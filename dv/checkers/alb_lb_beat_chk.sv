@@ -22,6 +22,7 @@ module alb_lb_beat_chk #(
     input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic lb_late_s0,
     input logic [WALK_N-1:0] lb_req_walk_oh_s0,
+    input logic [WALK_N-1:0] we_lb_leave,
     input logic lb_conv_s1,
     input logic [WALK_N-1:0] lb_wait_v,
     input logic [LB_W-1:0] lb_wait_line[WALK_N],
@@ -60,10 +61,10 @@ module alb_lb_beat_chk #(
   end
 
   // The walks of a beat reach the walk engine in the next cycle, beside the beat's data, less a
-  // walk that left its wait by a request in the beat's cycle
+  // walk that left its wait by a request or a leave in the beat's cycle
   a_walks_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_we_beat_walks == ($past(lb_beat_walks) & ~$past(lb_req_walk_oh_s0)))
+      lb_we_beat_walks == ($past(lb_beat_walks) & ~$past(lb_req_walk_oh_s0) & ~$past(we_lb_leave)))
   else begin
     alb_chk_pkg::note_failure();
     $error;

@@ -54,7 +54,12 @@ module alb_line_buf_chk #(
     input logic [LINE_W-1:0] ax_lb_inv_line,
     input logic sn_lb_inv_valid,
     input logic [LINE_W-1:0] sn_lb_inv_line,
-    input logic cq_inv_all
+    input logic cq_inv_all,
+    input logic [WALK_N-1:0] we_lb_leave,
+    input logic [WALK_N-1:0] lb_we_wait_poison,
+    input logic [WALK_N-1:0] lb_we_take_s0,
+    input logic [WALK_N-1:0] lb_req_walk_oh_s0,
+    input logic [WALK_N-1:0] lb_dlv_pend_q
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -337,7 +342,46 @@ module alb_line_buf_chk #(
     $error;
   end
 
+  // A walk that left its wait takes no beat or line until it asks again
+  logic [WALK_N-1:0] left_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) left_q <= '0;
+    else left_q <= (left_q | we_lb_leave) & ~lb_req_walk_oh_s0;
+  end
+  a_left_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (left_q & (lb_wait_v | lb_dlv_pend_q)) == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_left_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((left_q & lb_we_take_s0) == '0) && (!lb_we_beat_valid || ((left_q & lb_we_beat_walks) == '0)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_left_no_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_we_line_valid |-> !left_q[lb_we_line_walk])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Flag only a walk that waited on its line
+  a_poison_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) (lb_we_wait_poison & ~$past(lb_wait_v)) == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
   // Record what happened
+  c_leave :
+  cover property (@(posedge clk) disable iff (!rst_n) (we_lb_leave & lb_wait_v & lb_we_wait_poison) != '0);
+  c_leave_take :
+  cover property (@(posedge clk) disable iff (!rst_n) (we_lb_leave & lb_we_take_s0) != '0);
   c_line :
   cover property (@(posedge clk) disable iff (!rst_n) lb_we_line_valid);
   c_again :

@@ -77,7 +77,9 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .rec_hit_points(rec_hit_points),
     .wk_addr_flat(wk_addr_flat),
     .we_cq_amo_new(we_cq_amo_new),
-    .we_cq_amo_new_walk(we_cq_amo_new_walk)
+    .we_cq_amo_new_walk(we_cq_amo_new_walk),
+    .we_lb_leave(we_lb_leave),
+    .lb_we_wait_poison(lb_we_wait_poison)
 );
 
 bind alb_walk_restart alb_walk_restart_chk #(
@@ -88,6 +90,9 @@ bind alb_walk_restart alb_walk_restart_chk #(
     .rst_n        (rst_n),
     .starve       (starve),
     .inv_hit      (inv_hit),
+    .beat_poison  (beat_poison),
+    .apply        (apply),
+    .st_beat      (st_beat),
     .rq_new       (rq_new),
     .rq_ctx       (rq_ctx),
     .wk_rs_valid  (wk_rs_valid),

@@ -74,7 +74,9 @@ module alb_walk_engine_chk #(
     input logic [WALK_N*7-1:0] rec_hit_points,
     input logic [WALK_N*56-1:0] wk_addr_flat,
     input logic we_cq_amo_new,
-    input logic [WALK_W-1:0] we_cq_amo_new_walk
+    input logic [WALK_W-1:0] we_cq_amo_new_walk,
+    input logic [WALK_N-1:0] we_lb_leave,
+    input logic [WALK_N-1:0] lb_we_wait_poison
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -82,6 +84,7 @@ module alb_walk_engine_chk #(
   localparam logic [3:0] ST_LB_WAIT = 4'd4;
   localparam logic [3:0] ST_BEAT = 4'd5;
   localparam logic [3:0] ST_AMO_WAIT = 4'd9;
+  localparam logic [3:0] ST_RESULT = 4'd10;
   localparam logic [2:0] S1_SV39 = 3'd1;
   localparam logic [2:0] S1_SV48 = 3'd2;
   localparam logic [2:0] S1_SV57 = 3'd3;
@@ -205,6 +208,22 @@ module alb_walk_engine_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
+
+  // Leave only the beat wait of a poisoned fill, and only for the context lookup
+  generate
+    for (genvar w = 0; w < WALK_N; w++) begin : g_leave
+      a_leave_poisoned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        we_lb_leave[w] |-> (wk_state[w] == ST_BEAT) && lb_we_wait_poison[w] ##1
+            (wk_state[w] == ST_RESULT))
+      else begin
+        alb_chk_pkg::note_failure();
+        $error;
+      end
+    end
+  endgenerate
+  c_leave :
+  cover property (@(posedge clk) disable iff (!rst_n) we_lb_leave != '0);
 
   // Answers only for walks waiting on them
   a_lb_rsp_wait :
@@ -538,6 +557,9 @@ module alb_walk_restart_chk #(
     input logic rst_n,
     input logic starve,
     input logic inv_hit,
+    input logic beat_poison,
+    input logic apply,
+    input logic st_beat,
     input logic rq_new,
     input logic rq_ctx,
     input logic wk_rs_valid,
@@ -563,6 +585,25 @@ module alb_walk_restart_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
+
+  // Leave the wait of a poisoned fill for the context lookup while starved, and apply no other
+  // restart in the beat wait
+  a_starve_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (starve && beat_poison) |-> rq_new || (wk_rs_valid && (wk_rs_point == RP_CTX)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  a_beat_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apply && st_beat) |-> beat_poison && (wk_rs_point == RP_CTX))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+  c_beat_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) apply && st_beat);
 
   c_starve_restart :
   cover property (@(posedge clk) disable iff (!rst_n) starve && rq_new && !inv_hit);

@@ -30,6 +30,7 @@ module alb_line_buf_prop #(
     input logic [WALK_N-1:0] lb_we_beat_walks,
     input logic [WALK_N-1:0] lb_beat_walks,
     input logic [WALK_N-1:0] lb_req_walk_oh_s0,
+    input logic [WALK_N-1:0] we_lb_leave,
     input logic [WALK_N-1:0] lb_wait_v,
     input logic [LB_W-1:0] lb_wait_line[WALK_N],
     input logic [ID_N-1:0] lb_id_own,
@@ -151,17 +152,29 @@ module alb_line_buf_prop #(
       (!f_beat || f_take_off_line == '0));
 
   // Hand the walks of a beat to the walk engine one cycle after the decision, less a walk that
-  // left its wait by a request in the beat's cycle
+  // left its wait by a request or a leave in the beat's cycle
   logic [WALK_N-1:0] f_walks_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) f_walks_q <= '0;
-    else f_walks_q <= lb_beat_walks & ~lb_req_walk_oh_s0;
+    else f_walks_q <= lb_beat_walks & ~lb_req_walk_oh_s0 & ~we_lb_leave;
   end
 
   a_walks_registered :
   assert property (@(posedge clk) !rst_n || (lb_we_beat_walks == f_walks_q &&
       lb_we_beat_valid == (f_walks_q != '0)));
+
+  // Name no walk in a beat after it left its wait, until it asks again
+  logic [WALK_N-1:0] f_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) f_left_q <= '0;
+    else f_left_q <= (f_left_q | we_lb_leave) & ~lb_req_walk_oh_s0;
+  end
+
+  a_left :
+  assert property (@(posedge clk) !rst_n ||
+      ((lb_we_take_s0 & f_left_q) == '0 && (lb_we_beat_walks & f_left_q) == '0));
 
   // Tie the read ID table and the filling lines to the reads in flight, for the induction step
   a_inv_own :
@@ -218,6 +231,7 @@ bind alb_line_buf alb_line_buf_prop #(
     .lb_we_beat_walks (lb_we_beat_walks),
     .lb_beat_walks    (lb_beat_walks),
     .lb_req_walk_oh_s0(lb_req_walk_oh_s0),
+    .we_lb_leave      (we_lb_leave),
     .lb_wait_v        (lb_wait_v),
     .lb_wait_line     (lb_wait_line),
     .lb_id_own        (lb_id_own),

@@ -64,6 +64,8 @@ module tb_line_buf;
   logic lb_we_line_valid;
   logic [ALB_WALK_W-1:0] lb_we_line_walk;
   logic [ALB_LINE_BITS-1:0] lb_we_rsp_line;
+  logic [ALB_WALK_N-1:0] we_lb_leave;
+  logic [ALB_WALK_N-1:0] lb_we_wait_poison;
 
   alb_line_buf u_dut (
       .clk(clk),
@@ -73,6 +75,7 @@ module tb_line_buf;
       .we_lb_req_addr(we_lb_req_addr),
       .we_lb_req_bucket(we_lb_req_bucket),
       .we_lb_req_keep(we_lb_req_keep),
+      .we_lb_leave(we_lb_leave),
       .lb_we_rsp_valid(lb_we_rsp_valid),
       .lb_we_rsp_walk(lb_we_rsp_walk),
       .lb_we_rsp_status(lb_we_rsp_status),
@@ -85,6 +88,7 @@ module tb_line_buf;
       .lb_we_line_valid(lb_we_line_valid),
       .lb_we_line_walk(lb_we_line_walk),
       .lb_we_rsp_line(lb_we_rsp_line),
+      .lb_we_wait_poison(lb_we_wait_poison),
       .lb_ax_rd_valid(lb_ax_rd_valid),
       .ax_lb_rd_ready(ax_lb_rd_ready),
       .lb_ax_rd_addr(lb_ax_rd_addr),
@@ -283,6 +287,15 @@ module tb_line_buf;
   int wake_count = 0;
   int inv_count = 0;
 
+  // Walks that leave their wait, as on a restart from the beat wait: at random, on request, or
+  // in the cycle that a beat of the walk's line is at the port (any beat, or only the last)
+  int leave_pct = 0;
+  bit leave_req[NW];
+  int leave_hook = -1;
+  bit leave_hook_last = 0;
+  int leaves = 0;
+  int leave_beat_cyc = -1;
+
   typedef struct {
     int walk;
     longint addr;
@@ -437,6 +450,9 @@ module tb_line_buf;
         int w;
         w = lb_we_line_walk;
         if ($test$plusargs("trace")) $display("[%0d] line for walk %0d", cyc, w);
+        if (cyc <= ign_until[w] && wstate[w] != W_WAIT) begin
+          // line decided before the walk left its wait
+        end else begin
         check(!(lb_we_rsp_valid && lb_we_rsp_status == ALB_LB_HIT && wbucket[lb_we_rsp_walk]),
               "line delivery in the cycle of a bucket hit");
         check(wstate[w] == W_WAIT && wbucket[w], $sformatf(
@@ -447,6 +463,7 @@ module tb_line_buf;
         last_deliv_cyc[w] = cyc;
         wstate[w] = W_IDLE;
         wdone[w]++;
+        end
       end
 
       // Beat deliveries
@@ -589,10 +606,36 @@ module tb_line_buf;
           ax_lb_r_last  <= (x.sent == 3);
           if ($test$plusargs("trace"))
             $display("[%0d] beat tag %0d beat %0d sent %0d", cyc + 1, x.tag, b, x.sent);
+          if (leave_hook >= 0 && wstate[leave_hook] == W_WAIT &&
+              (waddr[leave_hook] >> ALB_LINE_SHIFT) == x.line &&
+              (leave_hook_last ? (x.sent == 3) : (waddr[leave_hook][5:4] == b))) begin
+            leave_req[leave_hook] = 1;
+            leave_hook = -1;
+            leave_beat_cyc = cyc + 1;
+          end
           x.sent++;
           if (x.sent == 4) rds.delete(k);
           else rds[k] = x;
         end
+      end
+
+      // Next walks to leave their wait
+      begin
+        logic [NW-1:0] lv;
+        lv = '0;
+        if (leave_pct > 0 && rnd_range(99) < leave_pct) leave_req[rnd_range(NW - 1)] = 1;
+        for (int w = 0; w < NW; w++) begin
+          if (leave_req[w] && wstate[w] == W_WAIT) begin
+            lv[w] = 1'b1;
+            wstate[w] = W_IDLE;
+            wrepeat[w] = 0;
+            ign_until[w] = cyc + 1;
+            leaves++;
+            if ($test$plusargs("trace")) $display("[%0d] walk %0d leaves its wait", cyc + 1, w);
+          end
+          leave_req[w] = 0;
+        end
+        we_lb_leave <= lv;
       end
 
       // Next invalidation
@@ -1229,6 +1272,7 @@ module tb_line_buf;
     rd_ready_pct = 70;
     err_pct = 1;
     abandon_pct = 2;
+    leave_pct = 2;
     inv_pct = 20;
     inv_all_pct = 5;
     drop_pct = 10;
@@ -1240,10 +1284,11 @@ module tb_line_buf;
     end
     gen_en = 0;
     abandon_pct = 0;
+    leave_pct = 0;
     inv_pct = 0;
     inv_all_pct = 0;
     drop_pct = 0;
-    $display("[%0d] random: %0d requests withdrawn", cyc, drops);
+    $display("[%0d] random: %0d requests withdrawn, %0d waits left", cyc, drops, leaves);
     wait_idle(DRAIN_LIMIT, "random drain");
   endtask
 
@@ -1341,6 +1386,83 @@ module tb_line_buf;
     sn_lb_inv_valid = 0;
     sn_lb_inv_line = 0;
     cq_inv_all = 0;
+    we_lb_leave = '0;
+  endtask
+
+  // A walk leaves the wait of a poisoned fill, and the line is released at its last beat instead
+  // of read again; a walk leaves in the cycle of its beat; bucket waiters leave
+  task automatic t_leave();
+    longint line;
+    int tag;
+    int count;
+    int reads_before;
+    int deliv_before;
+    int lines_before;
+    $display("[%0d] test: walks leave their waits", cyc);
+    quiet_memory();
+    line = pool_line(30);
+    mem_hold = 1;
+    req(9, addr_of(line, 2));
+    tick(10);
+    tag = -1;
+    for (int t = 0; t < 32; t++) if (rd_tag_cyc[t] > wreq_cyc[9]) tag = t;
+    check(tag >= 0, "leave: fill issued");
+    count = (tag >= 0) ? rd_tag_count[tag] : 0;
+    reads_before = reads_of(line);
+    deliv_before = deliveries[9];
+    inv_now(line, 1);
+    tick(3);
+    check(lb_we_wait_poison[9], "leave: a walk on a poisoned fill is flagged");
+    leave_req[9] = 1;
+    tick(3);
+    check(!lb_we_wait_poison[9] && wstate[9] == W_IDLE, "leave: the flag falls after the leave");
+    mem_hold = 0;
+    tick(60);
+    check(reads_of(line) == reads_before && rd_tag_count[tag] == count,
+          "leave: a poisoned fill with no waiter left is not read again");
+    check(deliveries[9] == deliv_before, "leave: nothing reaches the walk that left");
+    check(u_dut.lb_id_own == '0, "leave: the poisoned fill frees its read ID");
+    ask(10, line, 2, ALB_LB_WAIT, "leave: released line");
+
+    // Leave in the cycle that the walk's beat is at the port; another walk on the beat takes it
+    line = pool_line(31);
+    mem_hold = 1;
+    req(11, addr_of(line, 5));
+    req(12, addr_of(line, 4));
+    tick(10);
+    deliv_before = deliveries[11];
+    leave_hook = 11;
+    leave_hook_last = 0;
+    mem_hold = 0;
+    wait_idle(200, "leave on the beat");
+    check(leave_hook < 0 && deliveries[11] == deliv_before, "leave: a beat at the port in the "
+                                                             + "cycle of the leave is not delivered");
+    check(last_deliv_cyc[12] == leave_beat_cyc + 1, "leave: the other walk on the beat takes it");
+    tick(20);
+
+    // Bucket waiters leave before the line completes and in the cycle of its last beat
+    line = pool_line(32);
+    mem_hold = 1;
+    req_bucket(13, line);
+    req_bucket(14, line);
+    req_bucket(15, line);
+    tick(10);
+    lines_before = lines_seen[13] + lines_seen[14];
+    leave_req[13] = 1;
+    tick(2);
+    leave_hook = 14;
+    leave_hook_last = 1;
+    mem_hold = 0;
+    wait_idle(200, "bucket leave");
+    check(leave_hook < 0 && lines_seen[13] + lines_seen[14] == lines_before,
+          "leave: bucket waiters that left get no line");
+    check(wstate[15] == W_IDLE && last_deliv_cyc[15] > leave_beat_cyc,
+          "leave: the bucket waiter that stayed gets the line");
+    tick(20);
+    lat_min = 4;
+    lat_max = 40;
+    beat_pct = 80;
+    rd_ready_pct = 80;
   endtask
 
   initial begin
@@ -1394,6 +1516,7 @@ module tb_line_buf;
     t_inv_same_cycle();
     t_inv_partial();
     t_read_queue();
+    t_leave();
     rd_ready_pct = 80;
     lat_min = 4;
     lat_max = 40;

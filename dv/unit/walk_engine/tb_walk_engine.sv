@@ -129,6 +129,8 @@ module walk_env #(
   logic lb_we_line_valid = 1'b0;
   logic [ALB_WALK_W-1:0] lb_we_line_walk = '0;
   logic [511:0] lb_we_rsp_line = '0;
+  logic [ALB_WALK_N-1:0] lb_we_wait_poison;
+  logic [ALB_WALK_N-1:0] we_lb_leave;
   logic we_wc_lk_valid;
   logic [ALB_WALK_W-1:0] we_wc_lk_walk;
   logic we_wc_lk_stage;
@@ -251,6 +253,8 @@ module walk_env #(
       .lb_we_line_valid(lb_we_line_valid),
       .lb_we_line_walk(lb_we_line_walk),
       .lb_we_rsp_line(lb_we_rsp_line),
+      .lb_we_wait_poison(lb_we_wait_poison),
+      .we_lb_leave(we_lb_leave),
       .we_wc_lk_valid(we_wc_lk_valid),
       .we_wc_lk_walk(we_wc_lk_walk),
       .we_wc_lk_stage(we_wc_lk_stage),
@@ -337,6 +341,8 @@ module walk_env #(
   bit amo_err_addr[longint unsigned];
   logic [63:0] amo_mutate[longint unsigned];
   bit hold_addr[longint unsigned];
+  bit poison_addr[longint unsigned];
+  int leaves;
   bit retry_addr[longint unsigned];
   longint cyc;
 
@@ -751,6 +757,7 @@ module walk_env #(
       lb_we_rsp_status <= '0;
       lb_we_rsp_data <= '0;
       lb_we_beat_walks <= '0;
+      lb_we_wait_poison <= '0;
       lb_we_beat_data <= '0;
       lb_we_beat_err <= 1'b0;
       beat0_valid <= 1'b0;
@@ -791,6 +798,8 @@ module walk_env #(
                 key
             ) || hold_addr.exists(
                 key
+            ) || poison_addr.exists(
+                key
             ) || (pick >= lb_hit_pct && pick < lb_hit_pct + lb_wait_pct)) begin
           lb_we_rsp_status <= 2'd1;
           beats.push_back('{walk: int'(rq1_walk), addr: rq1_addr,
@@ -807,9 +816,28 @@ module walk_env #(
         end
       end
 
+      // Drop the waits that walks leave, and flag the walks whose fill is poisoned
+      for (int i = beats.size() - 1; i >= 0; i--) begin
+        if (we_lb_leave[beats[i].walk]) begin
+          check(poison_addr.exists(longint'(beats[i].addr)),
+                "a walk leaves only the wait of a poisoned fill");
+          beats.delete(i);
+        end
+      end
+      for (int i = 0; i < ALB_WALK_N; i++) begin
+        if (we_lb_leave[i]) leaves++;
+      end
+      begin
+        automatic logic [ALB_WALK_N-1:0] flagged = '0;
+        foreach (beats[i]) begin
+          if (poison_addr.exists(longint'(beats[i].addr))) flagged[beats[i].walk] = 1'b1;
+        end
+        lb_we_wait_poison <= flagged;
+      end
+
       // Deliver one beat, with every walk waiting on the same 16 bytes, chosen a cycle ahead
-      lb_we_beat_valid <= beat0_valid;
-      lb_we_beat_walks <= beat0_walks;
+      lb_we_beat_valid <= beat0_valid && ((beat0_walks & ~we_lb_leave) != '0);
+      lb_we_beat_walks <= beat0_walks & ~we_lb_leave;
       lb_we_beat_data  <= beat0_data;
       lb_we_beat_err   <= beat0_err;
       beat0_valid <= 1'b0;
@@ -820,7 +848,8 @@ module walk_env #(
         automatic int first = -1;
         automatic logic [ALB_WALK_N-1:0] walks = '0;
         for (int i = 0; i < beats.size(); i++) begin
-          if (beats[i].due <= cyc && !hold_addr.exists(longint'(beats[i].addr))) begin
+          if (beats[i].due <= cyc && !hold_addr.exists(longint'(beats[i].addr)) &&
+              !poison_addr.exists(longint'(beats[i].addr))) begin
             if (first < 0) first = i;
             if (beats[i].addr[55:4] == beats[first].addr[55:4] &&
                 beats[i].err == beats[first].err) begin
@@ -1891,6 +1920,20 @@ module walk_env #(
     check(w_last_kind[w] == 1'b1, "compare failure while starved answers REDO");
     check(w_amos.sum() - amos_before == 1, "no second AtomicCompare after the REDO");
 
+    // A walk that waits on a fill that snoops keep poisoning leaves the wait
+    c  = new_ctx(16'(535), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 1);
+    poison_addr[longint'(a1)] = 1;
+    count = leaves;
+    start_walk(c, va, 2'd0, -1, w);
+    w_expect_redo[w] = 1;
+    wait_idle(2000, "poisoned fill while starved");
+    check(w_last_kind[w] == 1'b1, "poisoned fill while starved answers REDO");
+    check(leaves == count + 1, "the walk leaves the poisoned fill's wait once");
+    poison_addr.delete(longint'(a1));
+
     // The same snoop with dispatch not starved replays from its level
     pb_we_starve = 1'b0;
     c  = new_ctx(16'(534), SV48, 1'b0, 1'b0);
@@ -1910,6 +1953,21 @@ module walk_env #(
     wait_idle(2000, "snoop replay not starved");
     check(w_last_kind[w] == 1'b0, "snoop replay not starved answers DONE");
     check(lb_count[longint'(a2)>>6] == count + 1, "snoop replay not starved reads its line again");
+
+    // The same poisoned fill with dispatch not starved keeps the walk waiting for its data
+    c  = new_ctx(16'(536), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 1);
+    poison_addr[longint'(a1)] = 1;
+    count = leaves;
+    start_walk(c, va, 2'd0, -1, w);
+    repeat (100) @(negedge clk);
+    check(lb_we_wait_poison[w], "a walk on a poisoned fill not starved stays in its wait");
+    poison_addr.delete(longint'(a1));
+    wait_idle(2000, "poisoned fill not starved");
+    check(w_last_kind[w] == 1'b0, "poisoned fill not starved answers DONE");
+    check(leaves == count, "no walk leaves a wait while dispatch is not starved");
   endtask
 
   // Restart counts and the pins kept across a replay
