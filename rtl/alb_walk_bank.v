@@ -380,7 +380,10 @@ module alb_walk_bank (
   wire [ACC_N-1:0] join_acc;
 
   // Dispatch waiting for a free walk context, registered once for all walks
+  localparam STARVE_HOLD_CYCLES = 511;
+  localparam STARVE_HOLD_W = 9;
   reg dispatch_starved_q;
+  reg [STARVE_HOLD_W-1:0] starve_hold_q;
 
   genvar g;
 
@@ -414,12 +417,21 @@ module alb_walk_bank (
   assign start_bare = (start_mode == ALB_S1_BARE);
   assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_spec_lk;
 
-  // Register the starved dispatch head ahead of the restart merge of every walk
+  // Register the starved dispatch head ahead of the restart merge of every walk, and hold it
+  // Hold it for 512 cycles, because the walks started in the freed walk contexts mostly belong to
+  // the same rewritten contexts and soon wait on poisoned fills again. A request further down the
+  // dispatch queue would otherwise wait another 512 cycles each time they fill the walk contexts.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_starved_q <= 1'b0;
+      starve_hold_q <= {STARVE_HOLD_W{1'b0}};
     end else begin
-      dispatch_starved_q <= pb_we_starve;
+      dispatch_starved_q <= pb_we_starve || (starve_hold_q != {STARVE_HOLD_W{1'b0}});
+      if (pb_we_starve) begin
+        starve_hold_q <= STARVE_HOLD_CYCLES[STARVE_HOLD_W-1:0];
+      end else if (starve_hold_q != {STARVE_HOLD_W{1'b0}}) begin
+        starve_hold_q <= starve_hold_q - 1'b1;
+      end
     end
   end
 

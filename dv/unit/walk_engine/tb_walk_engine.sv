@@ -1934,8 +1934,21 @@ module walk_env #(
     check(leaves == count + 1, "the walk leaves the poisoned fill's wait once");
     poison_addr.delete(longint'(a1));
 
-    // The same snoop with dispatch not starved replays from its level
+    // The walk engine holds the starved state for 512 cycles after dispatch stops reporting it
     pb_we_starve = 1'b0;
+    c  = new_ctx(16'(537), SV48, 1'b0, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    a1 = path_addr(c, va, 1);
+    poison_addr[longint'(a1)] = 1;
+    start_walk(c, va, 2'd0, -1, w);
+    w_expect_redo[w] = 1;
+    wait_idle(2000, "poisoned fill in the starved hold");
+    check(w_last_kind[w] == 1'b1, "poisoned fill in the starved hold answers REDO");
+    poison_addr.delete(longint'(a1));
+    repeat (520) @(negedge clk);
+
+    // The same snoop with dispatch not starved replays from its level
     c  = new_ctx(16'(534), SV48, 1'b0, 1'b0);
     va = canon(SV48, {$urandom(), $urandom()});
     void'(map(c, va, 0, leaf_pte(0, F_RWX)));
