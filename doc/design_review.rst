@@ -699,11 +699,15 @@ message model and the pipeline model run by ``make model``.
        the starved dispatch frees no walk context, and a request of a
        context that nobody writes waits until the rewrites stop.
      - high
-     - None yet. A walk must be woken from its wait when its fill is
-       poisoned while dispatch is starved, so that it restarts from its
-       context lookup. Listed in the README's known issues.
-     - top-level test ``progress_walk_ctx`` at the reduced size, marked
-       ``expect-fail``
+     - The line buffer flags each walk that waits on a poisoned fill. While
+       dispatch is starved such a walk restarts from its context lookup in
+       its wait, and the line buffer drops it from its waiters, so a
+       poisoned line with no walk left is released at its last beat. The
+       walk engine holds the starved state for 512 cycles, so that the walks
+       started in the freed walk contexts give them back too when they wait
+       on poisoned fills again.
+     - top-level test ``progress_walk_ctx`` at both sizes, line-buffer and
+       walk-engine unit tests, checkers and line-buffer proof
    * - DR-57
      - The record's pool is empty in the cycle in which a younger walk ends.
        The victim choice leaves out the ended walk, whose slots the pool

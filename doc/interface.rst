@@ -2034,12 +2034,14 @@ before.
 
 Walks and fetches that keep replaying never hold a walk context or a
 context-fetch slot from other work for long. When the request at the head
-of dispatch has waited 512 cycles for a free walk context, every walk that
-replays or restarts for a reason other than an INVAL restarts from its
-context lookup instead, as on an INVAL, and its walk context goes to the
-waiting request. When a lookup finds every context-fetch slot busy, its
-context is given the next slot that frees, and a poisoned fetch whose last
-beat arrives meanwhile is given up, as the holders table says.
+of dispatch has waited 512 cycles for a free walk context, and for 512
+cycles after, every walk that replays or restarts for a reason other than an
+INVAL restarts from its context lookup instead, as on an INVAL, and so does
+every walk that waits for a line fill that a snoop has poisoned. Its walk
+context goes to the waiting requests. When a lookup finds every context-fetch
+slot busy, its context is given the next slot that frees, and a poisoned
+fetch whose last beat arrives meanwhile is given up, as the holders table
+says.
 
 A result that has left its walk but whose response is not yet sent is not
 affected by a snoop, and the block keeps no record of its lines. A request can

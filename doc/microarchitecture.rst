@@ -265,6 +265,13 @@ PTE address. A walk whose wait is decided in the beat's cycle at the port is
 named only in ``lb_we_beat_walks``. A walk told RETRY (no line could be
 allocated) issues its step again after ``lb_we_retry_wake``.
 
+``lb_we_wait_poison`` flags each walk that waits on a fill whose line has been
+poisoned, one cycle after the waiter registers show it. A walk that leaves
+its wait without a new request (a restart applied in the wait) is named in
+``we_lb_leave`` in the cycle of the restart. It may still be named in
+``lb_we_beat_walks`` or ``lb_we_line_walk`` in that cycle, where the restart
+wins, and in no later cycle until it asks again.
+
 A hashed walk asks for a bucket with ``we_lb_req_bucket`` set and the line
 address. A HIT answer carries the whole line on ``lb_we_rsp_line``. A WAIT
 answer is followed, once all four beats are written, by a delivery of the
@@ -696,13 +703,35 @@ walks`_). An INVAL restarts from the context lookup (a REDO result), a
 walk-cache replay and a pool victim restart from the walk start, and a snoop
 restarts from its earliest matching point. Only a restart from the context
 lookup or the walk start passes the result stage, which releases the walk's
-walk-cache pins. While the pending buffer reports its dispatch head starved of
-walk contexts (``pb_we_starve``, registered once in ``alb_walk_bank``), every
-restart other than an INVAL's is taken from the context lookup instead, and
-so is a restart already pending at a later point, so that walks kept
-replaying by rewrites free their walk contexts for the waiting request. Any later restart keeps every pin, those taken before its
+walk-cache pins. Any later restart keeps every pin, those taken before its
 point included, so an invalidation of the entry that the walk started from
 still replays it.
+
+A pending restart is applied once the walk has no line-buffer or walk-cache
+answer and no walk-cache fill outstanding, so a walk that waits for a beat
+keeps it until the data arrives. The exception is a walk that waits on a
+poisoned fill (``lb_we_wait_poison``) and is not redirected. Such a fill
+brings it nothing before the line is read again, and a line rewritten faster
+than a fill takes would hold it there for good, so a restart from the context
+lookup (an INVAL's included) is applied in that wait. The walk names itself
+in ``we_lb_leave`` in that cycle and is in the result stage with its REDO
+from the next one. A beat or line that the line buffer decided for it before
+the leave reaches it in the leave's cycle at most, where the restart wins,
+so none reaches a later walk in that walk context. A check pick made from
+the beat decided in the leave's cycle is dropped, because the walk no longer
+asks for the check. A restart at a later point still waits for the data.
+
+While the pending buffer reports its dispatch head starved of walk contexts
+(``pb_we_starve``), and for 512 cycles after, every restart other than an
+INVAL's is taken from the context lookup instead, and so is a restart already
+pending at a later point. A walk that waits on a poisoned fill takes such a
+restart too. The walks kept replaying or waiting by rewrites then free their
+walk contexts for the waiting requests. ``alb_walk_bank`` registers the report
+once for all walks and holds it for the 512 cycles, because the walks started
+in the freed walk contexts mostly belong to the same rewritten contexts and
+soon wait on poisoned fills again. Without the hold a request further down the
+dispatch queue waits another 512 cycles each time such walks fill the walk
+contexts again ahead of it.
 
 The record holds 272 slots: 16 fixed slots for the context lines, one per
 walk, and a shared pool of 256. A snoop line is registered and compared with
@@ -1061,6 +1090,17 @@ between. An error beat reaches every walk waiting on its line, so the walks left
 a last beat are found for each read ID from the waiter registers before the
 beat arrives, counting the walks that take a good beat, which at most makes
 a spare read.
+
+A walk engine restart applied in a beat wait takes the walk off the waiter
+registers with ``we_lb_leave``, as a request of that walk in cycle 0 does. The
+walk is dropped from its queued line delivery too, it is not counted among
+the walks left on its line at a last beat, so a poisoned line that nobody
+waits for any more is released at its last beat instead of read again, and
+no bucket delivery is queued for it. The leave is registered before it is
+taken out of the next cycle's beat walks, which keeps it off the path from
+the R channel, and a line delivery picked or named in the leave's cycle is
+dropped. ``lb_we_wait_poison`` is registered from the waiter registers and
+the poison bits.
 
 A bucket request reads all four banks on a hit. A bucket waiter is left out
 of the good-beat broadcast and is queued for a delivery when its line

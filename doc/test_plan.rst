@@ -132,6 +132,9 @@ Unit tests
        fail their compare (neither replays the other), a walk alone that
        another walk's AtomicCompare does not replay, snoop, walk-cache and
        compare-failure restarts ending with REDO while dispatch is starved,
+       a walk on a poisoned fill that leaves its wait with REDO while
+       dispatch is starved and in the 512 cycles after, and stays in it
+       otherwise,
        a walk replayed while its AtomicCompare is outstanding that sends
        no second one before the response and ignores that response, pool
        exhaustion, two snoops of one walk in consecutive cycles, the pins
@@ -154,8 +157,12 @@ Unit tests
        a request for a written beat of a filling line invalidated one cycle
        earlier,
        reads queued behind refused reads and invalidated before they leave,
+       walks that leave their waits (on a poisoned fill, whose line is then
+       released at its last beat without a read, in the cycle of their beat,
+       and bucket waiters before the fill ends and at its last beat),
        random traffic with a quarter of bucket requests, a tenth of the others
-       withdrawn and a third of the lines beside another pool line
+       withdrawn, waits left at random and a third of the lines beside
+       another pool line
    * - ``hash_step``
      - Index fold against a reference function over every table width,
        including the worked example of the specification, entry compare
@@ -1780,6 +1787,12 @@ report as ``checker.label``.
      - A read beat returns for a fill that a snoop or AtomicCompare poisoned
    * - ``alb_line_buf_chk.c_retry``
      - The line buffer answers RETRY
+   * - ``alb_line_buf_chk.c_leave``, ``c_leave_take``
+     - A walk leaves the wait of a poisoned fill, and a walk leaves its wait
+       in the cycle that its beat is at the port
+   * - ``alb_walk_restart_chk.c_beat_apply``
+     - A restart from the context lookup is applied in the beat wait of a
+       poisoned fill
    * - ``alb_pending_chk.c_inval_va_done``, ``_asid_done``, ``_vmid_done``,
        ``_ctx_done``, ``_all_done``
      - An INVAL of each scope turns back a done entry in its scope
