@@ -24,6 +24,7 @@ module alb_walk_bank (
     lb_we_retry_wake,
     lb_we_line_valid,
     lb_we_line_walk,
+    lb_we_wait_poison,
     wc_we_lk_valid,
     wc_we_lk_walk,
     wc_we_lk_hit,
@@ -92,6 +93,7 @@ module alb_walk_bank (
     we_pb_join_ok,
     ev_rsp,
     wk_apply,
+    we_lb_leave,
     wk_ev_lookup,
     wk_ev_lookup2,
     wk_top_flat,
@@ -203,6 +205,7 @@ module alb_walk_bank (
   input wire lb_we_retry_wake;
   input wire lb_we_line_valid;
   input wire [ALB_WALK_W-1:0] lb_we_line_walk;
+  input wire [ALB_WALK_N-1:0] lb_we_wait_poison;
 
   // Walk-cache lookup
   input wire wc_we_lk_valid;
@@ -227,6 +230,7 @@ module alb_walk_bank (
   input wire start_inv;
   output wire [ALB_WALK_N-1:0] ev_rsp;
   output wire [ALB_WALK_N-1:0] wk_apply;
+  output wire [ALB_WALK_N-1:0] we_lb_leave;
   output wire [ALB_WALK_N-1:0] wk_ev_lookup;
   output wire [ALB_WALK_N-1:0] wk_ev_lookup2;
   output wire [ALB_WALK_N*ALB_LEVEL_W-1:0] wk_top_flat;
@@ -376,7 +380,10 @@ module alb_walk_bank (
   wire [ACC_N-1:0] join_acc;
 
   // Dispatch waiting for a free walk context, registered once for all walks
+  localparam STARVE_HOLD_CYCLES = 511;
+  localparam STARVE_HOLD_W = 9;
   reg dispatch_starved_q;
+  reg [STARVE_HOLD_W-1:0] starve_hold_q;
 
   genvar g;
 
@@ -410,12 +417,21 @@ module alb_walk_bank (
   assign start_bare = (start_mode == ALB_S1_BARE);
   assign start_lookup = pb_we_start_valid && start_canon && !start_bare && !chk_spec_lk;
 
-  // Register the starved dispatch head ahead of the restart merge of every walk
+  // Register the starved dispatch head ahead of the restart merge of every walk, and hold it
+  // Hold it for 512 cycles, because the walks started in the freed walk contexts mostly belong to
+  // the same rewritten contexts and soon wait on poisoned fills again. A request further down the
+  // dispatch queue would otherwise wait another 512 cycles each time they fill the walk contexts.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_starved_q <= 1'b0;
+      starve_hold_q <= {STARVE_HOLD_W{1'b0}};
     end else begin
-      dispatch_starved_q <= pb_we_starve;
+      dispatch_starved_q <= pb_we_starve || (starve_hold_q != {STARVE_HOLD_W{1'b0}});
+      if (pb_we_starve) begin
+        starve_hold_q <= STARVE_HOLD_CYCLES[STARVE_HOLD_W-1:0];
+      end else if (starve_hold_q != {STARVE_HOLD_W{1'b0}}) begin
+        starve_hold_q <= starve_hold_q - 1'b1;
+      end
     end
   end
 
@@ -524,6 +540,7 @@ module alb_walk_bank (
           .amo_err       (ax_we_amo_done_err),
           .out_grant     (out_fire && out_grant[g] && !chk_direct),
           .fill_pending  (fill_valid_q && (fill_walk_q == g)),
+          .wait_poison   (lb_we_wait_poison[g]),
           .inv_hit       (inv_now[g]),
           .starve        (dispatch_starved_q),
           .snoop_hit     (rec_hit_walks[g]),
@@ -589,6 +606,7 @@ module alb_walk_bank (
           .wk_rs_valid   (wk_rs_valid[g]),
           .wk_fill_count (wk_fill_count_flat[g*2+:2]),
           .apply         (wk_apply[g]),
+          .wk_leave      (we_lb_leave[g]),
           .ev_lookup     (wk_ev_lookup[g]),
           .ev_lookup2    (wk_ev_lookup2[g]),
           .top           (wk_top_flat[g*ALB_LEVEL_W+:ALB_LEVEL_W]),
