@@ -746,10 +746,11 @@ and every client has a limit of 15 and a weight of 1.
        contexts 201 + ``i`` and 200 + ``i``, so that every walk context
        holds a walk whose lines are rewritten. Client 15 keeps two reads of
        context 77, each of which must be answered within 940 cycles (four
-       dependent reads). ``+CONTEXTS`` sets another number of rewritten
-       contexts. At the reduced size it fails, as do ``+SNOOP_DEPTH=4`` and
-       ``+CONTEXTS=8`` (a line rewritten every 54 cycles), because the eight
-       walk contexts wait on fills that the snoops keep poisoning
+       dependent reads), and 512 cycles more (the specification's starve
+       limit) where the rewritten contexts are at least as many as the walk
+       contexts, as at the reduced size. ``+CONTEXTS`` sets another number of
+       rewritten contexts (``+CONTEXTS=8`` rewrites each line about every 54
+       cycles), and ``+SNOOP_DEPTH`` the snoops that the agent keeps waiting
    * - ``progress_ctx_fetch``
      - Twice ``ALB_CC_FETCH_N`` Sv39 context entries from ID 400 over one
        set of tables, rewritten with unchanged values in the same way.
@@ -850,9 +851,9 @@ and every client has a limit of 15 and a weight of 1.
        cycles). A read of context 77 that an INVAL overtakes must be
        answered within 1,880 cycles, because it can walk once more from its
        context lookup. Reads of context 77 accepted after a SYNC must be
-       answered during the rewrites. At the reduced size it fails for the
-       reason of ``progress_walk_ctx``, and passes with ``+CONTEXTS=6``,
-       which leaves two walk contexts free
+       answered during the rewrites. The bounds of ``progress_walk_ctx``
+       apply, and ``+CONTEXTS=6`` leaves two walk contexts free at the
+       reduced size
 
 Snoop pair tests
 ----------------

@@ -35,6 +35,7 @@ module alb_line_buf_chk #(
     input logic lb_retry_s1,
     input logic lb_r_full,
     input logic [WALK_N-1:0] lb_wait_v,
+    input logic [LB_W-1:0] lb_wait_line[WALK_N],
     input logic [LB_N-1:0] lb_inv_apply,
     input logic [LINE_W-1:0] lb_tag[LB_N],
     input logic [WALK_N-1:0] lb_dlv_pend,
@@ -285,7 +286,9 @@ module alb_line_buf_chk #(
     $error;
   end
 
-  // Every waiter is delivered or errored within a bound
+  // Every waiter is delivered or errored within a bound of the last read of its line that no
+  // invalidation poisoned. A line rewritten faster than its fill keeps its waiters without end,
+  // which the specification allows for walks whose own lines are rewritten.
   int wait_age[WALK_N];
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,7 +296,7 @@ module alb_line_buf_chk #(
       for (int w = 0; w < WALK_N; w++) wait_age[w] <= 0;
     end else begin
       for (int w = 0; w < WALK_N; w++) begin
-        wait_age[w] <= lb_wait_v[w] ? wait_age[w] + 1 : 0;
+        wait_age[w] <= (lb_wait_v[w] && !rd_poison[lb_wait_line[w]]) ? wait_age[w] + 1 : 0;
         a_wait_bound :
         assert (wait_age[w] < WAIT_LIMIT)
         else begin

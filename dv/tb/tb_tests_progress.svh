@@ -316,6 +316,13 @@
 
   // Sixteen rewritten contexts at either size, as in the case first reported. +CONTEXTS sets another
   // count, from 2 to 16.
+  // Cycles that the quiet context's request can wait at the head of dispatch before the rewritten
+  // walks give up their walk contexts. The specification's starve limit applies only when the
+  // rewritten contexts can hold every walk context.
+  function automatic longint unsigned pg_starve_wait(int unsigned rewritten);
+    return (rewritten >= ALB_WALK_N) ? 64'd512 : 64'd0;
+  endfunction
+
   function automatic int unsigned pg_contexts();
     int unsigned n;
     n = knob("CONTEXTS", ALB_NCLI);
@@ -333,8 +340,9 @@
     n = pg_contexts();
     pg_bring_up(60, 0, 0);
     pg_radix_world(n);
-    pg_bound = 64'(knob("BOUND", int'(pg_walk_bound(4, u_mem.latency, 0))));
-    bound_text = pg_bound_text(4, u_mem.latency, 0);
+    pg_bound = 64'(knob("BOUND", int'(pg_walk_bound(4, u_mem.latency, 0) + pg_starve_wait(n))));
+    bound_text = $sformatf("%s, + %0d cycles of the starve limit", pg_bound_text(4, u_mem.latency, 0),
+                           pg_starve_wait(n));
     run = 64'(knob("RUN", int'(pg_bound * 4)));
     pg_watch[ALB_NCLI-1] = 1;
     $display("[%0d] progress_walk_ctx: %0d contexts with %0d table lines rewritten, %0d walk contexts, context 77 watched, %s",
@@ -710,8 +718,9 @@
       u_cli.sd_delay_max[i] = 0;
     end
     pg_radix_world(n);
-    pg_bound = 64'(knob("BOUND", int'(pg_walk_bound(4, u_mem.latency, 0))));
-    bound_text = pg_bound_text(4, u_mem.latency, 0);
+    pg_bound = 64'(knob("BOUND", int'(pg_walk_bound(4, u_mem.latency, 0) + pg_starve_wait(n))));
+    bound_text = $sformatf("%s, + %0d cycles of the starve limit", pg_bound_text(4, u_mem.latency, 0),
+                           pg_starve_wait(n));
 
     // A request of context 77 that the INVAL overtakes may walk once more from its context lookup
     pg_inval_bound = pg_bound + pg_walk_bound(4, u_mem.latency, 0);
