@@ -1144,7 +1144,14 @@ of the good-beat broadcast and is queued for a delivery when its line
 completes. One delivery per cycle, lowest walk first, reads all four banks
 in the next cycle. A PTE hit in the cycle a delivery is picked would need
 the same banks, so it is answered RETRY and a retry wake follows. A line
-with a queued delivery is never chosen as a victim.
+with a queued delivery is never chosen as a victim. Its pin is a register,
+set in the cycle of the last beat that queues the delivery (the line still
+fills in that cycle) and kept while a walk's delivery stays queued. A bucket
+request served in the cycle of its line's last beat is pinned in its
+decision cycle from the registered match. Among the candidates, the victim is
+the first line at or above the round-robin pointer, else the first overall.
+It is found by a balanced tree over both sets, and every term of the choice
+comes from registers.
 
 Memory master
 -------------

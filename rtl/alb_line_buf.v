@@ -120,7 +120,9 @@ module alb_line_buf (
   reg [ALB_BEAT_IDX_W-1:0] lb_wait_beat[0:ALB_WALK_N-1];
 
   // Line deliveries to bucket waiters
-  reg [ALB_LB_N-1:0] lb_dlv_pin;
+  wire [ALB_LB_N-1:0] lb_dlv_pin;
+  reg [ALB_LB_N-1:0] lb_dlv_pin_q;
+  wire [ALB_LB_N-1:0] lb_dlv_pin_now;
   reg [ALB_WALK_W-1:0] lb_dlv_pick;
   wire lb_dlv_go;
   wire lb_dlv_now_s0;
@@ -401,35 +403,43 @@ module alb_line_buf (
   assign lb_r_bad = lb_r_valid_s0 && lb_r_err_s0 && !lb_r_poison;
 
   // Choose a victim round-robin, free lines first. The victim is registered with every request,
-  // and the pointer moves past it only once the allocation is decided in the next cycle.
+  // and the pointer moves past it only once the allocation is decided in the next cycle. Every
+  // term of the choice comes from registers, so the pin of a queued delivery is registered too.
+  localparam LB_PICK_N = 2 * ALB_LB_N;
+  localparam LB_PICK_W = ALB_LB_W + 1;
+
   wire [ALB_LB_N-1:0] lb_free;
   wire [ALB_LB_N-1:0] lb_victim_req;
   wire [ALB_LB_N-1:0] lb_victim_above;
   reg [ALB_LB_N-1:0] lb_victim_mask;
   reg [ALB_LB_N-1:0] lb_victim_oh;
   reg [ALB_LB_W-1:0] lb_victim_idx;
+  reg [LB_PICK_N-1:0] lb_pick_any;
+  reg [LB_PICK_W-1:0] lb_pick_idx[0:LB_PICK_N-1];
+  integer k;
 
   assign lb_free = ~lb_fill & ~lb_valid & ~lb_dlv_pin;
   assign lb_victim_req = (|lb_free) ? lb_free : (~lb_fill & ~lb_dlv_pin);
   assign lb_victim_above = lb_victim_req & lb_victim_mask;
 
+  // Find the first line at or above the pointer, else the first overall, as the lowest set bit
+  // of both vectors side by side. Pairs are merged in place, level by level, into a balanced
+  // tree rather than a ripple through the lines.
   always @(*) begin
-    lb_victim_oh  = {ALB_LB_N{1'b0}};
-    lb_victim_idx = {ALB_LB_W{1'b0}};
-    for (i = ALB_LB_N - 1; i >= 0; i = i - 1) begin
-      if (lb_victim_req[i]) begin
-        lb_victim_oh  = {ALB_LB_N{1'b0}};
-        lb_victim_oh[i] = 1'b1;
-        lb_victim_idx = i[ALB_LB_W-1:0];
+    for (i = 0; i < LB_PICK_N; i = i + 1) begin
+      lb_pick_any[i] = (i < ALB_LB_N) ? lb_victim_above[i%ALB_LB_N] : lb_victim_req[i%ALB_LB_N];
+      lb_pick_idx[i] = {LB_PICK_W{1'b0}};
+    end
+    for (k = 0; k < LB_PICK_W; k = k + 1) begin
+      for (i = 0; i < (LB_PICK_N >> (k + 1)); i = i + 1) begin
+        lb_pick_idx[i] = lb_pick_any[2*i] ? lb_pick_idx[2*i] :
+            (lb_pick_idx[2*i+1] | ({{(LB_PICK_W - 1) {1'b0}}, 1'b1} << k));
+        lb_pick_any[i] = lb_pick_any[2*i] || lb_pick_any[2*i+1];
       end
     end
-    for (i = ALB_LB_N - 1; i >= 0; i = i - 1) begin
-      if (lb_victim_above[i]) begin
-        lb_victim_oh  = {ALB_LB_N{1'b0}};
-        lb_victim_oh[i] = 1'b1;
-        lb_victim_idx = i[ALB_LB_W-1:0];
-      end
-    end
+    lb_victim_idx = lb_pick_any[0] ? lb_pick_idx[0][ALB_LB_W-1:0] : {ALB_LB_W{1'b0}};
+    lb_victim_oh  = lb_pick_any[0] ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_victim_idx) :
+        {ALB_LB_N{1'b0}};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -595,14 +605,48 @@ module alb_line_buf (
     end
   end
 
+  // Pin the line of every queued delivery from registers. A delivery queued by a last beat is
+  // pinned from the next cycle, while its line still fills in this one, and is found from each
+  // read ID's bucket waiters ahead of the beat. A delivery still queued after this cycle keeps
+  // its pin, and a bucket request served in the cycle of its line's last beat is pinned from its
+  // registered match, whose line also still fills in that cycle.
+  reg [ALB_RD_IDS-1:0] lb_id_bucket;
+  reg [ALB_LB_N-1:0] lb_dlv_pin_keep;
+  wire [ALB_WALK_N-1:0] lb_dlv_stay;
+  wire lb_dlv_pin_new;
+
+  assign lb_dlv_stay = lb_dlv_pend & ~lb_req_walk_oh_s0 & ~we_lb_leave &
+      ~(lb_dlv_go ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_dlv_pick) : {ALB_WALK_N{1'b0}});
+
   always @(*) begin
-    lb_dlv_pin = {ALB_LB_N{1'b0}};
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_bucket[i] = 1'b0;
+      for (j = 0; j < ALB_WALK_N; j = j + 1) begin
+        lb_id_bucket[i] = lb_id_bucket[i] ||
+            (lb_wait_left[j] && lb_wait_bucket[j] && (lb_wait_at[j] == lb_id_line[i]));
+      end
+    end
+    lb_dlv_pin_keep = {ALB_LB_N{1'b0}};
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      if (lb_dlv_pend[i]) begin
-        lb_dlv_pin[lb_wait_at[i]] = 1'b1;
+      if (lb_dlv_stay[i]) begin
+        lb_dlv_pin_keep[lb_wait_at[i]] = 1'b1;
       end
     end
   end
+
+  assign lb_dlv_pin_new = lb_r_full && |(lb_r_sel_s0 & lb_id_bucket);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_dlv_pin_q <= {ALB_LB_N{1'b0}};
+    end else begin
+      lb_dlv_pin_q <= lb_dlv_pin_keep | (lb_dlv_pin_new ? lb_r_line_oh_s0 : {ALB_LB_N{1'b0}});
+    end
+  end
+
+  assign lb_dlv_pin_now = (lb_valid_s1 && lb_dlv_now_s1) ?
+      ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_match_idx_s1) : {ALB_LB_N{1'b0}};
+  assign lb_dlv_pin = lb_dlv_pin_q | lb_dlv_pin_now;
 
   // Update line state at the end of the allocation's decision cycle, to keep the decision off
   // the wide line enables. Until then the line is seen as filling through lb_new_at, and its

@@ -59,7 +59,8 @@ module alb_line_buf_chk #(
     input logic [WALK_N-1:0] lb_we_wait_poison,
     input logic [WALK_N-1:0] lb_we_take_s0,
     input logic [WALK_N-1:0] lb_req_walk_oh_s0,
-    input logic [WALK_N-1:0] lb_dlv_pend_q
+    input logic [WALK_N-1:0] lb_dlv_pend_q,
+    input logic [LB_W-1:0] lb_wait_at[WALK_N]
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -328,6 +329,22 @@ module alb_line_buf_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
+  // The registered pin of the queued deliveries names exactly the lines of the walks that wait
+  // for a delivery
+  logic [LB_N-1:0] dlv_pin_ref;
+  always_comb begin
+    dlv_pin_ref = '0;
+    for (int w = 0; w < WALK_N; w++) begin
+      if (lb_dlv_pend[w]) dlv_pin_ref[lb_wait_at[w]] = 1'b1;
+    end
+  end
+  a_dlv_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_dlv_pin == dlv_pin_ref)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error("delivery pin %h, queued lines %h", $sampled(lb_dlv_pin), $sampled(dlv_pin_ref));
+  end
+
   logic [WALK_N-1:0] dlv_pend_q1;
   logic [WALK_N-1:0] dlv_pend_q2;
   always_ff @(posedge clk) begin

@@ -36,7 +36,10 @@ module alb_line_buf_prop #(
     input logic [ID_N-1:0] lb_id_own,
     input logic [LB_W-1:0] lb_id_line[ID_N],
     input logic [(1<<LB_W)-1:0] lb_fill_q,
-    input logic [LINE_W-1:0] lb_tag[1<<LB_W]
+    input logic [LINE_W-1:0] lb_tag[1<<LB_W],
+    input logic [WALK_N-1:0] lb_dlv_pend,
+    input logic [LB_W-1:0] lb_wait_at[WALK_N],
+    input logic [(1<<LB_W)-1:0] lb_dlv_pin
 );
 
   // Start in reset
@@ -199,6 +202,19 @@ module alb_line_buf_prop #(
   a_inv_fill_apart :
   assert property (@(posedge clk) !rst_n || !f_fill_twice);
 
+  // Pin from registers exactly the lines of the walks that wait for a line delivery
+  logic [(1<<LB_W)-1:0] f_pin;
+
+  always @(*) begin
+    f_pin = '0;
+    for (int w = 0; w < WALK_N; w++) begin
+      if (lb_dlv_pend[w]) f_pin[lb_wait_at[w]] = 1'b1;
+    end
+  end
+
+  a_dlv_pin :
+  assert property (@(posedge clk) !rst_n || lb_dlv_pin == f_pin);
+
 endmodule
 
 bind alb_line_buf alb_line_buf_prop #(
@@ -237,5 +253,8 @@ bind alb_line_buf alb_line_buf_prop #(
     .lb_id_own        (lb_id_own),
     .lb_id_line       (lb_id_line),
     .lb_fill_q        (lb_fill_q),
-    .lb_tag           (lb_tag)
+    .lb_tag           (lb_tag),
+    .lb_dlv_pend      (lb_dlv_pend),
+    .lb_wait_at       (lb_wait_at),
+    .lb_dlv_pin       (lb_dlv_pin)
 );
