@@ -606,41 +606,36 @@ module alb_line_buf (
   end
 
   // Pin the line of every queued delivery from registers. A delivery queued by a last beat is
-  // pinned from the next cycle, while its line still fills in this one, and is found from each
-  // read ID's bucket waiters ahead of the beat. A delivery still queued after this cycle keeps
+  // pinned from the next cycle, while its line still fills in this one, and the lines with
+  // bucket waiters are found ahead of the beat. A delivery still queued after this cycle keeps
   // its pin, and a bucket request served in the cycle of its line's last beat is pinned from its
   // registered match, whose line also still fills in that cycle.
-  reg [ALB_RD_IDS-1:0] lb_id_bucket;
+  reg [ALB_LB_N-1:0] lb_line_bucket;
   reg [ALB_LB_N-1:0] lb_dlv_pin_keep;
   wire [ALB_WALK_N-1:0] lb_dlv_stay;
-  wire lb_dlv_pin_new;
 
   assign lb_dlv_stay = lb_dlv_pend & ~lb_req_walk_oh_s0 & ~we_lb_leave &
       ~(lb_dlv_go ? ({{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << lb_dlv_pick) : {ALB_WALK_N{1'b0}});
 
   always @(*) begin
-    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
-      lb_id_bucket[i] = 1'b0;
-      for (j = 0; j < ALB_WALK_N; j = j + 1) begin
-        lb_id_bucket[i] = lb_id_bucket[i] ||
-            (lb_wait_left[j] && lb_wait_bucket[j] && (lb_wait_at[j] == lb_id_line[i]));
-      end
-    end
+    lb_line_bucket  = {ALB_LB_N{1'b0}};
     lb_dlv_pin_keep = {ALB_LB_N{1'b0}};
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      if (lb_wait_left[i] && lb_wait_bucket[i]) begin
+        lb_line_bucket[lb_wait_at[i]] = 1'b1;
+      end
       if (lb_dlv_stay[i]) begin
         lb_dlv_pin_keep[lb_wait_at[i]] = 1'b1;
       end
     end
   end
 
-  assign lb_dlv_pin_new = lb_r_full && |(lb_r_sel_s0 & lb_id_bucket);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_dlv_pin_q <= {ALB_LB_N{1'b0}};
     end else begin
-      lb_dlv_pin_q <= lb_dlv_pin_keep | (lb_dlv_pin_new ? lb_r_line_oh_s0 : {ALB_LB_N{1'b0}});
+      lb_dlv_pin_q <= lb_dlv_pin_keep |
+          (lb_r_full ? (lb_r_line_oh_s0 & lb_line_bucket) : {ALB_LB_N{1'b0}});
     end
   end
 
