@@ -1083,7 +1083,10 @@ a flag that the ID belongs to the line buffer, cleared by the last beat. In
 the cycle that a beat is at the R channel's port (cycle 0), the buffer places
 it from its ID and decides, from its waiter registers as they stand, which
 walks take it. A good beat goes to the PTE waiters of its line and beat, and
-an error beat to every waiter of its line. In the same cycle it decides
+an error beat to every waiter of its line. A poisoned beat goes to no walk.
+The poison is applied to each read ID's waiters before the ID selects them,
+and the error bit of the beat selects last, so the port's ID and response
+only select among sets formed from registers. In the same cycle it decides
 poison, the end of the line, a line read again and the bucket deliveries, and
 writes the line state. The beat's walks, line and beat index are registered,
 and in cycle 1 the beat is written to its bank and its walks are named to

@@ -269,8 +269,10 @@ module alb_line_buf (
       lb_r_line_s0 = lb_r_line_s0 | ({ALB_LB_W{lb_r_sel_s0[i]}} & lb_id_line[i]);
       lb_r_beat_s0 = lb_r_beat_s0 | ({ALB_BEAT_IDX_W{lb_r_sel_s0[i]}} & lb_id_beat[i]);
       lb_r_beat_oh_s0 = lb_r_beat_oh_s0 | ({ALB_BEATS{lb_r_sel_s0[i]}} & lb_id_beat_oh[i]);
-      lb_wait_on_line = lb_wait_on_line | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_on_line[i]);
-      lb_wait_on_beat = lb_wait_on_beat | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_on_beat[i]);
+      lb_wait_on_line = lb_wait_on_line |
+          ({ALB_WALK_N{lb_r_sel_s0[i] && !lb_id_poison[i]}} & lb_id_on_line[i]);
+      lb_wait_on_beat = lb_wait_on_beat |
+          ({ALB_WALK_N{lb_r_sel_s0[i] && !lb_id_poison[i]}} & lb_id_on_beat[i]);
     end
   end
 
@@ -476,8 +478,9 @@ module alb_line_buf (
     end
   end
 
-  assign lb_take_s0 = lb_r_good ? lb_wait_on_beat : lb_r_bad ? lb_wait_on_line :
-      {ALB_WALK_N{1'b0}};
+  // Leave out the waiters of a poisoned ID before the ID selects them, and apply the error bit
+  // last, which keeps the beat's classification off the path from the ID to the check pick
+  assign lb_take_s0 = lb_r_err_s0 ? lb_wait_on_line : lb_wait_on_beat;
   assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && lb_r_line_oh_s0[lb_idx_s1] &&
       (lb_r_bad || (lb_r_good && !lb_bucket_s1 && lb_r_beat_oh_s0[lb_beat_s1]));
   assign lb_beat_walks = lb_take_s0 | (lb_late_s0 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
