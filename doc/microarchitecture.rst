@@ -601,7 +601,14 @@ cycle starts from flops for every select. The walks that ``lb_we_take_s0``
 names for the next beat are picked first, lowest walk first, then the walks
 that hold a PTE and are not checked in the picking cycle, round-robin. After
 7 picks in a row in which a beat won while such walks waited, the next pick
-goes to them, and the beat's walks keep their PTE and wait in turn. A PTE that
+goes to them, and the beat's walks keep their PTE and wait in turn. Only
+whether the beat's walks win depends on the beat, so it is applied last. The
+round-robin's grant among the parked walks is formed without the beat, and its
+pointer is moved at the start of the next cycle from a registered flag of
+whether the parked walks won. The PTE half is registered from the lowest walk
+of the beat alone, because it is used only when that walk is picked, and the
+flag that the parked walks are due is a register set by the 7th such pick in a
+row. A PTE that
 arrives in a cycle is picked in the next one, except a HIT answer in a cycle
 with nothing picked, whose walk is checked at once from the line buffer's
 answer registers. The check fires only for the picked walk while it still

@@ -368,12 +368,15 @@ module alb_walk_check (
   // which drops the pick of a walk restarted or redirected since.
   wire [ALB_WALK_N-1:0] pick_beat;
   wire [ALB_WALK_N-1:0] pick_park;
-  reg [ALB_WALK_N-1:0] pick_beat_grant;
+  reg [ALB_WALK_N-1:0] pick_beat_lower;
   reg [ALB_WALK_W-1:0] pick_beat_idx;
-  wire [ALB_WALK_N-1:0] pick_park_grant;
-  wire [ALB_WALK_W-1:0] pick_park_idx;
+  wire [ALB_WALK_N-1:0] pick_beat_grant;
+  reg [ALB_WALK_N-1:0] pick_park_grant;
+  reg [ALB_WALK_W-1:0] pick_park_idx;
   wire [ALB_WALK_N-1:0] pick_grant;
   wire [ALB_WALK_W-1:0] pick_idx;
+  wire pick_beat_any;
+  wire pick_park_any;
   wire pick_any;
   wire pick_from_beat;
   reg [ALB_WALK_N-1:0] chk_pick_q;
@@ -387,54 +390,97 @@ module alb_walk_check (
   localparam PARK_WAIT_W = 3;
   localparam [PARK_WAIT_W-1:0] PARK_WAIT_LAST = 3'd7;
   reg [PARK_WAIT_W-1:0] park_wait_q;
-  wire park_due;
+  reg park_due_q;
 
-  assign park_due = (park_wait_q == PARK_WAIT_LAST);
   assign pick_beat = lb_we_take_s0 & ~wk_hstep;
   assign pick_park = chk_req & ~chk_grant;
-  assign pick_from_beat = (pick_beat != {ALB_WALK_N{1'b0}}) && !park_due;
-  assign pick_any = pick_from_beat || (pick_park != {ALB_WALK_N{1'b0}});
+  assign pick_beat_any = (pick_beat != {ALB_WALK_N{1'b0}});
+  assign pick_park_any = (pick_park != {ALB_WALK_N{1'b0}});
+  assign pick_from_beat = pick_beat_any && !park_due_q;
+  assign pick_any = pick_from_beat || pick_park_any;
 
   integer p;
 
+  // Find the lowest walk of the beat. Each walk looks at every walk below it at once, and the
+  // index is an OR of the one-hot, which keeps the late beat off a priority chain.
   always @(*) begin
-    pick_beat_grant = {ALB_WALK_N{1'b0}};
+    for (p = 0; p < ALB_WALK_N; p = p + 1) begin
+      pick_beat_lower[p] = |(pick_beat & ({ALB_WALK_N{1'b1}} >> (ALB_WALK_N - p)));
+    end
+  end
+
+  assign pick_beat_grant = pick_beat & ~pick_beat_lower;
+
+  always @(*) begin
     pick_beat_idx = {ALB_WALK_W{1'b0}};
+    for (p = 0; p < ALB_WALK_N; p = p + 1) begin
+      pick_beat_idx = pick_beat_idx | ({ALB_WALK_W{pick_beat_grant[p]}} & p[ALB_WALK_W-1:0]);
+    end
+  end
+
+  // Choose among the parked walks in turn. The pointer moves past the grant only when the parked
+  // walks win the pick. That win depends on the beat, so it is registered and the pointer is
+  // moved at the start of the next cycle, which keeps the beat off the pointer registers.
+  reg [ALB_WALK_N-1:0] park_mask_q;
+  reg [ALB_WALK_N-1:0] park_next_q;
+  reg park_used_q;
+  wire [ALB_WALK_N-1:0] park_mask;
+  wire [ALB_WALK_N-1:0] park_masked;
+
+  assign park_mask = park_used_q ? park_next_q : park_mask_q;
+  assign park_masked = pick_park & park_mask;
+
+  always @(*) begin
+    pick_park_grant = {ALB_WALK_N{1'b0}};
+    pick_park_idx = {ALB_WALK_W{1'b0}};
     for (p = ALB_WALK_N - 1; p >= 0; p = p - 1) begin
-      if (pick_beat[p]) begin
-        pick_beat_grant = {ALB_WALK_N{1'b0}};
-        pick_beat_grant[p] = 1'b1;
-        pick_beat_idx = p[ALB_WALK_W-1:0];
+      if (pick_park[p]) begin
+        pick_park_grant = {ALB_WALK_N{1'b0}};
+        pick_park_grant[p] = 1'b1;
+        pick_park_idx = p[ALB_WALK_W-1:0];
+      end
+    end
+    for (p = ALB_WALK_N - 1; p >= 0; p = p - 1) begin
+      if (park_masked[p]) begin
+        pick_park_grant = {ALB_WALK_N{1'b0}};
+        pick_park_grant[p] = 1'b1;
+        pick_park_idx = p[ALB_WALK_W-1:0];
       end
     end
   end
 
-  alb_rr_arb #(
-      .N  (ALB_WALK_N),
-      .N_W(ALB_WALK_W)
-  ) u_chk_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (pick_park),
-      .advance  (!pick_from_beat),
-      .grant    (pick_park_grant),
-      .grant_idx(pick_park_idx)
-  );
-
-  assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
-  assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
-
-  // Count the cycles in a row in which a beat won over parked walks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      park_wait_q <= {PARK_WAIT_W{1'b0}};
-    end else if (pick_from_beat && (pick_park != {ALB_WALK_N{1'b0}})) begin
-      park_wait_q <= park_wait_q + 1'b1;
+      park_mask_q <= {ALB_WALK_N{1'b1}};
+      park_next_q <= {ALB_WALK_N{1'b1}};
+      park_used_q <= 1'b0;
     end else begin
-      park_wait_q <= {PARK_WAIT_W{1'b0}};
+      park_mask_q <= park_mask;
+      park_next_q <= ~((pick_park_grant << 1) - 1'b1) & ~pick_park_grant;
+      park_used_q <= !pick_from_beat && pick_park_any;
     end
   end
 
+  // Select the beat's walk or the parked walk last, since only the beat arrives late
+  assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
+  assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
+
+  // Count the cycles in a row in which a beat won over parked walks, and flag the last one ahead
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_wait_q <= {PARK_WAIT_W{1'b0}};
+      park_due_q  <= 1'b0;
+    end else if (pick_from_beat && pick_park_any) begin
+      park_wait_q <= park_wait_q + 1'b1;
+      park_due_q  <= (park_wait_q == PARK_WAIT_LAST - 1'b1);
+    end else begin
+      park_wait_q <= {PARK_WAIT_W{1'b0}};
+      park_due_q  <= 1'b0;
+    end
+  end
+
+  // Register the pick. The PTE half is used only for a beat's walk, so it is taken from the
+  // beat's walk alone and needs no select by the beat decision.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_pick_q <= {ALB_WALK_N{1'b0}};
@@ -443,11 +489,11 @@ module alb_walk_check (
       chk_beat_q <= 1'b0;
       chk_half_q <= 1'b0;
     end else begin
-      chk_pick_q <= pick_any ? pick_grant : {ALB_WALK_N{1'b0}};
+      chk_pick_q <= pick_grant;
       chk_pick_idx_q <= pick_idx;
       chk_pick_any_q <= pick_any;
       chk_beat_q <= pick_from_beat;
-      chk_half_q <= |(pick_grant & wk_half);
+      chk_half_q <= |(pick_beat_grant & wk_half);
     end
   end
 
