@@ -601,7 +601,14 @@ cycle starts from flops for every select. The walks that ``lb_we_take_s0``
 names for the next beat are picked first, lowest walk first, then the walks
 that hold a PTE and are not checked in the picking cycle, round-robin. After
 7 picks in a row in which a beat won while such walks waited, the next pick
-goes to them, and the beat's walks keep their PTE and wait in turn. A PTE that
+goes to them, and the beat's walks keep their PTE and wait in turn. Only
+whether the beat's walks win depends on the beat, so it is applied last. The
+round-robin's grant among the parked walks is formed without the beat, and its
+pointer is moved at the start of the next cycle from a registered flag of
+whether the parked walks won. The PTE half is registered from the lowest walk
+of the beat alone, because it is used only when that walk is picked, and the
+flag that the parked walks are due is a register set by the 7th such pick in a
+row. A PTE that
 arrives in a cycle is picked in the next one, except a HIT answer in a cycle
 with nothing picked, whose walk is checked at once from the line buffer's
 answer registers. The check fires only for the picked walk while it still
@@ -1083,7 +1090,10 @@ a flag that the ID belongs to the line buffer, cleared by the last beat. In
 the cycle that a beat is at the R channel's port (cycle 0), the buffer places
 it from its ID and decides, from its waiter registers as they stand, which
 walks take it. A good beat goes to the PTE waiters of its line and beat, and
-an error beat to every waiter of its line. In the same cycle it decides
+an error beat to every waiter of its line. A poisoned beat goes to no walk.
+The poison is applied to each read ID's waiters before the ID selects them,
+and the error bit of the beat selects last, so the port's ID and response
+only select among sets formed from registers. In the same cycle it decides
 poison, the end of the line, a line read again and the bucket deliveries, and
 writes the line state. The beat's walks, line and beat index are registered,
 and in cycle 1 the beat is written to its bank and its walks are named to
