@@ -76,13 +76,14 @@ module alb_walk_record (
   localparam GROUP_W = POOL_W - TOP_W;
   localparam GROUP_N = 1 << GROUP_W;
   localparam GROUPS = 1 << TOP_W;
-  localparam ROOT_L = (GROUP_W > 0) ? GROUP_W : 1;
+  localparam POOL_P = GROUPS * GROUP_N;
 
   // Slots below ALB_WALK_N hold each walk's context line, outside the pool of the rest
   reg [SLOT_N-1:0] slot_valid;
   reg [ALB_LINE_W-1:0] slot_line[0:SLOT_N-1];
   reg [ALB_WALK_W-1:0] slot_walk[0:SLOT_N-1];
   reg [ALB_RP_W-1:0] slot_point[0:SLOT_N-1];
+  reg [POOL_N*ALB_WALK_N-1:0] pool_walk_onehot;
 
   // Offered slot
   reg [SLOT_N-1:0] alloc_onehot;
@@ -103,6 +104,7 @@ module alb_walk_record (
   reg [ALB_LINE_W-1:0] last_line_q;
   reg [ALB_WALK_W-1:0] last_walk_q;
   reg [ALB_RP_W-1:0] last_point_q;
+  wire [ALB_WALK_N-1:0] last_walk_onehot;
   wire last_write;
   wire last_hit;
   reg early_hit_q;
@@ -119,12 +121,16 @@ module alb_walk_record (
   reg ctx_early_hit_q;
   reg [ALB_WALK_W-1:0] ctx_early_walk_q;
   reg [SLOT_N-1:0] slot_next;
-  reg [SLOT_N-1:0] slot_hit;
+  wire [SLOT_N-1:0] slot_hit;
+  wire [POOL_P-1:0] pool_live;
+  wire [ALB_RP_W*POOL_P-1:0] pool_point_bits;
   wire [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min;
   reg [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min_q;
   reg [ALB_WALK_N-1:0] ctx_slot_hit_q;
   reg snoop_valid_q;
+  wire [ALB_LINE_W-1:0] snoop_line_next;
   reg [ALB_LINE_W-1:0] snoop_line_q;
+  wire [GROUPS*ALB_LINE_W-1:0] group_line;
   reg [ALB_WALK_N*ALB_RC_W-1:0] snoop_counts_q;
   reg compare_valid_q;
   reg [ALB_WALK_N-1:0] spare_q;
@@ -160,6 +166,7 @@ module alb_walk_record (
   genvar n;
   genvar v;
   genvar j;
+  genvar b;
 
   // Find a free pooled slot one cycle ahead, passing over the one offered now
   // The search reads only flops, so the late allocation and release decisions stay off it. A
@@ -299,12 +306,20 @@ module alb_walk_record (
   end
 
   // Slot payload needs no reset because the valid bit qualifies it
+  // A pooled slot also keeps its walk decoded, so the group minima select a walk by one AND.
+  assign last_walk_onehot = {{(ALB_WALK_N - 1) {1'b0}}, 1'b1} << last_walk_q;
+
   always @(posedge clk) begin
     for (s = 0; s < SLOT_N; s = s + 1) begin
       if (last_valid_q && last_onehot_q[s]) begin
         slot_line[s]  <= last_line_q;
         slot_walk[s]  <= last_walk_q;
         slot_point[s] <= last_point_q;
+      end
+    end
+    for (s = ALB_WALK_N; s < SLOT_N; s = s + 1) begin
+      if (last_valid_q && last_onehot_q[s]) begin
+        pool_walk_onehot[(s-ALB_WALK_N)*ALB_WALK_N+:ALB_WALK_N] <= last_walk_onehot;
       end
     end
     if (ctx_valid_q) begin
@@ -328,18 +343,45 @@ module alb_walk_record (
       snoop_counts_q <= {(ALB_WALK_N * ALB_RC_W) {1'b0}};
     end else begin
       snoop_valid_q  <= rec_snoop_valid || rec_amo_valid;
-      snoop_line_q   <= rec_snoop_valid ? rec_snoop_line : rec_amo_line;
+      snoop_line_q   <= snoop_line_next;
       spare_q        <= (rec_amo_valid && !rec_snoop_valid) ? rec_amo_spare : {ALB_WALK_N{1'b0}};
       snoop_counts_q <= rec_walk_counts;
     end
   end
 
-  // Compare every slot
-  always @(*) begin
-    for (s = 0; s < SLOT_N; s = s + 1) begin
-      slot_hit[s] = snoop_valid_q && slot_valid[s] && (slot_line[s] == snoop_line_q);
+  assign snoop_line_next = rec_snoop_valid ? rec_snoop_line : rec_amo_line;
+
+  // Copy the snoop line for each group of pooled slots
+  // Each copy loads only its group's compares, where one register would drive every slot through
+  // a deep buffer tree. The copies are kept apart in synthesis, which would otherwise join equal
+  // registers.
+  generate
+    for (j = 0; j < GROUPS; j = j + 1) begin : gen_copy
+      (* keep *) reg [ALB_LINE_W-1:0] line_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          line_q <= {ALB_LINE_W{1'b0}};
+        end else begin
+          line_q <= snoop_line_next;
+        end
+      end
+      assign group_line[j*ALB_LINE_W+:ALB_LINE_W] = line_q;
     end
-  end
+  endgenerate
+
+  // Compare every slot, a context slot with the snoop line and a pooled slot with its group's copy
+  generate
+    for (g = 0; g < SLOT_N; g = g + 1) begin : gen_hit
+      if (g < ALB_WALK_N) begin : gen_ctx
+        assign slot_hit[g] = snoop_valid_q && slot_valid[g] && (slot_line[g] == snoop_line_q);
+      end else begin : gen_pool
+        localparam GROUP = (g - ALB_WALK_N) >> GROUP_W;
+        assign slot_hit[g] = snoop_valid_q && slot_valid[g] &&
+                             (slot_line[g] == group_line[GROUP*ALB_LINE_W+:ALB_LINE_W]);
+      end
+    end
+  endgenerate
 
   // Match the allocation being written in the compare cycle
   always @(posedge clk or negedge rst_n) begin
@@ -375,59 +417,54 @@ module alb_walk_record (
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
   assign ctx_hit = compare_valid_q && ctx_valid_q && (ctx_line_q == compare_line_q);
 
-  // Reduce the hits of each walk within each group of pooled slots by a tree of pairs
+  // Keep the pooled hits that the walk's release of this cycle spares, with their point bits
+  // A release frees every slot of the walk at or after its point, so the earliest hit that it
+  // spares is the earliest hit of all, or there is none when it frees that one.
+  generate
+    for (n = 0; n < POOL_P; n = n + 1) begin : gen_live
+      if (n < POOL_N) begin : gen_slot
+        assign pool_live[n] = slot_hit[ALB_WALK_N+n] && !slot_free[ALB_WALK_N+n];
+        for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
+          assign pool_point_bits[b*POOL_P+n] = slot_point[ALB_WALK_N+n][b];
+        end
+      end else begin : gen_pad
+        assign pool_live[n] = 1'b0;
+        for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
+          assign pool_point_bits[b*POOL_P+n] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Find each walk's earliest point within each group, from the top point bit down
+  // At each bit the candidates with the bit clear, if there are any, eliminate the rest, so each
+  // bit costs one AND-OR level across the group instead of a compare and select per pair.
   generate
     for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
       for (j = 0; j < GROUPS; j = j + 1) begin : gen_group
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [ROOT_L*GROUP_N*HIT_W-1:0] min_tree;
+        wire [(ALB_RP_W+1)*GROUP_N-1:0] cand;
         /* verilator lint_on UNUSEDSIGNAL */
+        wire [ALB_RP_W-1:0] low;
+
         for (n = 0; n < GROUP_N; n = n + 1) begin : gen_leaf
-          localparam SLOT = ALB_WALK_N + j * GROUP_N + n;
-          if (SLOT < SLOT_N) begin : gen_slot
-            assign min_tree[n*HIT_W+:HIT_W] =
-                (slot_hit[SLOT] && (slot_walk[SLOT] == v)) ? {1'b0, slot_point[SLOT]} : HIT_NONE;
+          localparam POS = j * GROUP_N + n;
+          if (POS < POOL_N) begin : gen_slot
+            assign cand[n] = pool_live[POS] && pool_walk_onehot[POS*ALB_WALK_N+v];
           end else begin : gen_pad
-            assign min_tree[n*HIT_W+:HIT_W] = HIT_NONE;
-          end
-        end
-        for (g = 1; g < GROUP_W; g = g + 1) begin : gen_level
-          for (n = 0; n < GROUP_N; n = n + 1) begin : gen_node
-            if (n < (GROUP_N >> g)) begin : gen_pair
-              assign min_tree[(g*GROUP_N+n)*HIT_W+:HIT_W] =
-                  (min_tree[((g-1)*GROUP_N+2*n)*HIT_W+:HIT_W] <=
-                   min_tree[((g-1)*GROUP_N+2*n+1)*HIT_W+:HIT_W]) ?
-                  min_tree[((g-1)*GROUP_N+2*n)*HIT_W+:HIT_W] :
-                  min_tree[((g-1)*GROUP_N+2*n+1)*HIT_W+:HIT_W];
-            end else begin : gen_empty
-              assign min_tree[(g*GROUP_N+n)*HIT_W+:HIT_W] = HIT_NONE;
-            end
+            assign cand[n] = 1'b0;
           end
         end
 
-        // Drop the group minimum when the walk's release of this cycle frees it
-        // A release frees every slot of the walk at or after its point, so the slots it spares
-        // keep the same minimum, and when it frees the minimum it frees them all. The release is
-        // compared with both inputs of the last pair, beside their own compare, to keep it off
-        // the tree.
-        if (GROUP_W == 0) begin : gen_one
-          assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] =
-              (free_walks_q[v] && (min_tree[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W])) ?
-              HIT_NONE : min_tree[HIT_W-1:0];
-        end else begin : gen_root
-          wire [HIT_W-1:0] left;
-          wire [HIT_W-1:0] right;
-          wire left_free;
-          wire right_free;
-          assign left = min_tree[(GROUP_W-1)*GROUP_N*HIT_W+:HIT_W];
-          assign right = min_tree[((GROUP_W-1)*GROUP_N+1)*HIT_W+:HIT_W];
-          assign left_free = free_walks_q[v] &&
-                             (left[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W]);
-          assign right_free = free_walks_q[v] &&
-                              (right[ALB_RP_W-1:0] >= free_points_q[v*ALB_RP_W+:ALB_RP_W]);
-          assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] =
-              (left <= right) ? (left_free ? HIT_NONE : left) : (right_free ? HIT_NONE : right);
+        for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
+          localparam BIT = ALB_RP_W - 1 - b;
+          wire [GROUP_N-1:0] clear;
+          assign clear = cand[b*GROUP_N+:GROUP_N] & ~pool_point_bits[BIT*POOL_P+j*GROUP_N+:GROUP_N];
+          assign low[BIT] = !(|clear);
+          assign cand[(b+1)*GROUP_N+:GROUP_N] = low[BIT] ? cand[b*GROUP_N+:GROUP_N] : clear;
         end
+
+        assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] = (|cand[GROUP_N-1:0]) ? {1'b0, low} : HIT_NONE;
       end
     end
   endgenerate

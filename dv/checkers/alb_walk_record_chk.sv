@@ -8,6 +8,7 @@ module alb_walk_record_chk #(
     parameter logic [RP_W-1:0] RP_CTX = '0,
     parameter int RC_W = 2,
     parameter int POOL_N = 256,
+    parameter int GROUPS = 8,
     parameter int REC_MAX = 320
 ) (
     input logic clk,
@@ -35,7 +36,12 @@ module alb_walk_record_chk #(
     input logic [WALK_N*RP_W-1:0] rec_hit_points,
     input logic [WALK_N*RC_W-1:0] rec_hit_counts,
     input logic [LINE_W-1:0] rec_hit_line,
-    input logic [WALK_N-1:0] rec_holds
+    input logic [WALK_N-1:0] rec_holds,
+    input logic [POOL_N+WALK_N-1:0] slot_valid,
+    input logic [WALK_W-1:0] slot_walk[POOL_N+WALK_N],
+    input logic [POOL_N*WALK_N-1:0] pool_walk_onehot,
+    input logic [LINE_W-1:0] snoop_line,
+    input logic [GROUPS*LINE_W-1:0] group_line
 );
 
   // Records of the lines consumed by the walks, each with its walk and point. A record is live
@@ -380,6 +386,31 @@ module alb_walk_record_chk #(
       alb_chk_pkg::note_failure();
       $error;
     end
+  end
+
+  // Keep each group's copy of the snoop line equal to the snoop line
+  a_group_line :
+  assert property (@(posedge clk) disable iff (!rst_n) group_line == {GROUPS{snoop_line}})
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Keep the walk decode of every valid pooled slot equal to its walk
+  logic [POOL_N-1:0] bad_onehot;
+
+  always_comb begin
+    for (int p = 0; p < POOL_N; p++) begin
+      bad_onehot[p] = slot_valid[WALK_N+p] &&
+                      pool_walk_onehot[p*WALK_N+:WALK_N] != (WALK_N'(1) << slot_walk[WALK_N+p]);
+    end
+  end
+
+  a_walk_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_onehot == '0)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
   end
 
 endmodule

@@ -6,7 +6,8 @@ module alb_walk_record_prop #(
     parameter int LINE_W = 50,
     parameter int RP_W = 3,
     parameter logic [RP_W-1:0] RP_CTX = '0,
-    parameter int RC_W = 2
+    parameter int RC_W = 2,
+    parameter int GROUPS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +31,9 @@ module alb_walk_record_prop #(
     input logic [WALK_N*RP_W-1:0] rec_hit_points,
     input logic [WALK_N*RC_W-1:0] rec_hit_counts,
     input logic [LINE_W-1:0] rec_hit_line,
-    input logic [WALK_N-1:0] rec_holds
+    input logic [WALK_N-1:0] rec_holds,
+    input logic [LINE_W-1:0] snoop_line_q,
+    input logic [GROUPS*LINE_W-1:0] group_line
 );
 
   localparam int POINT_N = 1 << RP_W;
@@ -257,6 +260,10 @@ module alb_walk_record_prop #(
   a_holds_held :
   assert property (@(posedge clk) !rst_n || !rec_holds[f_walk_q] || f_pool_held_q != '0);
 
+  // Keep each group's copy of the snoop line equal to the snoop line
+  a_group_line :
+  assert property (@(posedge clk) !rst_n || group_line == {GROUPS{snoop_line_q}});
+
 endmodule
 
 bind alb_walk_record alb_walk_record_prop #(
@@ -265,7 +272,8 @@ bind alb_walk_record alb_walk_record_prop #(
     .LINE_W(ALB_LINE_W),
     .RP_W(ALB_RP_W),
     .RP_CTX(ALB_RP_CTX),
-    .RC_W(ALB_RC_W)
+    .RC_W(ALB_RC_W),
+    .GROUPS(GROUPS)
 ) u_prop (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -289,5 +297,7 @@ bind alb_walk_record alb_walk_record_prop #(
     .rec_hit_points (rec_hit_points),
     .rec_hit_counts (rec_hit_counts),
     .rec_hit_line   (rec_hit_line),
-    .rec_holds      (rec_holds)
+    .rec_holds      (rec_holds),
+    .snoop_line_q   (snoop_line_q),
+    .group_line     (group_line)
 );
