@@ -752,16 +752,34 @@ The record holds 272 slots: 16 fixed slots for the context lines, one per
 walk, and a shared pool of 256. A snoop line is registered and compared with
 every slot in the next cycle. In the same cycle the hits of each walk are
 reduced to their earliest restart point within each group of 32 pooled
-slots, by a tree of pairs, and the 8 group minima of every walk are
-registered (1,024 flops). In the cycle after, the 8 minima of each walk are
-reduced to its earliest point, and the context slot and the allocations not
-yet written to their slots are added. A context slot always holds its own
-walk at the context point, so its hit needs no tree. A release applied in
-the compare cycle frees every slot of its walk at or after its point, so it
-is applied to each group minimum instead of to each slot: a minimum at or
-after the point is dropped. The answer and its cycle are the same as with
-the whole tree in the second cycle, which missed the clock by more than
-500 ps.
+slots, and the 8 group minima of every walk are registered (1,024 flops). In
+the cycle after, the 8 minima of each walk are reduced to its earliest point
+by a tree of pairs, and the context slot and the allocations not yet written
+to their slots are added. A context slot always holds its own walk at the
+context point, so its hit needs no tree. The answer and its cycle are the same
+as with the whole tree in the second cycle, which missed the clock by more
+than 500 ps.
+
+The compare cycle is built for its depth as follows:
+
+- The snoop line register is copied once for each group of pooled slots (8
+  copies of 50 bits, kept apart in synthesis), so each copy drives the
+  compares of 32 slots. The context slots and the registers of allocations
+  on their way compare with the original.
+- Each pooled slot keeps its walk decoded (16 bits), written with the slot,
+  so a hit is assigned to its walk by one AND gate instead of a compare.
+- A release applied in the compare cycle frees every slot of its walk at or
+  after its point. Each slot that it frees is left out of the hits, which
+  gives the same minimum, or none when the release frees the minimum.
+- The minimum within a group is found from the top point bit down. At each of
+  the 7 bits, the hits with the bit clear, if there are any, eliminate the
+  others, and that bit of the minimum is set when there are none. Each bit
+  costs one AND-OR level across the group instead of a compare and a select
+  per pair of hits.
+
+Groups of 16 slots would shorten the compare cycle, but they double the group
+minima and move a level of the tree into the next cycle, which has no time to
+spare.
 
 The compare reads the slots two cycles after the snoop arrives, so a walk can
 restart between the compare and its answer. Each walk therefore counts its
