@@ -396,22 +396,25 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``f1a3547``, which is that of this
+Every layout is of the RTL of commit ``e4a89ed``, which is that of this
 release, and was made under the budgets above. The walk engine was laid
-out from commit ``0ad0d07``, the pending buffer from ``81e3aac``, the
-context cache from ``057916e`` and the registers from ``75e6b76``, whose RTL
-of those units is that of ``f1a3547``. The line buffer was laid out from
-``7a91b02``, the memory master from ``409f903`` and the other units from
-``2eb1ed3``, and each of these holds the unit's RTL as ``f1a3547`` and
-``d22c644`` have it.
+out from the RTL of commit ``e4a89ed`` with the settings of ``dbd7359``, the
+line buffer from ``475ca75``, and the
+pending buffer, the memory master and the command queue from ``cab3084``,
+whose RTL of those units is that of ``e4a89ed``. The context cache was laid
+out from ``057916e``, the registers from ``75e6b76``, the other units from
+``2eb1ed3``, and each of these holds the unit's RTL as ``e4a89ed`` and
+``f1a3547`` have it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at both
 corners. Its worst setup path at each corner is an output reached from an
 input in the same cycle, from the line buffer's answer (``lb_we_rsp_walk``)
 through the check of a HIT answer to the walk-cache lookup of the next
-stage (``we_wc_lk_s2root``), 1,051.2 ps short at WC and 494.5 ps at BC on
-the RTL of commit ``f1a3547``, where hold is met. On commit ``d22c644`` it
+stage (``we_wc_lk_s2root``), 1,128.4 ps short at WC and 541.2 ps at BC on
+the RTL of commit ``e4a89ed``, where it also misses hold by 11.7 ps at WC.
+On the RTL of commit ``f1a3547`` it missed setup by 1,051.2 ps at WC and
+494.5 ps at BC and met hold. On commit ``d22c644`` it
 missed by 1,111.7 ps, with 270 failing setup endpoints at each corner. The
 others end at the next line-buffer request (``we_lb_req_addr``, 927.9 ps
 short), the walk-cache fill and the results to the pending buffer and the
@@ -432,7 +435,12 @@ the lookup address missed by 846 ps at WC too, while paths between registers
 met the clock. Its hold misses were on seven registers of the fill links,
 from the walk cache's fill walk (``wc_we_fill_walk``), whose minimum input
 delay of 150 ps is below the unit's clock latency of about 350 ps at WC. The
-layout of the RTL of commit ``f1a3547`` meets hold at both corners.
+layout of the RTL of commit ``f1a3547`` met hold at both corners. On the RTL
+of commit ``e4a89ed`` the hold misses are on the record's copies of the
+snoop line, from the unit's snoop input (``sn_we_inv_line``) with the same
+minimum input delay. The repair in clock tree synthesis runs with a hold
+margin of 30 ps, and no repair runs after routing in this unit, so routing
+takes the margin back on these paths.
 
 The pending buffer's latest paths run from an input to an output, from the
 page-request limit (``rg_pb_prq_limit``) through the stall decision to the
@@ -442,11 +450,11 @@ although in the block the limit comes from a register of the registers unit
 and the address goes straight to a register of the fault queue. At 40%
 utilization the layout missed them by 55.9 ps at WC, with every path that
 starts or ends at a register met. At 50% utilization and a placement
-density of 0.65 it meets them with 20.1 ps to spare (the RTL of commit
-``f1a3547``).
+density of 0.65 it meets them with 2.3 ps to spare (the RTL of commit
+``e4a89ed``, 20.1 ps on that of ``f1a3547``).
 
 On the synthesized netlist of the whole block from the RTL of commit
-``f1a3547`` (1,002,799 cells with 18 register-file macros, run with the macro
+``e4a89ed`` (957,078 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
