@@ -50,17 +50,29 @@ module alb_intake (
   output reg [ALB_TAG_W-1:0] in_pb_tag;
 
   // Pending-buffer status
+  // The intake's own counts keep an entry for every request it accepts, so the full flag is
+  // observed only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire pb_in_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ALB_NCLI-1:0] pb_in_rsp_sent;
 
   reg [ALB_NCLI*ALB_CRED_W-1:0] in_out_q;
   reg in_live_q;
+  reg [ALB_PEND_W-1:0] in_shared_q;
+  reg [ALB_PEND_W-1:0] in_shared_freed;
+  wire [ALB_PEND_W-1:0] in_shared_d;
   wire [ALB_NCLI-1:0] in_below_limit;
+  wire [ALB_NCLI-1:0] in_beyond_first;
+  wire [ALB_NCLI-1:0] in_sent_shared;
+  wire [ALB_NCLI-1:0] in_takes_shared;
+  wire in_shared_room;
   wire [ALB_NCLI-1:0] in_req;
   wire [ALB_NCLI-1:0] in_grant;
   wire [ALB_CLI_W-1:0] in_grant_idx;
   wire [ALB_NCLI-1:0] in_accept;
   wire in_accept_any;
+  integer i;
   genvar c;
 
   // Compare outstanding counts against limits
@@ -69,6 +81,30 @@ module alb_intake (
       assign in_below_limit[c] = in_out_q[c*ALB_CRED_W+:ALB_CRED_W] < rg_in_limit[c*ALB_CRED_W+:ALB_CRED_W];
     end
   endgenerate
+
+  // Find the clients whose next request takes a shared entry
+  // A response frees its entry in its own cycle, so a request of the same client accepted in
+  // that cycle takes a shared entry only when two or more were outstanding.
+  generate
+    for (c = 0; c < ALB_NCLI; c = c + 1) begin : g_shared
+      assign in_beyond_first[c] = in_out_q[c*ALB_CRED_W+1+:ALB_CRED_W-1] != {(ALB_CRED_W - 1) {1'b0}};
+      assign in_sent_shared[c] = pb_in_rsp_sent[c] && in_beyond_first[c];
+      assign in_takes_shared[c] = in_beyond_first[c]
+          || ((in_out_q[c*ALB_CRED_W+:ALB_CRED_W] != {ALB_CRED_W{1'b0}}) && !pb_in_rsp_sent[c]);
+    end
+  endgenerate
+
+  // Count the shared entries that leave with this cycle's responses
+  always @(*) begin
+    in_shared_freed = {ALB_PEND_W{1'b0}};
+    for (i = 0; i < ALB_NCLI; i = i + 1) begin
+      in_shared_freed = in_shared_freed + {{(ALB_PEND_W - 1) {1'b0}}, in_sent_shared[i]};
+    end
+  end
+
+  // Leave room in the shared entries while the count is below its size or a response frees one
+  assign in_shared_room = (in_shared_q < ALB_PEND_SHARED[ALB_PEND_W-1:0])
+      || (in_sent_shared != {ALB_NCLI{1'b0}});
 
   // Hold every port off until the first edge after reset
   always @(posedge clk or negedge rst_n) begin
@@ -79,7 +115,9 @@ module alb_intake (
     end
   end
 
-  assign in_req = cl_req_valid & in_below_limit & {ALB_NCLI{!pb_in_full && in_live_q}};
+  // Take a client's first request whatever the others hold
+  assign in_req = cl_req_valid & in_below_limit & (~in_takes_shared | {ALB_NCLI{in_shared_room}})
+      & {ALB_NCLI{in_live_q}};
 
   alb_wrr_arb #(
       .N       (ALB_NCLI),
@@ -113,6 +151,18 @@ module alb_intake (
       end
     end
   endgenerate
+
+  // Count the requests beyond each client's first
+  assign in_shared_d = in_shared_q - in_shared_freed
+      + {{(ALB_PEND_W - 1) {1'b0}}, (in_accept & in_takes_shared) != {ALB_NCLI{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_shared_q <= {ALB_PEND_W{1'b0}};
+    end else begin
+      in_shared_q <= in_shared_d;
+    end
+  end
 
   // Register the accepted request
   always @(posedge clk or negedge rst_n) begin

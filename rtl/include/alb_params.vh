@@ -32,6 +32,11 @@ localparam ALB_RSP_CRED_MAX = 15;
 localparam ALB_PEND_N = 64;
 localparam ALB_PEND_W = 6;
 
+// Pending entries kept for the first request of each client, and the rest
+// shared by the requests beyond each client's first
+localparam ALB_PEND_RESERVE = ALB_NCLI;
+localparam ALB_PEND_SHARED = ALB_PEND_N - ALB_PEND_RESERVE;
+
 // Address widths
 localparam ALB_VA_W = 64;
 localparam ALB_VPN_W = 52;
