@@ -10,6 +10,8 @@ module tb_intake;
   localparam int VA_W = 64;
   localparam int ACC_W = 2;
   localparam int TAG_W = 8;
+  localparam int PEND_N = 64;
+  localparam int SHARED = 48;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -81,11 +83,14 @@ module tb_intake;
     cl_req_tag[c*TAG_W+:TAG_W] <= TAG_W'($urandom);
   endtask
 
-  // Pending-buffer model: return each request after a delay
+  // Pending-buffer model: hold an entry from the cycle after the handshake, free it a cycle
+  // before its response, and raise the full flag as the pending buffer does
   int rsp_delay_max = 0;
   bit hold_rsp = 1'b0;
+  logic [NCLI-1:0] hold_client = '0;
   int pend_q[$];
   int pend_due[$];
+  int free_count;
   int cycle = 0;
 
   always @(posedge clk) begin
@@ -98,6 +103,8 @@ module tb_intake;
       cl_req_valid   <= '0;
       pb_in_rsp_sent <= '0;
       taken_client   <= -1;
+      pb_in_full     <= 1'b0;
+      free_count = PEND_N;
       pend_q.delete();
       pend_due.delete();
       for (int c = 0; c < NCLI; c++) out_model[c] = 0;
@@ -106,8 +113,10 @@ module tb_intake;
       logic [NCLI-1:0] sent;
       int which;
 
-      // Check the registered request against the one taken
+      // Check the registered request against the one taken, and give it an entry
       if (in_pb_valid) begin
+        check(free_count > 0, "allocation finds a free entry");
+        free_count--;
         check(taken_client >= 0 && in_pb_client == CLI_W'(taken_client), "in_pb_client");
         check({in_pb_ctxid, in_pb_va, in_pb_acc, in_pb_tag} == taken_q, "in_pb payload");
         pend_q.push_back(int'(in_pb_client));
@@ -120,7 +129,6 @@ module tb_intake;
         if (cl_req_valid[c] && cl_req_ready[c]) begin
           check(which < 0, "one acceptance a cycle");
           which = c;
-          check(!pb_in_full, "no acceptance while full");
           check(out_model[c] < int'(rg_in_limit[c*CRED_W+:CRED_W]), "acceptance within limit");
           out_model[c]++;
           accepted[c]++;
@@ -136,13 +144,14 @@ module tb_intake;
         };
       end
 
-      // Return one request credit per client per cycle
+      // Return one request credit per client per cycle, freeing each entry a cycle ahead
       sent = '0;
       if (!hold_rsp) begin
         for (int i = 0; i < pend_q.size(); i++) begin
-          if (pend_due[i] <= cycle && !sent[pend_q[i]]) begin
+          if (pend_due[i] <= cycle && !sent[pend_q[i]] && !hold_client[pend_q[i]]) begin
             sent[pend_q[i]] = 1'b1;
             out_model[pend_q[i]]--;
+            free_count++;
             pend_q.delete(i);
             pend_due.delete(i);
             i--;
@@ -150,6 +159,7 @@ module tb_intake;
         end
       end
       pb_in_rsp_sent <= sent;
+      pb_in_full <= pb_in_full ? free_count == 0 : free_count < 2;
 
       // Keep each request until taken, then maybe offer another
       valid_next = cl_req_valid;
@@ -270,17 +280,62 @@ module tb_intake;
     end
     drain();
 
-    $display("intake: full flag");
-    set_all(4, 2);
-    clients_on(1'b1);
-    pb_in_full <= 1'b1;
-    wait_cycles(2);
+    $display("intake: shared entries with responses held");
+    set_all(15, 2);
+    @(posedge clk);
+    hold_rsp = 1'b1;
     clear_counts();
-    wait_cycles(50);
-    for (int c = 0; c < NCLI; c++) check(accepted[c] == 0, "no acceptance while full");
-    pb_in_full <= 1'b0;
-    wait_cycles(50);
+    clients_on(1'b1);
+    wait_cycles(300);
+    begin
+      int total;
+      total = 0;
+      for (int c = 0; c < NCLI; c++) begin
+        total += accepted[c];
+        check(accepted[c] >= 1, $sformatf("client %0d holds its first request", c));
+      end
+      check(total == PEND_N, $sformatf("requests held %0d, expected %0d", total, PEND_N));
+    end
     drain();
+
+    $display("intake: first request beside 64 held requests");
+    set_all(15, 1);
+    @(posedge clk);
+    hold_client = 16'h7fff;
+    rsp_delay_max = 10;
+    clear_counts();
+    for (int c = 0; c < NCLI - 1; c++) req_on[c] = 1'b1;
+    wait_cycles(300);
+    begin
+      int total;
+      total = 0;
+      for (int c = 0; c < NCLI - 1; c++) total += accepted[c];
+      check(total == PEND_N - 1, $sformatf("clients 0 to 14 hold %0d, expected %0d", total,
+            PEND_N - 1));
+    end
+    req_on[NCLI-1] = 1'b1;
+    wait_cycles(NCLI);
+    check(accepted[NCLI-1] >= 1, "client 15 gets its first request in within its turn");
+    wait_cycles(2000);
+    check(accepted[NCLI-1] >= 100, $sformatf("client 15 keeps going (%0d accepted)",
+          accepted[NCLI-1]));
+    hold_client = '0;
+    drain();
+    for (int c = 0; c < NCLI; c++) check(out_model[c] == 0, "all requests returned");
+
+    $display("intake: shared entries under load");
+    set_all(15, 1);
+    for (int c = 0; c < NCLI; c++) begin
+      rg_in_weight[c*WEIGHT_W+:WEIGHT_W] <= WEIGHT_W'($urandom_range(0, 15));
+    end
+    req_rate = 70;
+    rsp_delay_max = 80;
+    clear_counts();
+    clients_on(1'b1);
+    wait_cycles(4000);
+    for (int c = 0; c < NCLI; c++) check(accepted[c] > 0, $sformatf("client %0d served", c));
+    drain();
+    for (int c = 0; c < NCLI; c++) check(out_model[c] == 0, "all requests returned");
 
     $display("intake: random traffic");
     set_all(4, 1);
@@ -291,11 +346,7 @@ module tb_intake;
     req_rate = 30;
     rsp_delay_max = 40;
     clients_on(1'b1);
-    for (int i = 0; i < 4000; i++) begin
-      @(posedge clk);
-      pb_in_full <= ($urandom_range(1, 100) <= 10);
-    end
-    pb_in_full <= 1'b0;
+    wait_cycles(4000);
     drain();
     for (int c = 0; c < NCLI; c++) check(out_model[c] == 0, "all requests returned");
 
