@@ -790,3 +790,21 @@ message model and the pipeline model run by ``make model``.
      - After 7 picks in a row lost to beats, the next pick goes to the
        walks that hold a PTE.
      - check-pick checker
+   * - DR-65
+     - Every client has ``LIMIT`` 15. Clients 0 to 14 keep up to 15 reads
+       outstanding of contexts whose table lines another agent rewrites
+       without pause, so their walks replay without end, and client 15 keeps
+       two reads of a context that nobody writes. From cycle 249 the
+       rewritten clients' requests hold all 64 pending entries, and client
+       15's third request is still not accepted at cycle 8,200, because the
+       entries were shared with none kept for any client and a replaying
+       request keeps its entry.
+     - medium
+     - The pending buffer keeps one entry for each client's first request,
+       and the requests beyond each client's first share the other 48. The
+       intake counts those requests in a register, so a client with none
+       outstanding and a nonzero limit is accepted within its turn of the
+       round-robin.
+     - intake unit test (a client beside 64 held requests), which fails on
+       the old rule, the intake checker and proof, top-level test
+       ``progress_pending``

@@ -124,9 +124,13 @@ keep ``valid`` and the request fields stable until the handshake.
 Request credits limit what one client can hold in the block. A request is
 outstanding from its handshake until its response is sent. ``cl_req_ready[i]``
 is low while client ``i`` has ``CLIENT_CFG.LIMIT`` requests outstanding (4
-after reset, so a limit of 0 stops the client), and for every client while the
-pending buffer is full. An entry freed by a response can take a request
-accepted in the same cycle. A credit taken back by a response can be used from
+after reset, so a limit of 0 stops the client). The pending buffer keeps one
+of its 64 entries for each client's first request, so a client with no
+request outstanding and a nonzero limit is always accepted within its turn of
+the round-robin, whatever the other clients hold. The requests beyond each
+client's first share the other 48 entries, and ``cl_req_ready[i]`` is also
+low for such a request while all 48 are held. An entry freed by a response can
+take a request accepted in the same cycle. A credit taken back by a response can be used from
 the cycle after that response. Tags need not be unique, but a client that
 reuses a tag while it is outstanding cannot tell the two responses apart.
 
@@ -2068,7 +2072,9 @@ frees, because reads then leave it the last free ID and the last ID for
 walks. An INVAL is applied at most 11 cycles after its broadcast, however
 busy snoops of other lines keep the walk cache, and a SYNC waits for no
 walk. Line reads leave in the order of the line buffer's read queue, and a
-read held on a snooped line moves to its back.
+read held on a snooped line moves to its back. Requests whose walks keep
+replaying hold at most the 48 shared entries of the pending buffer, so every
+client can still have one request accepted (see `Client request ports`_).
 
 A result that has left its walk but whose response is not yet sent is not
 affected by a snoop, and the block keeps no record of its lines. A request can

@@ -102,8 +102,9 @@ Intake to pending buffer
 ------------------------
 
 The intake registers the accepted request and presents it on ``in_pb_*`` in
-the cycle after the handshake. ``pb_in_full`` is registered, and while it is
-low the pending buffer can always take one allocation. ``pb_in_rsp_sent``
+the cycle after the handshake. The intake's own counts keep an entry free for
+every request that it accepts, so it does not read ``pb_in_full``, which only
+its checker watches. ``pb_in_rsp_sent``
 carries one bit per client whose response left in that cycle, which returns a
 request credit to the intake.
 
@@ -330,11 +331,28 @@ Request intake
 --------------
 
 In the cycle of the handshake a client is eligible while its request is
-valid, its outstanding count is below its limit, ``pb_in_full`` is low and
-the block is out of reset. The weighted round-robin grants one client, and
+valid, its outstanding count is below its limit, its request can have an entry
+and the block is out of reset. The weighted round-robin grants one client, and
 only that client's ready goes high. The accepted request is registered and is
 on ``in_pb_*`` in the next cycle. Ready is low during reset and in the first
 cycle after it.
+
+The intake counts each client's outstanding requests from the handshake to
+the response (``in_out_q``), and the requests beyond each client's first in
+one register (``in_shared_q``). A request takes a shared entry when its client
+has two or more outstanding, or one whose response is not leaving in that
+cycle. Such a request can have an entry while ``in_shared_q`` is below
+``ALB_PEND_SHARED`` (48) or a response of a request beyond its client's first
+leaves in that cycle. Every other request is the first of its client and
+always has an entry, because the requests outstanding never exceed
+``ALB_PEND_RESERVE`` (one per client) plus the shared entries. The count
+steps down by the responses of that cycle that leave a client with one or more
+outstanding, and up by one for an accepted request that takes a shared entry.
+A request is counted from its handshake, before it takes its entry, until its
+response leaves, a cycle after its entry is freed, so the counts never
+understate the entries held. A stalled request stays outstanding in its entry
+and is counted like any other. Every term of the ready but ``cl_req_valid``
+comes from registers.
 
 Pending buffer and dispatch
 ---------------------------
