@@ -476,6 +476,7 @@ module tb;
 `include "tb_tests_cycle0.svh"
 `include "tb_tests_progress.svh"
 `include "tb_tests_progress_soak.svh"
+`include "tb_tests_progress_amo.svh"
 `include "tb_tests_apb.svh"
 
   initial begin
