@@ -3,17 +3,17 @@
   // Bound in cycles from a read's acceptance to its response, with every AtomicCompare to the leaf
   // failing. A round is one AtomicCompare to the leaf line and the fill after it: the hold from its
   // issue to its R and B (amo_latency), the read of the line (latency and the beats), the check turn
-  // (at most 8 cycles) and 24 cycles to create and issue the next AtomicCompare and to send the
-  // response. In each round one walk holding a PTE of the line sends its AtomicCompare and the others
-  // drop that PTE, and the walks are picked for their check in turn, so a walk waits at most one
-  // round per walk context. The read waits so in the walk that it joined, whose writes fail, and
-  // again in the walk that it makes alone afterwards, whose walk context can take the starve limit
-  // of 512 cycles to come free. The first walks also fetch the context and read three levels cold,
-  // each read behind the beats of every other read ID.
-  //   bound = 2 x ALB_WALK_N x (amo_latency + latency + ALB_BEATS + 36) + 512
+  // (at most 8 cycles) and 28 cycles to create and issue the next AtomicCompare and to send the
+  // responses. In each round one walk holding a PTE of the line sends its AtomicCompare and the
+  // others drop that PTE. The walks are picked for their check in turn, so the walk that the read
+  // joined sends its own AtomicCompare within one round per walk context. The read then walks alone,
+  // which takes no joins and so no replays: a walk context within the starve limit of 512 cycles
+  // and one round more, and one hold and one fill. The first walks also fetch the context and read
+  // three levels cold, each read behind the beats of every other read ID.
+  //   bound = (ALB_WALK_N + 2) x (amo_latency + latency + ALB_BEATS + 36) + 512
   //           + 4 x (latency + ALB_BEATS x ALB_RD_IDS)
   function automatic longint unsigned pa_bound(int unsigned latency, int unsigned amo_latency);
-    return 64'(2 * ALB_WALK_N) * 64'(amo_latency + latency + ALB_BEATS + 36) + 64'd512 +
+    return 64'(ALB_WALK_N + 2) * 64'(amo_latency + latency + ALB_BEATS + 36) + 64'd512 +
            64'd4 * 64'(latency + ALB_BEATS * ALB_RD_IDS);
   endfunction
 
@@ -87,7 +87,7 @@
     end
 
     pg_bound = 64'(knob("BOUND", int'(pa_bound(rlat, alat))));
-    bound_text = $sformatf("bound %0d cycles = 2 x %0d walk contexts x (%0d AtomicCompare latency + %0d read latency + %0d beats + 36) + 512 + 4 x (%0d + %0d beats x %0d read IDs)",
+    bound_text = $sformatf("bound %0d cycles = (%0d walk contexts + 2) x (%0d AtomicCompare latency + %0d read latency + %0d beats + 36) + 512 + 4 x (%0d + %0d beats x %0d read IDs)",
                            pg_bound, ALB_WALK_N, alat, rlat, ALB_BEATS, rlat, ALB_BEATS, ALB_RD_IDS);
     for (int i = int'(writers); i < ALB_NCLI; i++) pg_watch[i] = 1;
     $display("[%0d] %s: %s, leaf word %h, writes from clients 0 to %0d, reads from %0d to %0d watched, %0d cycles, %s",
