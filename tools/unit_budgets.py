@@ -66,6 +66,7 @@ def main():
         print("usage: unit_budgets.py REPORT...")
         return 2
     inputs, outputs, counts_in, counts_out = {}, {}, {}, {}
+    links, counts_link = {}, {}
     for name in sys.argv[1:]:
         for pins, slack in read_paths(pathlib.Path(name)):
             for source, sink, time in crossings(pins):
@@ -73,6 +74,9 @@ def main():
                 outputs[source] = max(outputs.get(source, 0.0), PERIOD - UNCERTAINTY - slack - time)
                 counts_in[sink] = counts_in.get(sink, 0) + 1
                 counts_out[source] = counts_out.get(source, 0) + 1
+                arrival, after = links.get((source, sink), (0.0, 0.0))
+                links[(source, sink)] = (max(arrival, time), max(after, PERIOD - UNCERTAINTY - slack - time))
+                counts_link[(source, sink)] = counts_link.get((source, sink), 0) + 1
 
     # Print the measured figures, then the budgets that they give
     print(f"{'unit':<16}{'input max':>10}{'paths in':>9}{'output max':>11}{'paths out':>10}"
@@ -83,6 +87,16 @@ def main():
         print(f"{unit:<16}{inputs.get(unit, 0.0):>10.1f}{paths_in:>9}{outputs.get(unit, 0.0):>11.1f}"
               f"{paths_out:>10}{budget(inputs.get(unit, 0.0), paths_in):>13.0f}"
               f"{budget(outputs.get(unit, 0.0), paths_out):>14.0f}")
+
+    # Print the same figures for each pair of units, the budgets of a family of ports
+    print()
+    print(f"{'from unit':<16}{'to unit':<16}{'paths':>6}{'arrival':>9}{'after':>9}"
+          f"{'input budget':>13}{'output budget':>14}")
+    for source, sink in sorted(links):
+        arrival, after = links[(source, sink)]
+        paths = counts_link[(source, sink)]
+        print(f"{source:<16}{sink:<16}{paths:>6}{arrival:>9.1f}{after:>9.1f}"
+              f"{budget(arrival, paths):>13.0f}{budget(after, paths):>14.0f}")
     return 0
 
 
