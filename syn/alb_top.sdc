@@ -22,7 +22,24 @@ set port_delays {
   alb_line_buf       {1120 150 900  50}
   alb_pending        {900  150 1470 50}
   alb_walk_cache     {900  150 900  50}
-  alb_walk_engine    {1120 150 1710 50}
+  alb_walk_engine    {900  150 1480 50}
+}
+
+# Port delays of a unit's families of ports, those that it shares with one
+# other unit: input pattern, output pattern, then the four figures as above.
+# Each family's maxima are measured on the cross-unit paths between the two
+# units alone, with the same rounding and floor. They replace the unit's row,
+# which would otherwise give an input-to-output path of the unit the period
+# less the worst input and the worst output of two different neighbours.
+set port_families {
+  alb_walk_engine {
+    {pb_we_*  we_pb_* 900 150 900  50}
+    {lb_we_*  we_lb_* 900 150 1480 50}
+    {wc_we_*  we_wc_* 900 150 900  50}
+    {ax_we_*  we_ax_* 900 150 900  50}
+    {cq_inv_* we_cq_* 900 150 900  50}
+    {sn_we_*  {}      900 150 900  50}
+  }
 }
 
 # Take the unit from the layout flow, or the block
@@ -44,6 +61,28 @@ set_input_delay -max $in_max -clock clk $inputs
 set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
+
+# Give each family of the unit's ports its own figures
+if {[dict exists $port_families $unit]} {
+  foreach family [dict get $port_families $unit] {
+    lassign $family in_pattern out_pattern family_in_max family_in_min family_out_max family_out_min
+    if {$in_pattern ne ""} {
+      set family_inputs [get_ports -quiet $in_pattern]
+      if {[llength $family_inputs] > 0} {
+        set_input_delay -max $family_in_max -clock clk $family_inputs
+        set_input_delay -min $family_in_min -clock clk $family_inputs
+      }
+    }
+    if {$out_pattern ne ""} {
+      set family_outputs [get_ports -quiet $out_pattern]
+      if {[llength $family_outputs] > 0} {
+        set_output_delay -max $family_out_max -clock clk $family_outputs
+        set_output_delay -min $family_out_min -clock clk $family_outputs
+      }
+    }
+    puts "constraints: port delays of $unit family $in_pattern $out_pattern: input $family_in_max and $family_in_min, output $family_out_max and $family_out_min"
+  }
+}
 
 # Give the block's ports that a unit drives or reads the block's own budget, because a unit's
 # measured figures describe only its paths to and from other units

@@ -28,16 +28,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Pack the walk engine tighter, to shorten the wires of its failing paths
-# The repair in global routing is skipped, because detailed routing stopped
-# after it when the full-size walk engine missed the clock by over a
-# nanosecond. Hold is therefore repaired with a margin in clock tree
-# synthesis, because routing took 13 ps from the hold of the record's copies
-# of the snoop line without it.
+# Pack the walk engine tighter, to shorten the wires of its failing paths.
+# Repair hold with a margin, because routing took 13 ps from the hold of the
+# record's copies of the snoop line without it.
 ifeq ($(PNR_UNIT),walk_engine)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
-export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN = 30
 endif
 
