@@ -64,9 +64,9 @@ finish in well under an hour. Every unit below 50,000 cells does, and so does
 Synthesis times ideal clocks before any repair, so a small miss there can be
 met after layout. The command queue misses by 111 ps, the line buffer by
 101 ps and the pending buffer by 542 ps in synthesis, and all three meet the
-clock after layout. The walk engine misses by 1,140 ps, on paths from an
-input to an output that its port budgets leave too little time for (see
-Constraints). The walk cache and the walk engine are laid out by ``make
+clock after layout. The walk engine misses by 381 ps, on paths from an
+input to the line buffer's request that its port budgets leave 520 ps for
+(see Constraints). The walk cache and the walk engine are laid out by ``make
 pnr-UNIT PNR_UNITS=UNIT`` at the reduced size, and are not in the default
 ``PNR_UNITS``, because the walk engine misses the clock and their layouts and
 proofs take about 20 minutes each. The cell counts come from the same unit
@@ -122,10 +122,10 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 191,834 (reduced)
+     - 176,468 (reduced)
      - Routed at the reduced size with no router violation and proved
-       equal, but 1,051.2 ps short of setup at WC and
-       494.5 ps at BC, with hold met. The record of consumed lines (136 slots
+       equal, but 152.0 ps short of setup at WC, with setup at BC and
+       hold met. The record of consumed lines (136 slots
        of a 50-bit line address) is held in flops. At the full size it
        synthesized to 446,335 cells, from earlier RTL.
 
@@ -206,9 +206,9 @@ launch earlier than any real one and did not converge.
      - 900
      - 50
    * - ``alb_walk_engine``
-     - 1,120
+     - 900, by family
      - 150
-     - 1,710
+     - 1,480, by family
      - 50
    * - ``alb_faultq``
      - 900
@@ -226,9 +226,10 @@ launch earlier than any real one and did not converge.
      - 900
      - 50
 
-The budgets come from ``make synth`` on the RTL of commit ``409f903`` merged
-with ``2eb1ed3`` (985,483 cells, worst slack -376 ps), which holds the
-restructured R-beat cycle and the rewritten fault queue. You can derive them
+The budgets of every unit but the walk engine come from ``make synth`` on
+the RTL of commit ``409f903`` merged with ``2eb1ed3`` (985,483 cells, worst
+slack -376 ps), which holds the restructured R-beat cycle and the rewritten
+fault queue. You can derive them
 again from the netlist of ``make synth`` with the two commands that
 ``tools/README.rst`` gives. The measured figures are listed below, with the
 crossing paths behind each.
@@ -257,11 +258,6 @@ crossing paths behind each.
      - 124
      - none
      - 0
-   * - ``alb_walk_engine``
-     - 1,115.7
-     - 356
-     - 1,702.8
-     - 60
    * - ``alb_walk_cache``
      - 822.1
      - 59
@@ -269,16 +265,65 @@ crossing paths behind each.
      - 0
 
 Of the crossing paths, 2,672 run from the fault queue into the pending
-buffer, 356 from the pending buffer into the walk engine, and 123 from the
-pending buffer's dispatch (``sk_rd_q``) into the registers of the line
-buffer's request stage, through walk-engine logic that synthesis moved to
-the top level. The walk engine's
-output figure is set by its one path into the line buffer's allocation, and
-its 59 paths into the walk cache need at most 1,374 ps.
+buffer, and 123 from the pending buffer's dispatch (``sk_rd_q``) into the
+registers of the line buffer's request stage, through walk-engine logic that
+synthesis moved to the top level.
+
+The walk engine's ports are budgeted by family, a family being the ports
+that the unit shares with one other unit. A single budget for the unit gives
+a path from one neighbour to another the period less the worst input and
+the worst output of the whole unit, which no path of the block needs. The
+SDC's second table (``port_families``) holds the families, and the unit's
+own row then applies only to ``rst_n``. The figures come from ``make synth``
+on the RTL of commit ``e4a89ed`` (957,078 cells), measured on the same
+20,000 endpoints with the same rounding and floor, and the second table that
+``unit_budgets.py`` prints gives them. Among those endpoints, 61 paths leave
+the walk engine, all from its walk state into the line buffer's request
+stage, and need at most 1,477.5 ps after the border. No path enters the walk
+engine, so every input family keeps 900 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 20 20
+
+   * - Family of ``alb_walk_engine``
+     - Ports
+     - Input max
+     - Output max
+   * - line buffer
+     - ``lb_we_*``, ``we_lb_*``
+     - 900
+     - 1,480
+   * - pending buffer
+     - ``pb_we_*``, ``we_pb_*``
+     - 900
+     - 900
+   * - walk cache
+     - ``wc_we_*``, ``we_wc_*``
+     - 900
+     - 900
+   * - memory master
+     - ``ax_we_*``, ``we_ax_*``
+     - 900
+     - 900
+   * - command queue
+     - ``cq_inv_*``, ``we_cq_*``
+     - 900
+     - 900
+   * - snoop unit
+     - ``sn_we_*``
+     - 900
+     - none
+
+Every family keeps the minima of 150 ps at the inputs and 50 ps at the
+outputs.
 
 Two limits of these budgets must be kept in mind. A unit's maxima apply to
-every port, so an input-to-output path of a unit is left the period less
-both of them, which is 70 ps in the walk engine, although such a path in the
+every port of the unit or of the family, so an input-to-output path of a
+unit is left the period less both of them. In the walk engine, a path from
+the answer of the line buffer or the walk cache to the next line-buffer
+request (``we_lb_req_*``) is left 520 ps, because no crossing path gives
+those inputs a figure above the floor of 900 ps, although such a path in the
 block starts at a register of the line buffer or the walk cache. Also, a path
 that starts at a block port is not counted. The R-beat paths now start at
 the R channel's ports, and synthesis puts the line buffer's decisions of the
@@ -342,8 +387,9 @@ M5 track, between two tracks. A run with an M5 track over the pins left 270
 spacing and end-of-line violations along the pin edge, and nowhere else.
 
 The walk engine is placed at 50% utilization and a placement density of
-0.65, and without the repair during global routing. The pending buffer is
-placed at the same utilization and density, with the repair.
+0.65, and its hold is repaired with a margin of 30 ps
+(``HOLD_SLACK_MARGIN``). The pending buffer is placed at the same
+utilization and density.
 
 Running the layouts
 ===================
@@ -398,7 +444,7 @@ elaborated with the same define.
 
 Every layout is of the RTL of commit ``e4a89ed``, which is that of this
 release, and was made under the budgets above. The walk engine was laid
-out from the RTL of commit ``e4a89ed`` with the settings of ``dbd7359``, the
+out from the RTL of commit ``e4a89ed`` with the settings of ``d47a1b4``, the
 line buffer from ``475ca75``, and the
 pending buffer, the memory master and the command queue from ``cab3084``,
 whose RTL of those units is that of ``e4a89ed``. The context cache was laid
@@ -407,40 +453,46 @@ out from ``057916e``, the registers from ``75e6b76``, the other units from
 ``f1a3547`` have it.
 
 The walk engine at the reduced size routes with no violation, and its
-routed netlist is proved equal to its RTL, but it misses setup at both
-corners. Its worst setup path at each corner is an output reached from an
-input in the same cycle, from the line buffer's answer (``lb_we_rsp_walk``)
-through the check of a HIT answer to the walk-cache lookup of the next
-stage (``we_wc_lk_s2root``), 1,128.4 ps short at WC and 541.2 ps at BC on
-the RTL of commit ``e4a89ed``, where it also misses hold by 11.7 ps at WC.
-On the RTL of commit ``f1a3547`` it missed setup by 1,051.2 ps at WC and
-494.5 ps at BC and met hold. On commit ``d22c644`` it
-missed by 1,111.7 ps, with 270 failing setup endpoints at each corner. The
-others end at the next line-buffer request (``we_lb_req_addr``, 927.9 ps
-short), the walk-cache fill and the results to the pending buffer and the
-command queue. The layout of commit ``409f903`` missed by 1,197.8 ps, worst
-on the same start to ``we_lb_req_addr``. Such a path takes about 1,200 ps at
-WC after layout, and the unit's budget of 1,120 ps at its inputs and
-1,710 ps at its outputs leaves it 70 ps. In the block, the answer comes from
-registers of the line buffer, and the walk cache registers every lookup
-input (``wc_lk1_*``) as it arrives. The block's synthesis (``make synth`` on
-the RTL of ``42b663a`` merged with ``2eb1ed3``) lists its 5,000 worst
-endpoints, all with 153 ps of slack or less, and the only one among them
-that the walk engine reaches in another unit is a lookup register of the
-walk cache, at 139 ps. The block's synthesis meets these paths, so the
-unit's misses come from its budget rather than from its logic. Because that miss is far beyond the clock, the unit
-synthesis relaxes the whole clock for the rest of the unit, and on commit
-``d22c644`` a path from a register of the hash context (``turn_sel_q``) to
-the lookup address missed by 846 ps at WC too, while paths between registers
-met the clock. Its hold misses were on seven registers of the fill links,
-from the walk cache's fill walk (``wc_we_fill_walk``), whose minimum input
-delay of 150 ps is below the unit's clock latency of about 350 ps at WC. The
-layout of the RTL of commit ``f1a3547`` met hold at both corners. On the RTL
-of commit ``e4a89ed`` the hold misses are on the record's copies of the
-snoop line, from the unit's snoop input (``sn_we_inv_line``) with the same
-minimum input delay. The repair in clock tree synthesis runs with a hold
-margin of 30 ps, and no repair runs after routing in this unit, so routing
-takes the margin back on these paths.
+routed netlist is proved equal to its RTL, but it misses setup at WC. On
+the RTL of commit ``e4a89ed`` with the family budgets and the settings of
+``d47a1b4`` it lays out to 213,919 cells and misses by 152.0 ps at WC, with
+184 failing endpoints and a total negative slack of -11.4 ns. It meets
+setup at BC with 173.9 ps to spare, and hold with 54.8 ps at WC and 28.5 ps
+at BC. Its 20 worst paths are outputs reached from an input in the same
+cycle, from the line buffer's answer (``lb_we_rsp_walk``,
+``lb_we_rsp_status``, ``lb_we_rsp_valid``) to the next line-buffer request
+(``we_lb_req_addr``, ``we_lb_req_valid``), which the budgets leave 520 ps
+for and which takes about 670 ps at WC after layout. In the layout without
+the repair during global routing (below), the 190 failing endpoints were
+58 bits of that request and 132 bits of the walk-cache lookup of the next
+stage (``we_wc_lk_addr``, ``we_wc_lk_s2root`` and others, 1,100 ps of
+budget), every one reached from the answer, through the check of a HIT
+answer for the lookup. In the block, the answer comes from
+registers of the line buffer, the request enters the line buffer's
+request stage, and the walk cache registers every lookup input
+(``wc_lk1_*``) as it arrives. The block's synthesis lists no path from the
+line buffer through the walk engine among its 20,000 worst endpoints, so
+these misses come from the floor of 900 ps at the walk engine's inputs
+rather than from its logic.
+
+The repair during global routing runs in this unit too, with the hold
+margin of 30 ps, and it takes the worst WC slack from -196.9 ps to
+-157.3 ps before detailed routing. It adds 4,268 hold buffers to the
+8,485 of clock tree synthesis. Without it the same layout missed setup by
+174.0 ps at WC (-17.6 ns in all) and met hold with 14.1 ps to spare at WC.
+The repair had been skipped because detailed routing stopped after it when
+the full-size walk engine missed the clock by over a nanosecond.
+
+With one budget for the whole unit (1,120 ps at the inputs and 1,710 ps at
+the outputs, which leaves 70 ps from an input to an output), the layout of
+the RTL of commit ``e4a89ed`` missed setup by 1,128.4 ps at WC and
+541.2 ps at BC, with a total negative slack of -252.8 ns at WC, and missed
+hold by 11.7 ps at WC. Its hold misses were on the record's copies of the
+snoop line, from the unit's snoop input (``sn_we_inv_line``, minimum input
+delay 150 ps), because no repair ran after routing. Under that budget the
+RTL of commit ``f1a3547`` missed setup by 1,051.2 ps at WC and 494.5 ps at
+BC and met hold, and that of ``d22c644`` missed setup by 1,111.7 ps at
+WC.
 
 The pending buffer's latest paths run from an input to an output, from the
 page-request limit (``rg_pb_prq_limit``) through the stall decision to the
