@@ -46,6 +46,8 @@ module alb_walk_check (
     hash_size,
     hash_turn_walk,
     rec_alloc_ready,
+    step_due,
+    lk_due,
     start_mode,
     chk_grant,
     chk_idx,
@@ -199,6 +201,8 @@ module alb_walk_check (
 
   // Issue stage
   input wire rec_alloc_ready;
+  input wire step_due;
+  input wire lk_due;
 
   wire [ALB_HPOS_W-1:0] chk_pos;
   wire chk_err;
@@ -653,11 +657,14 @@ module alb_walk_check (
   // keep it in the next cycle only when the check issues exactly that read. This keeps the checks
   // off the line buffer's tag compare. A guest table page walked again as a write is never sent
   // early, because its address comes from the table's GPA and not from the PTE.
+  // Send nothing early while a held request pick is due, nor with a lookup while a held lookup
+  // pick is due. The walk then asks the issue stage like any walk.
   assign spec_pointer = chk_pte[ALB_PTE_V] && !chk_pte[ALB_PTE_R] && !chk_pte[ALB_PTE_WRITE] &&
                         !chk_pte[ALB_PTE_X];
   assign spec_leaf = chk_pte[ALB_PTE_V] &&
                      (chk_pte[ALB_PTE_R] || chk_pte[ALB_PTE_WRITE] || chk_pte[ALB_PTE_X]);
-  assign chk_spec = chk_fire && !chk_hashed && rec_alloc_ready && !chk_err &&
+  assign chk_spec = chk_fire && !chk_hashed && rec_alloc_ready && !chk_err && !step_due &&
+                    !(lk_due && !chk_s2 && chk_nested) &&
                     (spec_pointer || (spec_leaf && ((!chk_s2 && chk_nested) ||
                                                     (chk_table_read && !wk_rewalk[chk_idx] &&
                                                      !wk_hashed[chk_idx]))));

@@ -414,9 +414,12 @@ module alb_walk_engine (
   wire [ALB_WALK_N-1:0] step_grant;
   wire [ALB_WALK_W-1:0] step_idx;
   wire step_fire;
+  wire step_due;
   wire [ALB_WALK_N-1:0] lk_req;
   wire [ALB_WALK_N-1:0] lk_grant;
   wire lk_fire;
+  wire lk_due;
+  wire start_lk_yield;
   wire [ALB_PA_W-1:0] step_addr;
   wire rec_alloc_ready;
   wire [ALB_WALK_N-1:0] rec_hit_walks;
@@ -446,6 +449,10 @@ module alb_walk_engine (
   // Fill stage
   wire fill_valid_q;
   wire [ALB_WALK_W-1:0] fill_walk_q;
+
+  // Keep a start off the lookup port while a held lookup pick is due. The bank sends a start
+  // that the check stage's lookup preempts through the lookup pick, and does the same here.
+  assign start_lk_yield = chk_spec_lk || lk_due;
 
   // Walk contexts
   alb_walk_bank u_bank (
@@ -512,7 +519,7 @@ module alb_walk_engine (
       .chk_next_addr      (chk_next_addr),
       .chk_direct         (chk_direct),
       .chk_fast           (chk_fast),
-      .chk_spec_lk        (chk_spec_lk),
+      .chk_spec_lk        (start_lk_yield),
       .chk_sub_gpa        (chk_sub_gpa),
       .chk_rec_level      (chk_rec_level),
       .chk_rec_addr       (chk_rec_addr),
@@ -661,6 +668,8 @@ module alb_walk_engine (
       .hash_size        (hash_size),
       .hash_turn_walk   (hash_turn_walk),
       .rec_alloc_ready  (rec_alloc_ready),
+      .step_due         (step_due),
+      .lk_due           (lk_due),
       .start_mode       (start_mode),
       .chk_grant        (chk_grant),
       .chk_idx          (chk_idx),
@@ -841,8 +850,10 @@ module alb_walk_engine (
       .step_grant          (step_grant),
       .step_idx            (step_idx),
       .step_fire           (step_fire),
+      .step_due            (step_due),
       .lk_grant            (lk_grant),
       .lk_fire             (lk_fire),
+      .lk_due              (lk_due),
       .step_addr           (step_addr),
       .rec_alloc_ready     (rec_alloc_ready),
       .rec_hit_walks       (rec_hit_walks),

@@ -75,8 +75,10 @@ module alb_walk_issue (
     step_grant,
     step_idx,
     step_fire,
+    step_due,
     lk_grant,
     lk_fire,
+    lk_due,
     step_addr,
     rec_alloc_ready,
     rec_hit_walks,
@@ -186,8 +188,10 @@ module alb_walk_issue (
   output wire [ALB_WALK_N-1:0] step_grant;
   output wire [ALB_WALK_W-1:0] step_idx;
   output wire step_fire;
+  output wire step_due;
   output wire [ALB_WALK_N-1:0] lk_grant;
   output wire lk_fire;
+  output wire lk_due;
   output wire [ALB_PA_W-1:0] step_addr;
   output wire rec_alloc_ready;
   output wire [ALB_WALK_N-1:0] rec_hit_walks;
@@ -225,6 +229,10 @@ module alb_walk_issue (
   wire [ALB_LEVEL_W-1:0] wk_s1_level[0:ALB_WALK_N-1];
   wire [ALB_LEVEL_W-1:0] wk_level[0:ALB_WALK_N-1];
   wire [ALB_PPN_W-1:0] wk_table[0:ALB_WALK_N-1];
+
+  // Cycles that a held pick waits for the check stage or a start before they give way to it
+  localparam PICK_WAIT_W = 3;
+  localparam [PICK_WAIT_W-1:0] PICK_WAIT_LAST = 3'd7;
 
   integer i;
   genvar g;
@@ -352,7 +360,7 @@ module alb_walk_issue (
   end
 
   // Pick the walk-cache lookup of the next cycle from registered requests. A pick that a start
-  // or the check stage's lookup preempts is held and waits.
+  // or the check stage's lookup preempts is held and waits, for at most PICK_WAIT_LAST cycles.
   wire [ALB_WALK_N-1:0] lk_cand;
   wire [ALB_WALK_N-1:0] lk_rr_grant;
   wire [ALB_WALK_W-1:0] lk_rr_idx;
@@ -399,23 +407,49 @@ module alb_walk_issue (
   assign lk_idx = lk_pick_idx_q;
   assign lk_fire = lk_asks && !chk_spec_lk && !start_lookup;
 
+  // Count the cycles that the held lookup pick has waited, and flag the last one a cycle ahead.
+  // While the flag is set the check stage sends no early read that takes the lookup port, and a
+  // start asks through the lookup pick, because either could otherwise take the port every cycle.
+  reg [PICK_WAIT_W-1:0] lk_wait_q;
+  reg lk_due_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_wait_q <= {PICK_WAIT_W{1'b0}};
+      lk_due_q  <= 1'b0;
+    end else if (lk_held) begin
+      lk_wait_q <= lk_due_q ? PICK_WAIT_LAST : lk_wait_q + 1'b1;
+      lk_due_q  <= lk_due_q || (lk_wait_q == PICK_WAIT_LAST - 1'b1);
+    end else begin
+      lk_wait_q <= {PICK_WAIT_W{1'b0}};
+      lk_due_q  <= 1'b0;
+    end
+  end
+
+  assign lk_due = lk_due_q;
+
   // Pick the line-buffer request of the next cycle from registered requests, the oldest walk
   // first, then in turn. A sub-walk is a candidate with the lookup picked for it, so that its
   // first probe leaves in the cycle of its lookup. A pick that the check stage's request
-  // preempts is held and waits. Snoops that keep replaying every walk would otherwise hold them
-  // all in step, so that none ends between two rewrites of lines they share.
+  // preempts is held and waits, for at most PICK_WAIT_LAST cycles. Snoops that keep replaying
+  // every walk would otherwise hold them all in step, so that none ends between two rewrites of
+  // lines they share.
   wire [ALB_WALK_N-1:0] step_next_cand;
   wire step_held;
   wire [ALB_WALK_N-1:0] step_next;
   wire [ALB_WALK_W-1:0] step_next_idx;
   reg [ALB_WALK_N-1:0] step_pick_q;
   reg [ALB_WALK_W-1:0] step_pick_idx_q;
+  reg oldest_last_q;
 
+  // Give the pick after an oldest-first pick to the round-robin. A pick that leaves takes its
+  // walk out of the next pick anyway, so this costs the oldest walk nothing, but an oldest
+  // sub-walk whose held lookup drops each of its picks would otherwise win every pick.
   assign step_next_cand = (step_cand & ~(step_fire ? step_grant : {ALB_WALK_N{1'b0}})) |
       (lk_next & wk_s2);
   assign step_held = ((step_req & step_pick_q) != {ALB_WALK_N{1'b0}}) && !step_fire &&
       ((step_pick_q & lk_grant) == {ALB_WALK_N{1'b0}});
-  assign oldest_step = (step_next_cand & oldest_q) != {ALB_WALK_N{1'b0}};
+  assign oldest_step = ((step_next_cand & oldest_q) != {ALB_WALK_N{1'b0}}) && !oldest_last_q;
 
   alb_rr_arb #(
       .N  (ALB_WALK_N),
@@ -437,11 +471,35 @@ module alb_walk_issue (
     if (!rst_n) begin
       step_pick_q <= {ALB_WALK_N{1'b0}};
       step_pick_idx_q <= {ALB_WALK_W{1'b0}};
+      oldest_last_q <= 1'b0;
     end else begin
       step_pick_q <= step_next;
       step_pick_idx_q <= step_next_idx;
+      if (!step_held) begin
+        oldest_last_q <= oldest_step;
+      end
     end
   end
+
+  // Count the cycles that the held request pick has waited, and flag the last one a cycle
+  // ahead. While the flag is set the check stage sends no early read.
+  reg [PICK_WAIT_W-1:0] step_wait_q;
+  reg step_due_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_wait_q <= {PICK_WAIT_W{1'b0}};
+      step_due_q  <= 1'b0;
+    end else if (step_held) begin
+      step_wait_q <= step_due_q ? PICK_WAIT_LAST : step_wait_q + 1'b1;
+      step_due_q  <= step_due_q || (step_wait_q == PICK_WAIT_LAST - 1'b1);
+    end else begin
+      step_wait_q <= {PICK_WAIT_W{1'b0}};
+      step_due_q  <= 1'b0;
+    end
+  end
+
+  assign step_due = step_due_q;
 
   assign step_grant = step_pick_q;
   assign step_idx = step_pick_idx_q;

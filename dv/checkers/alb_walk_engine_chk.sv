@@ -59,6 +59,9 @@ module alb_walk_engine_chk #(
     input logic [WALK_W-1:0] we_wc_lk_walk,
     input logic [WALK_W-1:0] chk_idx,
     input logic rec_alloc_ready,
+    input logic step_due,
+    input logic lk_due,
+    input logic chk_sub,
     input logic [WALK_W-1:0] we_lb_req_walk,
     input logic [SLOT_N-1:0] slot_valid,
     input logic [WALK_W-1:0] slot_walk[SLOT_N],
@@ -373,10 +376,11 @@ module alb_walk_engine_chk #(
   end
 
   // A checked pointer issues its next read in the same cycle when a slot is free, except the
-  // walk of a guest table page again as a write
+  // walk of a guest table page again as a write and a read that gives way to a held pick
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_rewalk |->
+    chk_fire && chk_issue && !chk_gpa_bad && rec_alloc_ready && !chk_hashed && !chk_rewalk &&
+        !step_due && !(lk_due && chk_sub) |->
         chk_fast && we_lb_req_valid && we_lb_req_walk == chk_idx)
   else begin
     alb_chk_pkg::note_failure();
