@@ -19,6 +19,7 @@ dv/checkers/alb_intake_chk.sv
 dv/checkers/alb_lb_beat_chk.sv
 dv/checkers/alb_line_buf_chk.sv
 dv/checkers/alb_pending_chk.sv
+dv/checkers/alb_pick_bound_chk.sv
 dv/checkers/alb_regs_chk.sv
 dv/checkers/alb_rr_tree_chk.sv
 dv/checkers/alb_rsp_port_chk.sv
@@ -40,6 +41,7 @@ dv/checkers/alb_intake_bind.sv
 dv/checkers/alb_lb_beat_bind.sv
 dv/checkers/alb_line_buf_bind.sv
 dv/checkers/alb_pending_bind.sv
+dv/checkers/alb_pick_bound_bind.sv
 dv/checkers/alb_regs_bind.sv
 dv/checkers/alb_rr_tree_bind.sv
 dv/checkers/alb_rsp_port_bind.sv

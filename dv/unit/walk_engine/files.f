@@ -20,8 +20,10 @@ rtl/alb_walk_engine.v
 dv/checkers/alb_chk_pkg.sv
 dv/checkers/alb_walk_engine_chk.sv
 dv/checkers/alb_chk_pick_chk.sv
+dv/checkers/alb_pick_bound_chk.sv
 dv/checkers/alb_walk_record_chk.sv
 dv/unit/walk_engine/tb_walk_engine.sv
 dv/checkers/alb_walk_engine_bind.sv
 dv/checkers/alb_chk_pick_bind.sv
+dv/checkers/alb_pick_bound_bind.sv
 dv/checkers/alb_walk_record_bind.sv

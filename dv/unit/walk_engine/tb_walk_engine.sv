@@ -4,6 +4,7 @@ module walk_env #(
     parameter int SLOTS = 256,
     parameter int SLOT_W = 8,
     parameter bit POOL_TEST = 1'b0,
+    parameter bit PICK_TEST = 1'b0,
     parameter int SEED = 1
 ) (
     input  logic clk,
@@ -2334,6 +2335,245 @@ module walk_env #(
     lb_wait_min = 0;
   endtask
 
+  // Issue picks while the check stage and starts keep their ports busy
+  // The watched walk asks for no rewritten line, so the bounds of the specification hold for it.
+  localparam int PICK_HOLD_LAST = 7;
+  localparam int PICK_STEP_WAIT_LAST = (PICK_HOLD_LAST + 1) * (2 * WALK_N + 1) - 1;
+  localparam int PICK_LK_WAIT_LAST = (PICK_HOLD_LAST + 1) * WALK_N - 1;
+
+  int pick_watch = -1;
+  int pick_step_wait;
+  int pick_step_hold;
+  int pick_lk_wait;
+  int pick_lk_hold;
+  int pick_step_wait_max;
+  int pick_step_hold_max;
+  int pick_lk_wait_max;
+  int pick_lk_hold_max;
+  int pick_step_served;
+  int pick_lk_served;
+  int pick_cycles;
+  int pick_spec_cycles;
+  int pick_start_lk_cycles;
+  bit pick_snoop_en;
+  logic [49:0] pick_busy_lines[$];
+
+  // Measure the watched walk's waits, the request's only while a record slot is free
+  always @(posedge clk) begin
+    if (rst_n && pick_watch >= 0) begin
+      automatic int q = pick_watch;
+      pick_cycles++;
+      if (dut.chk_spec) pick_spec_cycles++;
+      if (dut.start_lookup) pick_start_lk_cycles++;
+      if (dut.step_req[q] && !(dut.step_fire && dut.step_grant[q])) begin
+        if (dut.rec_alloc_ready) begin
+          pick_step_wait++;
+          if (dut.step_grant[q]) pick_step_hold++;
+        end
+      end else begin
+        if (dut.step_req[q]) pick_step_served++;
+        pick_step_wait = 0;
+        pick_step_hold = 0;
+      end
+      if (!dut.step_grant[q]) pick_step_hold = 0;
+      if (dut.lk_req[q] && !(dut.lk_fire && dut.lk_grant[q])) begin
+        pick_lk_wait++;
+        if (dut.lk_grant[q]) pick_lk_hold++;
+      end else begin
+        if (dut.lk_req[q]) pick_lk_served++;
+        pick_lk_wait = 0;
+        pick_lk_hold = 0;
+      end
+      if (!dut.lk_grant[q]) pick_lk_hold = 0;
+      if (pick_step_wait > pick_step_wait_max) pick_step_wait_max = pick_step_wait;
+      if (pick_step_hold > pick_step_hold_max) pick_step_hold_max = pick_step_hold;
+      if (pick_lk_wait > pick_lk_wait_max) pick_lk_wait_max = pick_lk_wait;
+      if (pick_lk_hold > pick_lk_hold_max) pick_lk_hold_max = pick_lk_hold;
+    end
+  end
+
+  // Drive a start on a free walk context in this cycle, or return -1 when none is free
+  function automatic int pick_start(input ctx_t c, input logic [63:0] va, input int hit_level);
+    int walk = -1;
+    for (int w = 0; w < WALK_N; w++) begin
+      if (walk < 0 && we_pb_free[w] && !w_active[w]) walk = w;
+    end
+    if (walk < 0) return -1;
+    w_ctx[walk] = c;
+    w_va[walk] = va;
+    w_acc[walk] = 3'b001;
+    w_active[walk] = 1;
+    w_expect_redo[walk] = 0;
+    w_hit_level[walk] = hit_level;
+    start_order.push_back(walk);
+    pb_we_start_valid = 1'b1;
+    pb_we_start_walk = walk_t'(walk);
+    pb_we_start_alone = 1'b0;
+    pb_we_start_ctxid = c.ctxid;
+    pb_we_start_va = va;
+    pb_we_start_acc = 2'd0;
+    pb_we_start_ctx = bundle(c);
+    pb_we_start_ctx_line = 50'((CTX_BASE >> 6) + 56'(c.ctxid));
+    return walk;
+  endfunction
+
+  // Nested Sv39 over Sv39x4 walk of 15 reads, every one of them but the first sent by the check
+  task automatic pick_nested_walk(input logic [15:0] ctxid, output ctx_t c, output logic [63:0] va,
+                                  output logic [55:0] leaf_slot);
+    logic [63:0] pte;
+    c = new_nested_ctx(ctxid, SV39, 2'd1, 1'b1);
+    va = canon(SV39, {$urandom(), $urandom()});
+    leaf_slot = nmap(c, va, 0, leaf_pte(0, F_RWX | F_U));
+    pte = mem_rd(leaf_slot);
+    void'(s2_map(c, {8'h00, pte[53:10], 12'h000}, 0, make_pte(44'h32_0000 + 44'(ctxid), F_RWX | F_U)));
+  endtask
+
+  // Snoop the lines of the busy walks now and then, so that they replay
+  task automatic pick_snoops();
+    while (pick_snoop_en) begin
+      repeat ($urandom_range(60, 30)) @(negedge clk);
+      if (!pick_snoop_en) break;
+      snoop(pick_busy_lines[$urandom_range(pick_busy_lines.size() - 1)]);
+    end
+  endtask
+
+  function automatic void pick_clear();
+    pick_step_wait = 0;
+    pick_step_hold = 0;
+    pick_lk_wait = 0;
+    pick_lk_hold = 0;
+    pick_step_wait_max = 0;
+    pick_step_hold_max = 0;
+    pick_lk_wait_max = 0;
+    pick_lk_hold_max = 0;
+    pick_step_served = 0;
+    pick_lk_served = 0;
+    pick_cycles = 0;
+    pick_spec_cycles = 0;
+    pick_start_lk_cycles = 0;
+  endfunction
+
+  task automatic test_pick_bound(input int trials);
+    ctx_t busy_ctx[WALK_N];
+    logic [63:0] busy_va[WALK_N];
+    ctx_t quiet_ctx;
+    logic [63:0] quiet_va;
+    ctx_t short_ctx;
+    logic [63:0] short_va[16];
+    logic [55:0] slot;
+    int busy_n = WALK_N - 1;
+    int next_busy = 0;
+    int quiet = -1;
+    int quiet_runs = 0;
+    int limit;
+    int w;
+
+    // Keep the check stage busy with nested walks that every line-buffer request hits, and
+    // replay them now and then. Their reads after the first leave from the check stage, so the
+    // request pick of the quiet single-stage walk is held unless the check stage gives way.
+    $display("[%0t] test: issue picks while the check stage sends a read every cycle", $time);
+    lb_hit_pct  = 100;
+    lb_wait_pct = 0;
+    for (int i = 0; i < busy_n; i++) begin
+      pick_nested_walk(16'(900 + i), busy_ctx[i], busy_va[i], slot);
+      pick_busy_lines.push_back(slot[55:6]);
+    end
+    quiet_ctx = new_ctx(16'(940), SV39, 1'b0, 1'b0);
+    quiet_va  = canon(SV39, {$urandom(), $urandom()});
+    void'(map(quiet_ctx, quiet_va, 0, leaf_pte(0, F_RWX)));
+    pick_clear();
+    pick_snoop_en = 1;
+    fork
+      pick_snoops();
+    join_none
+    limit = 40000;
+    while (quiet_runs < trials && limit > 0) begin
+      @(negedge clk);
+      limit--;
+      pb_we_start_valid = 1'b0;
+      if (quiet >= 0 && !w_active[quiet]) begin
+        quiet = -1;
+        quiet_runs++;
+      end
+      if (snoop_hold) continue;
+      if (quiet < 0 && pick_cycles > 100) begin
+        quiet = pick_start(quiet_ctx, quiet_va, -1);
+        if (quiet >= 0) pick_watch = quiet;
+      end else begin
+        automatic int in_flight = 0;
+        for (int k = 0; k < WALK_N; k++) in_flight += w_active[k];
+        if (in_flight < busy_n + (quiet < 0 ? 0 : 1)) begin
+          if (pick_start(busy_ctx[next_busy], busy_va[next_busy], -1) >= 0) begin
+            next_busy = (next_busy + 1) % busy_n;
+          end
+        end
+      end
+      if (pick_watch < 0) pick_cycles++;
+    end
+    @(negedge clk);
+    pb_we_start_valid = 1'b0;
+    pick_snoop_en = 0;
+    $display("[%0t] issue picks: %0d quiet walks, early read in %0d of %0d cycles, %0d requests and %0d lookups served",
+             $time, quiet_runs, pick_spec_cycles, pick_cycles, pick_step_served, pick_lk_served);
+    $display("[%0t] issue picks: quiet request waited up to %0d cycles, held up to %0d; lookup waited up to %0d, held up to %0d",
+             $time, pick_step_wait_max, pick_step_hold_max, pick_lk_wait_max, pick_lk_hold_max);
+    check(quiet_runs == trials, $sformatf("%0d quiet walks finish while the check stage is busy", trials));
+    check(pick_spec_cycles * 4 >= pick_cycles * 3, "the check stage sends an early read in most cycles");
+    check(pick_step_hold_max <= PICK_HOLD_LAST, $sformatf(
+          "a held request pick waits at most %0d cycles (%0d)", PICK_HOLD_LAST, pick_step_hold_max));
+    check(pick_step_wait_max <= PICK_STEP_WAIT_LAST, $sformatf(
+          "a request leaves within %0d cycles (%0d)", PICK_STEP_WAIT_LAST + 1, pick_step_wait_max));
+    check(pick_lk_hold_max <= PICK_HOLD_LAST, $sformatf(
+          "a held lookup pick waits at most %0d cycles (%0d)", PICK_HOLD_LAST, pick_lk_hold_max));
+    pick_watch = -1;
+    wait_idle(20000, "busy nested walks");
+
+    // Start a walk in every cycle that a context is free, each hitting its leaf table in the walk
+    // cache, so that starts take the lookup port while the quiet nested walk asks for its
+    // second-stage lookup through the lookup pick
+    $display("[%0t] test: issue picks while a start takes the lookup port every cycle", $time);
+    short_ctx = new_ctx(16'(941), SV39, 1'b0, 1'b0);
+    for (int i = 0; i < 16; i++) begin
+      short_va[i] = canon(SV39, {$urandom(), $urandom()});
+      void'(map(short_ctx, short_va[i], 0, leaf_pte(0, F_RWX)));
+    end
+    pick_clear();
+    quiet = -1;
+    quiet_runs = 0;
+    limit = 40000;
+    while (quiet_runs < trials && limit > 0) begin
+      @(negedge clk);
+      limit--;
+      pb_we_start_valid = 1'b0;
+      if (quiet >= 0 && !w_active[quiet]) begin
+        quiet = -1;
+        quiet_runs++;
+      end
+      if (quiet < 0) begin
+        quiet = pick_start(busy_ctx[0], busy_va[0], -1);
+        if (quiet >= 0) pick_watch = quiet;
+      end else begin
+        void'(pick_start(short_ctx, short_va[$urandom_range(15)], 0));
+      end
+    end
+    @(negedge clk);
+    pb_we_start_valid = 1'b0;
+    $display("[%0t] issue picks: %0d quiet walks, a start lookup in %0d of %0d cycles, %0d lookups served",
+             $time, quiet_runs, pick_start_lk_cycles, pick_cycles, pick_lk_served);
+    $display("[%0t] issue picks: quiet lookup waited up to %0d cycles, held up to %0d", $time,
+             pick_lk_wait_max, pick_lk_hold_max);
+    check(quiet_runs == trials, $sformatf("%0d quiet walks finish while starts take the lookup port",
+                                          trials));
+    check(pick_start_lk_cycles * 2 > pick_cycles, "a start takes the lookup port in most cycles");
+    check(pick_lk_hold_max <= PICK_HOLD_LAST, $sformatf(
+          "a held lookup pick waits at most %0d cycles (%0d)", PICK_HOLD_LAST, pick_lk_hold_max));
+    check(pick_lk_wait_max <= PICK_LK_WAIT_LAST, $sformatf(
+          "a lookup leaves within %0d cycles (%0d)", PICK_LK_WAIT_LAST + 1, pick_lk_wait_max));
+    pick_watch = -1;
+    wait_idle(20000, "short walks");
+    lb_hit_pct = 100;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed * 7 + SEED));
@@ -2389,7 +2629,9 @@ module walk_env #(
     end
     @(posedge rst_n);
     repeat (3) @(negedge clk);
-    if (POOL_TEST) begin
+    if (PICK_TEST) begin
+      test_pick_bound(24);
+    end else if (POOL_TEST) begin
       test_pool();
       test_pool_rewrite();
     end else begin
@@ -2428,6 +2670,9 @@ module tb_walk_engine;
   int   pool_passed;
   int   pool_failed;
   logic pool_done;
+  int   pick_passed;
+  int   pick_failed;
+  logic pick_done;
 
   always #5 clk = ~clk;
 
@@ -2457,6 +2702,19 @@ module tb_walk_engine;
       .finished(pool_done)
   );
 
+  walk_env #(
+      .SLOTS(ALB_REC_N),
+      .SLOT_W(ALB_REC_W),
+      .PICK_TEST(1'b1),
+      .SEED(3)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .passed(pick_passed),
+      .failed(pick_failed),
+      .finished(pick_done)
+  );
+
 
   initial begin
     static int limit = 400000;
@@ -2465,12 +2723,12 @@ module tb_walk_engine;
     $display("walk_engine: %0d walks, %0d record slots", ALB_WALK_N, ALB_REC_N);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    while (!(main_done && pool_done) && limit > 0) begin
+    while (!(main_done && pool_done && pick_done) && limit > 0) begin
       @(negedge clk);
       limit--;
     end
     if (limit == 0) begin
-      $display("walk_engine: time-out, main %0d pool %0d", main_done, pool_done);
+      $display("walk_engine: time-out, main %0d pool %0d picks %0d", main_done, pool_done, pick_done);
       timeouts++;
     end
     // Count the failed assertions of the bound checkers
@@ -2482,9 +2740,11 @@ module tb_walk_engine;
       $display("walk_engine: both kinds of fault must be seen");
       top_failed++;
     end
-    $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed,
-             main_failed + pool_failed + timeouts + top_failed);
-    if (main_failed + pool_failed + timeouts + top_failed != 0) $fatal(1, "walk_engine: failures");
+    $display("walk_engine: %0d checks passed, %0d failed", main_passed + pool_passed + pick_passed,
+             main_failed + pool_failed + pick_failed + timeouts + top_failed);
+    if (main_failed + pool_failed + pick_failed + timeouts + top_failed != 0) begin
+      $fatal(1, "walk_engine: failures");
+    end
     $finish;
   end
 
