@@ -790,3 +790,21 @@ message model and the pipeline model run by ``make model``.
      - After 7 picks in a row lost to beats, the next pick goes to the
        walks that hold a PTE.
      - check-pick checker
+   * - DR-66
+     - The line-buffer request pick and the walk-cache lookup pick gave way
+       to the check stage's early read and lookup, and the lookup pick also
+       to starts, for as long as these came. Walks that keep replaying can
+       keep the check stage sending an early read in every cycle, and
+       dispatch can start a walk in every cycle, so a held pick could wait
+       without end. An oldest sub-walk whose lookup was held also took, and
+       dropped, every request pick.
+     - medium
+     - A held pick waits at most 7 cycles, and in the next cycle the check
+       stage sends no early read (none with a lookup, for the lookup pick)
+       and a start asks through the lookup pick. The request pick after an
+       oldest-first pick goes round-robin.
+     - issue-pick bound checker (``alb_pick_bound_chk``) and the walk-engine
+       unit test (issue picks while the check stage and starts are busy),
+       whose 7-cycle hold bounds fail on the old rule, top-level tests
+       ``perf_cold_nested``, ``throughput`` and ``hash_rewrite_progress``
+       for the cost

@@ -2058,7 +2058,15 @@ fetch whose last beat arrives meanwhile is given up, as the holders table
 says.
 
 Work that no rewrite touches also gets the shared stages and queues named
-here within a fixed bound, however long other work replays. A hashed walk
+here within a fixed bound, however long other work replays. A walk that is
+ready to send its next read gets the line-buffer request port within 264
+cycles, not counting cycles in which every pooled record slot is taken, and
+a walk that is ready for a walk-cache lookup gets the lookup port within 128
+cycles. A request or lookup picked for a walk gives way to the check stage's
+own read and lookup, and to the lookup of a walk being started, for at most
+7 cycles. At most 32 request picks or 15 lookup picks for other walks,
+counting the one under way, come before the walk's own, because the request
+pick after one for the oldest walk goes round-robin. A hashed walk
 that is ready for its bucket check gets the check turn after at most 127
 turns to other walks, because every eighth turn goes round-robin and the
 others go to the oldest ready walk. The walks that hold a PTE for their

@@ -576,23 +576,39 @@ oldest walk or the round-robin is picked one cycle ahead from the walks'
 registered requests, and the pick is registered, so that the request's
 address is formed from flops. A sub-walk whose walk-cache lookup is picked
 for the next cycle is a candidate too, so that its first probe leaves in the
-cycle of its lookup. The lookup grant is picked a cycle ahead in the same way.
-A pick that the check stage's request preempts (or, for the lookup, a start
-or the check stage's lookup) is held and leaves in a later cycle, and a pick
-whose walk no longer asks is dropped. A walk that reaches the step or the
-lookup in a cycle is picked in the next. The lookup round-robin leaves out
-the current pick whether that pick leaves or is held, because a held pick
-neither moves the pointer nor uses the round-robin's grant. A start, which
-reaches the walk engine late in its cycle, then only chooses between the
-held pick and the round-robin's grant. A
+cycle of its lookup. The lookup grant is picked a cycle ahead in the same way,
+round-robin. A pick that the check stage's request preempts (or, for the
+lookup, a start or the check stage's lookup) is held and leaves in a later
+cycle, and a pick whose walk no longer asks is dropped. A walk that reaches
+the step or the lookup in a cycle is picked in the next. The lookup
+round-robin leaves out the current pick whether that pick leaves or is held,
+because a held pick neither moves the pointer nor uses the round-robin's
+grant. A start, which reaches the walk engine late in its cycle, then only
+chooses between the held pick and the round-robin's grant. A
 redirected walk that reads with a restart pending takes no slot, because it
 never checks that read and a slot taken after the restart's release would
 stay to replay it later from a point it has not reached again. The
 oldest walk is registered from the walks' start order. It goes ahead because
 snoops that replay every walk would otherwise keep them all at the same pace,
-so that none reaches its end between two writes of lines they share. A HIT answer goes straight to the
+so that none reaches its end between two writes of lines they share. The
+pick after an oldest-first pick goes to the round-robin. A pick that leaves
+takes its walk out of the next pick, so the oldest walk loses nothing by
+this, but an oldest sub-walk whose lookup is held would otherwise be picked,
+and dropped, in every cycle. A HIT answer goes straight to the
 check stage, a WAIT parks the walk until a beat names it, and a RETRY parks
 it until the retry wake.
+
+A held pick waits at most 7 cycles. The request pick and the lookup pick
+each count the cycles their pick has been held (3 bits), and a register set
+with the 7th such cycle makes the others give way in the next cycle. For the request pick the check stage
+then sends no early read. For the lookup pick it sends none that takes the
+lookup port, and a start leaves the port to the pick. The checked walk then
+asks for its read or its lookup like any walk, and the started walk asks for
+its lookup through the lookup pick, so each loses a cycle or more. Walks
+that keep replaying could otherwise keep the check stage sending an early
+read in every cycle, and dispatch could start a walk in every cycle. The
+check stage and the start see only the registered flag, so neither gains a
+gate beyond one term from a flop.
 
 The check stage serves one walk per cycle and runs ``alb_radix_step`` on it.
 The walk is picked one cycle ahead and the pick is registered as a one-hot,
@@ -672,7 +688,9 @@ no read is ever made from a PTE that failed its check. The walk then takes
 its normal path (a result, an AtomicCompare or a later request from the step
 arbiter). A request sent early holds the line-buffer port and, for a
 sub-walk, the lookup port in its cycle even when it is dropped. It takes a
-record slot only when the check issues it.
+record slot only when the check issues it. No request is sent early while no
+record slot is free or while a held issue pick is due, and the walk then
+takes the same normal path.
 
 .. list-table::
    :header-rows: 1
