@@ -442,13 +442,14 @@ module alb_walk_issue (
   reg [ALB_WALK_W-1:0] step_pick_idx_q;
   reg oldest_last_q;
 
-  // Give the pick after an oldest-first pick to the round-robin. A pick that leaves takes its
-  // walk out of the next pick anyway, so this costs the oldest walk nothing, but an oldest
-  // sub-walk whose held lookup drops each of its picks would otherwise win every pick.
   assign step_next_cand = (step_cand & ~(step_fire ? step_grant : {ALB_WALK_N{1'b0}})) |
       (lk_next & wk_s2);
   assign step_held = ((step_req & step_pick_q) != {ALB_WALK_N{1'b0}}) && !step_fire &&
       ((step_pick_q & lk_grant) == {ALB_WALK_N{1'b0}});
+
+  // Give the pick after an oldest-first pick to the round-robin. A pick that leaves takes its
+  // walk out of the next pick anyway, so this costs the oldest walk nothing, but an oldest
+  // sub-walk whose held lookup drops each of its picks would otherwise win every pick.
   assign oldest_step = ((step_next_cand & oldest_q) != {ALB_WALK_N{1'b0}}) && !oldest_last_q;
 
   alb_rr_arb #(
