@@ -2495,7 +2495,6 @@ module walk_env #(
         quiet = -1;
         quiet_runs++;
       end
-      if (snoop_hold) continue;
       if (quiet < 0 && pick_cycles > 100) begin
         quiet = pick_start(quiet_ctx, quiet_va, -1);
         if (quiet >= 0) pick_watch = quiet;
