@@ -36,6 +36,8 @@ module alb_walk_record (
 
   parameter SLOT_N = ALB_REC_N;
   parameter SLOT_W = ALB_REC_W;
+  // Index bits of the pooled groups, fewer for the proof so that a group holds several slots
+  parameter TOP_MAX = 3;
 
   input wire clk;
   input wire rst_n;
@@ -72,7 +74,7 @@ module alb_walk_record (
   // Pooled slots, reduced per walk in groups in the compare cycle and over the groups in the next
   localparam POOL_N = SLOT_N - ALB_WALK_N;
   localparam POOL_W = $clog2(POOL_N);
-  localparam TOP_W = (POOL_W < 3) ? POOL_W : 3;
+  localparam TOP_W = (POOL_W < TOP_MAX) ? POOL_W : TOP_MAX;
   localparam GROUP_W = POOL_W - TOP_W;
   localparam GROUP_N = 1 << GROUP_W;
   localparam GROUPS = 1 << TOP_W;
@@ -123,21 +125,31 @@ module alb_walk_record (
   reg [SLOT_N-1:0] slot_next;
   wire [SLOT_N-1:0] slot_hit;
   wire [POOL_P-1:0] pool_live;
+  wire [POOL_P-1:0] pool_first;
   wire [ALB_RP_W*POOL_P-1:0] pool_point_bits;
+  wire [ALB_WALK_N*POOL_P-1:0] pool_walk_bits;
+
+  // Order of the slots within each group, each row naming the slots of its walk at earlier points
+  reg [POOL_N*GROUP_N-1:0] pool_ahead;
+  wire [POOL_P-1:0] pool_write;
+  wire [POOL_P-1:0] pool_earlier;
+  wire [POOL_P-1:0] pool_later;
   wire [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min;
   reg [ALB_WALK_N*GROUPS*HIT_W-1:0] group_min_q;
   reg [ALB_WALK_N-1:0] ctx_slot_hit_q;
   reg snoop_valid_q;
   wire [ALB_LINE_W-1:0] snoop_line_next;
   reg [ALB_LINE_W-1:0] snoop_line_q;
-  wire [GROUPS*ALB_LINE_W-1:0] group_line;
   reg [ALB_WALK_N*ALB_RC_W-1:0] snoop_counts_q;
   reg compare_valid_q;
   reg [ALB_WALK_N-1:0] spare_q;
   reg [ALB_WALK_N-1:0] spare_cmp_q;
   reg [ALB_LINE_W-1:0] compare_line_q;
   reg [ALB_WALK_N*ALB_RC_W-1:0] compare_counts_q;
-  wire [ALB_WALK_N*HIT_W-1:0] walk_min;
+  reg [ALB_WALK_N*HIT_W-1:0] walk_min;
+  reg [GROUPS*GROUPS-1:0] pair_below;
+  reg [HIT_W-1:0] walk_pick;
+  reg group_win;
   wire [ALB_WALK_N*GROUPS-1:0] group_none;
   wire [ALB_WALK_N-1:0] walk_any;
   reg ctx_any;
@@ -162,6 +174,8 @@ module alb_walk_record (
   reg victim_first_q;
   integer s;
   integer w;
+  integer i;
+  integer k;
   genvar g;
   genvar n;
   genvar v;
@@ -351,35 +365,13 @@ module alb_walk_record (
 
   assign snoop_line_next = rec_snoop_valid ? rec_snoop_line : rec_amo_line;
 
-  // Copy the snoop line for each group of pooled slots
-  // Each copy loads only its group's compares, where one register would drive every slot through
-  // a deep buffer tree. The copies are kept apart in synthesis, which would otherwise join equal
-  // registers.
-  generate
-    for (j = 0; j < GROUPS; j = j + 1) begin : gen_copy
-      (* keep *) reg [ALB_LINE_W-1:0] line_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          line_q <= {ALB_LINE_W{1'b0}};
-        end else begin
-          line_q <= snoop_line_next;
-        end
-      end
-      assign group_line[j*ALB_LINE_W+:ALB_LINE_W] = line_q;
-    end
-  endgenerate
-
-  // Compare every slot, a context slot with the snoop line and a pooled slot with its group's copy
+  // Compare every slot with the snoop line
+  // The snoop line is the one register that the snoop input loads, so the input meets hold at the
+  // register alone. Its buffer tree to the slots fits in the compare cycle because the search
+  // after the compares is shallow.
   generate
     for (g = 0; g < SLOT_N; g = g + 1) begin : gen_hit
-      if (g < ALB_WALK_N) begin : gen_ctx
-        assign slot_hit[g] = snoop_valid_q && slot_valid[g] && (slot_line[g] == snoop_line_q);
-      end else begin : gen_pool
-        localparam GROUP = (g - ALB_WALK_N) >> GROUP_W;
-        assign slot_hit[g] = snoop_valid_q && slot_valid[g] &&
-                             (slot_line[g] == group_line[GROUP*ALB_LINE_W+:ALB_LINE_W]);
-      end
+      assign slot_hit[g] = snoop_valid_q && slot_valid[g] && (slot_line[g] == snoop_line_q);
     end
   endgenerate
 
@@ -417,7 +409,7 @@ module alb_walk_record (
   assign last_hit = compare_valid_q && last_valid_q && (last_line_q == compare_line_q);
   assign ctx_hit = compare_valid_q && ctx_valid_q && (ctx_line_q == compare_line_q);
 
-  // Keep the pooled hits that the walk's release of this cycle spares, with their point bits
+  // Keep the pooled hits that the walk's release of this cycle spares, with their points and walks
   // A release frees every slot of the walk at or after its point, so the earliest hit that it
   // spares is the earliest hit of all, or there is none when it frees that one.
   generate
@@ -427,44 +419,82 @@ module alb_walk_record (
         for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
           assign pool_point_bits[b*POOL_P+n] = slot_point[ALB_WALK_N+n][b];
         end
+        for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
+          assign pool_walk_bits[v*POOL_P+n] = pool_walk_onehot[n*ALB_WALK_N+v];
+        end
       end else begin : gen_pad
         assign pool_live[n] = 1'b0;
         for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
           assign pool_point_bits[b*POOL_P+n] = 1'b0;
         end
+        for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
+          assign pool_walk_bits[v*POOL_P+n] = 1'b0;
+        end
       end
     end
   endgenerate
 
-  // Find each walk's earliest point within each group, from the top point bit down
-  // At each bit the candidates with the bit clear, if there are any, eliminate the rest, so each
-  // bit costs one AND-OR level across the group instead of a compare and select per pair.
+  // Compare every pooled slot with the allocation being written, by walk and by point
+  generate
+    for (n = 0; n < POOL_P; n = n + 1) begin : gen_compare
+      if (n < POOL_N) begin : gen_slot
+        wire same;
+        assign same = |(pool_walk_onehot[n*ALB_WALK_N+:ALB_WALK_N] & last_walk_onehot);
+        assign pool_write[n] = last_valid_q && last_onehot_q[ALB_WALK_N+n];
+        assign pool_earlier[n] = same && (slot_point[ALB_WALK_N+n] < last_point_q);
+        assign pool_later[n] = same && (last_point_q < slot_point[ALB_WALK_N+n]);
+      end else begin : gen_pad
+        assign pool_write[n] = 1'b0;
+        assign pool_earlier[n] = 1'b0;
+        assign pool_later[n] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Update the order of a group with each slot written in it
+  // The written slot takes its row from the compares, and each other slot of the group sets its
+  // bit of the written slot when it lies later in the same walk. The order needs no reset
+  // because only live slots read it, and a slot's own bit is never read.
+  always @(posedge clk) begin
+    for (s = 0; s < POOL_N; s = s + 1) begin
+      if (pool_write[s]) begin
+        pool_ahead[s*GROUP_N+:GROUP_N] <= pool_earlier[(s>>GROUP_W)*GROUP_N+:GROUP_N];
+      end else begin
+        pool_ahead[s*GROUP_N+:GROUP_N] <=
+            (pool_ahead[s*GROUP_N+:GROUP_N] & ~pool_write[(s>>GROUP_W)*GROUP_N+:GROUP_N]) |
+            (pool_write[(s>>GROUP_W)*GROUP_N+:GROUP_N] & {GROUP_N{pool_later[s]}});
+      end
+    end
+  end
+
+  // Keep each live slot that no live slot of its walk in its group comes before
+  generate
+    for (n = 0; n < POOL_P; n = n + 1) begin : gen_first
+      if (n < POOL_N) begin : gen_slot
+        localparam GROUP = n >> GROUP_W;
+        localparam [GROUP_N-1:0] SELF = 1 << (n - GROUP * GROUP_N);
+        assign pool_first[n] = pool_live[n] &&
+            !(|(pool_live[GROUP*GROUP_N+:GROUP_N] & pool_ahead[n*GROUP_N+:GROUP_N] & ~SELF));
+      end else begin : gen_pad
+        assign pool_first[n] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Take each walk's earliest point within each group from its first slots, which share it
   generate
     for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_walk
       for (j = 0; j < GROUPS; j = j + 1) begin : gen_group
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [(ALB_RP_W+1)*GROUP_N-1:0] cand;
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [ALB_RP_W-1:0] low;
+        wire [GROUP_N-1:0] live;
+        wire [GROUP_N-1:0] first;
+        wire [ALB_RP_W-1:0] point;
 
-        for (n = 0; n < GROUP_N; n = n + 1) begin : gen_leaf
-          localparam POS = j * GROUP_N + n;
-          if (POS < POOL_N) begin : gen_slot
-            assign cand[n] = pool_live[POS] && pool_walk_onehot[POS*ALB_WALK_N+v];
-          end else begin : gen_pad
-            assign cand[n] = 1'b0;
-          end
-        end
-
+        assign live = pool_live[j*GROUP_N+:GROUP_N] & pool_walk_bits[v*POOL_P+j*GROUP_N+:GROUP_N];
+        assign first = pool_first[j*GROUP_N+:GROUP_N] & pool_walk_bits[v*POOL_P+j*GROUP_N+:GROUP_N];
         for (b = 0; b < ALB_RP_W; b = b + 1) begin : gen_bit
-          localparam BIT = ALB_RP_W - 1 - b;
-          wire [GROUP_N-1:0] clear;
-          assign clear = cand[b*GROUP_N+:GROUP_N] & ~pool_point_bits[BIT*POOL_P+j*GROUP_N+:GROUP_N];
-          assign low[BIT] = !(|clear);
-          assign cand[(b+1)*GROUP_N+:GROUP_N] = low[BIT] ? cand[b*GROUP_N+:GROUP_N] : clear;
+          assign point[b] = |(first & pool_point_bits[b*POOL_P+j*GROUP_N+:GROUP_N]);
         end
-
-        assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] = (|cand[GROUP_N-1:0]) ? {1'b0, low} : HIT_NONE;
+        assign group_min[(v*GROUPS+j)*HIT_W+:HIT_W] = (|live) ? {1'b0, point} : HIT_NONE;
       end
     end
   endgenerate
@@ -482,28 +512,39 @@ module alb_walk_record (
   end
 
   // Reduce the group minima of each walk to its earliest point
-  generate
-    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_top
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [(TOP_W+1)*GROUPS*HIT_W-1:0] min_tree;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign min_tree[GROUPS*HIT_W-1:0] = group_min_q[v*GROUPS*HIT_W+:GROUPS*HIT_W];
-      for (g = 1; g <= TOP_W; g = g + 1) begin : gen_level
-        for (n = 0; n < GROUPS; n = n + 1) begin : gen_node
-          if (n < (GROUPS >> g)) begin : gen_pair
-            assign min_tree[(g*GROUPS+n)*HIT_W+:HIT_W] =
-                (min_tree[((g-1)*GROUPS+2*n)*HIT_W+:HIT_W] <=
-                 min_tree[((g-1)*GROUPS+2*n+1)*HIT_W+:HIT_W]) ?
-                min_tree[((g-1)*GROUPS+2*n)*HIT_W+:HIT_W] :
-                min_tree[((g-1)*GROUPS+2*n+1)*HIT_W+:HIT_W];
-          end else begin : gen_empty
-            assign min_tree[(g*GROUPS+n)*HIT_W+:HIT_W] = HIT_NONE;
-          end
+  // Every pair of minima is compared at once, and the first minimum that no other one undercuts
+  // is selected, so the answer meets one compare instead of a tree of them.
+  always @(*) begin
+    for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+      pair_below = {(GROUPS * GROUPS) {1'b0}};
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        for (k = i + 1; k < GROUPS; k = k + 1) begin
+          pair_below[i*GROUPS+k] = group_min_q[(w*GROUPS+i)*HIT_W+:HIT_W] <=
+                                   group_min_q[(w*GROUPS+k)*HIT_W+:HIT_W];
         end
       end
-      assign walk_min[v*HIT_W+:HIT_W] = min_tree[TOP_W*GROUPS*HIT_W+:HIT_W];
+      walk_pick = {HIT_W{1'b0}};
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        group_win = 1'b1;
+        for (k = 0; k < GROUPS; k = k + 1) begin
+          if (k < i) begin
+            group_win = group_win && !pair_below[k*GROUPS+i];
+          end
+          if (k > i) begin
+            group_win = group_win && pair_below[i*GROUPS+k];
+          end
+        end
+        if (group_win) begin
+          walk_pick = walk_pick | group_min_q[(w*GROUPS+i)*HIT_W+:HIT_W];
+        end
+      end
+      walk_min[w*HIT_W+:HIT_W] = walk_pick;
+    end
+  end
 
-      // Tell a hit from the group flops alone, ahead of the tree
+  // Tell a hit from the group flops alone, ahead of the reduction
+  generate
+    for (v = 0; v < ALB_WALK_N; v = v + 1) begin : gen_top
       for (j = 0; j < GROUPS; j = j + 1) begin : gen_none
         assign group_none[v*GROUPS+j] = group_min_q[(v*GROUPS+j)*HIT_W+ALB_RP_W];
       end

@@ -11,7 +11,8 @@ bind alb_walk_record alb_walk_record_chk #(
     .RP_CTX(ALB_RP_CTX),
     .RC_W(ALB_RC_W),
     .POOL_N(SLOT_N - ALB_WALK_N),
-    .GROUPS(GROUPS)
+    .GROUPS(GROUPS),
+    .GROUP_N(GROUP_N)
 ) u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -42,8 +43,8 @@ bind alb_walk_record alb_walk_record_chk #(
     .slot_valid      (slot_valid),
     .slot_walk       (slot_walk),
     .pool_walk_onehot(pool_walk_onehot),
-    .snoop_line      (snoop_line_q),
-    .group_line      (group_line)
+    .slot_point      (slot_point),
+    .pool_ahead      (pool_ahead)
 );
 
 `default_nettype wire

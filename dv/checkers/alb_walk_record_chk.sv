@@ -9,6 +9,7 @@ module alb_walk_record_chk #(
     parameter int RC_W = 2,
     parameter int POOL_N = 256,
     parameter int GROUPS = 8,
+    parameter int GROUP_N = 32,
     parameter int REC_MAX = 320
 ) (
     input logic clk,
@@ -40,8 +41,8 @@ module alb_walk_record_chk #(
     input logic [POOL_N+WALK_N-1:0] slot_valid,
     input logic [WALK_W-1:0] slot_walk[POOL_N+WALK_N],
     input logic [POOL_N*WALK_N-1:0] pool_walk_onehot,
-    input logic [LINE_W-1:0] snoop_line,
-    input logic [GROUPS*LINE_W-1:0] group_line
+    input logic [RP_W-1:0] slot_point[POOL_N+WALK_N],
+    input logic [POOL_N*GROUP_N-1:0] pool_ahead
 );
 
   // Records of the lines consumed by the walks, each with its walk and point. A record is live
@@ -388,9 +389,34 @@ module alb_walk_record_chk #(
     end
   end
 
-  // Keep each group's copy of the snoop line equal to the snoop line
-  a_group_line :
-  assert property (@(posedge clk) disable iff (!rst_n) group_line == {GROUPS{snoop_line}})
+  // Keep, for every two valid pooled slots of a group, whether the first comes after the second in
+  // the same walk. One group is checked in each cycle, in turn, to bound the cost of the check.
+  int order_group_q;
+  logic bad_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) order_group_q <= 0;
+    else order_group_q <= (order_group_q + 1) % GROUPS;
+  end
+
+  always_comb begin
+    bad_order = 1'b0;
+    for (int r = 0; r < GROUP_N; r++) begin
+      for (int m = 0; m < GROUP_N; m++) begin
+        int n;
+        int k;
+        n = order_group_q * GROUP_N + r;
+        k = order_group_q * GROUP_N + m;
+        if (k != n && n < POOL_N && k < POOL_N && slot_valid[WALK_N+n] && slot_valid[WALK_N+k] &&
+            pool_ahead[n*GROUP_N+m] != (slot_walk[WALK_N+k] == slot_walk[WALK_N+n] &&
+                                        slot_point[WALK_N+k] < slot_point[WALK_N+n]))
+          bad_order = 1'b1;
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_order)
   else begin
     alb_chk_pkg::note_failure();
     $error;

@@ -7,7 +7,8 @@ module alb_walk_record_prop #(
     parameter int RP_W = 3,
     parameter logic [RP_W-1:0] RP_CTX = '0,
     parameter int RC_W = 2,
-    parameter int GROUPS = 8
+    parameter int POOL_N = 2,
+    parameter int GROUP_N = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,8 +33,10 @@ module alb_walk_record_prop #(
     input logic [WALK_N*RC_W-1:0] rec_hit_counts,
     input logic [LINE_W-1:0] rec_hit_line,
     input logic [WALK_N-1:0] rec_holds,
-    input logic [LINE_W-1:0] snoop_line_q,
-    input logic [GROUPS*LINE_W-1:0] group_line
+    input logic [POOL_N+WALK_N-1:0] slot_valid,
+    input logic [WALK_W-1:0] slot_walk[POOL_N+WALK_N],
+    input logic [RP_W-1:0] slot_point[POOL_N+WALK_N],
+    input logic [POOL_N*GROUP_N-1:0] pool_ahead
 );
 
   localparam int POINT_N = 1 << RP_W;
@@ -260,9 +263,26 @@ module alb_walk_record_prop #(
   a_holds_held :
   assert property (@(posedge clk) !rst_n || !rec_holds[f_walk_q] || f_pool_held_q != '0);
 
-  // Keep each group's copy of the snoop line equal to the snoop line
-  a_group_line :
-  assert property (@(posedge clk) !rst_n || group_line == {GROUPS{snoop_line_q}});
+  // Keep, for every two valid pooled slots of a group, whether the first comes after the second in
+  // the same walk
+  logic f_order_ok;
+
+  always @(*) begin
+    f_order_ok = 1'b1;
+    for (int n = 0; n < POOL_N; n++) begin
+      for (int m = 0; m < GROUP_N; m++) begin
+        int k;
+        k = (n / GROUP_N) * GROUP_N + m;
+        if (k != n && slot_valid[WALK_N+n] && slot_valid[WALK_N+k] &&
+            pool_ahead[n*GROUP_N+m] != (slot_walk[WALK_N+k] == slot_walk[WALK_N+n] &&
+                                        slot_point[WALK_N+k] < slot_point[WALK_N+n]))
+          f_order_ok = 1'b0;
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) !rst_n || f_order_ok);
 
 endmodule
 
@@ -273,7 +293,8 @@ bind alb_walk_record alb_walk_record_prop #(
     .RP_W(ALB_RP_W),
     .RP_CTX(ALB_RP_CTX),
     .RC_W(ALB_RC_W),
-    .GROUPS(GROUPS)
+    .POOL_N(POOL_N),
+    .GROUP_N(GROUP_N)
 ) u_prop (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -298,6 +319,8 @@ bind alb_walk_record alb_walk_record_prop #(
     .rec_hit_counts (rec_hit_counts),
     .rec_hit_line   (rec_hit_line),
     .rec_holds      (rec_holds),
-    .snoop_line_q   (snoop_line_q),
-    .group_line     (group_line)
+    .slot_valid     (slot_valid),
+    .slot_walk      (slot_walk),
+    .slot_point     (slot_point),
+    .pool_ahead     (pool_ahead)
 );

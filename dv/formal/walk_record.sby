@@ -1,5 +1,6 @@
 [tasks]
 walk_record
+walk_record_groups
 
 [options]
 mode prove
@@ -12,7 +13,8 @@ abc pdr
 !grep -c -e 'ALB_WALK_N = 2;' -e 'ALB_WALK_W = 1;' -e 'ALB_LINE_W = 2;' alb_params.vh | grep -qx 3
 !sed -i -e 's/ALB_RP_W = 7/ALB_RP_W = 3/' alb_fields.vh
 !grep -c -e 'ALB_RP_W = 3;' alb_fields.vh | grep -qx 1
-read_slang -I. --top alb_walk_record -G SLOT_N=4 -G SLOT_W=2 alb_walk_record.v alb_walk_record_prop.sv
+walk_record: read_slang -I. --top alb_walk_record -G SLOT_N=4 -G SLOT_W=2 alb_walk_record.v alb_walk_record_prop.sv
+walk_record_groups: read_slang -I. --top alb_walk_record -G SLOT_N=6 -G SLOT_W=3 -G TOP_MAX=1 alb_walk_record.v alb_walk_record_prop.sv
 prep -top alb_walk_record
 
 [files]
