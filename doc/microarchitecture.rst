@@ -760,33 +760,43 @@ walk, and a shared pool of 256. A snoop line is registered and compared with
 every slot in the next cycle. In the same cycle the hits of each walk are
 reduced to their earliest restart point within each group of 32 pooled
 slots, and the 8 group minima of every walk are registered (1,024 flops). In
-the cycle after, the 8 minima of each walk are reduced to its earliest point
-by a tree of pairs, and the context slot and the allocations not yet written
-to their slots are added. A context slot always holds its own walk at the
-context point, so its hit needs no tree. The answer and its cycle are the same
-as with the whole tree in the second cycle, which missed the clock by more
-than 500 ps.
+the cycle after, every pair of a walk's 8 minima is compared at once (28
+compares of 8 bits), the first minimum that no other one undercuts is
+selected, and the context slot and the allocations not yet written to their
+slots are added. A context slot always holds its own walk at the context
+point, so its hit needs no search.
 
-The compare cycle is built for its depth as follows:
+The search within a group compares no points after the snoop, because the
+order of the pooled slots is kept ahead of it. Each pooled slot has an order
+row of 32 bits, one for each slot of its group, and a bit is set when that
+slot holds the same walk at an earlier point (8,192 flops, of which synthesis
+removes the 256 bits of the slots' own positions, which are never read). When
+a slot is written, its walk and point are compared with those of every pooled
+slot. The written slot takes its row from the compares of its group, and each
+other slot of the group sets its bit of the written slot when it lies later in
+the same walk. Only one pooled slot is written in a cycle, so the rows always
+describe the slots' present contents. The rows need no reset, because only
+live hits read them.
 
-- The snoop line register is copied once for each group of pooled slots (8
-  copies of 50 bits, kept apart in synthesis), so each copy drives the
-  compares of 32 slots. The context slots and the registers of allocations
-  on their way compare with the original.
+The compare cycle is built as follows:
+
+- The snoop line register is the only flop that the snoop input loads, so the
+  input's hold is met at one register. The register drives the compares of
+  all 272 slots and of the registers of allocations on their way, through its
+  buffer tree.
 - Each pooled slot keeps its walk decoded (16 bits), written with the slot,
   so a hit is assigned to its walk by one AND gate instead of a compare.
 - A release applied in the compare cycle frees every slot of its walk at or
   after its point. Each slot that it frees is left out of the hits, which
-  gives the same minimum, or none when the release frees the minimum.
-- The minimum within a group is found from the top point bit down. At each of
-  the 7 bits, the hits with the bit clear, if there are any, eliminate the
-  others, and that bit of the minimum is set when there are none. Each bit
-  costs one AND-OR level across the group instead of a compare and a select
-  per pair of hits.
+  gives the same minimum, or none when the release frees the minimum. The
+  hits that remain are the live hits.
+- A live hit is first in its group when no other live hit is set in its order
+  row. The first hits of a walk all hold its earliest point in the group, so
+  the group minimum is the OR of their points, one AND-OR level across the
+  group.
 
-Groups of 16 slots would shorten the compare cycle, but they double the group
-minima and move a level of the tree into the next cycle, which has no time to
-spare.
+The order rows grow with the square of the group, so groups of 64 slots would
+halve the group minima for 16,384 flops of rows.
 
 The compare reads the slots two cycles after the snoop arrives, so a walk can
 restart between the compare and its answer. Each walk therefore counts its

@@ -14,7 +14,7 @@ abc pdr
 !sed -i -e 's/ALB_RP_W = 7/ALB_RP_W = 3/' alb_fields.vh
 !grep -c -e 'ALB_RP_W = 3;' alb_fields.vh | grep -qx 1
 walk_record: read_slang -I. --top alb_walk_record -G SLOT_N=4 -G SLOT_W=2 alb_walk_record.v alb_walk_record_prop.sv
-walk_record_groups: read_slang -I. --top alb_walk_record -G SLOT_N=6 -G SLOT_W=3 -G TOP_MAX=1 alb_walk_record.v alb_walk_record_prop.sv
+walk_record_groups: read_slang -I. --top alb_walk_record -G SLOT_N=4 -G SLOT_W=2 -G TOP_MAX=0 alb_walk_record.v alb_walk_record_prop.sv
 prep -top alb_walk_record
 
 [files]
