@@ -174,6 +174,7 @@ module alb_walk_record (
   reg victim_first_q;
   integer s;
   integer w;
+  integer r;
   integer i;
   integer k;
   genvar g;
@@ -500,7 +501,7 @@ module alb_walk_record (
   endgenerate
 
   // Register the group minima, and the hit of each walk's own context slot that stays valid
-  // A context slot always holds its own walk at the context point, so it needs no tree.
+  // A context slot always holds its own walk at the context point, so it needs no search.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_min_q    <= {(ALB_WALK_N * GROUPS) {HIT_NONE}};
@@ -515,12 +516,12 @@ module alb_walk_record (
   // Every pair of minima is compared at once, and the first minimum that no other one undercuts
   // is selected, so the answer meets one compare instead of a tree of them.
   always @(*) begin
-    for (w = 0; w < ALB_WALK_N; w = w + 1) begin
+    for (r = 0; r < ALB_WALK_N; r = r + 1) begin
       pair_below = {(GROUPS * GROUPS) {1'b0}};
       for (i = 0; i < GROUPS; i = i + 1) begin
         for (k = i + 1; k < GROUPS; k = k + 1) begin
-          pair_below[i*GROUPS+k] = group_min_q[(w*GROUPS+i)*HIT_W+:HIT_W] <=
-                                   group_min_q[(w*GROUPS+k)*HIT_W+:HIT_W];
+          pair_below[i*GROUPS+k] = group_min_q[(r*GROUPS+i)*HIT_W+:HIT_W] <=
+                                   group_min_q[(r*GROUPS+k)*HIT_W+:HIT_W];
         end
       end
       walk_pick = {HIT_W{1'b0}};
@@ -535,10 +536,10 @@ module alb_walk_record (
           end
         end
         if (group_win) begin
-          walk_pick = walk_pick | group_min_q[(w*GROUPS+i)*HIT_W+:HIT_W];
+          walk_pick = walk_pick | group_min_q[(r*GROUPS+i)*HIT_W+:HIT_W];
         end
       end
-      walk_min[w*HIT_W+:HIT_W] = walk_pick;
+      walk_min[r*HIT_W+:HIT_W] = walk_pick;
     end
   end
 
@@ -553,7 +554,7 @@ module alb_walk_record (
   endgenerate
 
   // Add the allocation and the context line that the slots do not hold yet
-  // The two allocations are merged first, off the tree, so the tree meets a single compare.
+  // The two allocations are merged first, off the reduction, so it meets a single compare.
   always @(*) begin
     rec_hit_walks  = {ALB_WALK_N{1'b0}};
     rec_hit_points = {(ALB_WALK_N * ALB_RP_W) {1'b0}};
