@@ -160,6 +160,10 @@ module alb_pending_chk #(
     alb_chk_pkg::note_failure();
     $error;
   end
+
+  // Receive a request only while the free count shows an entry, as the pending proof assumes
+  // An entry picked for a response in the same cycle is free only from the next cycle, so it
+  // cannot take the request.
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_pb_valid |-> free_count != 0)
   else begin

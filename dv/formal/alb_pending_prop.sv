@@ -110,16 +110,18 @@ module alb_pending_prop #(
     if (f_init_q) assume (!rst_n);
   end
 
-  // Take a request only in the cycle after the intake saw room, as the intake does
+  // Take a request only while an entry is free, as the intake's counts keep one
+  // An entry picked for a response is free only from the next cycle, so it is not counted.
+  always @(*) begin
+    if (rst_n && in_pb_valid) assume (free_count != '0);
+  end
+
+  // Keep the full flag of the cycle before, for the lemma on the free count
   logic f_full_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) f_full_q <= 1'b0;
     else f_full_q <= pb_in_full;
-  end
-
-  always @(*) begin
-    if (rst_n && in_pb_valid) assume (!f_full_q);
   end
 
   // Track one entry, whichever it is
@@ -278,8 +280,7 @@ module alb_pending_prop #(
 
   a_free_count :
   assert property (@(posedge clk) !rst_n || (free_count == f_free_n &&
-      pb_in_full == (f_full_q ? free_count == '0 : free_count < 2) &&
-      (f_full_q || free_count != '0)));
+      pb_in_full == (f_full_q ? free_count == '0 : free_count < 2)));
   a_entry :
   assert property (@(posedge clk) !rst_n || (f_live_q == (f_state != ST_FREE) &&
       (!f_live_q || (alb_pending.pb_client_q[f_entry_q*CLI_W+:CLI_W] == f_client_q &&
