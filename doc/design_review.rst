@@ -20,7 +20,10 @@ DR-56 by the same runs at the reduced parameter set, row DR-57 by the
 walk-engine unit test, row DR-58 by reasoning about the victim rule,
 later shown by that unit test, row DR-59 by the random progress soak, and
 rows DR-60 to DR-63 by an audit of every shared resource that work which
-keeps replaying can hold.
+keeps replaying can hold, rows DR-64 and DR-65 by top-level runs of reads
+beside writes whose A/D updates keep failing and of a client beside clients
+whose requests keep replaying, and row DR-66 by reasoning about the issue
+stage's picks.
 The rows without a fix are in the README's known issues. Each row gives the
 failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. The
@@ -241,15 +244,18 @@ message model and the pipeline model run by ``make model``.
        although memory held the bit for its whole window.
      - medium
      - At its issue the AtomicCompare's line goes to the record of consumed
-       lines, and every walk other than the sender that consumed it replays
-       from that level, a walk whose PTE waits for its check included. The
-       RETRY of line-buffer hits on the line is removed.
+       lines, and every walk other than the sender that consumed it, a walk
+       whose PTE waits for its check included, is closed to joins from the
+       third cycle after the issue (DR-64 put this close in place of a replay
+       from that level). The RETRY of line-buffer hits on the line is
+       removed.
      - walk-engine unit test (a walk that read a pointer in the line of
-       another walk's leaf reads it again after that walk's AtomicCompare,
-       and the sender does not); top-level test ``kill_amo_pointer``, which
-       shows the same re-read at the ports and kills the planted fault
-       ``m49``; ``amo_join_window``, which has not been shown to reach the
-       join window itself
+       another walk's leaf is closed to joins by that walk's AtomicCompare,
+       and the sender is not), which kills the planted fault ``m49``;
+       top-level test ``kill_amo_pointer``, in which a request accepted after
+       the issue must walk alone and read the line again; pipeline model,
+       configuration ``close``; ``amo_join_window``, which has not been shown
+       to reach the join window itself
    * - DR-22
      - A walk's AtomicCompare is outstanding when a snoop replays the walk,
        which reads a new leaf and sends a second AtomicCompare. An INVAL and

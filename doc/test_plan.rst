@@ -50,9 +50,10 @@ Unit tests
    * - Unit test
      - What it checks
    * - ``intake``
-     - Weighted round-robin shares, credit limits (0 included), the full
-       flag, reset in mid-traffic with a request in the first cycle after
-       reset
+     - Weighted round-robin shares, credit limits (0 included), the entry
+       kept for each client's first request (other clients hold 64 requests
+       and a client with none gets one in and keeps going), reset in
+       mid-traffic with a request in the first cycle after reset
    * - ``pending``
      - Both latency budgets, a walk start in the cycle after the fill
        notice, context miss and fill, a snoop or INVAL in the cycle of a fill
@@ -128,10 +129,15 @@ Unit tests
      - Every page size and PTE fault, misaligned superpages reached by a
        skip, A/D update with compare failure, ADUE clear, access fault,
        INVAL REDO, walk-cache replay, snoop of a consumed line, a walk that
-       replays at another walk's AtomicCompare to its line (the sender does
-       not), two walks whose AtomicCompares to one PTE fail or succeed and
+       is closed to joins at another walk's AtomicCompare to its line and reads
+       it once (the sender is not closed), two walks whose AtomicCompares to one PTE fail or succeed and
        fail their compare (neither replays the other), a walk alone that
-       another walk's AtomicCompare does not replay, snoop, walk-cache and
+       another walk's AtomicCompare does not replay, a walk with a joined
+       write whose leaf waits for its check while AtomicCompares of other
+       walks to the same PTE keep failing (it is closed to joins and ends in
+       its first round), a check stage kept busy by replayed nested walks and
+       by a start in most cycles while quiet walks ask for the request and
+       lookup picks (each held pick leaves within 8 cycles), snoop, walk-cache and
        compare-failure restarts ending with REDO while dispatch is starved,
        a walk on a poisoned fill that leaves its wait with REDO while
        dispatch is starved and in the 512 cycles after, and stays in it
@@ -775,6 +781,31 @@ and every client has a limit of 15 and a weight of 1.
        guest-page fault. Clients 14 and 15 keep reads and executes in
        flight, and each must get its translation within 3,876 cycles
        (sixteen dependent reads of a cold nested walk and its context fetch)
+   * - ``progress_amo_join``
+     - Listed in ``dv/tests/cases/top_progress_amo.txt``. Context 1 is Sv39
+       (``+MODE=radix``) or hashed with one bucket (``+MODE=hashed``), with
+       ``S1ADUE`` set and a leaf or entry with ``R``, ``W`` and ``A`` set
+       and ``D`` clear. Every AtomicCompare gets SLVERR or DECERR on R, on B
+       or on both after ``+ALAT`` cycles (51 by default), and reads return
+       after ``+RLAT`` (54). Clients 0 to ``+WRITERS`` - 1 (8 by default)
+       keep 15 writes to the page in flight and the others 15 reads, so that
+       reads join walks of writes whose AtomicCompares keep failing.
+       ``+SWEEP=1`` draws the latencies and the writer count from the seed.
+       Each read must get its translation within (16 + 2) x (ALAT + RLAT +
+       4 + 36) + 512 + 4 x (RLAT + 4 x 32) cycles (3,850 by default), one
+       AtomicCompare round for each walk context, the starve limit for the
+       read's own walk and a cold walk's four reads, and every write its
+       access fault
+   * - ``progress_pending``
+     - Listed in ``dv/tests/cases/top_progress_pending.txt`` and in
+       ``reduced.txt``. The contexts and rewrites of ``progress_walk_ctx``,
+       but clients 0 to 14 keep up to 15 reads in flight, so that their
+       requests, which keep replaying, would hold every pending entry.
+       Client 15 keeps two reads of context 77 in flight, and each must be
+       accepted within 1,980 cycles of its ``valid`` and answered within
+       1,964 cycles of its acceptance: five reads of 60 + 4 x 32 cycles and
+       twice the starve limit, because the rewritten contexts can hold every
+       walk context at both sizes
    * - ``progress_soak``
      - A random soak, listed in ``dv/tests/cases/top_progress_soak.txt`` and
        in ``reduced.txt``. Each seed builds four to ten contexts (IDs from
