@@ -477,22 +477,71 @@ module alb_line_buf (
   wire lb_conv_s1;
   wire lb_mask_s1;
   wire lb_late_s0;
-  reg [ALB_WALK_N-1:0] lb_wait_all_on_line;
   wire [ALB_WALK_N-1:0] lb_take_s0;
   wire [ALB_WALK_N-1:0] lb_beat_walks;
   reg [ALB_WALK_N-1:0] lb_beat_walks_q;
 
+  // Compare each read ID's line with the answer's line, both the allocated and the matched one,
+  // and find the bucket waiters that a good last beat of the ID would complete. Only registers
+  // and the invalidation match feed these, so the ID at the port makes one select per walk.
+  reg [ALB_RD_IDS-1:0] lb_id_new_line;
+  reg [ALB_RD_IDS-1:0] lb_id_match_line;
+  reg [ALB_RD_IDS-1:0] lb_id_beat_s1;
+  reg [ALB_RD_IDS-1:0] lb_id_full;
+  reg [ALB_WALK_N-1:0] lb_id_dlv[0:ALB_RD_IDS-1];
+
   always @(*) begin
-    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_wait_all_on_line[i] = lb_wait_now[i] && lb_r_line_oh_s0[lb_wait_at[i]];
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_new_line[i] = !lb_id_poison[i] && (lb_id_line[i] == lb_new_idx);
+      lb_id_match_line[i] = !lb_id_poison[i] && (lb_id_line[i] == lb_match_idx_s1);
+      lb_id_beat_s1[i] = !lb_bucket_s1 && (lb_id_beat[i] == lb_beat_s1);
+      lb_id_full[i] = !lb_id_poison[i] && lb_id_fills[i] && !lb_id_inv[i];
+      lb_id_dlv[i] = lb_id_full[i] ? (lb_id_on_line[i] & lb_wait_bucket) : {ALB_WALK_N{1'b0}};
+    end
+  end
+
+  // Select them with the ID at the port
+  reg lb_r_new_on;
+  reg lb_r_new_beat;
+  reg lb_r_new_full;
+  reg lb_r_match_on;
+  reg lb_r_match_beat;
+  reg lb_r_match_full;
+  reg [ALB_WALK_N-1:0] lb_r_dlv_on;
+
+  always @(*) begin
+    lb_r_new_on = 1'b0;
+    lb_r_new_beat = 1'b0;
+    lb_r_new_full = 1'b0;
+    lb_r_match_on = 1'b0;
+    lb_r_match_beat = 1'b0;
+    lb_r_match_full = 1'b0;
+    lb_r_dlv_on = {ALB_WALK_N{1'b0}};
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_r_new_on = lb_r_new_on || (lb_r_sel_s0[i] && lb_id_new_line[i]);
+      lb_r_new_beat = lb_r_new_beat || (lb_r_sel_s0[i] && lb_id_new_line[i] && lb_id_beat_s1[i]);
+      lb_r_new_full = lb_r_new_full || (lb_r_sel_s0[i] && lb_id_new_line[i] && lb_id_full[i]);
+      lb_r_match_on = lb_r_match_on || (lb_r_sel_s0[i] && lb_id_match_line[i]);
+      lb_r_match_beat = lb_r_match_beat ||
+          (lb_r_sel_s0[i] && lb_id_match_line[i] && lb_id_beat_s1[i]);
+      lb_r_match_full = lb_r_match_full ||
+          (lb_r_sel_s0[i] && lb_id_match_line[i] && lb_id_full[i]);
+      lb_r_dlv_on = lb_r_dlv_on | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_dlv[i]);
     end
   end
 
   // Leave out the waiters of a poisoned ID before the ID selects them, and apply the error bit
   // last, which keeps the beat's classification off the path from the ID to the check pick
+  wire lb_r_s1_on;
+  wire lb_r_s1_beat;
+  wire lb_r_s1_full;
+
+  assign lb_r_s1_on = lb_want_s1 ? lb_r_new_on : lb_r_match_on;
+  assign lb_r_s1_beat = lb_want_s1 ? lb_r_new_beat : lb_r_match_beat;
+  assign lb_r_s1_full = lb_want_s1 ? lb_r_new_full : lb_r_match_full;
+
   assign lb_take_s0 = lb_r_err_s0 ? lb_wait_on_line : lb_wait_on_beat;
-  assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && lb_r_line_oh_s0[lb_idx_s1] &&
-      (lb_r_bad || (lb_r_good && !lb_bucket_s1 && lb_r_beat_oh_s0[lb_beat_s1]));
+  assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && (lb_r_err_s0 ? lb_r_s1_on : lb_r_s1_beat);
   assign lb_beat_walks = lb_take_s0 | (lb_late_s0 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
 
   assign lb_mask_s1 = lb_valid_s1 && (lb_status_s1 == ALB_LB_WAIT) && (lb_idx_s1 == lb_r_line_q);
@@ -587,9 +636,21 @@ module alb_line_buf (
   assign lb_again_oh = lb_again ? ({{(ALB_LB_N - 1) {1'b0}}, 1'b1} << lb_again_idx_s1) :
       {ALB_LB_N{1'b0}};
 
-  // Hand a completed line to its bucket waiters, including a bucket request attaching now
-  assign lb_dlv_new = lb_r_full ?
-      (lb_wait_all_on_line & lb_wait_bucket & ~lb_req_walk_oh_s0 & ~we_lb_leave) :
+  // Hand a completed line to its bucket waiters, including a bucket request attaching now. The
+  // walk whose waiter state is written late takes its line from the answer.
+  wire lb_r_end_good;
+  reg [ALB_WALK_N-1:0] lb_dlv_line;
+
+  assign lb_r_end_good = lb_r_last_s0 && !lb_r_err_s0;
+
+  always @(*) begin
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      lb_dlv_line[i] = (lb_valid_s1 && lb_walk_oh_s1[i]) ?
+          (lb_wait_s1 && lb_wait_bucket[i] && lb_r_s1_full) : lb_r_dlv_on[i];
+    end
+  end
+
+  assign lb_dlv_new = lb_r_end_good ? (lb_dlv_line & ~lb_req_walk_oh_s0 & ~we_lb_leave) :
       {ALB_WALK_N{1'b0}};
   assign lb_dlv_now_s0 = we_lb_req_bucket && lb_attach_r_s0 && lb_r_full;
 
@@ -698,7 +759,25 @@ module alb_line_buf (
     lb_new_beat <= lb_req_beat_s0;
   end
 
-  // Register and release waiters
+  // Release waiters. A request or a leave clears a walk first, then a line delivery or a beat
+  // releases it. Those two come from the ID at the port and are applied last.
+  wire [ALB_WALK_N-1:0] lb_wait_stay;
+  wire [ALB_WALK_N-1:0] lb_wait_keep;
+  wire [ALB_WALK_N-1:0] lb_dlv_hold;
+  reg [ALB_WALK_N-1:0] lb_dlv_next;
+
+  assign lb_wait_stay = ~lb_req_walk_oh_s0 & ~we_lb_leave;
+  assign lb_wait_keep = lb_wait_now & lb_wait_stay &
+      ~(lb_conv_s1 ? lb_walk_oh_s1 : {ALB_WALK_N{1'b0}});
+  assign lb_dlv_hold = lb_dlv_pend_q & lb_wait_stay;
+
+  always @(*) begin
+    for (i = 0; i < ALB_WALK_N; i = i + 1) begin
+      lb_dlv_next[i] = (lb_conv_s1 && lb_walk_oh_s1[i]) ? lb_dlv_hold[i] : lb_dlv_stay[i];
+    end
+  end
+
+  // Register waiters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_wait_v <= {ALB_WALK_N{1'b0}};
@@ -709,24 +788,12 @@ module alb_line_buf (
         lb_wait_beat[i] <= {ALB_BEAT_IDX_W{1'b0}};
       end
     end else begin
+      lb_wait_v <= lb_wait_keep & ~lb_dlv_new & ~lb_beat_walks;
+      lb_dlv_pend_q <= lb_dlv_new | (lb_beat_walks & lb_dlv_hold) | (~lb_beat_walks & lb_dlv_next);
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         if (lb_req_walk_oh_s0[i]) begin
-          lb_wait_v[i] <= 1'b0;
           lb_wait_bucket[i] <= we_lb_req_bucket;
-          lb_dlv_pend_q[i] <= 1'b0;
           lb_wait_beat[i] <= lb_req_beat_s0;
-        end else if (we_lb_leave[i]) begin
-          lb_wait_v[i] <= 1'b0;
-          lb_dlv_pend_q[i] <= 1'b0;
-        end else if (lb_dlv_new[i]) begin
-          lb_wait_v[i] <= 1'b0;
-          lb_dlv_pend_q[i] <= 1'b1;
-        end else if (lb_beat_walks[i] || (lb_conv_s1 && lb_walk_oh_s1[i])) begin
-          lb_wait_v[i] <= 1'b0;
-        end else begin
-          lb_wait_v[i] <= lb_wait_now[i];
-          lb_dlv_pend_q[i] <= lb_dlv_pend[i] &&
-              !(lb_dlv_go && (lb_dlv_pick == i[ALB_WALK_W-1:0]));
         end
         if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
           lb_wait_line[i] <= lb_idx_s1;
