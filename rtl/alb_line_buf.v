@@ -395,7 +395,10 @@ module alb_line_buf (
   end
 
   wire lb_r_poison;
+  // Only the bound checkers read the error class of the beat
+  /* verilator lint_off UNUSEDSIGNAL */
   wire lb_r_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lb_r_line_oh = lb_r_line_oh_s0;
   // Take the invalidation match without the allocation bypass, because no beat arrives for a
@@ -594,8 +597,11 @@ module alb_line_buf (
   // only makes a spare read. A walk that asks or leaves in this cycle has left.
   wire [ALB_WALK_N-1:0] lb_wait_left;
   reg [ALB_RD_IDS-1:0] lb_id_left;
-  wire lb_left_on_line;
+  reg [ALB_RD_IDS-1:0] lb_id_redo_good;
+  reg [ALB_RD_IDS-1:0] lb_id_redo_err;
+  reg [ALB_RD_IDS-1:0] lb_id_spare_good;
   wire lb_r_end;
+  wire lb_r_end_good;
   wire lb_r_full;
   wire lb_reissue;
   wire lb_release;
@@ -611,12 +617,22 @@ module alb_line_buf (
     end
   end
 
-  assign lb_left_on_line = !lb_r_bad && |(lb_r_sel_s0 & lb_id_left);
+  // Find per read ID whether its last beat reads the line again, for a good and an error beat,
+  // and whether it leaves the line to a request attaching now. An error beat releases every
+  // waiter of its line unless the ID is poisoned, so only a poisoned ID reads again after one.
+  always @(*) begin
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_redo_good[i] = lb_id_left[i] && !lb_id_full[i];
+      lb_id_redo_err[i] = lb_id_left[i] && lb_id_poison[i];
+      lb_id_spare_good[i] = !lb_id_left[i] && !lb_id_full[i];
+    end
+  end
 
   assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
-  assign lb_r_full = lb_r_end && !lb_r_err_s0 && !lb_r_poison &&
-      |(lb_r_sel_s0 & lb_id_fills & ~lb_id_inv);
-  assign lb_reissue = lb_r_end && !lb_r_full && lb_left_on_line;
+  assign lb_r_end_good = lb_r_last_s0 && !lb_r_err_s0;
+  assign lb_r_full = lb_r_end_good && |(lb_r_sel_s0 & lb_id_full);
+  assign lb_reissue = lb_r_last_s0 && (lb_r_err_s0 ? |(lb_r_sel_s0 & lb_id_redo_err) :
+      |(lb_r_sel_s0 & lb_id_redo_good));
   assign lb_release = lb_r_end && !lb_reissue;
 
   // Read a line again one cycle late when only a request attaching in the cycle of its last
@@ -627,7 +643,8 @@ module alb_line_buf (
       lb_again_s1 <= 1'b0;
       lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
     end else begin
-      lb_again_s1 <= lb_r_end && !lb_r_full && !lb_left_on_line && lb_attach_r_s0;
+      lb_again_s1 <= lb_r_last_s0 && lb_attach_r_s0 && (lb_r_err_s0 ?
+          |(lb_r_sel_s0 & ~lb_id_redo_err) : |(lb_r_sel_s0 & lb_id_spare_good));
       lb_again_idx_s1 <= lb_r_line_s0;
     end
   end
@@ -638,10 +655,7 @@ module alb_line_buf (
 
   // Hand a completed line to its bucket waiters, including a bucket request attaching now. The
   // walk whose waiter state is written late takes its line from the answer.
-  wire lb_r_end_good;
   reg [ALB_WALK_N-1:0] lb_dlv_line;
-
-  assign lb_r_end_good = lb_r_last_s0 && !lb_r_err_s0;
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
@@ -727,7 +741,7 @@ module alb_line_buf (
           lb_poison[i]  <= 1'b0;
           lb_crit[i]    <= lb_new_beat;
           lb_done[i]    <= {ALB_BEATS{1'b0}};
-        end else if (lb_r_line_oh[i] && lb_r_end) begin
+        end else if (lb_r_line_oh[i] && lb_r_last_s0) begin
           lb_valid_q[i] <= lb_r_full;
           lb_fill_q[i]  <= lb_reissue;
           lb_poison[i]  <= 1'b0;
