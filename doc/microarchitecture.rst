@@ -1175,10 +1175,11 @@ The poison is applied to each read ID's waiters before the ID selects them,
 and the error bit of the beat selects last, so the port's ID and response
 only select among sets formed from registers. In the same cycle it decides
 poison, the end of the line, a line read again and the bucket deliveries, and
-writes the line state. These are also formed for each read ID from registers
-before the beat arrives, the bucket waiters of a completing line among them,
-so the port's ID makes one select for each walk and line. For the walk whose
-answer is decided in cycle 0, the ID's line is compared with both the
+writes the line state. For each read ID, flags formed from registers before
+the beat arrives tell whether its last beat completes the line and whether
+walks are left on it, so the port's ID only selects flags and waiter sets,
+and these decisions are made from the selections side by side. For the walk
+whose answer is decided in cycle 0, the ID's line is compared with both the
 allocated and the matched line, and the decision picks one. The beat's walks, line and beat index are registered,
 and in cycle 1 the beat is written to its bank and its walks are named to
 the walk engine beside the data. A walk attached by the decision of cycle 0

@@ -485,13 +485,12 @@ module alb_line_buf (
   reg [ALB_WALK_N-1:0] lb_beat_walks_q;
 
   // Compare each read ID's line with the answer's line, both the allocated and the matched one,
-  // and find the bucket waiters that a good last beat of the ID would complete. Only registers
-  // and the invalidation match feed these, so the ID at the port makes one select per walk.
+  // and find whether a good last beat of the ID completes its line. Only registers and the
+  // invalidation match feed these, so the ID at the port only selects.
   reg [ALB_RD_IDS-1:0] lb_id_new_line;
   reg [ALB_RD_IDS-1:0] lb_id_match_line;
   reg [ALB_RD_IDS-1:0] lb_id_beat_s1;
   reg [ALB_RD_IDS-1:0] lb_id_full;
-  reg [ALB_WALK_N-1:0] lb_id_dlv[0:ALB_RD_IDS-1];
 
   always @(*) begin
     for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
@@ -499,49 +498,39 @@ module alb_line_buf (
       lb_id_match_line[i] = !lb_id_poison[i] && (lb_id_line[i] == lb_match_idx_s1);
       lb_id_beat_s1[i] = !lb_bucket_s1 && (lb_id_beat[i] == lb_beat_s1);
       lb_id_full[i] = !lb_id_poison[i] && lb_id_fills[i] && !lb_id_inv[i];
-      lb_id_dlv[i] = lb_id_full[i] ? (lb_id_on_line[i] & lb_wait_bucket) : {ALB_WALK_N{1'b0}};
     end
   end
 
   // Select them with the ID at the port
   reg lb_r_new_on;
   reg lb_r_new_beat;
-  reg lb_r_new_full;
   reg lb_r_match_on;
   reg lb_r_match_beat;
-  reg lb_r_match_full;
-  reg [ALB_WALK_N-1:0] lb_r_dlv_on;
+  wire lb_r_fills;
 
   always @(*) begin
     lb_r_new_on = 1'b0;
     lb_r_new_beat = 1'b0;
-    lb_r_new_full = 1'b0;
     lb_r_match_on = 1'b0;
     lb_r_match_beat = 1'b0;
-    lb_r_match_full = 1'b0;
-    lb_r_dlv_on = {ALB_WALK_N{1'b0}};
     for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
       lb_r_new_on = lb_r_new_on || (lb_r_sel_s0[i] && lb_id_new_line[i]);
       lb_r_new_beat = lb_r_new_beat || (lb_r_sel_s0[i] && lb_id_new_line[i] && lb_id_beat_s1[i]);
-      lb_r_new_full = lb_r_new_full || (lb_r_sel_s0[i] && lb_id_new_line[i] && lb_id_full[i]);
       lb_r_match_on = lb_r_match_on || (lb_r_sel_s0[i] && lb_id_match_line[i]);
       lb_r_match_beat = lb_r_match_beat ||
           (lb_r_sel_s0[i] && lb_id_match_line[i] && lb_id_beat_s1[i]);
-      lb_r_match_full = lb_r_match_full ||
-          (lb_r_sel_s0[i] && lb_id_match_line[i] && lb_id_full[i]);
-      lb_r_dlv_on = lb_r_dlv_on | ({ALB_WALK_N{lb_r_sel_s0[i]}} & lb_id_dlv[i]);
     end
   end
+
+  assign lb_r_fills = |(lb_r_sel_s0 & lb_id_full);
 
   // Leave out the waiters of a poisoned ID before the ID selects them, and apply the error bit
   // last, which keeps the beat's classification off the path from the ID to the check pick
   wire lb_r_s1_on;
   wire lb_r_s1_beat;
-  wire lb_r_s1_full;
 
   assign lb_r_s1_on = lb_want_s1 ? lb_r_new_on : lb_r_match_on;
   assign lb_r_s1_beat = lb_want_s1 ? lb_r_new_beat : lb_r_match_beat;
-  assign lb_r_s1_full = lb_want_s1 ? lb_r_new_full : lb_r_match_full;
 
   assign lb_take_s0 = lb_r_err_s0 ? lb_wait_on_line : lb_wait_on_beat;
   assign lb_late_s0 = lb_wait_s1 && !lb_conv_s1 && (lb_r_err_s0 ? lb_r_s1_on : lb_r_s1_beat);
@@ -597,9 +586,7 @@ module alb_line_buf (
   // only makes a spare read. A walk that asks or leaves in this cycle has left.
   wire [ALB_WALK_N-1:0] lb_wait_left;
   reg [ALB_RD_IDS-1:0] lb_id_left;
-  reg [ALB_RD_IDS-1:0] lb_id_redo_good;
-  reg [ALB_RD_IDS-1:0] lb_id_redo_err;
-  reg [ALB_RD_IDS-1:0] lb_id_spare_good;
+  wire lb_r_left;
   wire lb_r_end;
   wire lb_r_end_good;
   wire lb_r_full;
@@ -617,22 +604,15 @@ module alb_line_buf (
     end
   end
 
-  // Find per read ID whether its last beat reads the line again, for a good and an error beat,
-  // and whether it leaves the line to a request attaching now. An error beat releases every
-  // waiter of its line unless the ID is poisoned, so only a poisoned ID reads again after one.
-  always @(*) begin
-    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
-      lb_id_redo_good[i] = lb_id_left[i] && !lb_id_full[i];
-      lb_id_redo_err[i] = lb_id_left[i] && lb_id_poison[i];
-      lb_id_spare_good[i] = !lb_id_left[i] && !lb_id_full[i];
-    end
-  end
+  assign lb_r_left = |(lb_r_sel_s0 & lb_id_left);
 
+  // Form the end of the burst from the selected ID's flags side by side. An error beat releases
+  // every waiter of its line unless the ID is poisoned, so only a poisoned ID reads again after
+  // one.
   assign lb_r_end = lb_r_valid_s0 && lb_r_last_s0;
   assign lb_r_end_good = lb_r_last_s0 && !lb_r_err_s0;
-  assign lb_r_full = lb_r_end_good && |(lb_r_sel_s0 & lb_id_full);
-  assign lb_reissue = lb_r_last_s0 && (lb_r_err_s0 ? |(lb_r_sel_s0 & lb_id_redo_err) :
-      |(lb_r_sel_s0 & lb_id_redo_good));
+  assign lb_r_full = lb_r_end_good && lb_r_fills;
+  assign lb_reissue = lb_r_last_s0 && lb_r_left && (lb_r_err_s0 ? lb_r_poison : !lb_r_fills);
   assign lb_release = lb_r_end && !lb_reissue;
 
   // Read a line again one cycle late when only a request attaching in the cycle of its last
@@ -643,8 +623,8 @@ module alb_line_buf (
       lb_again_s1 <= 1'b0;
       lb_again_idx_s1 <= {ALB_LB_W{1'b0}};
     end else begin
-      lb_again_s1 <= lb_r_last_s0 && lb_attach_r_s0 && (lb_r_err_s0 ?
-          |(lb_r_sel_s0 & ~lb_id_redo_err) : |(lb_r_sel_s0 & lb_id_spare_good));
+      lb_again_s1 <= lb_r_end && lb_attach_r_s0 &&
+          (lb_r_err_s0 ? !(lb_r_left && lb_r_poison) : (!lb_r_left && !lb_r_fills));
       lb_again_idx_s1 <= lb_r_line_s0;
     end
   end
@@ -659,8 +639,8 @@ module alb_line_buf (
 
   always @(*) begin
     for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-      lb_dlv_line[i] = (lb_valid_s1 && lb_walk_oh_s1[i]) ?
-          (lb_wait_s1 && lb_wait_bucket[i] && lb_r_s1_full) : lb_r_dlv_on[i];
+      lb_dlv_line[i] = lb_r_fills && lb_wait_bucket[i] && ((lb_valid_s1 && lb_walk_oh_s1[i]) ?
+          (lb_wait_s1 && lb_r_s1_on) : lb_wait_on_line[i]);
     end
   end
 
