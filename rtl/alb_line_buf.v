@@ -502,10 +502,10 @@ module alb_line_buf (
   end
 
   // Select them with the ID at the port
-  reg lb_r_new_on;
-  reg lb_r_new_beat;
-  reg lb_r_match_on;
-  reg lb_r_match_beat;
+  reg  lb_r_new_on;
+  reg  lb_r_new_beat;
+  reg  lb_r_match_on;
+  reg  lb_r_match_beat;
   wire lb_r_fills;
 
   always @(*) begin
@@ -758,7 +758,7 @@ module alb_line_buf (
   wire [ALB_WALK_N-1:0] lb_wait_stay;
   wire [ALB_WALK_N-1:0] lb_wait_keep;
   wire [ALB_WALK_N-1:0] lb_dlv_hold;
-  reg [ALB_WALK_N-1:0] lb_dlv_next;
+  reg  [ALB_WALK_N-1:0] lb_dlv_next;
 
   assign lb_wait_stay = ~lb_req_walk_oh_s0 & ~we_lb_leave;
   assign lb_wait_keep = lb_wait_now & lb_wait_stay &
@@ -787,7 +787,7 @@ module alb_line_buf (
       for (i = 0; i < ALB_WALK_N; i = i + 1) begin
         if (lb_req_walk_oh_s0[i]) begin
           lb_wait_bucket[i] <= we_lb_req_bucket;
-          lb_wait_beat[i] <= lb_req_beat_s0;
+          lb_wait_beat[i]   <= lb_req_beat_s0;
         end
         if (lb_valid_s1 && lb_walk_oh_s1[i]) begin
           lb_wait_line[i] <= lb_idx_s1;
