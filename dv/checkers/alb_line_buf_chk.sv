@@ -61,7 +61,8 @@ module alb_line_buf_chk #(
     input logic [WALK_N-1:0] lb_we_take_s0,
     input logic [WALK_N-1:0] lb_req_walk_oh_s0,
     input logic [WALK_N-1:0] lb_dlv_pend_q,
-    input logic [LB_W-1:0] lb_wait_at[WALK_N]
+    input logic [LB_W-1:0] lb_wait_at[WALK_N],
+    input logic [(1<<TAG_W)-1:0] lb_r_sel_s0
 );
 
   localparam int WAIT_LIMIT = 20000;
@@ -395,6 +396,15 @@ module alb_line_buf_chk #(
   else begin
     alb_chk_pkg::note_failure();
     $error;
+  end
+
+  // Select at most one read ID for the beat at the port, which the per-ID flags of the end of a
+  // burst and of the line deliveries rely on
+  a_one_id :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lb_r_sel_s0))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error("read IDs %b selected at once", lb_r_sel_s0);
   end
 
   // Record what happened

@@ -39,7 +39,8 @@ module alb_line_buf_prop #(
     input logic [LINE_W-1:0] lb_tag[1<<LB_W],
     input logic [WALK_N-1:0] lb_dlv_pend,
     input logic [LB_W-1:0] lb_wait_at[WALK_N],
-    input logic [(1<<LB_W)-1:0] lb_dlv_pin
+    input logic [(1<<LB_W)-1:0] lb_dlv_pin,
+    input logic [ID_N-1:0] lb_r_sel_s0
 );
 
   // Start in reset
@@ -215,6 +216,10 @@ module alb_line_buf_prop #(
   a_dlv_pin :
   assert property (@(posedge clk) !rst_n || lb_dlv_pin == f_pin);
 
+  // Select at most one read ID for the beat at the port
+  a_one_id :
+  assert property (@(posedge clk) !rst_n || ((lb_r_sel_s0 & (lb_r_sel_s0 - 1'b1)) == '0));
+
 endmodule
 
 bind alb_line_buf alb_line_buf_prop #(
@@ -256,5 +261,6 @@ bind alb_line_buf alb_line_buf_prop #(
     .lb_tag           (lb_tag),
     .lb_dlv_pend      (lb_dlv_pend),
     .lb_wait_at       (lb_wait_at),
-    .lb_dlv_pin       (lb_dlv_pin)
+    .lb_dlv_pin       (lb_dlv_pin),
+    .lb_r_sel_s0      (lb_r_sel_s0)
 );
