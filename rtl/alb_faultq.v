@@ -254,8 +254,8 @@ module alb_faultq (
   wire [FQ_W-1:0] load_slot;
   wire load_prq;
   wire load_drop;
-  wire [ALB_PA_W-1:0] load_base;
-  wire [FQ_IDX_W-1:0] load_idx;
+  wire [ALB_PA_W-1:0] load_addr_fq;
+  wire [ALB_PA_W-1:0] load_addr_prq;
 
   integer i;
   integer j;
@@ -360,8 +360,13 @@ module alb_faultq (
   assign load_drop = load_prq ? prq_off : (rg_fq_ring_clr || !rg_fq_en);
   assign load = pick_valid_q && !load_drop && !fq_ax_wr_valid && !b_bad
       && (bq_count != FQ_N[FQ_W:0]);
-  assign load_base = load_prq ? rg_prq_base : rg_fq_base;
-  assign load_idx = load_prq ? prq_idx_q : idx_q;
+
+  // Form the record address of both rings from registers, beside the pick of the ring
+  // The adders then run in parallel with the record's select, and only a two-way select follows.
+  assign load_addr_fq = rg_fq_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, idx_q,
+      {FQ_REC_SHIFT{1'b0}}};
+  assign load_addr_prq = rg_prq_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, prq_idx_q,
+      {FQ_REC_SHIFT{1'b0}}};
 
   // Store accepted records
   always @(posedge clk) begin
@@ -521,8 +526,7 @@ module alb_faultq (
       fq_ax_wr_addr  <= {ALB_PA_W{1'b0}};
     end else if (load) begin
       fq_ax_wr_valid <= 1'b1;
-      fq_ax_wr_addr <= load_base + {{(ALB_PA_W - FQ_IDX_W - FQ_REC_SHIFT) {1'b0}}, load_idx,
-          {FQ_REC_SHIFT{1'b0}}};
+      fq_ax_wr_addr <= load_prq ? load_addr_prq : load_addr_fq;
     end else if (ax_fq_wr_ready) begin
       fq_ax_wr_valid <= 1'b0;
     end
