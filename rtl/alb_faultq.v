@@ -177,6 +177,8 @@ module alb_faultq (
   reg [FQ_W-1:0] alloc_slot_d;
   reg pick_valid_d;
   reg [FQ_W-1:0] pick_slot_d;
+  reg pick_prq_d;
+  reg pick_prq_q;
   reg [FQ_N-1:0] pick_ready;
   reg [FQ_N-1:0] pick_oldest;
   wire q_full;
@@ -356,7 +358,8 @@ module alb_faultq (
   // Load the oldest record not yet loaded into the write stage
   // The record was chosen in the previous cycle, so only a drop in this cycle can stop it.
   assign load_slot = pick_slot_q;
-  assign load_prq = ent_prq_q[load_slot];
+  // Take the ring of the picked record from its own flop, to keep the record select off the load
+  assign load_prq = pick_prq_q;
   assign load_drop = load_prq ? prq_off : (rg_fq_ring_clr || !rg_fq_en);
   assign load = pick_valid_q && !load_drop && !fq_ax_wr_valid && !b_bad
       && (bq_count != FQ_N[FQ_W:0]);
@@ -413,10 +416,12 @@ module alb_faultq (
     pick_ready   = ent_live_d & ~ent_iss_d;
     pick_valid_d = pick_ready != {FQ_N{1'b0}};
     pick_slot_d  = {FQ_W{1'b0}};
+    pick_prq_d   = 1'b0;
     alloc_slot_d = {FQ_W{1'b0}};
     for (j = 0; j < FQ_N; j = j + 1) begin
       pick_oldest[j] = pick_ready[j] && ((ent_age_d[j*FQ_N+:FQ_N] & pick_ready) == {FQ_N{1'b0}});
       pick_slot_d = pick_slot_d | (pick_oldest[j] ? j[FQ_W-1:0] : {FQ_W{1'b0}});
+      pick_prq_d = pick_prq_d || (pick_oldest[j] && ent_prq_d[j]);
     end
     for (j = FQ_N - 1; j >= 0; j = j - 1) begin
       if (!ent_live_d[j]) begin
@@ -503,6 +508,7 @@ module alb_faultq (
       alloc_slot_q <= {FQ_W{1'b0}};
       pick_valid_q <= 1'b0;
       pick_slot_q <= {FQ_W{1'b0}};
+      pick_prq_q <= 1'b0;
     end else begin
       tail_q <= tail_d;
       idx_q <= idx_d;
@@ -516,6 +522,7 @@ module alb_faultq (
       alloc_slot_q <= alloc_slot_d;
       pick_valid_q <= pick_valid_d;
       pick_slot_q <= pick_slot_d;
+      pick_prq_q <= pick_prq_d;
     end
   end
 
