@@ -9,7 +9,8 @@ set clk_period 3000
 # paths give no figure, rest on fewer than 12 paths or stay below 900 ps, the
 # block's 900 ps stays. A unit's minimum input delay stands for the clock
 # latency of the flops that launch into it, so that hold repair does not pad
-# its inputs.
+# its inputs. The rows of units that were not laid out again keep the figures
+# of the synthesis that their layouts were made under.
 set port_delays {
   alb_top            {900  50  900  50}
   alb_intake         {900  150 900  50}
@@ -19,10 +20,10 @@ set port_delays {
   alb_cmdq           {900  150 900  50}
   alb_axi_master     {900  150 900  50}
   alb_ctx_cache      {900  150 900  50}
-  alb_line_buf       {1120 150 900  50}
+  alb_line_buf       {900  150 900  50}
   alb_pending        {900  150 1470 50}
   alb_walk_cache     {900  150 900  50}
-  alb_walk_engine    {900  150 1480 50}
+  alb_walk_engine    {900  150 900  50}
 }
 
 # Port delays of a unit's families of ports, those that it shares with one
@@ -34,7 +35,7 @@ set port_delays {
 set port_families {
   alb_walk_engine {
     {pb_we_*  we_pb_* 900 150 900  50}
-    {lb_we_*  we_lb_* 900 150 1480 50}
+    {lb_we_*  we_lb_* 900 150 900  50}
     {wc_we_*  we_wc_* 900 150 900  50}
     {ax_we_*  we_ax_* 900 150 900  50}
     {cq_inv_* we_cq_* 900 150 900  50}
