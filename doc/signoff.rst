@@ -122,9 +122,9 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
        and links are flops and gates. At the full size it synthesizes to
        311,192 cells.
    * - ``alb_walk_engine``
-     - 176,468 (reduced)
+     - 179,914 (reduced)
      - Routed at the reduced size with no router violation and proved
-       equal, but 152.0 ps short of setup at WC, with setup at BC and
+       equal, but 39.9 ps short of setup at WC, with setup at BC and
        hold met. The record of consumed lines (136 slots
        of a 50-bit line address) is held in flops. At the full size it
        synthesized to 446,335 cells, from earlier RTL.
@@ -200,15 +200,10 @@ launch earlier than any real one and did not converge.
      - 50
      - 900
      - 50
-   * - ``alb_line_buf``
-     - 1,120
-     - 150
-     - 900
-     - 50
    * - ``alb_walk_engine``
      - 900, by family
      - 150
-     - 1,480, by family
+     - 900, by family
      - 50
    * - ``alb_faultq``
      - 900
@@ -226,13 +221,19 @@ launch earlier than any real one and did not converge.
      - 900
      - 50
 
-The budgets of every unit but the walk engine come from ``make synth`` on
-the RTL of commit ``409f903`` merged with ``2eb1ed3`` (985,483 cells, worst
-slack -376 ps), which holds the restructured R-beat cycle and the rewritten
-fault queue. You can derive them
+The budgets of the line buffer, the walk engine, the intake and the fault
+queue, the units laid out on the RTL of this release, come from ``make
+synth`` on the RTL of commit ``b5790f9`` (966,874 cells, worst slack
+-66 ps). Those of the other units come from ``make synth`` on the RTL of
+commit ``409f903`` merged with ``2eb1ed3`` (985,483 cells, worst slack
+-376 ps), which holds the restructured R-beat cycle and the rewritten fault
+queue, and their layouts were made under them. You can derive them
 again from the netlist of ``make synth`` with the two commands that
-``tools/README.rst`` gives. The measured figures are listed below, with the
-crossing paths behind each.
+``tools/README.rst`` gives. The figures measured on the earlier synthesis are listed below, with the
+crossing paths behind each. On the synthesis of ``b5790f9`` the fault queue
+gives 1,444.0 ps on 8,450 paths into the pending buffer, the line buffer
+720.4 ps at its inputs on 67 paths from the walk cache, below the floor, and
+the walk cache 1,487.8 ps at its outputs.
 
 .. list-table::
    :header-rows: 1
@@ -275,12 +276,13 @@ a path from one neighbour to another the period less the worst input and
 the worst output of the whole unit, which no path of the block needs. The
 SDC's second table (``port_families``) holds the families, and the unit's
 own row then applies only to ``rst_n``. The figures come from ``make synth``
-on the RTL of commit ``e4a89ed`` (957,078 cells), measured on the same
-20,000 endpoints with the same rounding and floor, and the second table that
-``unit_budgets.py`` prints gives them. Among those endpoints, 61 paths leave
-the walk engine, all from its walk state into the line buffer's request
-stage, and need at most 1,477.5 ps after the border. No path enters the walk
-engine, so every input family keeps 900 ps.
+on the RTL of commit ``b5790f9``, measured on the same 20,000 endpoints with
+the same rounding and floor, and the second table that ``unit_budgets.py``
+prints gives them. Among those endpoints no path leaves the walk engine, and
+7 enter it from the walk cache, with 693.2 ps at the border, below the
+floor, so every family keeps 900 ps. On the synthesis of the RTL of commit
+``e4a89ed``, 61 paths left the walk engine for the line buffer's request
+stage and needed 1,477.5 ps after the border.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +295,7 @@ engine, so every input family keeps 900 ps.
    * - line buffer
      - ``lb_we_*``, ``we_lb_*``
      - 900
-     - 1,480
+     - 900
    * - pending buffer
      - ``pb_we_*``, ``we_pb_*``
      - 900
@@ -322,9 +324,10 @@ Two limits of these budgets must be kept in mind. A unit's maxima apply to
 every port of the unit or of the family, so an input-to-output path of a
 unit is left the period less both of them. In the walk engine, a path from
 the answer of the line buffer or the walk cache to the next line-buffer
-request (``we_lb_req_*``) is left 520 ps, because no crossing path gives
-those inputs a figure above the floor of 900 ps, although such a path in the
-block starts at a register of the line buffer or the walk cache. Also, a path
+request (``we_lb_req_*``) or to the walk-cache lookup (``we_wc_lk_*``) is
+left 1,200 ps, because no crossing path gives those inputs a figure above
+the floor of 900 ps, although such a path in the block starts at a register
+of the line buffer or the walk cache. Also, a path
 that starts at a block port is not counted. The R-beat paths now start at
 the R channel's ports, and synthesis puts the line buffer's decisions of the
 beat's cycle between those ports and the walk engine at the top level, so
@@ -442,57 +445,43 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``e4a89ed``, which is that of this
-release, and was made under the budgets above. The walk engine was laid
-out from the RTL of commit ``e4a89ed`` with the settings of ``d47a1b4``, the
-line buffer from ``475ca75``, and the
-pending buffer, the memory master and the command queue from ``cab3084``,
-whose RTL of those units is that of ``e4a89ed``. The context cache was laid
-out from ``057916e``, the registers from ``75e6b76``, the other units from
-``2eb1ed3``, and each of these holds the unit's RTL as ``e4a89ed`` and
-``f1a3547`` have it.
+Every layout is of the RTL of commit ``b5790f9``, which is that of this
+release. The walk engine, the line buffer, the intake and the fault queue
+were laid out from commit ``1ea3f4a``, which holds that RTL and the budgets
+above. The pending buffer, the memory master and the command queue were laid
+out from ``cab3084``, the context cache from ``057916e``, the registers from
+``75e6b76`` and the other units from ``2eb1ed3``, and each of these holds
+the unit's RTL as ``b5790f9`` has it.
 
 The walk engine at the reduced size routes with no violation, and its
-routed netlist is proved equal to its RTL, but it misses setup at WC. On
-the RTL of commit ``e4a89ed`` with the family budgets and the settings of
-``d47a1b4`` it lays out to 213,919 cells and misses by 152.0 ps at WC, with
-184 failing endpoints and a total negative slack of -11.4 ns. It meets
-setup at BC with 173.9 ps to spare, and hold with 54.8 ps at WC and 28.5 ps
-at BC. Its 20 worst paths are outputs reached from an input in the same
-cycle, from the line buffer's answer (``lb_we_rsp_walk``,
-``lb_we_rsp_status``, ``lb_we_rsp_valid``) to the next line-buffer request
-(``we_lb_req_addr``, ``we_lb_req_valid``), which the budgets leave 520 ps
-for and which takes about 670 ps at WC after layout. In the layout without
-the repair during global routing (below), the 190 failing endpoints were
-58 bits of that request and 132 bits of the walk-cache lookup of the next
-stage (``we_wc_lk_addr``, ``we_wc_lk_s2root`` and others, 1,100 ps of
-budget), every one reached from the answer, through the check of a HIT
-answer for the lookup. In the block, the answer comes from
-registers of the line buffer, the request enters the line buffer's
-request stage, and the walk cache registers every lookup input
-(``wc_lk1_*``) as it arrives. The block's synthesis lists no path from the
-line buffer through the walk engine among its 20,000 worst endpoints, so
-these misses come from the floor of 900 ps at the walk engine's inputs
-rather than from its logic.
+routed netlist is proved equal to its RTL, but it misses setup at WC. It
+lays out to 228,165 cells and misses by 39.9 ps at WC, with 74 failing
+endpoints and a total negative slack of -1.6 ns. It meets setup at BC with
+526.8 ps to spare, and hold with 60.6 ps at WC and 27.1 ps at BC. Every
+failing path runs from an input to an output in the same cycle, from the
+line buffer's answer (``lb_we_rsp_walk``) to the walk-cache lookup of the
+next stage (``we_wc_lk_addr``, ``we_wc_lk_vmid``), which the budgets leave
+1,200 ps for. In the block the answer comes from registers of the line
+buffer and the walk cache registers every lookup input (``wc_lk1_*``) as it
+arrives, and the block's synthesis lists no path from the line buffer
+through the walk engine among its 20,000 worst endpoints, so the miss comes
+from the floor of 900 ps at the walk engine's ports rather than from its
+logic. The record loads its one snoop line register, and nothing else, from
+the snoop input, and hold is met there.
 
-The repair during global routing runs in this unit too, with the hold
-margin of 30 ps, and it takes the worst WC slack from -196.9 ps to
--157.3 ps before detailed routing. It adds 4,268 hold buffers to the
-8,485 of clock tree synthesis. Without it the same layout missed setup by
-174.0 ps at WC (-17.6 ns in all) and met hold with 14.1 ps to spare at WC.
-The repair had been skipped because detailed routing stopped after it when
+The repair during global routing runs in this unit, with a hold margin of
+30 ps. It had been skipped because detailed routing stopped after it when
 the full-size walk engine missed the clock by over a nanosecond.
 
-With one budget for the whole unit (1,120 ps at the inputs and 1,710 ps at
-the outputs, which leaves 70 ps from an input to an output), the layout of
-the RTL of commit ``e4a89ed`` missed setup by 1,128.4 ps at WC and
-541.2 ps at BC, with a total negative slack of -252.8 ns at WC, and missed
-hold by 11.7 ps at WC. Its hold misses were on the record's copies of the
-snoop line, from the unit's snoop input (``sn_we_inv_line``, minimum input
-delay 150 ps), because no repair ran after routing. Under that budget the
-RTL of commit ``f1a3547`` missed setup by 1,051.2 ps at WC and 494.5 ps at
-BC and met hold, and that of ``d22c644`` missed setup by 1,111.7 ps at
-WC.
+On the RTL of commit ``e4a89ed`` with one budget for the whole unit
+(1,120 ps at the inputs and 1,710 ps at the outputs, which leaves 70 ps from
+an input to an output) and no repair during global routing, the layout
+missed setup by 1,128.4 ps at WC and 541.2 ps at BC and hold by 11.7 ps at
+WC, on the record's copies of the snoop line loaded from the unit's input.
+With the family budgets of that RTL's synthesis (1,480 ps at the outputs to
+the line buffer) and the repair, it missed setup by 152.0 ps at WC and met
+BC and hold. Under one budget the RTL of commit ``d22c644`` missed setup by
+1,111.7 ps at WC and 509 ps at BC.
 
 The pending buffer's latest paths run from an input to an output, from the
 page-request limit (``rg_pb_prq_limit``) through the stall decision to the
