@@ -796,23 +796,6 @@ message model and the pipeline model run by ``make model``.
      - After 7 picks in a row lost to beats, the next pick goes to the
        walks that hold a PTE.
      - check-pick checker
-   * - DR-64
-     - In a context with ``S1ADUE`` set the leaf of one page has ``V``,
-       ``R``, ``W`` and ``A`` set and ``D`` clear, every AtomicCompare to it
-       ends with SLVERR or DECERR, and sixteen clients keep writes and reads
-       to that page outstanding. The AtomicCompare of each newer write walk
-       replayed the walk that held the joined requests while its leaf waited
-       for the check, so 24 requests attached to that walk went unanswered
-       for 19,200 cycles, with radix and with hashed tables.
-     - high
-     - At an AtomicCompare's issue every other walk that consumed the line,
-       except a walk whose own AtomicCompare is live, is closed to joins from
-       the third cycle after the issue and goes on with the PTEs it holds. No
-       walk is replayed by it. A request accepted in the issue cycle or later
-       reaches the join check no earlier than five cycles after its
-       handshake.
-     - walk-engine unit test (a joined walk under failing AtomicCompares of
-       other walks) and checker, top-level test ``progress_amo_join``
    * - DR-65
      - Every client has ``LIMIT`` 15. Clients 0 to 14 keep up to 15 reads
        outstanding of contexts whose table lines another agent rewrites
