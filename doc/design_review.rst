@@ -244,18 +244,15 @@ message model and the pipeline model run by ``make model``.
        although memory held the bit for its whole window.
      - medium
      - At its issue the AtomicCompare's line goes to the record of consumed
-       lines, and every walk other than the sender that consumed it, a walk
-       whose PTE waits for its check included, is closed to joins from the
-       third cycle after the issue (DR-64 put this close in place of a replay
-       from that level). The RETRY of line-buffer hits on the line is
-       removed.
+       lines, and every walk other than the sender that consumed it replays
+       from that level, a walk whose PTE waits for its check included. The
+       RETRY of line-buffer hits on the line is removed.
      - walk-engine unit test (a walk that read a pointer in the line of
-       another walk's leaf is closed to joins by that walk's AtomicCompare,
-       and the sender is not), which kills the planted fault ``m49``;
-       top-level test ``kill_amo_pointer``, in which a request accepted after
-       the issue must walk alone and read the line again; pipeline model,
-       configuration ``close``; ``amo_join_window``, which has not been shown
-       to reach the join window itself
+       another walk's leaf reads it again after that walk's AtomicCompare,
+       and the sender does not); top-level test ``kill_amo_pointer``, which
+       shows the same re-read at the ports and kills the planted fault
+       ``m49``; ``amo_join_window``, which has not been shown to reach the
+       join window itself
    * - DR-22
      - A walk's AtomicCompare is outstanding when a snoop replays the walk,
        which reads a new leaf and sends a second AtomicCompare. An INVAL and
@@ -796,6 +793,23 @@ message model and the pipeline model run by ``make model``.
      - After 7 picks in a row lost to beats, the next pick goes to the
        walks that hold a PTE.
      - check-pick checker
+   * - DR-64
+     - In a context with ``S1ADUE`` set the leaf of one page has ``V``,
+       ``R``, ``W`` and ``A`` set and ``D`` clear, every AtomicCompare to it
+       ends with SLVERR or DECERR, and clients keep writes and reads to that
+       page outstanding. The AtomicCompare of each newer write walk replays
+       the walk that holds the joined requests while its leaf waits for the
+       check, so about 24 requests attached to that walk go unanswered for
+       as long as the writes come, with radix and with hashed tables.
+     - high
+     - None in this release. Closing the walks that consumed the line to
+       joins at the issue, in place of their replay, ended the hang, but
+       at the reduced size it returned translations that memory did not
+       hold in their window (``hashed_snoop 2 +S2MODE=3 +LAT=30``), so that
+       the replay still covers a case that the close does not. The README
+       lists the hang.
+     - top-level test ``progress_amo_join``, whose failing runs are listed
+       as known issues
    * - DR-65
      - Every client has ``LIMIT`` 15. Clients 0 to 14 keep up to 15 reads
        outstanding of contexts whose table lines another agent rewrites

@@ -129,13 +129,10 @@ Unit tests
      - Every page size and PTE fault, misaligned superpages reached by a
        skip, A/D update with compare failure, ADUE clear, access fault,
        INVAL REDO, walk-cache replay, snoop of a consumed line, a walk that
-       is closed to joins at another walk's AtomicCompare to its line and reads
-       it once (the sender is not closed), two walks whose AtomicCompares to one PTE fail or succeed and
+       replays at another walk's AtomicCompare to its line (the sender does
+       not), two walks whose AtomicCompares to one PTE fail or succeed and
        fail their compare (neither replays the other), a walk alone that
-       another walk's AtomicCompare does not replay, a walk with a joined
-       write whose leaf waits for its check while AtomicCompares of other
-       walks to the same PTE keep failing (it is closed to joins and ends in
-       its first round), a check stage kept busy by replayed nested walks and
+       another walk's AtomicCompare does not replay, a check stage kept busy by replayed nested walks and
        by a start in most cycles while quiet walks ask for the request and
        lookup picks (each held pick leaves within 8 cycles), snoop, walk-cache and
        compare-failure restarts ending with REDO while dispatch is starved,
@@ -795,7 +792,8 @@ and every client has a limit of 15 and a weight of 1.
        4 + 36) + 512 + 4 x (RLAT + 4 x 32) cycles (3,850 by default), one
        AtomicCompare round for each walk context, the starve limit for the
        read's own walk and a cold walk's four reads, and every write its
-       access fault
+       access fault. The runs of ``top_progress_amo.txt`` marked
+       ``expect-fail`` show the known issue of DR-64
    * - ``progress_pending``
      - Listed in ``dv/tests/cases/top_progress_pending.txt`` and in
        ``reduced.txt``. The contexts and rewrites of ``progress_walk_ctx``,
