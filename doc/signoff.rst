@@ -124,7 +124,7 @@ synthesis, which ``make pnr-UNIT PNR_UNITS=UNIT`` runs ahead of the layout.
    * - ``alb_walk_engine``
      - 179,914 (reduced)
      - Routed at the reduced size with no router violation and proved
-       equal, but 39.9 ps short of setup at WC, with setup at BC and
+       equal, but 20.8 ps short of setup at WC, with setup at BC and
        hold met. The record of consumed lines (136 slots
        of a 50-bit line address) is held in flops. At the full size it
        synthesized to 446,335 cells, from earlier RTL.
@@ -223,14 +223,14 @@ launch earlier than any real one and did not converge.
 
 The budgets of the line buffer, the walk engine, the intake and the fault
 queue, the units laid out on the RTL of this release, come from ``make
-synth`` on the RTL of commit ``b5790f9`` (966,874 cells, worst slack
+synth`` on the RTL of commit ``a83e8f8`` (966,874 cells, worst slack
 -66 ps). Those of the other units come from ``make synth`` on the RTL of
 commit ``409f903`` merged with ``2eb1ed3`` (985,483 cells, worst slack
 -376 ps), which holds the restructured R-beat cycle and the rewritten fault
 queue, and their layouts were made under them. You can derive them
 again from the netlist of ``make synth`` with the two commands that
 ``tools/README.rst`` gives. The figures measured on the earlier synthesis are listed below, with the
-crossing paths behind each. On the synthesis of ``b5790f9`` the fault queue
+crossing paths behind each. On the synthesis of ``a83e8f8`` the fault queue
 gives 1,444.0 ps on 8,450 paths into the pending buffer, the line buffer
 720.4 ps at its inputs on 67 paths from the walk cache, below the floor, and
 the walk cache 1,487.8 ps at its outputs.
@@ -276,7 +276,7 @@ a path from one neighbour to another the period less the worst input and
 the worst output of the whole unit, which no path of the block needs. The
 SDC's second table (``port_families``) holds the families, and the unit's
 own row then applies only to ``rst_n``. The figures come from ``make synth``
-on the RTL of commit ``b5790f9``, measured on the same 20,000 endpoints with
+on the RTL of commit ``a83e8f8``, measured on the same 20,000 endpoints with
 the same rounding and floor, and the second table that ``unit_budgets.py``
 prints gives them. Among those endpoints no path leaves the walk engine, and
 7 enter it from the walk cache, with 693.2 ps at the border, below the
@@ -445,19 +445,19 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``b5790f9``, which is that of this
+Every layout is of the RTL of commit ``a83e8f8``, which is that of this
 release. The walk engine, the line buffer, the intake and the fault queue
 were laid out from commit ``1ea3f4a``, which holds that RTL and the budgets
 above. The pending buffer, the memory master and the command queue were laid
 out from ``cab3084``, the context cache from ``057916e``, the registers from
 ``75e6b76`` and the other units from ``2eb1ed3``, and each of these holds
-the unit's RTL as ``b5790f9`` has it.
+the unit's RTL as ``a83e8f8`` has it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at WC. It
-lays out to 228,165 cells and misses by 39.9 ps at WC, with 74 failing
-endpoints and a total negative slack of -1.6 ns. It meets setup at BC with
-526.8 ps to spare, and hold with 60.6 ps at WC and 27.1 ps at BC. Every
+lays out to 221,684 cells and misses by 20.8 ps at WC, with 38 failing
+endpoints and a total negative slack of -0.27 ns. It meets setup at BC with
+541.6 ps to spare, and hold with 73.4 ps at WC and 25.9 ps at BC. Every
 failing path runs from an input to an output in the same cycle, from the
 line buffer's answer (``lb_we_rsp_walk``) to the walk-cache lookup of the
 next stage (``we_wc_lk_addr``, ``we_wc_lk_vmid``), which the budgets leave
