@@ -762,8 +762,9 @@ Joins
 
 Two requests join when they carry the same context ID and the same
 ``VA[63:12]``, whatever their clients and access types. A request joins a
-walk only while that walk has not checked its leaf. A request that finds a
-walk past that point starts its own. A read or execute that a fault for the
+walk only while that walk has not checked its leaf and has not been closed by
+another walk's AtomicCompare to a line that it consumed (see `A/D update by
+AtomicCompare`_). A request that finds a walk past that point starts its own. A read or execute that a fault for the
 writes only sent back to dispatch (see `A/D update by AtomicCompare`_) walks
 alone until it is answered. It joins no walk, and no other request joins
 the walk that it starts. Every request attached to a walk is
@@ -1128,23 +1129,27 @@ final page's GPA in the record. Such a request still needs the first-stage
 update and the ``D`` update of its table page, which come before the final
 page is translated, so an error on either gives it the access fault.
 
-The block's own writes are not snooped back to it, so an AtomicCompare acts as
-an invalidating snoop of its line in the cycle in which ``m_axi_awvalid``
-rises for it, success or failure. This is its issue. A valid line-buffer copy is invalidated and a filling one
-is poisoned. Every walk other than the sender that consumed the line replays
-from the level at which it consumed it, including a walk whose PTE from the
-line still waits for its check, so no request accepted after memory made the
-update can join a walk that holds the old PTE. Two kinds of walk are spared.
-A walk that waits for its own AtomicCompare to any PTE of the line, created
-by the issue cycle and not yet answered, does not replay, because its own
-response decides it and it takes no more joins. The update changes only
-``A`` and ``D`` of one leaf PTE, which such a walk consumed only if it is the
-PTE of its own update. A walk that takes no joins (see `Joins`_) does not
-replay either, because every request attached to it was accepted before it
-consumed the line. A PTE of the line held in the
-step pipeline is dropped and its walk retried. The walk cache is not
-invalidated, because an AtomicCompare changes only ``A`` and ``D`` of one leaf
-PTE, from which no pointer entry is built. No read of the line is issued from
+The block's own writes are not snooped back to it. Instead, an AtomicCompare
+acts on its line in the cycle in which ``m_axi_awvalid`` rises for it, success
+or failure. This is its issue. A valid line-buffer copy is invalidated and a
+filling one is poisoned. Every walk other than the sender that consumed the
+line is closed to joins and goes on with the PTEs it holds, including a walk
+whose PTE from the line waits for its check. The close takes effect from the
+third cycle after the issue, and a request accepted in the issue cycle or
+later reaches the join check no earlier than the fifth cycle after its
+handshake, so no request accepted after memory can make the update joins a
+walk that holds the old PTE. The walk is not replayed. Every request already
+attached to it was accepted before the update reached memory, so the PTE that
+the walk holds was memory's value at an instant between each attached
+request's acceptance and its response. If the walk itself needs an update of
+that PTE, its own AtomicCompare compares against the value it read, and a
+compare failure restarts it as above. A walk that waits for its own
+AtomicCompare to any PTE of the line, created by the issue cycle and not yet
+answered, is left open, because its own response decides it. A line-buffer
+answer with a PTE of the line that is still in the step pipeline is dropped
+and its walk retried. The walk cache is not invalidated, because an
+AtomicCompare changes only ``A`` and ``D`` of one leaf PTE, from which no
+pointer entry is built. No read of the line is issued from
 the issue until both R and B have arrived. The hold covers every read whose
 ``m_axi_arvalid`` rises after the issue cycle. A read presented in that cycle
 or earlier is poisoned and read again after both responses. An AtomicCompare
@@ -2621,7 +2626,8 @@ correct.
    * - Two requests for the same context and ``VA[63:12]``, from one or two
        clients
      - The later one joins the earlier walk if that walk has not checked its
-       leaf, and starts its own walk otherwise. A request that walks alone
+       leaf and is not closed by an AtomicCompare, and starts its own walk
+       otherwise. A request that walks alone
        never joins, and no request joins its walk. Each is checked with its
        own access type. The order of the two responses is free.
    * - Two requests for different pages, from one client
@@ -2642,18 +2648,16 @@ correct.
        because the other agent's write completes only at the CR. Whether the
        other agent's write or the atomic came first in memory is free.
    * - AtomicCompare against another walk that consumed its line
-     - The other walk replays from that level within three cycles of the
-       issue, also when its PTE waits for the check, unless it has reached
-       its commit point by then (every request attached to it was then
-       accepted before the issue). Neither the sender while it waits for
-       this AtomicCompare, nor a walk that waits for its own AtomicCompare
-       to any PTE of the line, nor a walk that takes no joins replays.
+     - The other walk is closed to joins from the third cycle after the
+       issue, also when its PTE waits for the check, and goes on with the
+       PTEs it holds. Neither the sender while it waits for this
+       AtomicCompare nor a walk that waits for its own AtomicCompare to any
+       PTE of the line is closed.
    * - Two AtomicCompares of two walks to one PTE, or to two PTEs of one
        line
-     - Neither issue replays the other walk once both AtomicCompares are
-       created. Each walk is decided by its own response. Success commits
-       it, a compare failure restarts it at that level and an error ends
-       it.
+     - Neither issue replays the other walk. Each walk is decided by its own
+       response. Success commits it, a compare failure restarts it at that
+       level and an error ends it.
    * - AtomicCompare against a fill of its line in flight
      - The fill is poisoned at the issue and read again after the responses,
        so no walk takes a PTE that memory may already have updated.
@@ -2949,20 +2953,24 @@ AtomicCompare, INVAL and SYNC
    application cycle counts as sent before the INVAL.
 #. Requests attached to a walk stay attached when it replays or restarts,
    and all get the result of its final pass.
-#. In its issue cycle (``m_axi_awvalid`` rising) an AtomicCompare acts as an
-   invalidating snoop of its line. The line buffer drops a valid copy and poisons a filling one. Every
-   walk that consumed the line replays from the point at which it did, a
-   walk whose leaf waits for its check included, except a walk that waits
-   for its own AtomicCompare to a PTE of the line (the sender unless its
-   AtomicCompare is stale, and any walk whose AtomicCompare was created by
-   the issue cycle) and a walk that takes no joins. The step
-   registers that hold a PTE of the line are dropped. The walk cache is
-   not touched. No read of the line is issued until the AtomicCompare's R
-   and B, and the sender keeps its record. Without the replay, a walk that
-   took the leaf before the update and waits for its check can take a read
-   request that joins after the update and answer it with ``D`` clear
-   (pipeline model configuration ``amo``, test
-   ``amo_join_after_update``).
+#. In its issue cycle (``m_axi_awvalid`` rising) an AtomicCompare acts on
+   its line. The line buffer drops a valid copy and poisons a filling one.
+   Every walk that consumed the line, a walk whose leaf waits for its check
+   included, is closed to joins from the third cycle after the issue and
+   keeps the PTEs it holds, except a walk that waits for its own
+   AtomicCompare to a PTE of the line (the sender unless its AtomicCompare
+   is stale, and any walk whose AtomicCompare was created by the issue
+   cycle). A request accepted in the issue cycle or later reaches the join
+   check no earlier than the fifth cycle after its handshake. The step
+   registers that hold a line-buffer answer from the line are dropped. The
+   walk cache is not touched. No read of the line is issued until the
+   AtomicCompare's R and B, and the sender keeps its record. Without the
+   close, a walk that took the leaf before the update and waits for its
+   check can take a read request that joins after the update and answer it
+   with ``D`` clear (pipeline model configuration ``amo``, test
+   ``amo_join_after_update``). A replay in place of the close lets the
+   failing AtomicCompares of newer walks to the same PTE replay a walk with
+   joined requests without end (test ``progress_amo_join``).
 #. A SYNC waits for every AtomicCompare that exists when its INVALs are
    applied. An AtomicCompare exists from the cycle in which its walk creates
    it, before it has an AXI ID, until its R and B. Tracking it only from its

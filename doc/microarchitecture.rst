@@ -735,13 +735,29 @@ take the snoop compare port. The memory master issues no AtomicCompare in the
 cycle of an invalidating AC handshake, so a snoop and an AtomicCompare never
 reach the record in the same cycle, and an AtomicCompare loses at most one
 cycle for each such snoop. One cycle after the issue, from registers only,
-``alb_walk_amo`` forms a spare mask of every walk whose own live AtomicCompare
-has the issued PTE address (the sender included, unless its AtomicCompare is
-stale) and of every walk started alone (``pb_we_start_alone``, kept per walk).
-The record leaves the walks of the mask out of its answer, so every other walk
-that consumed the line replays from its level, including a walk whose PTE
-from the line waits for the check. The walk cache is not told,
-because no pointer entry is built from the leaf that the AtomicCompare changes.
+``alb_walk_amo`` forms a spare mask of every walk whose own AtomicCompare is
+live (the sender included, unless its AtomicCompare is stale), and the record
+leaves these walks out of its answer. ``alb_walk_amo`` also registers the
+issue twice more (``amo_close_q``), so that flag is set in exactly the cycle
+of the record's answer for the AtomicCompare. A walk context that the answer
+names in that cycle clears ``wk_open`` instead of passing the match to its
+restart, so the walk is closed to joins and keeps its PTEs, including a PTE
+from the line that waits for the check. The flag is a register, so the late
+answer meets one more gate in front of the open flag and of the restart
+merge.
+
+The record takes the AtomicCompare's line in the cycle in which
+``m_axi_awvalid`` rises (cycle I) and answers in cycle I+2, and ``wk_open``,
+which is ``we_pb_open``, is low from I+3. Dispatch needs at least five
+cycles from a request's ``cl_req`` handshake to its join: the intake
+registers the request (``in_pb_valid`` at H+1), the dispatch queue holds it
+(the context lookup is accepted at H+2), the context cache answers two
+cycles later (H+4), and the context buffer presents it for the join at H+5.
+A request accepted in cycle I or later therefore reaches the join check at
+I+5 or later and finds the walk closed. A walk that waits for a poisoned
+fill of the line is closed too and takes the fill that the line buffer reads
+again. The walk cache is not told, because no pointer entry is built from the
+leaf that the AtomicCompare changes.
 A second compare port in the record would avoid the lost cycle but doubles its
 256 line comparators.
 

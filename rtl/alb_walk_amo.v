@@ -3,9 +3,7 @@
 module alb_walk_amo (
     clk,
     rst_n,
-    pb_we_start_valid,
-    pb_we_start_walk,
-    pb_we_start_alone,
+    sn_we_inv_valid,
     ax_we_amo_ready,
     ax_we_amo_done,
     ax_we_amo_done_walk,
@@ -28,6 +26,7 @@ module alb_walk_amo (
     amo_inv_valid_q,
     amo_inv_line_q,
     amo_inv_spare,
+    amo_close_q,
     amo_grant,
     amo_idx,
     amo_load,
@@ -44,10 +43,8 @@ module alb_walk_amo (
   input wire clk;
   input wire rst_n;
 
-  // Walk start
-  input wire pb_we_start_valid;
-  input wire [ALB_WALK_W-1:0] pb_we_start_walk;
-  input wire pb_we_start_alone;
+  // Snoop
+  input wire sn_we_inv_valid;
 
   // AtomicCompare
   input wire ax_we_amo_ready;
@@ -78,6 +75,7 @@ module alb_walk_amo (
   output reg amo_inv_valid_q;
   output wire [ALB_LINE_W-1:0] amo_inv_line_q;
   output wire [ALB_WALK_N-1:0] amo_inv_spare;
+  output reg amo_close_q;
   output wire [ALB_WALK_N-1:0] amo_grant;
   output wire [ALB_WALK_W-1:0] amo_idx;
   output wire amo_load;
@@ -90,7 +88,7 @@ module alb_walk_amo (
   wire [ALB_PTE_W-1:0] amo_word;
   reg amo_valid_q;
   reg [ALB_WALK_W-1:0] amo_walk_q;
-  reg [ALB_WALK_N-1:0] alone_q;
+  reg amo_close_d1;
   reg [ALB_PA_W-1:0] amo_addr_q;
   reg [ALB_PTE_W-1:0] amo_cmp_q;
   reg [ALB_PTE_W-1:0] amo_swap_q;
@@ -198,36 +196,30 @@ module alb_walk_amo (
   end
   assign amo_inv_line_q = amo_inv_line_r;
 
-  // Note the walks that take no joins, from their start
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alone_q <= {ALB_WALK_N{1'b0}};
-    end else begin
-      for (i = 0; i < ALB_WALK_N; i = i + 1) begin
-        if (pb_we_start_valid && (pb_we_start_walk == i[ALB_WALK_W-1:0])) begin
-          alone_q[i] <= pb_we_start_alone;
-        end
-      end
-    end
-  end
-
   // Spare the walks that still wait for their own AtomicCompare to any PTE of the line
-  // Such a walk is closed to joins and decided by its own response, and after a compare failure
-  // it reads its PTE again under the hold of this issue. The update changes only A and D of
-  // another leaf, which such a walk never consumed. Without the spare, updates of PTEs of one
-  // line that keep failing replay each other without end. The sender of a stale AtomicCompare
-  // is not spared, because its walk context may by then hold another walk that read the line.
-  // The mask is formed one cycle after the issue from flops, so a walk that creates its
-  // AtomicCompare in the issue cycle is spared too, and the record registers the mask before it
-  // selects.
-  // A walk that takes no joins is spared as well. Every request attached to it was accepted
-  // before it consumed the line, so memory held the PTE that it took at an instant between each
-  // acceptance and its response, and no request can join after the update.
+  // Such a walk is decided by its own response. The sender of a stale AtomicCompare is not
+  // spared, because its walk context may by then hold another walk that read the line. The mask
+  // is formed one cycle after the issue from flops, so a walk that creates its AtomicCompare in
+  // the issue cycle is spared too, and the record registers the mask before it selects.
   generate
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_spare
-      assign amo_inv_spare[g] = amo_live[g] || alone_q[g];
+      assign amo_inv_spare[g] = amo_live[g];
     end
   endgenerate
+
+  // Mark the cycle in which the record answers for the line of an AtomicCompare
+  // The record answers two cycles after it takes the line, and a snoop in the same cycle takes
+  // the record instead. The walks named in that cycle are closed to joins and keep their PTEs
+  // rather than replay.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_close_d1 <= 1'b0;
+      amo_close_q  <= 1'b0;
+    end else begin
+      amo_close_d1 <= amo_inv_valid_q && !sn_we_inv_valid;
+      amo_close_q  <= amo_close_d1;
+    end
+  end
 
   assign we_ax_amo_valid = amo_valid_q;
   assign we_ax_amo_walk  = amo_walk_q;

@@ -43,6 +43,7 @@ module alb_walk_bank (
     inv_now,
     victim,
     amo_live,
+    amo_close_q,
     chk_grant,
     chk_fire,
     step_grant,
@@ -354,6 +355,7 @@ module alb_walk_bank (
 
   // AtomicCompare stage
   input wire [ALB_WALK_N-1:0] amo_live;
+  input wire amo_close_q;
   input wire [ALB_WALK_N-1:0] amo_grant;
   input wire amo_load;
   input wire amo_accessed;
@@ -547,6 +549,7 @@ module alb_walk_bank (
           .snoop_point   (rec_hit_points[g*ALB_RP_W+:ALB_RP_W]),
           .snoop_count   (rec_hit_counts[g*ALB_RC_W+:ALB_RC_W]),
           .snoop_table   (rec_hit_line[ALB_LINE_W-1:ALB_LINE_W-ALB_PPN_W]),
+          .snoop_amo     (amo_close_q),
           .replay        (wc_we_replay[g]),
           .victim        (victim[g]),
           .wk_state      (wk_state_flat[g*ST_W+:ST_W]),

@@ -70,6 +70,7 @@ module alb_walk_ctx (
     snoop_point,
     snoop_count,
     snoop_table,
+    snoop_amo,
     replay,
     victim,
     wk_state,
@@ -233,6 +234,7 @@ module alb_walk_ctx (
   input wire [ALB_RP_W-1:0] snoop_point;
   input wire [ALB_RC_W-1:0] snoop_count;
   input wire [ALB_PPN_W-1:0] snoop_table;
+  input wire snoop_amo;
   input wire replay;
   input wire victim;
 
@@ -334,6 +336,8 @@ module alb_walk_ctx (
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;
+  wire snoop_replay;
+  wire amo_close;
 
   // Pending restart
   wire wk_ending;
@@ -403,6 +407,13 @@ module alb_walk_ctx (
   assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
   assign wk_out_req = !wk_rs_valid && st_result;
 
+  // Close to joins, rather than replay, when the record names the walk for an AtomicCompare
+  // Every request attached by then was accepted before the update can reach memory, so the PTE
+  // that the walk holds answers each of them. The qualifier is a flop, so the record's late
+  // answer meets one gate more here and in the restart merge.
+  assign snoop_replay = snoop_hit && !snoop_amo;
+  assign amo_close = snoop_hit && snoop_amo;
+
   // Free and open flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,7 +423,7 @@ module alb_walk_ctx (
       wk_free <= !start_valid && st_free;
       if (start_valid) begin
         wk_open <= 1'b1;
-      end else if (wk_closing || wk_ending || rq_ctx) begin
+      end else if (wk_closing || wk_ending || rq_ctx || amo_close) begin
         wk_open <= 1'b0;
       end
     end
@@ -554,7 +565,7 @@ module alb_walk_ctx (
       .ev_amo_done    (ev_amo_done),
       .inv_hit        (inv_hit),
       .starve         (starve),
-      .snoop_hit      (snoop_hit),
+      .snoop_hit      (snoop_replay),
       .snoop_point    (snoop_point),
       .snoop_count    (snoop_count),
       .snoop_table    (snoop_table),

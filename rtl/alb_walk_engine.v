@@ -434,6 +434,7 @@ module alb_walk_engine (
   wire amo_inv_valid_q;
   wire [ALB_LINE_W-1:0] amo_inv_line_q;
   wire [ALB_WALK_N-1:0] amo_inv_spare;
+  wire amo_close_q;
   wire [ALB_WALK_N-1:0] amo_req;
   wire [ALB_WALK_N-1:0] amo_grant;
   wire [ALB_WALK_W-1:0] amo_idx;
@@ -498,6 +499,7 @@ module alb_walk_engine (
       .inv_now            (inv_now),
       .victim             (victim),
       .amo_live           (amo_live),
+      .amo_close_q        (amo_close_q),
       .chk_grant          (chk_grant),
       .chk_fire           (chk_fire),
       .step_grant         (step_grant),
@@ -866,9 +868,7 @@ module alb_walk_engine (
   alb_walk_amo u_amo (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pb_we_start_valid  (pb_we_start_valid),
-      .pb_we_start_walk   (pb_we_start_walk),
-      .pb_we_start_alone  (pb_we_start_alone),
+      .sn_we_inv_valid    (sn_we_inv_valid),
       .ax_we_amo_ready    (ax_we_amo_ready),
       .ax_we_amo_done     (ax_we_amo_done),
       .ax_we_amo_done_walk(ax_we_amo_done_walk),
@@ -891,6 +891,7 @@ module alb_walk_engine (
       .amo_inv_valid_q    (amo_inv_valid_q),
       .amo_inv_line_q     (amo_inv_line_q),
       .amo_inv_spare      (amo_inv_spare),
+      .amo_close_q        (amo_close_q),
       .amo_grant          (amo_grant),
       .amo_idx            (amo_idx),
       .amo_load           (amo_load),
@@ -1055,8 +1056,8 @@ module alb_walk_engine (
       .fill_walk_q        (fill_walk_q)
   );
 
-  // Inputs kept for nested and guest-table walks
+  // Inputs kept for nested and guest-table walks and for walks that take no joins
   wire unused_ok;
-  assign unused_ok = &{1'b0, wc_we_lk_size};
+  assign unused_ok = &{1'b0, wc_we_lk_size, pb_we_start_alone};
 
 endmodule

@@ -40,6 +40,8 @@ bind alb_walk_engine alb_walk_engine_chk #(
     .we_ax_amo_walk(we_ax_amo_walk),
     .we_ax_amo_addr(we_ax_amo_addr),
     .amo_inv_spare(amo_inv_spare),
+    .sn_we_inv_valid(sn_we_inv_valid),
+    .we_pb_open(we_pb_open),
     .wk_state_flat(wk_state_flat),
     .wk_fill_count_flat(wk_fill_count_flat),
     .ev_rsp(ev_rsp),
@@ -102,6 +104,16 @@ bind alb_walk_restart alb_walk_restart_chk #(
     .wk_rs_point  (wk_rs_point),
     .wk_free_slots(wk_free_slots),
     .wk_free_point(wk_free_point)
+);
+
+bind alb_walk_ctx alb_walk_ctx_amo_chk u_amo_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .snoop_hit  (snoop_hit),
+    .snoop_amo  (snoop_amo),
+    .start_valid(start_valid),
+    .wk_open    (wk_open),
+    .snoop_take (u_restart.snoop_take)
 );
 
 bind alb_hash_ctx alb_hash_turn_chk #(

@@ -37,6 +37,8 @@ module alb_walk_engine_chk #(
     input logic [WALK_W-1:0] we_ax_amo_walk,
     input logic [55:0] we_ax_amo_addr,
     input logic [WALK_N-1:0] amo_inv_spare,
+    input logic sn_we_inv_valid,
+    input logic [WALK_N-1:0] we_pb_open,
     input logic [WALK_N*4-1:0] wk_state_flat,
     input logic [WALK_N*2-1:0] wk_fill_count_flat,
     input logic [WALK_N-1:0] ev_rsp,
@@ -338,11 +340,10 @@ module alb_walk_engine_chk #(
   end
 
   // A walk that waits for its own AtomicCompare to any PTE, created by the issue cycle, is
-  // decided by its own response and is not replayed by that issue, and neither is a walk that
-  // takes no joins
+  // decided by its own response and is left out of the record's answer for that issue
   always_comb begin
     for (int a = 0; a < WALK_N; a++) begin
-      spared[a] = issue_q && ((amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT) || alone[a]);
+      spared[a] = issue_q && amo_out[a] && !amo_left[a] && wk_state[a] == ST_AMO_WAIT;
     end
   end
   a_amo_spare_mask :
@@ -363,6 +364,61 @@ module alb_walk_engine_chk #(
   // Two walks waiting for AtomicCompares to one PTE at an issue
   c_amo_spare_other :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(spared) >= 2);
+
+  // Find the record's answer for the line of each issue, two cycles after the issue, which a
+  // snoop in the issue cycle takes instead
+  logic amo_answer_d1;
+  logic amo_answer;
+  logic [WALK_N-1:0] amo_closed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_answer_d1 <= 1'b0;
+      amo_answer <= 1'b0;
+    end else begin
+      amo_answer_d1 <= issue_q && !sn_we_inv_valid;
+      amo_answer <= amo_answer_d1;
+    end
+  end
+
+  // Note each walk that the answer names, until the walk context starts another walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_closed <= '0;
+    end else begin
+      for (int a = 0; a < WALK_N; a++) begin
+        if (pb_we_start_valid && pb_we_start_walk == a) amo_closed[a] <= 1'b0;
+        else if (amo_answer && rec_hit_walks[a]) amo_closed[a] <= 1'b1;
+      end
+    end
+  end
+
+  // Every walk that the answer names is closed to joins in the next cycle, which is the third
+  // after the issue
+  for (genvar a = 0; a < WALK_N; a++) begin : g_amo_close
+    a_amo_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      amo_answer && rec_hit_walks[a] && !(pb_we_start_valid && pb_we_start_walk == a) |=>
+          !we_pb_open[a])
+    else begin
+      alb_chk_pkg::note_failure();
+      $error;
+    end
+  end
+
+  // No join is taken by such a walk from the third cycle after the issue on. A request accepted
+  // in the issue cycle or later reaches the join check five cycles after its handshake at the
+  // earliest.
+  a_amo_join_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    we_pb_join_ok |-> !amo_closed[pb_we_join_walk])
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // An AtomicCompare's answer closes a walk that took joins
+  c_amo_close_open :
+  cover property (@(posedge clk) disable iff (!rst_n) amo_answer && (rec_hit_walks & we_pb_open) != '0);
 
   // AtomicCompare request held until taken
   a_amo_hold :
@@ -596,6 +652,37 @@ module alb_walk_restart_chk #(
 
   c_starve_restart :
   cover property (@(posedge clk) disable iff (!rst_n) starve && rq_new && !inv_hit);
+
+endmodule
+
+// AtomicCompare checker of one walk context
+
+module alb_walk_ctx_amo_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic snoop_hit,
+    input logic snoop_amo,
+    input logic start_valid,
+    input logic wk_open,
+    input logic snoop_take
+);
+
+  // The record's answer for the line of an AtomicCompare never replays the walk
+  a_amo_no_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_amo |-> !snoop_take)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // It closes the walk to joins instead
+  a_amo_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snoop_hit && snoop_amo && !start_valid |=> !wk_open)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
 
 endmodule
 

@@ -702,6 +702,7 @@ module walk_env #(
   int w_amos[WALK_N];
   int w_lookups[WALK_N];
   int lb_count[longint unsigned];
+  int w_reads[WALK_N];
   int w_pins[WALK_N];
   int w_fills[WALK_N];
   int w_fills_snooped[WALK_N];
@@ -780,6 +781,7 @@ module walk_env #(
       if (rq1_valid && we_lb_req_keep) begin
         automatic longint unsigned key = {8'd0, rq1_addr} >> 6;
         lb_count[key] = lb_count.exists(key) ? lb_count[key] + 1 : 1;
+        w_reads[rq1_walk]++;
         recent_lines.push_back(50'(key));
         if (recent_lines.size() > 32) recent_lines.pop_front();
       end
@@ -1565,7 +1567,7 @@ module walk_env #(
     check(w_amos.sum() == amos_before, "no AtomicCompare with ADUE clear");
   endtask
 
-  // AtomicCompare rules: other walks replay at its issue, one per walk, stale responses
+  // AtomicCompare rules: other walks close at its issue, one per walk, stale responses
   task automatic test_amo_rules();
     ctx_t c;
     logic [63:0] va;
@@ -1585,8 +1587,9 @@ module walk_env #(
     lb_wait_pct = 0;
     amo_ready_pct = 100;
 
-    // A walk that consumed a line replays when another walk's AtomicCompare to it is issued, and
-    // the sender does not. Walk A reads a pointer in the line of walk B's 2 MiB leaf.
+    // A walk that consumed a line is closed to joins when another walk's AtomicCompare to it is
+    // issued, and keeps the pointer it read. Walk A reads a pointer in the line of walk B's 2 MiB
+    // leaf.
     c = new_ctx(16'(720), SV48, 1'b1, 1'b0);
     va = canon(SV48, {$urandom(), $urandom()});
     void'(map(c, va, 0, leaf_pte(0, F_RWX)));
@@ -1602,14 +1605,16 @@ module walk_env #(
     amo_block = 1'b1;
     snap = amo_new_count;
     start_walk(c, va2, 2'd1, -1, wb);
+    check(dut.we_pb_open[wa], $sformatf("walk %0d open before the AtomicCompare", wa));
     while (amo_new_count[wb] == snap[wb]) @(negedge clk);
     repeat (20) @(negedge clk);
+    check(!dut.we_pb_open[wa], $sformatf("walk %0d closed by the AtomicCompare of walk %0d", wa, wb));
     hold_addr.delete(longint'(a0));
     repeat (100) @(negedge clk);
     amo_block = 1'b0;
     wait_idle(2000, "AtomicCompare snoops another walk");
-    check(lb_count[longint'(a1)>>6] == count + 2,
-          $sformatf("walk %0d alone reads the line again after the AtomicCompare of walk %0d (%0d reads)",
+    check(lb_count[longint'(a1)>>6] == count + 1,
+          $sformatf("walk %0d keeps the line over the AtomicCompare of walk %0d (%0d reads)",
                     wa, wb, lb_count[longint'(a1)>>6] - count));
 
     // A walk that takes no joins is not replayed by the AtomicCompare
@@ -1692,6 +1697,87 @@ module walk_env #(
       if (kind == 0) amo_err_addr.delete(longint'(leaf));
       else check((mem_rd(leaf) & 64'(F_A | F_D)) == 64'(F_A | F_D), "the leaf has A and D set");
     end
+    amo_ready_pct = 70;
+  endtask
+
+  // A walk with a joined write holds its leaf for the check while the AtomicCompares of other
+  // write walks to the same leaf fail again and again. The leaf has A set and D clear, and every
+  // AtomicCompare to it ends with an error. In each round the joined walk and three write walks
+  // below it take the leaf in one beat, the lowest write creates its AtomicCompare, and that one
+  // issues alone while the others wait behind it. The writes take no joins, so each of them ends
+  // in its round. The joined walk must never read again and must end within three rounds.
+  task automatic test_amo_close();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] leaf;
+    int wj;
+    int w;
+    int writers;
+    int rounds;
+    int reads;
+    int n;
+    $display("[%0t] test: AtomicCompares of other walks close a joined walk", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    amo_ready_pct = 0;
+    c = new_ctx(16'(730), SV39, 1'b1, 1'b0);
+    va = canon(SV39, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W | F_A));
+    amo_err_addr[longint'(leaf)] = 1;
+    hold_addr[longint'(leaf)] = 1;
+
+    // Start three writes, then the read that takes the joined write
+    for (int i = 0; i < 3; i++) start_walk(c, va, 2'd1, -1, w, 1'b0, 1'b1);
+    start_walk(c, va, 2'd0, -1, wj);
+    repeat (20) @(negedge clk);
+    force_join_walk = wj;
+    force_join_acc = 2'd1;
+    repeat (4) @(negedge clk);
+    check(w_acc[wj] == 3'b011, $sformatf("walk %0d takes the joined write", wj));
+    reads = w_reads[wj];
+
+    rounds = 0;
+    while (w_active[wj] && rounds < 6) begin
+      // Keep three write walks below the joined walk
+      writers = 0;
+      for (int i = 0; i < WALK_N; i++) if (w_active[i] && i != wj) writers++;
+      for (int i = writers; i < 3; i++) begin
+        start_walk(c, va, 2'd1, -1, w, 1'b0, 1'b1);
+        check(w < wj, $sformatf("write walk %0d below the joined walk %0d", w, wj));
+      end
+      repeat (60) @(negedge clk);
+
+      // Deliver the leaf to every walk in one beat and hold any read of it again
+      hold_addr.delete(longint'(leaf));
+      repeat (3) @(negedge clk);
+      hold_addr[longint'(leaf)] = 1;
+      repeat (30) @(negedge clk);
+
+      // Issue the lowest write's AtomicCompare alone, then the rest
+      amo_ready_pct = 100;
+      @(negedge clk);
+      amo_ready_pct = 0;
+      repeat (10) @(negedge clk);
+      amo_ready_pct = 100;
+      n = 0;
+      while (w_active[wj] && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      amo_ready_pct = 0;
+      rounds++;
+      if (w_active[wj]) $display("[%0t] amo close: round %0d, joined walk %0d in flight", $time, rounds, wj);
+      else $display("[%0t] amo close: round %0d, joined walk %0d ended", $time, rounds, wj);
+    end
+    check(!w_active[wj], $sformatf("joined walk %0d ends within %0d rounds of failing AtomicCompares",
+                                   wj, rounds));
+    check(rounds <= 3, $sformatf("joined walk %0d ends after %0d rounds", wj, rounds));
+    check(w_reads[wj] == reads, $sformatf("joined walk %0d reads %0d more times", wj,
+                                          w_reads[wj] - reads));
+    hold_addr.delete(longint'(leaf));
+    amo_ready_pct = 100;
+    wait_idle(4000, "write walks after the joined walk");
+    amo_err_addr.delete(longint'(leaf));
     amo_ready_pct = 70;
   endtask
 
@@ -2616,6 +2702,7 @@ module walk_env #(
     for (int w = 0; w < WALK_N; w++) begin
       w_active[w] = 0;
       w_replays[w] = 0;
+      w_reads[w] = 0;
       w_results[w] = 0;
       w_amos[w] = 0;
       w_lookups[w] = 0;
@@ -2641,6 +2728,7 @@ module walk_env #(
       test_inval_timing();
       test_replay_snoop();
       test_amo_rules();
+      test_amo_close();
       test_replay_points();
       test_random(600);
       test_nested();
