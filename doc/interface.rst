@@ -2967,10 +2967,15 @@ AtomicCompare, INVAL and SYNC
    AtomicCompare's R and B, and the sender keeps its record. Without the
    close, a walk that took the leaf before the update and waits for its
    check can take a read request that joins after the update and answer it
-   with ``D`` clear (pipeline model configuration ``amo``, test
-   ``amo_join_after_update``). A replay in place of the close lets the
-   failing AtomicCompares of newer walks to the same PTE replay a walk with
-   joined requests without end (test ``progress_amo_join``).
+   with ``D`` clear (test ``amo_join_after_update``). The pipeline model
+   (configuration ``close``) checks with the close that every response,
+   ``D`` included, equals memory at some instant between its request's
+   acceptance and the response, for the request that started the walk and
+   for every request that joined it, and that every request gets exactly
+   one response. Without the close it finds the case above. A replay in
+   place of the close lets the failing AtomicCompares of newer walks to the
+   same PTE replay a walk with joined requests without end (test
+   ``progress_amo_join``).
 #. A SYNC waits for every AtomicCompare that exists when its INVALs are
    applied. An AtomicCompare exists from the cycle in which its walk creates
    it, before it has an AXI ID, until its R and B. Tracking it only from its

@@ -18,10 +18,11 @@ join_SET    = NREQ=3 NWALK=2 NWRITE=0 NINVAL=0 WC_REPLACE=false STALL_HI=0 A_LO=
 sync_SET    = NREQ=2 NWALK=2 NWRITE=0 NID=1 WC_REPLACE=false STALL_HI=0 A_HI=0
 
 # Pipeline model configurations
-PIPE_CONFIGS = cycle amo restart
+PIPE_CONFIGS = cycle amo restart close
 cycle_SET   =
 amo_SET     = NAMO=1 CRIT_BEAT=true NWRITE=1 NINVAL=0 NREQ=2
 restart_SET = NSNOOP=2 NWRITE=2 NREQ=2 NINVAL=1
+close_SET   = NPEND=2 NAMO=1 CRIT_BEAT=true NWRITE=0 NINVAL=0 NREQ=2
 
 # Turn NAME=VALUE into a sed edit of the constant NAME
 override_const = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) *[^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
@@ -32,9 +33,10 @@ MUTANTS = msg:window:HOLD_READS msg:window:WC_CASCADE msg:window:CR_IN_ORDER \
   msg:credits:SYNC_NO_DRAIN msg:join:AMO_AT_ISSUE msg:join:AMO_REPLAY \
   msg:atomic:STALE_DROP msg:sync:TRACK_AT_CREATE pipe:cycle:APPLY_CURRENT pipe:cycle:DROP_STEP \
   pipe:cycle:DROP_FILL pipe:cycle:CASCADE_LIVE pipe:cycle:INVAL_RESULT \
-  pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE pipe:restart:RESTART_COUNT
+  pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE pipe:restart:RESTART_COUNT pipe:close:AMO_CLOSE
 
-export window_SET atomic_SET credits_SET join_SET sync_SET cycle_SET amo_SET restart_SET
+export window_SET atomic_SET credits_SET join_SET sync_SET cycle_SET amo_SET restart_SET \
+  close_SET
 
 .PHONY: check check-msg check-pipe mutants clean
 .SECONDARY:

@@ -6,7 +6,8 @@ const
   LEAF   : 2;
   NENTRY : 2;     -- walk-cache entry e from line e, entry 1 linked below entry 0
   NWRITE : 3;     -- writes by the other agent
-  NREQ   : 3;     -- requests the client makes, one at a time
+  NREQ   : 3;     -- requests the client makes
+  NPEND  : 1;     -- pending-buffer entries, a later one joins the walk of an earlier one
   NINVAL : 2;
   NAMO   : 0;     -- AtomicCompares to the leaf by another walk
   NSNOOP : 1;     -- snoops held from AC to CR
@@ -21,6 +22,12 @@ const
   AMO_INV_AT_ISSUE : true; -- an AtomicCompare invalidates its line when issued, not at its response
   RETRY_AMO_HIT : true;  -- a hit on the line of an AtomicCompare in flight is answered RETRY
   RESTART_COUNT : true;  -- a walk match made before a restart at or before its point is dropped
+  AMO_CLOSE     : true;  -- an AtomicCompare's issue closes the walk that consumed its line to joins
+  CLOSE_DELAY   : 3;     -- cycles from the issue until the close reaches the join check
+  JOIN_DELAY    : 5;     -- cycles from a request's acceptance until it reaches the join check
+  WINDOW_CHECK  : NAMO > 0 | NPEND > 1;   -- check each response against memory's window
+  CLIENT_MAX    : NPEND > 1 ? 3 : 1;
+  CHECK_MAX     : NPEND > 1 ? 1 : 0;
 
 type
   Line   : 0..NLINE-1;
@@ -32,6 +39,8 @@ type
   LineOpt : 0..NLINE;   -- NLINE is none
   Point  : 0..NLINE+1;  -- restart point: 0 the lookup, l+1 the step of line l, NLINE+1 none
   Slot   : 0..NSNOOP-1; -- snoop slot 0 is the oldest
+  Pend   : 0..NPEND-1;
+  Close  : 0..CLOSE_DELAY; -- 0 open, else cycles since the issue that closes the walk
 
   LineState : enum { LB_INVALID, LB_VALID, LB_FILLING, LB_POISONED };
   LineRec : record
@@ -49,7 +58,7 @@ type
     ver   : array [Line] of Ver;
   end;
 
-  WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT, W_RETRY };
+  WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT, W_RETRY, W_CHECK };
   WalkRec : record
     state : WalkState;
     next  : Line;
@@ -59,6 +68,7 @@ type
     used  : array [Entry] of boolean;
     epoch : Epoch;
     restart : Point;    -- lowest restart point of this cycle, read by matches made in it
+    close : Close;
   end;
 
   StepReg : record
@@ -78,6 +88,7 @@ type
     valid  : boolean;
     result : Image;
     epoch  : Epoch;
+    dest   : array [Pend] of boolean;  -- requests attached at the commit
   end;
 
   ReqState : enum { R_FREE, R_QUEUED, R_WALKING, R_DONE };
@@ -85,7 +96,8 @@ type
     state  : ReqState;
     result : Image;
     epoch  : Epoch;
-    seen   : array [boolean] of boolean;  -- values of the leaf's D in memory since acceptance
+    age    : 0..JOIN_DELAY;               -- cycles since acceptance, while queued
+    seen   : array [Image] of boolean;    -- memory's results since acceptance
   end;
 
   -- AtomicCompare of another walk on the leaf, from its issue to its response
@@ -118,7 +130,7 @@ type
     p2     : StepReg;      -- PTE read, at the step next cycle
     fill   : FillReg;
     r1     : ResultReg;    -- final step to pending buffer
-    pend   : ReqRec;
+    pend   : array [Pend] of ReqRec;
     snoop  : array [Slot] of SnoopRec;
     amo    : AmoRec;
     epoch  : Epoch;
@@ -126,6 +138,7 @@ type
     reqsLeft   : 0..NREQ;
     invalsLeft : 0..NINVAL;
     amosLeft   : 0..NAMO;
+    answered   : 0..NREQ;
   end;
 
 var
@@ -136,13 +149,34 @@ begin
   return t.mem[0] * 4 + t.mem[1] * 2 + t.mem[2];
 end;
 
--- Note the leaf's D in memory in this cycle for the request's window. The versions are
--- checked against memory at the walk's commit point, and only the AtomicCompare changes D.
+function memImage(t : State) : Image;
+begin
+  return memResult(t) * 2 + (t.memD ? 1 : 0);
+end;
+
+-- Note memory's result in this cycle, D included, for the window of every request held
 procedure noteImage(var t : State);
 begin
-  if NAMO > 0 & t.pend.state != R_FREE then
-    t.pend.seen[t.memD] := true;
+  if WINDOW_CHECK then
+    for i : Pend do
+      if t.pend[i].state != R_FREE then t.pend[i].seen[memImage(t)] := true; endif;
+    endfor;
   endif;
+end;
+
+function walkClosed(t : State) : boolean;
+begin
+  return t.walk.close = CLOSE_DELAY & CLOSE_DELAY > 0;
+end;
+
+function held(t : State) : 0..NPEND;
+var c : 0..NPEND;
+begin
+  c := 0;
+  for i : Pend do
+    if t.pend[i].state != R_FREE then c := c + 1; endif;
+  endfor;
+  return c;
 end;
 
 -- Apply an invalidation to a line: drop a valid copy, poison an issued fill
@@ -166,6 +200,7 @@ begin
   undefine w.d;
   for e : Entry do w.used[e] := false; endfor;
   undefine w.next;
+  w.close := 0;
 end;
 
 procedure dropStep(var t : State);
@@ -313,10 +348,25 @@ begin
   endswitch;
 end;
 
+-- Commit the walk: its result goes down the result path to every attached request
+procedure commitWalk(o : State; var n : State);
+begin
+  if n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2] != memResult(o) then
+    error "walk committed a PTE that differs from memory";
+  endif;
+  n.r1.valid := true;
+  n.r1.result := (n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2]) * 2 + (n.walk.d ? 1 : 0);
+  n.r1.epoch := o.walk.epoch;
+  for i : Pend do n.r1.dest[i] := o.pend[i].state = R_WALKING; endfor;
+  clearWalk(n.walk);
+  n.walk.state := W_IDLE;
+  n.walk.restart := 0;
+end;
+
 -- One clock cycle of the whole block. Every register is computed from the
 -- state at the start of the cycle (o) into the next state (n).
 procedure cycle(ac : LineOpt; ret : LineOpt; early : boolean; late : boolean; crReady : boolean;
-                inval : boolean; request : boolean; credit : boolean;
+                inval : boolean; request : boolean; credit : boolean; check : boolean;
                 amoIssue : boolean; amoPerform : boolean; amoResp : boolean);
 var o : State;
 var n : State;
@@ -325,10 +375,12 @@ var hit : boolean;
 var bver : Ver;
 var bd : boolean;
 var placed : boolean;
+var dispatched : boolean;
 begin
   o := s;
   n := s;
   n.walk.restart := NLINE + 1;
+  if o.walk.close > 0 & o.walk.close < CLOSE_DELAY then n.walk.close := o.walk.close + 1; endif;
 
   -- memory master: issue reads to lines not held by a snoop or an AtomicCompare
   for k : Line do
@@ -412,17 +464,11 @@ begin
       endif;
       n.walk.next := l + 1;
       n.walk.state := W_ISSUE;
+    elsif NPEND > 1 then
+      -- the leaf waits for its check, and requests can still join
+      n.walk.state := W_CHECK;
     else
-      -- commit point: the result goes down the result path
-      if n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2] != memResult(o) then
-        error "walk committed a PTE that differs from memory";
-      endif;
-      n.r1.valid := true;
-      n.r1.result := (n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2]) * 2 + (n.walk.d ? 1 : 0);
-      n.r1.epoch := o.walk.epoch;
-      clearWalk(n.walk);
-      n.walk.state := W_IDLE;
-      n.walk.restart := 0;
+      commitWalk(o, n);
     endif;
   endif;
   if o.p1.valid then
@@ -484,6 +530,8 @@ begin
     endif;
   case W_RETRY:
     if o.amo.state = A_IDLE & !o.amo.inv then n.walk.state := W_ISSUE; endif;
+  case W_CHECK:
+    if check then commitWalk(o, n); endif;
   case W_WAIT:
     -- wake on a valid line, and also on an invalidated one so that the walk
     -- misses again instead of waiting for a fill that will never come
@@ -495,40 +543,79 @@ begin
   else
   endswitch;
 
-  -- result path: pending buffer written, then the response against a credit
+  -- result path: pending buffer written for every attached request
   if o.r1.valid then
-    n.pend.state := R_DONE;
-    n.pend.result := o.r1.result;
-    n.pend.epoch := o.r1.epoch;
+    for i : Pend do
+      if o.r1.dest[i] then
+        if o.pend[i].state != R_WALKING then
+          error "result for a request that is not attached to the walk";
+        endif;
+        n.pend[i].state := R_DONE;
+        n.pend[i].result := o.r1.result;
+        n.pend[i].epoch := o.r1.epoch;
+      endif;
+    endfor;
     n.r1.valid := false;
     undefine n.r1.result;
     undefine n.r1.epoch;
+    undefine n.r1.dest;
   endif;
-  if o.pend.state = R_DONE & credit then
-    if o.pend.epoch != o.epoch then
-      error "response built before an INVAL sent after it was applied";
+
+  -- respond from the first done entry against a credit
+  placed := false;
+  for i : Pend do
+    if !placed & o.pend[i].state = R_DONE & credit then
+      placed := true;
+      if o.pend[i].epoch != o.epoch then
+        error "response built before an INVAL sent after it was applied";
+      endif;
+      if WINDOW_CHECK & !o.pend[i].seen[o.pend[i].result] then
+        error "response differs from memory at every instant since the request was accepted";
+      endif;
+      if o.answered = NREQ then error "more responses than requests"; endif;
+      n.answered := o.answered + 1;
+      n.pend[i].state := R_FREE;
+      undefine n.pend[i].result;
+      undefine n.pend[i].epoch;
+      undefine n.pend[i].seen;
     endif;
-    if NAMO > 0 & !o.pend.seen[o.pend.result % 2 = 1] then
-      error "response differs from memory at every instant since the request was accepted";
+  endfor;
+
+  -- dispatch one request, which starts the walk or joins it before its check
+  dispatched := false;
+  for i : Pend do
+    if o.pend[i].state = R_QUEUED & NPEND > 1 & o.pend[i].age < JOIN_DELAY then
+      n.pend[i].age := o.pend[i].age + 1;
     endif;
-    n.pend.state := R_FREE;
-    undefine n.pend.result;
-    undefine n.pend.epoch;
-    undefine n.pend.seen;
-  endif;
-  if o.pend.state = R_QUEUED & o.walk.state = W_IDLE & !o.r1.valid then
-    n.pend.state := R_WALKING;
-    n.walk.state := W_LOOKUP;
-    n.walk.epoch := o.epoch;
-  endif;
-  if request & o.pend.state = R_FREE & o.reqsLeft > 0 then
-    n.pend.state := R_QUEUED;
-    n.reqsLeft := o.reqsLeft - 1;
-    if NAMO > 0 then
-      n.pend.seen[false] := false;
-      n.pend.seen[true] := false;
+    if !dispatched & o.pend[i].state = R_QUEUED & (NPEND = 1 | o.pend[i].age = JOIN_DELAY) then
+      if o.walk.state = W_IDLE & !o.r1.valid then
+        dispatched := true;
+        n.pend[i].state := R_WALKING;
+        undefine n.pend[i].age;
+        n.walk.state := W_LOOKUP;
+        n.walk.epoch := o.epoch;
+      elsif NPEND > 1 & o.walk.state != W_IDLE & !(o.walk.state = W_CHECK & check)
+            & !walkClosed(o) then
+        dispatched := true;
+        n.pend[i].state := R_WALKING;
+        undefine n.pend[i].age;
+      endif;
     endif;
-  endif;
+  endfor;
+
+  -- accept a request into the first free entry
+  placed := false;
+  for i : Pend do
+    if !placed & request & o.pend[i].state = R_FREE & o.reqsLeft > 0 then
+      placed := true;
+      n.pend[i].state := R_QUEUED;
+      n.reqsLeft := o.reqsLeft - 1;
+      if NPEND > 1 then n.pend[i].age := 1; endif;
+      if WINDOW_CHECK then
+        for k : Image do n.pend[i].seen[k] := false; endfor;
+      endif;
+    endif;
+  endfor;
 
   -- snoop pipeline, oldest first, then the AC handshake into the first free slot
   for i : Slot do
@@ -562,6 +649,11 @@ begin
     if n.walk.state = W_INFLIGHT
        & (n.p1.valid & n.p1.line = LEAF | n.p2.valid & n.p2.line = LEAF) then
       replayFrom(n, LEAF);
+    endif;
+    -- close a walk that holds the leaf to joins, and keep its PTE. The close reaches
+    -- the join check CLOSE_DELAY cycles after the issue, this being the first.
+    if AMO_CLOSE & n.walk.state != W_IDLE & n.walk.cons[LEAF] & n.walk.close = 0 then
+      n.walk.close := CLOSE_DELAY < 2 ? CLOSE_DELAY : 2;
     endif;
     n.amo.inv := false;
   endif;
@@ -598,16 +690,25 @@ begin
     endif;
     if INVAL_RESULT then
       if n.r1.valid then
+        for i : Pend do
+          if n.r1.dest[i] then
+            n.pend[i].state := R_QUEUED;
+            if NPEND > 1 then n.pend[i].age := JOIN_DELAY; endif;
+          endif;
+        endfor;
         n.r1.valid := false;
         undefine n.r1.result;
         undefine n.r1.epoch;
-        n.pend.state := R_QUEUED;
+        undefine n.r1.dest;
       endif;
-      if n.pend.state = R_DONE then
-        n.pend.state := R_QUEUED;
-        undefine n.pend.result;
-        undefine n.pend.epoch;
-      endif;
+      for i : Pend do
+        if n.pend[i].state = R_DONE then
+          n.pend[i].state := R_QUEUED;
+          if NPEND > 1 then n.pend[i].age := JOIN_DELAY; endif;
+          undefine n.pend[i].result;
+          undefine n.pend[i].epoch;
+        endif;
+      endfor;
     endif;
   endif;
 
@@ -623,7 +724,8 @@ ruleset early : boolean do
 ruleset late : boolean do
 ruleset crReady : boolean do
 ruleset inval : boolean do
-ruleset client : boolean do
+ruleset client : 0..CLIENT_MAX do
+ruleset pick : 0..CHECK_MAX do
 ruleset amoStep : boolean do
   rule "clock"
     -- keep only inputs that can matter this cycle
@@ -633,18 +735,25 @@ ruleset amoStep : boolean do
     & (!late | ret != NLINE)
     & (!crReady | s.snoop[0].stage = S_RESPOND)
     & (!inval | s.invalsLeft > 0)
-    & (!client | s.pend.state = R_FREE & s.reqsLeft > 0 | s.pend.state = R_DONE)
+    & (NPEND > 1
+       | client = 0 | s.pend[0].state = R_FREE & s.reqsLeft > 0 | s.pend[0].state = R_DONE)
+    & (NPEND = 1
+       | (client % 2 = 0 | s.reqsLeft > 0 & exists i : Pend do s.pend[i].state = R_FREE endexists)
+         & (client < 2 | exists i : Pend do s.pend[i].state = R_DONE endexists))
+    & (pick = 0 | s.walk.state = W_CHECK)
     & (!amoStep | s.amo.state = A_IDLE & s.amosLeft > 0 & !s.memD
                 | s.amo.state = A_ISSUED | s.amo.state = A_PERFORMED)
   ==>
   begin
     cycle(ac, ret, early, late, crReady, inval,
-          client & s.pend.state = R_FREE, client & s.pend.state = R_DONE,
+          NPEND > 1 ? client % 2 = 1 : client = 1 & s.pend[0].state = R_FREE,
+          NPEND > 1 ? client >= 2 : client = 1 & s.pend[0].state = R_DONE,
+          pick = 1,
           amoStep & s.amo.state = A_IDLE, amoStep & s.amo.state = A_ISSUED,
           amoStep & s.amo.state = A_PERFORMED);
   end;
 endruleset; endruleset; endruleset; endruleset; endruleset; endruleset; endruleset;
-endruleset;
+endruleset; endruleset;
 
 startstate "reset"
 begin
@@ -675,7 +784,8 @@ begin
   s.p2.valid := false;
   s.fill.valid := false;
   s.r1.valid := false;
-  s.pend.state := R_FREE;
+  for i : Pend do s.pend[i].state := R_FREE; endfor;
+  s.answered := 0;
   for i : Slot do clearSnoop(s.snoop[i]); endfor;
   s.epoch := 0;
   s.writesLeft := NWRITE;
@@ -714,8 +824,11 @@ invariant "no copy of the leaf older than an AtomicCompare's response"
 invariant "walk-cache child has its parent outside a cascade"
   s.wc[1].valid -> s.wc[0].valid | exists i : Slot do s.snoop[i].stage = S_CASCADE endexists;
 
+invariant "every accepted request is held exactly once or answered"
+  NREQ - s.reqsLeft = s.answered + held(s);
+
 liveness "every request is answered"
-  s.pend.state = R_FREE;
+  forall i : Pend do s.pend[i].state = R_FREE endforall;
 
 liveness "every snoop gets its CR"
   forall i : Slot do s.snoop[i].stage = S_IDLE endforall;
