@@ -30,7 +30,7 @@ override_const = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) *[^;]*;/\1 $(word 2
 # Design rules whose removal each model must catch, as model:config:constant
 MUTANTS = msg:window:HOLD_READS msg:window:WC_CASCADE msg:window:CR_IN_ORDER \
   msg:atomic:AMO_INVAL msg:atomic:SYNC_WAIT_AMO msg:credits:INVAL_DONE \
-  msg:credits:SYNC_NO_DRAIN msg:join:AMO_AT_ISSUE msg:join:AMO_REPLAY \
+  msg:credits:SYNC_NO_DRAIN msg:join:AMO_AT_ISSUE msg:join:AMO_CLOSE \
   msg:atomic:STALE_DROP msg:sync:TRACK_AT_CREATE pipe:cycle:APPLY_CURRENT pipe:cycle:DROP_STEP \
   pipe:cycle:DROP_FILL pipe:cycle:CASCADE_LIVE pipe:cycle:INVAL_RESULT \
   pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE pipe:restart:RESTART_COUNT pipe:close:AMO_CLOSE

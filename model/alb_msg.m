@@ -20,7 +20,7 @@ const
   HOLD_READS   : true;   -- memory master holds reads to a held line
   AMO_INVAL    : true;   -- AtomicCompare invalidates or poisons its line
   AMO_AT_ISSUE : true;   -- ... when issued, not at its response
-  AMO_REPLAY   : true;   -- AtomicCompare issue replays other walks that consumed its line
+  AMO_CLOSE    : true;   -- AtomicCompare issue closes other walks that consumed its line to joins
   STALE_DROP   : true;   -- a response after its walk replayed neither commits nor replays it
   TRACK_AT_CREATE : true; -- SYNC tracks an AtomicCompare from its creation, not its issue
   AMO_ISSUE_WAIT : true;  -- an AtomicCompare can wait after its creation with an ID free
@@ -39,7 +39,7 @@ type
   Req     : 0..NREQ-1;
   Snoop   : 0..NSNOOP-1;
   Ver     : 0..1;
-  Result  : 0..15;       -- versions of lines 0, 1 and 2 on the walk's path, and the leaf's D
+  Result  : 0..31;       -- versions of lines 0, 1 and 2 on the walk's path, and the leaf's A and D
   IdCount : 0..NID;
   Count   : 0..7;
   ValSet  : array [Result] of boolean;
@@ -68,6 +68,7 @@ type
     cons  : array [Line] of boolean; -- record of consumed lines
     a     : boolean;                 -- leaf A and D as consumed
     d     : boolean;
+    closed : boolean;                -- closed to joins by another walk's AtomicCompare
   end;
 
   -- An AtomicCompare waits for an ID after its creation
@@ -139,12 +140,13 @@ var
 -- Helpers
 function memResult() : Result;
 begin
-  return memVer[0] * 8 + memVer[1] * 4 + memVer[2] * 2 + (memD ? 1 : 0);
+  return memVer[0] * 16 + memVer[1] * 8 + memVer[2] * 4 + (memA ? 2 : 0) + (memD ? 1 : 0);
 end;
 
 function walkResult(w : Walk) : Result;
 begin
-  return walks[w].ver[0] * 8 + walks[w].ver[1] * 4 + walks[w].ver[2] * 2 + (walks[w].d ? 1 : 0);
+  return walks[w].ver[0] * 16 + walks[w].ver[1] * 8 + walks[w].ver[2] * 4
+         + (walks[w].a ? 2 : 0) + (walks[w].d ? 1 : 0);
 end;
 
 function amoOut(w : Walk) : boolean;
@@ -159,7 +161,8 @@ end;
 
 function joinable(w : Walk) : boolean;
 begin
-  return walks[w].state = W_LOOKUP | walks[w].state = W_STEP | walks[w].state = W_CHECK;
+  return (walks[w].state = W_LOOKUP | walks[w].state = W_STEP | walks[w].state = W_CHECK)
+         & !walks[w].closed;
 end;
 
 function lbCount() : Count;
@@ -220,13 +223,15 @@ begin
   return exists s : Snoop do snoops[s].stage != S_FREE endexists;
 end;
 
--- Record the current memory result in every open window
+-- Record the current memory result in every open window. A result with the
+-- leaf's A clear is left out, because no response carries A clear, and the
+-- smaller sets keep the state count down.
 procedure noteMemory();
 var r : Result;
 begin
   r := memResult();
   for q : Req do
-    if pend[q].state != R_FREE then
+    if pend[q].state != R_FREE & memA then
       pend[q].seen[r] := true;
       pend[q].seenInval[r] := true;
     endif;
@@ -296,6 +301,7 @@ procedure freeWalk(w : Walk);
 begin
   clearWalkRecord(w);
   walks[w].state := W_IDLE;
+  undefine walks[w].closed;
 end;
 
 procedure commitWalk(w : Walk; r : Result);
@@ -337,18 +343,21 @@ begin
   endif;
 end;
 
--- In its issue cycle the AtomicCompare acts as an invalidating snoop of its
--- line on the line buffer and on the walks other than its sender
+-- In its issue cycle the AtomicCompare drops its line and closes every walk
+-- that consumed the line to joins, and such a walk keeps its PTE. A walk that
+-- waits for its own live AtomicCompare stays open, because its response
+-- decides it.
 procedure issueAmo(w : Walk);
 begin
   amo[w].state := A_ISSUED;
   idFree := idFree - 1;
   if AMO_AT_ISSUE then
     if AMO_INVAL then dropLine(LEAF); endif;
-    if AMO_REPLAY then
+    if AMO_CLOSE then
       for v : Walk do
-        if v != w & walks[v].state != W_IDLE & walks[v].cons[LEAF] then
-          replayFrom(v, LEAF);
+        if walks[v].state != W_IDLE & walks[v].cons[LEAF]
+           & !(amo[v].state != A_IDLE & !amo[v].orphan) then
+          walks[v].closed := true;
         endif;
       endfor;
     endif;
@@ -380,7 +389,7 @@ begin
   for q : Req do
     if pend[q].state != R_FREE then
       for r : Result do pend[q].seenInval[r] := false; endfor;
-      pend[q].seenInval[memResult()] := true;
+      if memA then pend[q].seenInval[memResult()] := true; endif;
     endif;
   endfor;
 end;
@@ -530,12 +539,14 @@ ruleset q : Req do
     begin
       pend[q].write := kind = 1;
       pend[q].state := R_QUEUED;
-    for r : Result do
-      pend[q].seen[r] := false;
-      pend[q].seenInval[r] := false;
-    endfor;
-      pend[q].seen[memResult()] := true;
-      pend[q].seenInval[memResult()] := true;
+      for r : Result do
+        pend[q].seen[r] := false;
+        pend[q].seenInval[r] := false;
+      endfor;
+      if memA then
+        pend[q].seen[memResult()] := true;
+        pend[q].seenInval[memResult()] := true;
+      endif;
       reqsLeft := reqsLeft - 1;
     end;
   endruleset;
@@ -557,6 +568,7 @@ ruleset q : Req do
       pend[q].state := R_WALKING;
       pend[q].walk := w;
       walks[w].state := W_LOOKUP;
+      walks[w].closed := false;
     end;
   endruleset;
 
@@ -566,6 +578,9 @@ ruleset q : Req do
   var r : Result;
   begin
     r := pend[q].result;
+    if r % 4 < 2 then
+      error "response with the leaf's A clear";
+    endif;
     if !pend[q].seen[r] then
       error "response differs from memory at every instant of its window";
     endif;
@@ -689,7 +704,7 @@ ruleset w : Walk do
     amo[w].d := walks[w].d;
     amo[w].setD := writeAttached(w);
     if !STALE_DROP then
-      amo[w].path := (walkResult(w) / 2) * 2 + ((walks[w].d | amo[w].setD) ? 1 : 0);
+      amo[w].path := (walkResult(w) / 4) * 4 + 2 + ((walks[w].d | amo[w].setD) ? 1 : 0);
     endif;
     walks[w].state := W_AMO_WAIT;
     if !AMO_ISSUE_WAIT & idFree > 0 then issueAmo(w); endif;
@@ -726,6 +741,7 @@ ruleset w : Walk do
     endif;
     if !amo[w].orphan then
       if amo[w].ok then
+        walks[w].a := true;
         walks[w].d := amo[w].d | amo[w].setD;
         commitWalk(w, walkResult(w));
       else
@@ -862,6 +878,7 @@ ruleset stalled : STALL_LO..STALL_HI do
       for w : Walk do
         walks[w].state := W_IDLE;
         clearWalkRecord(w);
+        undefine walks[w].closed;
         amo[w].state := A_IDLE;
         undefine amo[w].ok;
         undefine amo[w].orphan;
