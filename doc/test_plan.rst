@@ -1132,10 +1132,17 @@ tests hold the walk's level 1 line ``+SLOW`` extra cycles while 15 walks of
 a fresh Sv39 context fill the line buffer. Each of those reads three lines
 whose beats after the first come ``+TAIL`` cycles late, so every line of the
 buffer is filling when the held walk asks for its next line. The
-AtomicCompare tests judge a replay by the read that it must make, because a
-join accepted after the update was not seen to reach a walk that holds the
-old leaf (joins closed about five cycles before the leaf beat reached the
-AXI port, however many walks took that beat).
+AtomicCompare tests judge a join by the reads at the AXI port. A request of
+the held walk's page that is accepted after the AtomicCompare's issue must
+walk alone, so it is answered only after a read of the AtomicCompare's line
+issued after the issue, while the held walk goes on without that read. The
+new walk would otherwise start at the pointer that the held walk left in the
+walk cache and skip the line. To avoid this, the tests empty the walk cache
+of the context's ASID first with an INVAL of a twin context (the same ASID
+and tables under another context ID). The twin has no walk in flight, and
+the block may still replay a walk that uses an entry of the INVAL's ASID, so
+the same INVAL is also sent before each round to keep the held walk off the
+walk cache.
 
 .. list-table::
    :header-rows: 1
@@ -1157,8 +1164,14 @@ AXI port, however many walks took that beat).
        whose level 1 line holds a 2 MiB leaf with ``A`` set and ``D`` clear
        next to a pointer. A read through the pointer waits ``+SLOW`` cycles
        (600 by default) at its level 0 line, and a write to the 2 MiB page
-       then updates the leaf. The read must read the level 1 line again
-       between the AtomicCompare's issue and its own response
+       then updates the leaf. A second read of the held page is presented
+       with the write, and a third once the write is answered and the walk
+       cache is empty. Every response must match the model. The held read
+       may or may not read the level 1 line again, and so may the second
+       read, which is accepted before the AtomicCompare's issue. The third
+       read must be accepted after the issue and before the held read's
+       response, and it must be answered after a read of the level 1 line
+       issued after the issue
    * - ``kill_amo_stale_sender``
      - The same read, started in the walk context of a write whose
        AtomicCompare is stale. Walk contexts are taken lowest free first, so
@@ -1167,12 +1180,17 @@ AXI port, however many walks took that beat).
        of the write's context frees context 1 alone, and the read, from a
        context with its own ASID over the same tables, is presented before
        the INVAL or 0 to ``+KS_DELAY_HI`` cycles after its first shootdown.
-       The blocker is released once the read waits at its level 0 line, and
+       The blocker is released once the read waits at its level 0 line,
+       with a second read of the page presented just before the release, and
        the B responses of AtomicCompares are held ``+AMOB_HOLD`` cycles
-       (3,000 by default), so that no other walk reads the line before the
-       read's response. The read must read the level 1 line again after the
-       stale AtomicCompare's issue. The run fails when no read waited at its
-       level 0 line at the issue
+       (3,000 by default), so that no walk reads the line before the held
+       read's response. A third read of the page is presented once the stale
+       AtomicCompare is issued and the walk cache is empty. It waits for a
+       free walk context, and it must be answered after a read of the level
+       1 line issued after the issue, while the held read and the second
+       read may be answered without one. Every response must match the
+       model. The run fails when no read waited at its level 0 line at the
+       issue
    * - ``kill_pins_retry``
      - An Sv48 over Sv48x4 walk that starts from the walk-cache entry of its
        leaf table and waits at the level 1 line of its final sub-walk while

@@ -174,14 +174,27 @@
   bit ka_armed;
   longint unsigned ka_rsp[ALB_NCLI][$];
   longint unsigned ka_ppn[ALB_NCLI][$];
+  int unsigned ka_rsp_tag[ALB_NCLI][$];
+  int unsigned ka_fault[ALB_NCLI][$];
+  longint unsigned ka_acc[ALB_NCLI][$];
+  int unsigned ka_acc_tag[ALB_NCLI][$];
+  longint unsigned ka_acc_va[ALB_NCLI][$];
 
   always @(posedge clk)
     if (ka_armed)
-      for (int i = 0; i < ALB_NCLI; i++)
+      for (int i = 0; i < ALB_NCLI; i++) begin
         if (cl_rsp_valid[i]) begin
           ka_rsp[i].push_back(cycle_now);
           ka_ppn[i].push_back(64'(cl_rsp_ppn[i*ALB_PPN_W+:ALB_PPN_W]));
+          ka_rsp_tag[i].push_back(int'(cl_rsp_tag[i*ALB_TAG_W+:ALB_TAG_W]));
+          ka_fault[i].push_back(int'(cl_rsp_fault[i*ALB_FAULT_W+:ALB_FAULT_W]));
         end
+        if (cl_req_valid[i] && cl_req_ready[i]) begin
+          ka_acc[i].push_back(cycle_now);
+          ka_acc_tag[i].push_back(int'(cl_req_tag[i*ALB_TAG_W+:ALB_TAG_W]));
+          ka_acc_va[i].push_back(64'(cl_req_va[i*ALB_VA_W+:ALB_VA_W]));
+        end
+      end
 
   function automatic longint unsigned ka_block_va(int unsigned round);
     return slot_va(ALB_S1_SV39, 6) + 64'(round) * 64'h20_0000;
@@ -199,15 +212,28 @@
     for (int i = 0; i < ALB_NCLI; i++) begin
       ka_rsp[i].delete();
       ka_ppn[i].delete();
+      ka_acc[i].delete();
+      ka_acc_tag[i].delete();
+      ka_acc_va[i].delete();
+      ka_rsp_tag[i].delete();
+      ka_fault[i].delete();
     end
     ka_armed = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
   // A walk that took a pointer from the line of another walk's 2 MiB leaf, held at its slow level 0
-  // read while that walk's AtomicCompare is issued. The AtomicCompare acts as an invalidating snoop
-  // of its line on every walk but its sender, so the held walk replays from level 1 and reads the
-  // line again after the AtomicCompare's responses.
+  // read while that walk's AtomicCompare is issued. The issue closes the held walk to joins, and it
+  // goes on with the pointer it holds. A request of its page accepted after the issue must start a
+  // walk of its own, which reads the line again after the AtomicCompare's responses, while one
+  // accepted before the issue may be answered either way. The held walk's pointer stays in the walk
+  // cache, where the new walk would find it and skip the line, so an INVAL of a twin context (same
+  // ASID and tables, another context ID) drops the walk-cache entries of the ASID before the new
+  // request. The block may replay a walk that uses an entry of the INVAL's ASID, so the same INVAL
+  // also empties the walk cache before the held walk starts, and the write's walk is answered
+  // before the second one.
+
+  localparam int unsigned KQ_TWIN_CTX = 4;
 
   int unsigned kq_cases;
   int unsigned kq_reread;
@@ -240,27 +266,125 @@
     wait_idle("pointer test warm-up");
   endtask
 
-  // Check that the held walk, answered on its client with its page, read the shared line again after
-  // the AtomicCompare
-  function automatic void kq_judge(string what, int unsigned client, longint unsigned ppn, longint unsigned line,
-                                   longint unsigned issue);
-    longint unsigned answer;
+  // First request of a page accepted on a client, and its response, or zeros
+  function automatic void kq_find(int unsigned client, longint unsigned va, output longint unsigned accept,
+                                  output longint unsigned answer, output longint unsigned ppn,
+                                  output int unsigned fault);
+    int unsigned tag;
+    accept = 0;
     answer = 0;
-    foreach (ka_ppn[client][n]) if (ka_ppn[client][n] == ppn) answer = ka_rsp[client][n];
-    kq_cases++;
-    if (answer == 0) begin
-      tb_fail($sformatf("%s: the held walk was not answered", what));
-    end else if (answer < issue) begin
-      tb_fail($sformatf("%s: the held walk was answered at %0d, before the AtomicCompare at %0d", what, answer, issue));
-    end else if (kq_reads(line, issue, answer) == 0) begin
-      tb_fail($sformatf("%s: no read of line %h between the AtomicCompare at %0d and the held walk's response at %0d, so the walk that consumed the line did not replay",
-                        what, line << 6, issue, answer));
-    end else begin
-      kq_reread++;
-    end
-    $display("[%0d] %s: AtomicCompare raised at %0d, held walk answered at %0d, %0d reads of line %h in between",
-             cycle_now, what, issue, answer, kq_reads(line, issue, answer != 0 ? answer : cycle_now), line << 6);
+    ppn = 0;
+    fault = 0;
+    foreach (ka_acc[client][n])
+      if (ka_acc_va[client][n] == va) begin
+        accept = ka_acc[client][n];
+        tag = ka_acc_tag[client][n];
+        break;
+      end
+    if (accept == 0) return;
+    foreach (ka_rsp[client][n])
+      if (ka_rsp[client][n] > accept && ka_rsp_tag[client][n] == tag) begin
+        answer = ka_rsp[client][n];
+        ppn = ka_ppn[client][n];
+        fault = ka_fault[client][n];
+        break;
+      end
   endfunction
+
+  // First read of a line after a cycle and before another, or 0
+  function automatic longint unsigned kq_first_read(longint unsigned line, longint unsigned from,
+                                                    longint unsigned to);
+    foreach (rr_ar_line[k])
+      if (rr_ar_line[k] == line && rr_ar_cycle[k] > from && rr_ar_cycle[k] < to) return rr_ar_cycle[k];
+    return 0;
+  endfunction
+
+  // Check one response of the page against the reference model
+  function automatic bit kq_answered(string what, string who, longint unsigned accept, longint unsigned answer,
+                                     longint unsigned ppn, int unsigned fault, int unsigned exp_fault,
+                                     longint unsigned exp_ppn);
+    if (accept == 0) begin
+      tb_fail($sformatf("%s: %s was not accepted", what, who));
+      return 0;
+    end
+    if (answer == 0) begin
+      tb_fail($sformatf("%s: %s, accepted at %0d, was not answered", what, who, accept));
+      return 0;
+    end
+    if (fault != exp_fault || (fault == 0 && ppn != exp_ppn))
+      tb_fail($sformatf("%s: %s answered at %0d with fault %0d ppn %h, the model gives fault %0d ppn %h", what, who,
+                        answer, fault, ppn, exp_fault, exp_ppn));
+    return 1;
+  endfunction
+
+  // Judge one round: the held walk on its client, a request of the same page accepted before the
+  // issue on one client, and one accepted after it on another. With nothing else reading the line,
+  // a request answered with no read of the line after the issue was answered by the held walk.
+  function automatic void kq_judge(string what, int unsigned ctx, longint unsigned va, int unsigned held_client,
+                                   int unsigned early_client, int unsigned late_client, longint unsigned line,
+                                   longint unsigned issue);
+    longint unsigned accept[3];
+    longint unsigned answer[3];
+    longint unsigned ppn[3];
+    int unsigned fault[3];
+    longint unsigned reread[3];
+    longint unsigned exp_ppn;
+    int unsigned exp_fault;
+    int unsigned size;
+    int unsigned span;
+    int unsigned perm;
+    void'(alb_model_expect(ctx, va, ALB_ACC_READ, cycle_now, exp_fault, exp_ppn, size, span, perm));
+    kq_find(held_client, va, accept[0], answer[0], ppn[0], fault[0]);
+    kq_find(early_client, va, accept[1], answer[1], ppn[1], fault[1]);
+    kq_find(late_client, va, accept[2], answer[2], ppn[2], fault[2]);
+    for (int n = 0; n < 3; n++) reread[n] = kq_first_read(line, issue, answer[n] != 0 ? answer[n] : cycle_now);
+    kq_cases++;
+
+    // The held walk answers with the page it holds, with or without a read of the line
+    if (kq_answered(what, "the held walk", accept[0], answer[0], ppn[0], fault[0], exp_fault, exp_ppn)) begin
+      if (answer[0] < issue)
+        tb_fail($sformatf("%s: the held walk was answered at %0d, before the AtomicCompare at %0d", what, answer[0],
+                          issue));
+      if (reread[0] != 0) kq_reread++;
+    end
+
+    // Check the request accepted before the issue, which may have joined the held walk
+    if (kq_answered(what, "the request accepted before the issue", accept[1], answer[1], ppn[1], fault[1], exp_fault,
+                    exp_ppn)) begin
+      if (accept[1] >= issue)
+        tb_fail($sformatf("%s: the early request was accepted at %0d, not before the AtomicCompare at %0d", what,
+                          accept[1], issue));
+    end
+
+    // Check the request accepted after the issue, which the held walk must not answer
+    if (kq_answered(what, "the request accepted after the issue", accept[2], answer[2], ppn[2], fault[2], exp_fault,
+                    exp_ppn)) begin
+      if (accept[2] <= issue)
+        tb_fail($sformatf("%s: the late request was accepted at %0d, not after the AtomicCompare at %0d", what,
+                          accept[2], issue));
+      if (answer[0] != 0 && answer[0] <= accept[2])
+        tb_fail($sformatf("%s: the held walk was answered at %0d, before the late request was accepted at %0d", what,
+                          answer[0], accept[2]));
+      if (reread[2] == 0)
+        tb_fail($sformatf("%s: no read of line %h between the AtomicCompare at %0d and the response at %0d to the request accepted at %0d, so a walk closed to joins answered it",
+                          what, line << 6, issue, answer[2], accept[2]));
+    end
+    $display("[%0d] %s: AtomicCompare raised at %0d; held walk accepted %0d, answered %0d; early request accepted %0d, answered %0d; late request accepted %0d, answered %0d; first reads of line %h after the issue before each response %0d, %0d, %0d",
+             cycle_now, what, issue, accept[0], answer[0], accept[1], answer[1], accept[2], answer[2], line << 6,
+             reread[0], reread[1], reread[2]);
+  endfunction
+
+  // Drop the walk-cache entries of a context's ASID through its twin, and wait until the INVAL is
+  // applied
+  task automatic kq_flush(int unsigned ctx, string what);
+    longint unsigned published;
+    write_ctx(KQ_TWIN_CTX, cctx[ctx]);
+    cmd_inval(ALB_SCOPE_CTX, KQ_TWIN_CTX, cctx[ctx].asid, 0, 0);
+    published = cycle_now;
+    cmd_publish();
+    ss_wait_shootdown(published, 5000, what);
+    wait_cycles(2);
+  endtask
 
   task automatic kq_round(int unsigned round);
     string what;
@@ -273,6 +397,7 @@
     slow = s1_slot(cctx[KA_CTX], kq_page_va(round), 0) >> 6;
     if (s1_slot(cctx[KA_CTX], kq_page_va(round), 1) >> 6 != leaf >> 6)
       tb_fail($sformatf("%s: the pointer and the leaf are in different lines", what));
+    kq_flush(KA_CTX, what);
     ka_arm();
     start = cycle_now;
 
@@ -282,25 +407,35 @@
     while (kq_reads(slow, start, cycle_now + 1) == 0 && cycle_now - start < 5000) @(posedge clk);
     wait_cycles(knob("KQ_WAIT", 10));
 
-    // The write takes the leaf from the same line and updates it
+    // The write takes the leaf from the same line and updates it, beside a request of the held page
+    send(3, KA_CTX, kq_page_va(round), ALB_ACC_READ);
     race_present(1, race_req(KA_CTX, kq_leaf_va(round) + 64'h1000 * (1 + brand(200)), ALB_ACC_WRITE, 0));
     race_wait_amo_valid(leaf, start, 5000, what, k);
     if (k < 0) return;
+
+    // Present the held page again once the write is answered and the walk cache is empty
+    while (ka_rsp[1].size() == 0 && cycle_now - start < 5000) @(posedge clk);
+    if (ka_rsp[1].size() == 0) tb_fail($sformatf("%s: the write was not answered", what));
+    kq_flush(KA_CTX, what);
+    send(4, KA_CTX, kq_page_va(round), ALB_ACC_READ);
     wait_idle(what);
+    cmd_wait(what);
     ka_armed = 0;
     u_mem.line_latency.delete(slow);
-    kq_judge(what, 2, 64'h9_0000 + 64'(round), leaf >> 6, race_amos[k].valid_cycle);
+    kq_judge(what, KA_CTX, kq_page_va(round), 2, 3, 4, leaf >> 6, race_amos[k].valid_cycle);
   endtask
 
   task automatic t_kill_amo_pointer();
     coh_bring_up(knob("LAT", 40), 1, 0, 0, 0);
+    cmdq_setup(4);
     race_watch = 1;
     cctx[KA_CTX] = new_radix_ctx(KA_CTX, ALB_S1_SV39, 0, 1, 0);
     kq_build(KA_CTX, knob("ROUNDS", 8));
     rr_armed = 1;
     for (int unsigned r = 0; r < knob("ROUNDS", 8); r++) kq_round(r);
     rr_armed = 0;
-    $display("kill_amo_pointer: %0d rounds, %0d with the line read again", kq_cases, kq_reread);
+    $display("kill_amo_pointer: %0d rounds, %0d with a read of the line before the held walk's response", kq_cases,
+             kq_reread);
   endtask
 
   initial begin : run_kill_amo_pointer
@@ -313,7 +448,7 @@
   end
 
   // ---------------------------------------------------------------------------
-  // The same replay against a walk that starts in the walk context of a write whose AtomicCompare
+  // The same close against a walk that starts in the walk context of a write whose AtomicCompare
   // an INVAL has made stale. Walk contexts are taken lowest free first, so the blocker takes
   // context 0, the write context 1 and the fillers the rest. The INVAL frees context 1 alone, and
   // the reader, a context with its own ASID over the same tables, is dispatched into it.
@@ -343,6 +478,7 @@
                      early ? "waiting before the INVAL" : $sformatf("presented %0d cycles after the shootdown", delay));
     leaf = s1_slot(cctx[KA_CTX], kq_leaf_va(round), 1);
     slow = s1_slot(cctx[KA_CTX], kq_page_va(round), 0) >> 6;
+    kq_flush(KS_READ_CTX, what);
     ka_arm();
     start = cycle_now;
 
@@ -375,19 +511,25 @@
       send(0, KS_READ_CTX, kq_page_va(round), ALB_ACC_READ);
     end
 
-    // Release the stale AtomicCompare once the reader waits at its level 0 line
+    // Release the stale AtomicCompare once the reader waits at its level 0 line, with a request of
+    // the reader's page presented before the release
     while (kq_reads(slow, start, cycle_now + 1) == 0 && cycle_now - start < 5000) @(posedge clk);
+    send(2, KS_READ_CTX, kq_page_va(round), ALB_ACC_READ);
     wait_cycles(10);
     u_mem.aw_stall_pct = 0;
     race_wait_amo_valid(leaf, start, 5000, what, k);
     if (k < 0) return;
     issue = race_amos[k].valid_cycle;
     if (kq_reads(slow, start, issue) != 0) ks_held++;
+
+    // Present the reader's page again once the AtomicCompare is issued and the walk cache is empty
+    kq_flush(KS_READ_CTX, what);
+    send(3, KS_READ_CTX, kq_page_va(round), ALB_ACC_READ);
     wait_idle(what);
     cmd_wait(what);
     ka_armed = 0;
     u_mem.line_latency.delete();
-    kq_judge(what, 0, 64'h9_0000 + 64'(round), leaf >> 6, issue);
+    kq_judge(what, KS_READ_CTX, kq_page_va(round), 0, 2, 3, leaf >> 6, issue);
   endtask
 
   task automatic t_kill_amo_stale_sender();
@@ -418,7 +560,7 @@
     end
     rr_armed = 0;
     u_mem.aw_stall_pct = 0;
-    $display("kill_amo_stale_sender: %0d rounds, %0d with the reader held at its level 0 line at the issue, %0d with the line read again",
+    $display("kill_amo_stale_sender: %0d rounds, %0d with the reader held at its level 0 line at the issue, %0d with a read of the line before the reader's response",
              round, ks_held, kq_reread);
     if (ks_held == 0) tb_fail("kill_amo_stale_sender: no reader waited at its level 0 line when the AtomicCompare was issued");
   endtask
