@@ -336,8 +336,10 @@ module alb_walk_ctx (
   wire wk_hashed;
   wire hash_step;
   wire hash_closing;
-  wire snoop_replay;
   wire amo_close;
+  wire close_read;
+  wire close_arrive;
+  wire close_hold;
 
   // Pending restart
   wire wk_ending;
@@ -387,7 +389,7 @@ module alb_walk_ctx (
   assign wk_hashed = (wk_mode == ALB_S1_HASHED);
   assign hash_step = wk_hashed && !wk_s2;
   assign hash_closing = hash_step && st_check && (hash_hit || wk_err);
-  assign wk_hash_ready = hash_step && st_check && !wk_rs_valid;
+  assign wk_hash_ready = hash_step && st_check && !wk_rs_valid && !close_hold;
   assign ev_line = line_valid && (wk_state == ST_BEAT);
 
   // Tell the line buffer that a restart applied in the beat wait leaves it
@@ -395,7 +397,7 @@ module alb_walk_ctx (
 
   // Request the shared stages; a redirected walk steps from the beat wait, replacing it, even
   // with a restart pending, because only a new read frees it from that wait
-  assign wk_chk_req = !wk_rs_valid && !redirect && (hash_step ? (st_check && hash_turn) :
+  assign wk_chk_req = !wk_rs_valid && !close_hold && !redirect && (hash_step ? (st_check && hash_turn) :
                                                                 (st_check || ev_hit || ev_beat));
   assign wk_step_req = !redirect &&
                        ((!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir) ||
@@ -404,15 +406,17 @@ module alb_walk_ctx (
 
   // Ask for the line-buffer request pick of the next cycle from registered state
   assign wk_step_cand = (!wk_rs_valid && (wk_state == ST_STEP)) || ((wk_state == ST_BEAT) && wk_redir);
-  assign wk_amo_req = !wk_rs_valid && (wk_state == ST_AMO);
-  assign wk_out_req = !wk_rs_valid && st_result;
+  assign wk_amo_req = !wk_rs_valid && !close_hold && (wk_state == ST_AMO);
+  assign wk_out_req = !wk_rs_valid && !close_hold && st_result;
 
-  // Close to joins, rather than replay, when the record names the walk for an AtomicCompare
-  // Every request attached by then was accepted before the update can reach memory, so the PTE
-  // that the walk holds answers each of them. The qualifier is a flop, so the record's late
-  // answer meets one gate more here and in the restart merge.
-  assign snoop_replay = snoop_hit && !snoop_amo;
+  // Close to joins when the record names the walk for an AtomicCompare
+  // Every request attached by then was accepted before the update can reach memory. The
+  // qualifier is a flop, so the record's late answer meets one gate more here.
   assign amo_close = snoop_hit && snoop_amo;
+
+  // Tell the restart control of every read and answer while a walk is closed by an update
+  assign close_read = step_grant || lk_grant || (chk_grant && chk_fast) || ev_lookup || ev_lookup2;
+  assign close_arrive = ev_beat || ev_hit;
 
   // Free and open flags
   always @(posedge clk or negedge rst_n) begin
@@ -565,10 +569,13 @@ module alb_walk_ctx (
       .ev_amo_done    (ev_amo_done),
       .inv_hit        (inv_hit),
       .starve         (starve),
-      .snoop_hit      (snoop_replay),
+      .snoop_hit      (snoop_hit),
       .snoop_point    (snoop_point),
       .snoop_count    (snoop_count),
       .snoop_table    (snoop_table),
+      .snoop_amo      (snoop_amo),
+      .close_read     (close_read),
+      .close_arrive   (close_arrive),
       .replay         (replay),
       .victim         (victim),
       .amo_fail       (amo_fail),
@@ -587,7 +594,8 @@ module alb_walk_ctx (
       .wk_tbl_perm2   (wk_tbl_perm2),
       .wk_free_slots  (wk_free_slots),
       .wk_free_point  (wk_free_point),
-      .wk_count       (wk_count)
+      .wk_count       (wk_count),
+      .close_hold     (close_hold)
   );
 
   // Walk state and result

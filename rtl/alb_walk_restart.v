@@ -45,6 +45,9 @@ module alb_walk_restart (
     snoop_point,
     snoop_count,
     snoop_table,
+    snoop_amo,
+    close_read,
+    close_arrive,
     replay,
     victim,
     amo_fail,
@@ -63,7 +66,8 @@ module alb_walk_restart (
     wk_tbl_perm2,
     wk_free_slots,
     wk_free_point,
-    wk_count
+    wk_count,
+    close_hold
 );
 
   // The shared include files define more than this unit uses.
@@ -126,6 +130,9 @@ module alb_walk_restart (
   input wire [ALB_RP_W-1:0] snoop_point;
   input wire [ALB_RC_W-1:0] snoop_count;
   input wire [ALB_PPN_W-1:0] snoop_table;
+  input wire snoop_amo;
+  input wire close_read;
+  input wire close_arrive;
   input wire replay;
   input wire victim;
   input wire amo_fail;
@@ -149,12 +156,22 @@ module alb_walk_restart (
   output wire wk_free_slots;
   output wire [ALB_RP_W-1:0] wk_free_point;
   output reg [ALB_RC_W-1:0] wk_count;
+  output wire close_hold;
 
   reg [ALB_RP_W-1:0] rc_last_point;
   reg [ALB_RP_W-1:0] rc_prev_point;
   wire [ALB_RC_W-1:0] rc_age;
   wire snoop_fresh;
   wire snoop_take;
+  wire snoop_match;
+  wire close_now;
+  wire close_ok;
+  wire close_redo;
+  reg wk_close;
+  reg close_line;
+  reg close_dirty;
+  reg [ALB_RP_W-1:0] close_point;
+  reg [ALB_PPN_W-1:0] close_table;
   wire st_free;
   wire st_check;
   reg [ALB_PA_W-1:0] rs_level_gpa;
@@ -233,14 +250,15 @@ module alb_walk_restart (
   assign rq_lookup = inv_hit || (starve && (snoop_take || replay || victim || amo_fail)) ||
                      rq_promote || rq_leave;
   assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail ||
-                                rq_promote || rq_leave);
+                                rq_promote || rq_leave || close_redo);
 
   // Tell a new restart from the context lookup from each request on its own
   // The context lookup is the lowest point, so the merged point is that point exactly when one
   // of the requests names it, and the late snoop then needs no merge ahead of this.
   assign rq_ctx = rq_new && (rq_lookup || (wk_rs_valid && !apply && (wk_rs_point == ALB_RP_CTX)) ||
                              (amo_fail && (amo_point == ALB_RP_CTX)) ||
-                             (snoop_take && (snoop_eff == ALB_RP_CTX)));
+                             (snoop_take && (snoop_eff == ALB_RP_CTX)) ||
+                             (wk_close && (close_point == ALB_RP_CTX)));
 
   // Replay a hashed bucket under a second stage from the sub-walk of its page, whose translation
   // the walk no longer holds once it has moved on
@@ -263,6 +281,10 @@ module alb_walk_restart (
       rq_best  = {1'b0, amo_point};
       rq_table = wk_table;
     end
+    if (wk_close && ({1'b0, close_point} < rq_best)) begin
+      rq_best  = {1'b0, close_point};
+      rq_table = close_table;
+    end
     if (snoop_take && ({1'b0, snoop_eff} < rq_best)) begin
       rq_best  = {1'b0, snoop_eff};
       rq_table = snoop_table;
@@ -279,6 +301,7 @@ module alb_walk_restart (
   // The snoop and the victim arrive late, and a compare of the merged point would follow theirs.
   assign rq_below = (amo_fail && (amo_point < wk_rs_point)) ||
                     (snoop_take && (snoop_eff < wk_rs_point)) ||
+                    (wk_close && (close_point < wk_rs_point)) ||
                     ((replay || victim) && (ALB_RP_START < wk_rs_point)) ||
                     (rq_lookup && (ALB_RP_CTX < wk_rs_point));
 
@@ -298,7 +321,18 @@ module alb_walk_restart (
                        ((rc_age == 2'd1) && (snoop_point < rc_last_point)) ||
                        ((rc_age == 2'd2) && (snoop_point < rc_last_point) &&
                         (snoop_point < rc_prev_point));
-  assign snoop_take = snoop_hit && snoop_fresh;
+  assign snoop_match = snoop_hit && snoop_fresh;
+
+  // Keep the walk going instead of replaying it when an AtomicCompare names it
+  // The walk then holds memory's values from before the update, so it may end only if it reads
+  // nothing more. A walk that reads again is restarted at its end, at the earliest point where
+  // it took the line, as is any other restart of it. A walk that waits for the line at its
+  // current point has taken nothing from it yet, and the one answer that it waits for is
+  // either value.
+  assign close_ok = !wk_rs_valid && !st_free && !wk_s2lk_pend && !wk_redir &&
+                    (!(st_beat || (wk_state == ST_LB_WAIT)) || (snoop_eff == amo_point));
+  assign close_now = snoop_match && snoop_amo && close_ok;
+  assign snoop_take = snoop_match && !(snoop_amo && close_ok);
 
   // Decode the pending restart point into a level, or a hashed bucket, and a read or a sub-walk
   assign rs_step = wk_rs_point - ALB_RP_FIRST;
@@ -366,7 +400,48 @@ module alb_walk_restart (
     end
   end
 
-  // Keep the second-stage leaf bits of the current first-stage table page
+  // Hold the close until the walk ends or a restart takes its point, and note any read since
+  // other than the one answer awaited at the close
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_close    <= 1'b0;
+      close_line  <= 1'b0;
+      close_dirty <= 1'b0;
+      close_point <= ALB_RP_CTX;
+      close_table <= {ALB_PPN_W{1'b0}};
+    end else if (start_valid || wk_ending || rq_new) begin
+      wk_close    <= 1'b0;
+      close_line  <= 1'b0;
+      close_dirty <= 1'b0;
+    end else begin
+      if (close_now) begin
+        wk_close <= 1'b1;
+        if (!wk_close || (snoop_eff < close_point)) begin
+          close_point <= snoop_eff;
+          close_table <= snoop_table;
+        end
+      end
+      if (close_now && !wk_close) begin
+        close_line  <= (st_beat || (wk_state == ST_LB_WAIT)) && !close_arrive;
+        close_dirty <= close_read;
+      end else if (wk_close) begin
+        if (close_arrive) begin
+          close_line <= 1'b0;
+        end
+        if (close_read || (close_arrive && !close_line)) begin
+          close_dirty <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Restart a walk that has read since its close before it checks, updates or answers
+  // A REDO answer hands its requests back, so it leaves as it is.
+  assign close_hold = wk_close && close_dirty;
+  assign close_redo = close_hold && (st_check || (wk_state == ST_AMO) ||
+                                     (st_result && !(wk_send && (wk_kind == KIND_REDO))));
+
+  // Keep the second-stage leaf bits of the current first-stage table page  // Keep the second-stage leaf bits of the current first-stage table page
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};

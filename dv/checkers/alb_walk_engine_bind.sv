@@ -106,14 +106,27 @@ bind alb_walk_restart alb_walk_restart_chk #(
     .wk_free_point(wk_free_point)
 );
 
-bind alb_walk_ctx alb_walk_ctx_amo_chk u_amo_chk (
+bind alb_walk_ctx alb_walk_ctx_amo_chk #(
+    .RP_W(ALB_RP_W)
+) u_amo_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .snoop_hit  (snoop_hit),
     .snoop_amo  (snoop_amo),
+    .close_ok   (u_restart.close_ok),
     .start_valid(start_valid),
     .wk_open    (wk_open),
-    .snoop_take (u_restart.snoop_take)
+    .snoop_take (u_restart.snoop_take),
+    .wk_close   (u_restart.wk_close),
+    .close_hold (close_hold),
+    .close_point(u_restart.close_point),
+    .rq_new     (u_restart.rq_new),
+    .wk_rs_valid(wk_rs_valid),
+    .wk_rs_point(wk_rs_point),
+    .wk_ending  (wk_ending),
+    .wk_chk_req (wk_chk_req),
+    .wk_amo_req (wk_amo_req),
+    .wk_out_req (wk_out_req)
 );
 
 bind alb_hash_ctx alb_hash_turn_chk #(

@@ -657,25 +657,38 @@ endmodule
 
 // AtomicCompare checker of one walk context
 
-module alb_walk_ctx_amo_chk (
+module alb_walk_ctx_amo_chk #(
+    parameter int RP_W = 7
+) (
     input logic clk,
     input logic rst_n,
     input logic snoop_hit,
     input logic snoop_amo,
+    input logic close_ok,
     input logic start_valid,
     input logic wk_open,
-    input logic snoop_take
+    input logic snoop_take,
+    input logic wk_close,
+    input logic close_hold,
+    input logic [RP_W-1:0] close_point,
+    input logic rq_new,
+    input logic wk_rs_valid,
+    input logic [RP_W-1:0] wk_rs_point,
+    input logic wk_ending,
+    input logic wk_chk_req,
+    input logic wk_amo_req,
+    input logic wk_out_req
 );
 
-  // The record's answer for the line of an AtomicCompare never replays the walk
+  // The record's answer for the line of an AtomicCompare replays no walk that may go on
   a_amo_no_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_amo |-> !snoop_take)
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_amo && close_ok |-> !snoop_take)
   else begin
     alb_chk_pkg::note_failure();
     $error;
   end
 
-  // It closes the walk to joins instead
+  // It closes the walk to joins in every case
   a_amo_closes :
   assert property (@(posedge clk) disable iff (!rst_n)
     snoop_hit && snoop_amo && !start_valid |=> !wk_open)
@@ -683,6 +696,37 @@ module alb_walk_ctx_amo_chk (
     alb_chk_pkg::note_failure();
     $error;
   end
+
+  // A walk that goes on after an update has no restart pending
+  a_close_no_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_close |-> !wk_rs_valid)
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Once it has read again it neither checks, updates nor answers before a restart
+  a_close_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_hold |-> !(wk_chk_req || wk_amo_req || wk_out_req || wk_ending))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  // Any restart of such a walk goes back at least to the point where it took the line
+  a_close_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wk_close && rq_new |=> wk_rs_valid && (wk_rs_point <= $past(close_point)))
+  else begin
+    alb_chk_pkg::note_failure();
+    $error;
+  end
+
+  c_close_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_hit && snoop_amo && close_ok);
+  c_close_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) close_hold && rq_new);
 
 endmodule
 
