@@ -1133,16 +1133,27 @@ The block's own writes are not snooped back to it. Instead, an AtomicCompare
 acts on its line in the cycle in which ``m_axi_awvalid`` rises for it, success
 or failure. This is its issue. A valid line-buffer copy is invalidated and a
 filling one is poisoned. Every walk other than the sender that consumed the
-line is closed to joins and goes on with the PTEs it holds, including a walk
-whose PTE from the line waits for its check. The close takes effect from the
-third cycle after the issue, and a request accepted in the issue cycle or
-later reaches the join check no earlier than the fifth cycle after its
-handshake, so no request accepted after memory can make the update joins a
-walk that holds the old PTE. The walk is not replayed. Every request already
-attached to it was accepted before the update reached memory, so the PTE that
-the walk holds was memory's value at an instant between each attached
-request's acceptance and its response. If the walk itself needs an update of
-that PTE, its own AtomicCompare compares against the value it read, and a
+line is closed to joins. The close takes effect from the third cycle after
+the issue, and a request accepted in the issue cycle or later reaches the join
+check no earlier than the fifth cycle after its handshake, so no request
+accepted after memory can make the update joins a walk that holds the old PTE.
+
+A closed walk with no restart pending, and waiting for no read other than a
+read of this line for the PTE that it is reading now, is not replayed. It goes
+on with the values it holds, which memory held before the update. Every request
+already attached to it was accepted before the update reached memory, so those
+values were memory's at an instant between each attached request's acceptance
+and its response, provided that the walk takes nothing from memory after the
+issue. A read of the line that it was waiting for returns either value and is
+taken. If the walk reads anything else after the issue (a line-buffer lookup,
+a walk-cache lookup or a further read of a line), it neither checks, updates nor
+answers with what it read. It restarts from the earliest point at which it
+consumed the line, as an invalidating snoop of the line would have made it,
+and every other restart of such a walk also goes back at least to that point.
+Any other walk that consumed the line, for example one waiting for a read of
+a later level, replays from the point at which it consumed the line, as after
+a snoop. If the walk itself needs an update of that PTE, its own AtomicCompare
+compares against the value it read, and a
 compare failure restarts it as above. A walk that waits for its own
 AtomicCompare to any PTE of the line, created by the issue cycle and not yet
 answered, is left open, because its own response decides it. A line-buffer
