@@ -247,7 +247,8 @@ module alb_walk_restart (
   // than its fill would hold the walk there for good.
   assign rq_promote = starve && wk_rs_valid && !apply && (wk_rs_point != ALB_RP_CTX);
   assign rq_leave = starve && beat_poison && !(wk_rs_valid && (wk_rs_point == ALB_RP_CTX));
-  assign rq_lookup = inv_hit || (starve && (snoop_take || replay || victim || amo_fail)) ||
+  assign rq_lookup = inv_hit ||
+                     (starve && (snoop_take || replay || victim || amo_fail || close_redo)) ||
                      rq_promote || rq_leave;
   assign rq_new = rq_accept && (inv_hit || snoop_take || replay || victim || amo_fail ||
                                 rq_promote || rq_leave || close_redo);
