@@ -802,14 +802,17 @@ message model and the pipeline model run by ``make model``.
        check, so about 24 requests attached to that walk go unanswered for
        as long as the writes come, with radix and with hashed tables.
      - high
-     - None in this release. Closing the walks that consumed the line to
-       joins at the issue, in place of their replay, ended the hang, but
-       at the reduced size it returned translations that memory did not
-       hold in their window (``hashed_snoop 2 +S2MODE=3 +LAT=30``), so that
-       the replay still covers a case that the close does not. The README
-       lists the hang.
-     - top-level test ``progress_amo_join``, whose failing runs are listed
-       as known issues
+     - Every walk that consumed the line is closed to joins at the issue.
+       A walk that waits for no read other than the line's read for its
+       current PTE goes on instead of replaying. If it reads anything more,
+       it restarts from the earliest point at which it took the line before
+       it checks, updates or answers, and every other restart of it goes
+       back at least to that point. A close without that restart let a
+       nested walk answer with a first-stage leaf from before the update and
+       a second-stage leaf rewritten after it (``hashed_snoop 2 +S2MODE=3
+       +LAT=30`` at the reduced size).
+     - top-level tests ``progress_amo_join`` and ``hashed_snoop``, walk
+       engine unit cases and checker, protocol models
    * - DR-65
      - Every client has ``LIMIT`` 15. Clients 0 to 14 keep up to 15 reads
        outstanding of contexts whose table lines another agent rewrites

@@ -740,11 +740,25 @@ live (the sender included, unless its AtomicCompare is stale), and the record
 leaves these walks out of its answer. ``alb_walk_amo`` also registers the
 issue twice more (``amo_close_q``), so that flag is set in exactly the cycle
 of the record's answer for the AtomicCompare. A walk context that the answer
-names in that cycle clears ``wk_open`` instead of passing the match to its
-restart, so the walk is closed to joins and keeps its PTEs, including a PTE
-from the line that waits for the check. The flag is a register, so the late
-answer meets one more gate in front of the open flag and of the restart
-merge.
+names in that cycle clears ``wk_open``, so the walk is closed to joins.
+
+The restart control (``alb_walk_restart``) then decides whether the walk
+replays. It does not when it has no restart pending and waits for no read
+other than the line's read for its current PTE (``close_ok``: in the beat or
+answer wait, the match point must equal the point of the PTE being read).
+Such a walk goes on, and ``wk_close`` keeps the earliest point at which it took
+the line with that line's table, as a snoop match would name them. From then
+on every line-buffer or walk-cache request and lookup answer of the walk, and
+any beat or hit other than the one answer it was waiting for, sets
+``close_dirty``. A closed walk whose flag is set (``close_hold``) takes no
+check, AtomicCompare or result grant, and a restart from the kept point is
+requested as soon as it reaches the check, the AtomicCompare or the result
+(``close_redo``), so what it read after the issue never reaches a client. The
+kept point also takes part in the merge of every other restart request while
+the walk is closed, so no restart of the walk goes back to a point later than
+that line. A REDO result, which hands the requests back to dispatch, leaves as
+it is. The qualifier is a register, so the late answer meets one more gate in
+front of the open flag and of the restart merge.
 
 The record takes the AtomicCompare's line in the cycle in which
 ``m_axi_awvalid`` rises (cycle I) and answers in cycle I+2, and ``wk_open``,
@@ -755,7 +769,7 @@ registers the request (``in_pb_valid`` at H+1), the dispatch queue holds it
 cycles later (H+4), and the context buffer presents it for the join at H+5.
 A request accepted in cycle I or later therefore reaches the join check at
 I+5 or later and finds the walk closed. A walk that waits for a poisoned
-fill of the line is closed too and takes the fill that the line buffer reads
+fill of the line for its current PTE takes the fill that the line buffer reads
 again. The walk cache is not told, because no pointer entry is built from the
 leaf that the AtomicCompare changes.
 A second compare port in the record would avoid the lost cycle but doubles its
