@@ -442,7 +442,7 @@ module alb_walk_restart (
   assign close_redo = close_hold && (st_check || (wk_state == ST_AMO) ||
                                      (st_result && !(wk_send && (wk_kind == KIND_REDO))));
 
-  // Keep the second-stage leaf bits of the current first-stage table page  // Keep the second-stage leaf bits of the current first-stage table page
+  // Keep the second-stage leaf bits of the current first-stage table page
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_tbl_perm2 <= {ALB_PERM_W{1'b0}};
