@@ -16,6 +16,8 @@ module walk_env #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "alb_params.vh"
+  `include "alb_fields.vh"
+  `include "alb_walk_states.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int WALK_N = ALB_WALK_N;
@@ -699,6 +701,8 @@ module walk_env #(
   int w_replays[WALK_N];
   int w_results[WALK_N];
   logic w_last_kind[WALK_N];
+  logic [7:0] w_res_perm[WALK_N];
+  logic [43:0] w_res_ppn[WALK_N];
   int w_amos[WALK_N];
   int w_lookups[WALK_N];
   int lb_count[longint unsigned];
@@ -1187,6 +1191,8 @@ module walk_env #(
         check(w_active[w], $sformatf("result for walk %0d in flight", w));
         check(we_wc_rel_valid && we_wc_rel_walk == we_pb_res_walk, "release with the result");
         w_last_kind[w] = we_pb_res_kind;
+        w_res_perm[w] = we_pb_res_perm;
+        w_res_ppn[w] = we_pb_res_ppn;
         if (w_expect_redo[w]) begin
           check(we_pb_res_kind == 1'b1, $sformatf("walk %0d answers REDO", w));
         end else if (w_ctx[w].s2mode != 0) begin
@@ -1269,6 +1275,113 @@ module walk_env #(
     end
   end
 
+  // Walk events seen at the walk engine's ports and restart merge, for the close cases
+  // A read is stamped with the cycle of its request, the rest with the cycle they happen in.
+  localparam int EV_READ = 0;
+  localparam int EV_LOOKUP = 1;
+  localparam int EV_CHECK = 2;
+  localparam int EV_CLOSE = 3;
+  localparam int EV_RESTART = 4;
+  localparam int EV_AMO = 5;
+  localparam int EV_RESULT = 6;
+  localparam int EV_VICTIM = 7;
+
+  typedef struct {
+    longint      cyc;
+    int          kind;
+    logic [55:0] addr;
+    int          point;
+    int          state;
+  } event_t;
+
+  event_t w_events[WALK_N][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < WALK_N; w++) begin
+        automatic int state = int'(dut.wk_state_flat[w*ST_W+:ST_W]);
+        if (dut.chk_grant[w]) begin
+          w_events[w].push_back('{cyc: cyc, kind: EV_CHECK,
+                                  addr: dut.wk_addr_flat[w*ALB_PA_W+:ALB_PA_W], point: 0,
+                                  state: state});
+        end
+        if (dut.amo_close_q && dut.rec_hit_walks[w] && state != ST_FREE) begin
+          w_events[w].push_back('{cyc: cyc, kind: EV_CLOSE,
+                                  addr: dut.wk_addr_flat[w*ALB_PA_W+:ALB_PA_W],
+                                  point: int'(dut.rec_hit_points[w*ALB_RP_W+:ALB_RP_W]),
+                                  state: state});
+        end
+        if (dut.wk_apply[w]) begin
+          w_events[w].push_back('{cyc: cyc, kind: EV_RESTART, addr: '0,
+                                  point: int'(dut.rec_free_points[w*ALB_RP_W+:ALB_RP_W]),
+                                  state: state});
+        end
+        if (dut.amo_load && dut.amo_grant[w]) begin
+          w_events[w].push_back('{cyc: cyc, kind: EV_AMO, addr: '0, point: 0, state: state});
+        end
+        if (dut.victim[w]) begin
+          w_events[w].push_back('{cyc: cyc, kind: EV_VICTIM, addr: '0, point: 0, state: state});
+        end
+      end
+      if (rq1_valid && we_lb_req_keep) begin
+        w_events[rq1_walk].push_back('{cyc: cyc - 1, kind: EV_READ, addr: rq1_addr, point: 0,
+                                       state: 0});
+      end
+      if (we_wc_lk_valid) begin
+        w_events[we_wc_lk_walk].push_back('{cyc: cyc, kind: EV_LOOKUP, addr: '0, point: 0,
+                                            state: 0});
+      end
+      if (we_pb_res_valid) begin
+        w_events[we_pb_res_walk].push_back('{cyc: cyc, kind: EV_RESULT, addr: '0, point: 0,
+                                             state: int'(we_pb_res_kind)});
+      end
+    end
+  end
+
+  // Restart point of the read of a first-stage level
+  function automatic int read_point(input int level);
+    return int'(ALB_RP_FIRST) + 2 * (4 - level) + 1;
+  endfunction
+
+  // Index of the first event of a kind at or after an index, or -1
+  function automatic int find_event(input int w, input int kind, input int from);
+    for (int i = from; i < w_events[w].size(); i++) begin
+      if (w_events[w][i].kind == kind) return i;
+    end
+    return -1;
+  endfunction
+
+  // Index of the first read of a line at or after a cycle, or -1
+  function automatic int find_read(input int w, input logic [49:0] line, input longint from);
+    for (int i = 0; i < w_events[w].size(); i++) begin
+      if (w_events[w][i].kind == EV_READ && w_events[w][i].cyc >= from &&
+          w_events[w][i].addr[55:6] == line) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Restart point expected from a line's point, or from the start after the record picked the
+  // walk as a victim in a range of cycles
+  function automatic int restart_point(input int w, input int point, input longint first,
+                                       input longint last);
+    return (count_events(w, EV_VICTIM, first, last + 1) != 0) ? int'(ALB_RP_START) : point;
+  endfunction
+
+  // Count the events of a kind from a cycle up to, and not including, another
+  function automatic int count_events(input int w, input int kind, input longint first,
+                                      input longint last);
+    int n = 0;
+    for (int i = 0; i < w_events[w].size(); i++) begin
+      if (w_events[w][i].kind == kind && w_events[w][i].cyc >= first &&
+          w_events[w][i].cyc < last) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
   // Start a walk on a free context
   task automatic start_walk(input ctx_t c, input logic [63:0] va, input logic [1:0] acc,
                             input int hit_level, output int walk, input bit with_inval = 0,
@@ -1286,6 +1399,7 @@ module walk_env #(
     w_active[walk] = 1;
     w_expect_redo[walk] = 0;
     w_hit_level[walk] = hit_level;
+    w_events[walk].delete();
     start_order.push_back(walk);
     pb_we_start_valid = 1'b1;
     pb_we_start_walk = walk_t'(walk);
@@ -1567,6 +1681,73 @@ module walk_env #(
     check(w_amos.sum() == amos_before, "no AtomicCompare with ADUE clear");
   endtask
 
+  // Check that the close of an AtomicCompare's line named a walk in a state and replayed it
+  // from the point where it consumed the line, which it then read again
+  task automatic check_replayed(input int w, input logic [49:0] line, input int point,
+                                input int state, input string what);
+    int ci = find_event(w, EV_CLOSE, 0);
+    int si;
+    int expect_point;
+    check(ci >= 0, $sformatf("%s: walk %0d named at the issue", what, w));
+    if (ci < 0) return;
+    check(w_events[w][ci].state == state && w_events[w][ci].point == point, $sformatf(
+          "%s: walk %0d named in state %0d at point %0d, expected %0d and %0d", what, w,
+          w_events[w][ci].state, w_events[w][ci].point, state, point));
+    si = find_event(w, EV_RESTART, ci);
+    expect_point = restart_point(w, point, w_events[w][ci].cyc,
+                                 (si >= 0) ? w_events[w][si].cyc : cyc);
+    check(si >= 0 && w_events[w][si].point == expect_point, $sformatf(
+          "%s: walk %0d restarts at point %0d, expected %0d", what, w,
+          (si >= 0) ? w_events[w][si].point : -1, expect_point));
+    if (si < 0) return;
+    check(find_read(w, line, w_events[w][si].cyc) >= 0,
+          $sformatf("%s: walk %0d reads the line again", what, w));
+  endtask
+
+  // Wait until a walk creates an AtomicCompare
+  task automatic wait_amo_new(input int w, input int count[WALK_N], input string what);
+    int n = 0;
+    while (amo_new_count[w] == count[w] && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    check(amo_new_count[w] != count[w],
+          $sformatf("%s: walk %0d creates its AtomicCompare", what, w));
+  endtask
+
+  // Wait until every walk of a list has read a line
+  task automatic wait_reads(input int walks[$], input logic [49:0] line, input string what);
+    int n = 0;
+    bit all = 0;
+    while (!all && n < 2000) begin
+      @(negedge clk);
+      n++;
+      all = 1;
+      foreach (walks[i]) all &= (find_read(walks[i], line, 0) >= 0);
+    end
+    check(all, $sformatf("%s: every walk reads the line", what));
+  endtask
+
+  // Wait until every walk of a list has answered
+  task automatic wait_walks(input int walks[$], input int limit, input string what);
+    int n = 0;
+    bit busy = 1;
+    while (busy && n < limit) begin
+      @(negedge clk);
+      n++;
+      busy = 0;
+      foreach (walks[i]) busy |= w_active[walks[i]];
+    end
+    check(!busy, $sformatf("%s: walks answer within %0d cycles", what, limit));
+  endtask
+
+  // Issue the AtomicCompare held before its issue, alone
+  task automatic issue_amo();
+    amo_ready_pct = 100;
+    @(negedge clk);
+    amo_ready_pct = 0;
+  endtask
+
   // AtomicCompare rules: other walks close at its issue, one per walk, stale responses
   task automatic test_amo_rules();
     ctx_t c;
@@ -1587,9 +1768,9 @@ module walk_env #(
     lb_wait_pct = 0;
     amo_ready_pct = 100;
 
-    // A walk that consumed a line is closed to joins when another walk's AtomicCompare to it is
-    // issued, and keeps the pointer it read. Walk A reads a pointer in the line of walk B's 2 MiB
-    // leaf.
+    // A walk that consumed a line and waits for a later read when another walk's AtomicCompare to
+    // the line issues is closed to joins and replayed from the point where it consumed the line.
+    // Walk A reads a pointer in the line of walk B's 2 MiB leaf and waits for its own leaf.
     c = new_ctx(16'(720), SV48, 1'b1, 1'b0);
     va = canon(SV48, {$urandom(), $urandom()});
     void'(map(c, va, 0, leaf_pte(0, F_RWX)));
@@ -1613,11 +1794,12 @@ module walk_env #(
     repeat (100) @(negedge clk);
     amo_block = 1'b0;
     wait_idle(2000, "AtomicCompare snoops another walk");
-    check(lb_count[longint'(a1)>>6] == count + 1,
-          $sformatf("walk %0d keeps the line over the AtomicCompare of walk %0d (%0d reads)",
+    check(lb_count[longint'(a1)>>6] == count + 2,
+          $sformatf("walk %0d reads the line again after the AtomicCompare of walk %0d (%0d)",
                     wa, wb, lb_count[longint'(a1)>>6] - count));
+    check_replayed(wa, a1[55:6], read_point(1), ST_BEAT, "walk waiting for a later read");
 
-    // A walk that takes no joins is not replayed by the AtomicCompare
+    // A walk that takes no joins is replayed the same way
     c = new_ctx(16'(724), SV48, 1'b1, 1'b0);
     va = canon(SV48, {$urandom(), $urandom()});
     void'(map(c, va, 0, leaf_pte(0, F_RWX)));
@@ -1637,10 +1819,11 @@ module walk_env #(
     hold_addr.delete(longint'(a0));
     repeat (100) @(negedge clk);
     amo_block = 1'b0;
-    wait_idle(2000, "AtomicCompare spares a walk alone");
-    check(lb_count[longint'(a1)>>6] == count + 1,
-          $sformatf("walk %0d alone keeps the line over the AtomicCompare of walk %0d (%0d reads)",
+    wait_idle(2000, "AtomicCompare replays a walk alone");
+    check(lb_count[longint'(a1)>>6] == count + 2,
+          $sformatf("walk %0d alone reads the line again after the AtomicCompare of walk %0d (%0d)",
                     wa, wb, lb_count[longint'(a1)>>6] - count));
+    check_replayed(wa, a1[55:6], read_point(1), ST_BEAT, "walk alone waiting for a later read");
 
     // A walk replayed while its AtomicCompare is outstanding does not wait for it, sends no
     // second one before the response, and the old response does not end it
@@ -1705,7 +1888,9 @@ module walk_env #(
   // AtomicCompare to it ends with an error. In each round the joined walk and three write walks
   // below it take the leaf in one beat, the lowest write creates its AtomicCompare, and that one
   // issues alone while the others wait behind it. The writes take no joins, so each of them ends
-  // in its round. The joined walk must never read again and must end within three rounds.
+  // in its round. Each issue finds the joined walk holding the leaf for its check or its own
+  // update and waiting for no read, so the walk is closed to joins and not replayed. It reads
+  // nothing more, so it goes on with the leaf and must end within three rounds.
   task automatic test_amo_close();
     ctx_t c;
     logic [63:0] va;
@@ -1774,11 +1959,455 @@ module walk_env #(
     check(rounds <= 3, $sformatf("joined walk %0d ends after %0d rounds", wj, rounds));
     check(w_reads[wj] == reads, $sformatf("joined walk %0d reads %0d more times", wj,
                                           w_reads[wj] - reads));
+    check(find_event(wj, EV_CLOSE, 0) >= 0, $sformatf("joined walk %0d named at an issue", wj));
+    for (int i = 0; i < w_events[wj].size(); i++) begin
+      if (w_events[wj][i].kind == EV_CLOSE) begin
+        check(w_events[wj][i].state == ST_CHECK || w_events[wj][i].state == ST_AMO ||
+                w_events[wj][i].state == ST_AMO_WAIT, $sformatf(
+              "joined walk %0d holds its leaf at the issue (state %0d)", wj,
+              w_events[wj][i].state));
+      end
+    end
+    check(find_event(wj, EV_RESTART, 0) < 0, $sformatf("joined walk %0d is never replayed", wj));
     hold_addr.delete(longint'(leaf));
     amo_ready_pct = 100;
     wait_idle(4000, "write walks after the joined walk");
     amo_err_addr.delete(longint'(leaf));
     amo_ready_pct = 70;
+  endtask
+
+  // A single-stage walk whose leaf waits for its check when another walk's AtomicCompare to the
+  // leaf issues is not replayed. It checks and answers with the PTE that it holds, and reads
+  // nothing more. Walk Y writes the leaf, which has A set and D clear, and holds
+  // its AtomicCompare back until the reads of the other walks take the leaf in one beat, after
+  // which they wait for their checks in turn.
+  task automatic test_close_check();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] pte;
+    logic [55:0] leaf;
+    int wy;
+    int snap[WALK_N];
+    int w;
+    int readers[$];
+    int ci;
+    int named;
+    int held;
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: a walk closed while its leaf waits for the check", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b1;
+    c = new_ctx(16'(740), SV39, 1'b1, 1'b0);
+    va = canon(SV39, {$urandom(), $urandom()});
+    pte = leaf_pte(0, F_V | F_R | F_W | F_A);
+    leaf = map(c, va, 0, pte);
+
+    // Create the write's AtomicCompare and keep it from issuing
+    snap = amo_new_count;
+    start_walk(c, va, 2'd1, -1, wy);
+    wait_amo_new(wy, snap, "close at the check");
+
+    // Start the reads and hold the leaf until each of them waits for it
+    hold_addr[longint'(leaf)] = 1;
+    for (int i = 0; i < WALK_N - 1; i++) begin
+      start_walk(c, va, 2'd0, -1, w);
+      readers.push_back(w);
+    end
+    wait_reads(readers, leaf[55:6], "close at the check");
+    repeat (10) @(negedge clk);
+
+    // Deliver the leaf and issue the AtomicCompare
+    hold_addr.delete(longint'(leaf));
+    issue_amo();
+    wait_walks(readers, 400, "close at the check");
+    amo_block = 1'b0;
+    amo_ready_pct = 70;
+    wait_idle(2000, "close at the check");
+    check((mem_rd(leaf) & 64'(F_D)) != 0, "the write sets D after the reads answer");
+
+    // Check each read that the issue named
+    named = 0;
+    held = 0;
+    foreach (readers[i]) begin
+      w  = readers[i];
+      ci = find_event(w, EV_CLOSE, 0);
+      if (ci < 0) continue;
+      named++;
+      if (w_events[w][ci].state == ST_CHECK) held++;
+      check(w_events[w][ci].state == ST_CHECK || w_events[w][ci].state == ST_RESULT, $sformatf(
+            "close at the check: walk %0d holds its leaf at the issue (state %0d)", w,
+            w_events[w][ci].state));
+      check(find_event(w, EV_RESTART, 0) < 0,
+            $sformatf("close at the check: walk %0d is not replayed", w));
+      check(count_events(w, EV_READ, w_events[w][ci].cyc, cyc + 1) == 0 &&
+              count_events(w, EV_LOOKUP, w_events[w][ci].cyc, cyc + 1) == 0,
+            $sformatf("close at the check: walk %0d reads nothing after the issue", w));
+      check(count_events(w, EV_CHECK, w_events[w][ci].cyc, cyc + 1) ==
+              ((w_events[w][ci].state == ST_CHECK) ? 1 : 0),
+            $sformatf("close at the check: walk %0d checks its leaf once", w));
+      check(w_last_kind[w] == 1'b0 && w_res_perm[w] == pte[7:0] && w_res_ppn[w] == pte[53:10],
+            $sformatf("close at the check: walk %0d answers with the leaf it held (perm %h)", w,
+                      w_res_perm[w]));
+    end
+    $display("[%0t] close at the check: %0d named, %0d waiting for the check", $time, named, held);
+    check(held > 0, "close at the check: a read waits for its check at the issue");
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
+  endtask
+
+  // A walk that waits for the beat of the line at its current PTE when another walk's
+  // AtomicCompare to the line issues is closed to joins and not replayed, and takes the beat that
+  // arrives. Here the beat comes after the update and carries D set.
+  task automatic test_close_fill();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] leaf;
+    int wy;
+    int snap[WALK_N];
+    int wx;
+    int ci;
+    int count;
+    int n;
+    int readers[$];
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: a walk closed while its leaf's line fills", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b0;
+    c = new_ctx(16'(741), SV39, 1'b1, 1'b0);
+    va = canon(SV39, {$urandom(), $urandom()});
+    leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W | F_A));
+
+    // Create the write's AtomicCompare, then start the read that waits for the leaf
+    snap = amo_new_count;
+    start_walk(c, va, 2'd1, -1, wy);
+    wait_amo_new(wy, snap, "close at the fill");
+    hold_addr[longint'(leaf)] = 1;
+    start_walk(c, va, 2'd0, -1, wx);
+    readers.push_back(wx);
+    wait_reads(readers, leaf[55:6], "close at the fill");
+    repeat (10) @(negedge clk);
+    count = lb_count[longint'(leaf)>>6];
+    check(we_pb_open[wx], $sformatf("close at the fill: walk %0d open before the issue", wx));
+
+    // Issue the AtomicCompare and let it finish before the beat
+    issue_amo();
+    n = 0;
+    while (find_event(wx, EV_CLOSE, 0) < 0 && n < 20) begin
+      @(negedge clk);
+      n++;
+    end
+    ci = find_event(wx, EV_CLOSE, 0);
+    check(ci >= 0, $sformatf("close at the fill: walk %0d named at the issue", wx));
+    if (ci >= 0) begin
+      check((w_events[wx][ci].state == ST_BEAT || w_events[wx][ci].state == ST_LB_WAIT) &&
+              w_events[wx][ci].point == read_point(0), $sformatf(
+            "close at the fill: walk %0d waits for its leaf at the issue (state %0d, point %0d)",
+            wx, w_events[wx][ci].state, w_events[wx][ci].point));
+    end
+    @(negedge clk);
+    check(!we_pb_open[wx], $sformatf("close at the fill: walk %0d closed to joins", wx));
+    n = 0;
+    while (w_active[wy] && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    check(!w_active[wy] && (mem_rd(leaf) & 64'(F_D)) != 0, "close at the fill: the update lands");
+
+    // Deliver the leaf as it is after the update
+    hold_addr.delete(longint'(leaf));
+    amo_ready_pct = 70;
+    wait_idle(2000, "close at the fill");
+    check(find_event(wx, EV_RESTART, 0) < 0,
+          $sformatf("close at the fill: walk %0d is not replayed", wx));
+    check(lb_count[longint'(leaf)>>6] == count,
+          $sformatf("close at the fill: walk %0d reads the line once", wx));
+    check(w_last_kind[wx] == 1'b0 && w_res_perm[wx] == mem_rd(leaf)[7:0], $sformatf(
+          "close at the fill: walk %0d answers with the beat that arrives (perm %h)", wx,
+          w_res_perm[wx]));
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
+  endtask
+
+  // Start the walks of the pointer cases. Walk Y writes a 2 MiB leaf with A set and D clear in
+  // the line of the level-1 pointer of the reads and holds its AtomicCompare back. The reads take
+  // the pointer in one beat and wait for their checks in turn.
+  task automatic start_pointer_case(input logic [15:0] ctxid, input string what, output ctx_t c,
+                                    output logic [63:0] va, output int readers[$]);
+    logic [63:0] va2;
+    logic [55:0] a1;
+    logic [55:0] leaf;
+    int wy;
+    int snap[WALK_N];
+    int w;
+    c = new_ctx(ctxid, SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    va2 = va ^ (64'd1 << 21);
+    leaf = map(c, va2, 1, leaf_pte(1, F_V | F_R | F_W | F_A));
+    a1 = path_addr(c, va, 1);
+    check(a1[55:6] == leaf[55:6], $sformatf("%s: pointer and leaf share a line", what));
+    snap = amo_new_count;
+    start_walk(c, va2, 2'd1, -1, wy);
+    wait_amo_new(wy, snap, what);
+    hold_addr[longint'(a1)] = 1;
+    readers.delete();
+    for (int i = 0; i < WALK_N - 1; i++) begin
+      start_walk(c, va, 2'd0, -1, w);
+      readers.push_back(w);
+    end
+    wait_reads(readers, a1[55:6], what);
+    repeat (10) @(negedge clk);
+    hold_addr.delete(longint'(a1));
+  endtask
+
+  // Check a walk that was named at the issue by the rule of the close
+  // A walk that waits for a later read than the line's is replayed at the line's point. Any other
+  // is closed, and it goes on as long as it reads nothing. Once it reads, by a line-buffer or a
+  // walk-cache lookup, it checks, updates and answers nothing until it restarts at the line's
+  // point, or earlier when the record also picks it as a victim, and it then reads the line
+  // again. Count the walks that held their PTE from the line for the check at the issue, and the
+  // closed walks that read again.
+  task automatic check_close_rule(input int w, input logic [49:0] line, input int point,
+                                  input string what, inout int held, inout int reread);
+    int ci = find_event(w, EV_CLOSE, 0);
+    int fi;
+    int si;
+    int expect_point;
+    longint closed;
+    longint first;
+    longint restart;
+    if (ci < 0) return;
+    closed = w_events[w][ci].cyc;
+    check(w_events[w][ci].point == point, $sformatf("%s: walk %0d named at point %0d, expected %0d",
+                                                    what, w, w_events[w][ci].point, point));
+    if (w_events[w][ci].state == ST_CHECK && w_events[w][ci].addr[55:6] == line) held++;
+    fi = -1;
+    for (int i = 0; i < w_events[w].size() && fi < 0; i++) begin
+      if ((w_events[w][i].kind == EV_READ || w_events[w][i].kind == EV_LOOKUP) &&
+          w_events[w][i].cyc >= closed) begin
+        fi = i;
+      end
+    end
+    if (w_events[w][ci].state == ST_LB_WAIT || w_events[w][ci].state == ST_BEAT) begin
+      check_replayed(w, line, point, w_events[w][ci].state, what);
+    end else if (fi < 0) begin
+      check(find_event(w, EV_RESTART, ci) < 0,
+            $sformatf("%s: walk %0d reads nothing after the issue and is not replayed", what, w));
+    end else begin
+      reread++;
+      first = w_events[w][fi].cyc;
+      si = find_event(w, EV_RESTART, ci);
+      restart = (si >= 0) ? w_events[w][si].cyc : cyc;
+      expect_point = restart_point(w, point, closed, restart);
+      check(si >= 0 && w_events[w][si].point == expect_point,
+            $sformatf("%s: walk %0d restarts at point %0d after it reads again, expected %0d",
+                      what, w, (si >= 0) ? w_events[w][si].point : -1, expect_point));
+      check(count_events(w, EV_CHECK, first + 1, restart + 1) == 0,
+            $sformatf("%s: walk %0d checks nothing that it read after the issue", what, w));
+      check(count_events(w, EV_AMO, first, restart + 1) == 0 &&
+              count_events(w, EV_RESULT, first, restart + 1) == 0,
+            $sformatf("%s: walk %0d neither updates nor answers before its restart", what, w));
+      check(find_read(w, line, restart) >= 0,
+            $sformatf("%s: walk %0d reads the line again after its restart", what, w));
+    end
+    check(w_last_kind[w] == 1'b0, $sformatf("%s: walk %0d answers DONE", what, w));
+  endtask
+
+  // A walk closed while its pointer waits for the check reads the next level after the issue. It
+  // must not check, update or answer with that read. It restarts at the pointer's point and reads
+  // the pointer's line again.
+  task automatic test_close_reread();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] a1;
+    int readers[$];
+    int ci;
+    int named;
+    int held;
+    int reread;
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: a closed walk that reads again restarts at the line's point", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b1;
+    start_pointer_case(16'(742), "close and read again", c, va, readers);
+    a1 = path_addr(c, va, 1);
+    issue_amo();
+    repeat (5) @(negedge clk);
+    foreach (readers[i]) begin
+      ci = find_event(readers[i], EV_CLOSE, 0);
+      if (ci >= 0 && w_events[readers[i]][ci].state == ST_CHECK &&
+          w_events[readers[i]][ci].addr[55:6] == a1[55:6]) begin
+        check(!we_pb_open[readers[i]],
+              $sformatf("close and read again: walk %0d closed to joins", readers[i]));
+      end
+    end
+    wait_walks(readers, 1000, "close and read again");
+    amo_block = 1'b0;
+    amo_ready_pct = 70;
+    wait_idle(2000, "close and read again");
+
+    named = 0;
+    held = 0;
+    reread = 0;
+    foreach (readers[i]) begin
+      if (find_event(readers[i], EV_CLOSE, 0) >= 0) named++;
+      check_close_rule(readers[i], a1[55:6], read_point(1), "close and read again", held, reread);
+    end
+    $display("[%0t] close and read again: %0d named, %0d waiting for the check, %0d read again",
+             $time, named, held, reread);
+    check(held > 0, "close and read again: a read waits for its check at the issue");
+    check(reread > 0, "close and read again: a closed walk reads again");
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
+  endtask
+
+  // A nested walk closed while its first-stage leaf waits for the check translates the final
+  // page after the issue. It must not check or answer with that translation, and it restarts at
+  // the leaf's point and reads the leaf's line again. Walk Y writes the leaf, which has A set and
+  // D clear, and holds its AtomicCompare back until the reads take the leaf in one beat.
+  task automatic test_close_nested();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] pte;
+    logic [55:0] leaf;
+    int wy;
+    int snap[WALK_N];
+    int w;
+    int readers[$];
+    int named;
+    int held;
+    int reread;
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: a closed nested walk that translates its leaf restarts at the leaf",
+             $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b1;
+    c = new_nested_ctx(16'(744), SV39, 2'd3, 1'b1);
+    va = canon(SV39, {$urandom(), $urandom()});
+    leaf = nmap(c, va, 0, leaf_pte(0, F_V | F_R | F_W | F_U | F_A));
+    pte = mem_rd(leaf);
+    void'(s2_map(c, {8'h00, pte[53:10], 12'h000}, 0, make_pte(44'h33_0000, F_RWX | F_U)));
+
+    // Create the write's AtomicCompare, then let the reads take the leaf in one beat
+    // Six reads are enough, and more of them would fill the record with their sub-walks.
+    snap = amo_new_count;
+    start_walk(c, va, 2'd1, -1, wy);
+    wait_amo_new(wy, snap, "nested close");
+    hold_addr[longint'(leaf)] = 1;
+    for (int i = 0; i < WALK_N - 1 && i < 6; i++) begin
+      start_walk(c, va, 2'd0, -1, w);
+      readers.push_back(w);
+    end
+    wait_reads(readers, leaf[55:6], "nested close");
+    repeat (10) @(negedge clk);
+    hold_addr.delete(longint'(leaf));
+    issue_amo();
+    wait_walks(readers, 3000, "nested close");
+    amo_block = 1'b0;
+    amo_ready_pct = 70;
+    wait_idle(3000, "nested close");
+
+    named = 0;
+    held = 0;
+    reread = 0;
+    foreach (readers[i]) begin
+      if (find_event(readers[i], EV_CLOSE, 0) >= 0) named++;
+      check_close_rule(readers[i], leaf[55:6], read_point(0), "nested close", held, reread);
+    end
+    $display("[%0t] nested close: %0d named, %0d waiting for the check, %0d read again", $time,
+             named, held, reread);
+    check(held > 0, "nested close: a read waits for its check at the issue");
+    check(reread > 0, "nested close: a closed walk reads again");
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
+  endtask
+
+  // A closed walk that has read the next level waits for that line when a snoop of it arrives.
+  // The snoop's point is later than the pointer's, and the walk restarts at the pointer's point.
+  task automatic test_close_snoop();
+    ctx_t c;
+    logic [63:0] va;
+    logic [55:0] a1;
+    logic [55:0] a0;
+    int readers[$];
+    int waiting[$];
+    int ci;
+    int named;
+    int held;
+    int reread;
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: a snoop of a later line restarts a closed walk at the line's point",
+             $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b1;
+    start_pointer_case(16'(743), "snoop after the close", c, va, readers);
+    a1 = path_addr(c, va, 1);
+    a0 = path_addr(c, va, 0);
+    hold_addr[longint'(a0)] = 1;
+    issue_amo();
+
+    // Snoop the next level's line once the closed walks wait for it with no restart pending
+    repeat (40) @(negedge clk);
+    foreach (readers[i]) begin
+      ci = find_event(readers[i], EV_CLOSE, 0);
+      if (ci >= 0 && w_events[readers[i]][ci].state == ST_CHECK &&
+          w_events[readers[i]][ci].addr[55:6] == a1[55:6]) begin
+        waiting.push_back(readers[i]);
+        check(find_read(readers[i], a0[55:6], w_events[readers[i]][ci].cyc) >= 0 &&
+                !dut.wk_rs_valid[readers[i]],
+              $sformatf("snoop after the close: walk %0d waits for the next level", readers[i]));
+      end
+    end
+    snoop(a0[55:6]);
+    repeat (5) @(negedge clk);
+    foreach (waiting[i]) begin
+      check(dut.wk_rs_valid[waiting[i]],
+            $sformatf("snoop after the close: walk %0d takes the snoop's restart", waiting[i]));
+    end
+    hold_addr.delete(longint'(a0));
+    wait_walks(readers, 1000, "snoop after the close");
+    amo_block = 1'b0;
+    amo_ready_pct = 70;
+    wait_idle(2000, "snoop after the close");
+
+    named = 0;
+    held = 0;
+    reread = 0;
+    foreach (readers[i]) begin
+      if (find_event(readers[i], EV_CLOSE, 0) >= 0) named++;
+      check_close_rule(readers[i], a1[55:6], read_point(1), "snoop after the close", held, reread);
+    end
+    $display("[%0t] snoop after the close: %0d named, %0d waiting for the check, %0d read again",
+             $time, named, held, reread);
+    check(held > 0, "snoop after the close: a read waits for its check at the issue");
+    check(reread > 0, "snoop after the close: a closed walk reads again");
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
   endtask
 
   // INVAL turns walks in scope into REDO
@@ -2729,6 +3358,11 @@ module walk_env #(
       test_replay_snoop();
       test_amo_rules();
       test_amo_close();
+      test_close_check();
+      test_close_fill();
+      test_close_reread();
+      test_close_nested();
+      test_close_snoop();
       test_replay_points();
       test_random(600);
       test_nested();
