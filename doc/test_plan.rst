@@ -128,11 +128,19 @@ Unit tests
    * - ``walk_engine``
      - Every page size and PTE fault, misaligned superpages reached by a
        skip, A/D update with compare failure, ADUE clear, access fault,
-       INVAL REDO, walk-cache replay, snoop of a consumed line, a walk that
-       replays at another walk's AtomicCompare to its line (the sender does
-       not), two walks whose AtomicCompares to one PTE fail or succeed and
-       fail their compare (neither replays the other), a walk alone that
-       another walk's AtomicCompare does not replay, a check stage kept busy by replayed nested walks and
+       INVAL REDO, walk-cache replay, snoop of a consumed line, walks named
+       by another walk's AtomicCompare to a line that they consumed (the
+       sender is left out), where a walk waiting for a later read replays
+       from the line's point whether it takes joins or not, a single-stage
+       walk whose leaf waits for its check, a joined walk that holds its leaf
+       under failing AtomicCompares and a walk waiting for the beat of its
+       current PTE's line go on with no replay and no new read, a closed walk
+       that reads again (the next level behind a pointer, or the final page
+       of a nested walk) checks, updates and answers nothing before it
+       restarts at the line's point and reads the line again, and a snoop of
+       the later line also restarts it at the line's point, two walks whose
+       AtomicCompares to one PTE fail or succeed and fail their compare
+       (neither replays the other), a check stage kept busy by replayed nested walks and
        by a start in most cycles while quiet walks ask for the request and
        lookup picks (each held pick leaves within 8 cycles), snoop, walk-cache and
        compare-failure restarts ending with REDO while dispatch is starved,
