@@ -255,11 +255,11 @@ module alb_walk_restart (
 
   // Tell a new restart from the context lookup from each request on its own
   // The context lookup is the lowest point, so the merged point is that point exactly when one
-  // of the requests names it, and the late snoop then needs no merge ahead of this.
+  // of the requests names it, and the late snoop then needs no merge ahead of this. A walk
+  // kept at an AtomicCompare's issue is already closed to joins, so its kept point is left out.
   assign rq_ctx = rq_new && (rq_lookup || (wk_rs_valid && !apply && (wk_rs_point == ALB_RP_CTX)) ||
                              (amo_fail && (amo_point == ALB_RP_CTX)) ||
-                             (snoop_take && (snoop_eff == ALB_RP_CTX)) ||
-                             (wk_close && (close_point == ALB_RP_CTX)));
+                             (snoop_take && (snoop_eff == ALB_RP_CTX)));
 
   // Replay a hashed bucket under a second stage from the sub-walk of its page, whose translation
   // the walk no longer holds once it has moved on
