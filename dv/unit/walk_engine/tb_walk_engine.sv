@@ -2410,6 +2410,166 @@ module walk_env #(
     lb_wait_max = wait_max;
   endtask
 
+  // Present a read join to a walk for one cycle and tell whether the walk engine accepts it
+  task automatic try_join(input int w, output bit ok);
+    force_join_walk = w;
+    force_join_acc = 2'd0;
+    @(negedge clk);
+    ok = pb_we_join_valid && (int'(pb_we_join_walk) == w) && we_pb_join_ok;
+  endtask
+
+  // Another walk's AtomicCompare closes only the walks that consumed its line, and a snoop closes
+  // none. Walk A takes a pointer from the line of walk Y's 2 MiB leaf and walk B, in a context of
+  // its own, reads only other lines. Both wait for their leaves when Y's AtomicCompare issues, and
+  // from the cycle after the record's answer B takes a join and A refuses one. Walk S is then
+  // replayed by an invalidating snoop of its pointer's line and still takes a join after the
+  // replay, as it has not checked its leaf.
+  task automatic test_close_open();
+    ctx_t c;
+    ctx_t cb;
+    ctx_t cs;
+    logic [63:0] va;
+    logic [63:0] va2;
+    logic [63:0] vb;
+    logic [63:0] vs;
+    logic [55:0] leaf;
+    logic [55:0] a1;
+    logic [55:0] a0;
+    logic [55:0] b0;
+    logic [55:0] s1;
+    logic [55:0] s0;
+    int wy;
+    int wa;
+    int wb;
+    int ws;
+    int snap[WALK_N];
+    int walks[$];
+    int si;
+    int n;
+    bit ok;
+    int wait_min = lb_wait_min;
+    int wait_max = lb_wait_max;
+    $display("[%0t] test: walks that keep taking joins at an AtomicCompare and a snoop", $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    lb_wait_min = 0;
+    lb_wait_max = 0;
+    amo_ready_pct = 0;
+    amo_block = 1'b1;
+
+    // Map A's level-1 pointer into the line of Y's leaf, which has A set and D clear
+    c = new_ctx(16'(745), SV48, 1'b1, 1'b0);
+    va = canon(SV48, {$urandom(), $urandom()});
+    void'(map(c, va, 0, leaf_pte(0, F_RWX)));
+    va2 = va ^ (64'd1 << 21);
+    leaf = map(c, va2, 1, leaf_pte(1, F_V | F_R | F_W | F_A));
+    a1 = path_addr(c, va, 1);
+    a0 = path_addr(c, va, 0);
+    check(a1[55:6] == leaf[55:6], "open at the issue: pointer and leaf share a line");
+    cb = new_ctx(16'(746), SV48, 1'b1, 1'b0);
+    vb = canon(SV48, {$urandom(), $urandom()});
+    void'(map(cb, vb, 0, leaf_pte(0, F_RWX)));
+    b0 = path_addr(cb, vb, 0);
+
+    // Create Y's AtomicCompare and hold it back
+    snap = amo_new_count;
+    start_walk(c, va2, 2'd1, -1, wy);
+    wait_amo_new(wy, snap, "open at the issue");
+
+    // Start A and B and hold each of them at its leaf
+    hold_addr[longint'(a0)] = 1;
+    hold_addr[longint'(b0)] = 1;
+    start_walk(c, va, 2'd0, -1, wa);
+    start_walk(cb, vb, 2'd0, -1, wb);
+    walks = '{wa};
+    wait_reads(walks, a0[55:6], "open at the issue");
+    walks = '{wb};
+    wait_reads(walks, b0[55:6], "open at the issue");
+    repeat (5) @(negedge clk);
+    check(find_read(wa, leaf[55:6], 0) >= 0 && find_read(wb, leaf[55:6], 0) < 0, $sformatf(
+          "open at the issue: walk %0d reads the line and walk %0d does not", wa, wb));
+    check(we_pb_open[wa] && we_pb_open[wb],
+          $sformatf("open at the issue: walks %0d and %0d open before the issue", wa, wb));
+
+    // Issue the AtomicCompare and wait for the record's answer for its line
+    issue_amo();
+    n = 0;
+    while (!dut.amo_close_q && n < 20) begin
+      @(negedge clk);
+      n++;
+    end
+    check(dut.amo_close_q, "open at the issue: the record answers for the line");
+
+    // Join B, then A, in the cycles after the answer
+    try_join(wb, ok);
+    check(ok, $sformatf("open at the issue: walk %0d takes a join after the answer", wb));
+    check(we_pb_open[wb] && !we_pb_open[wa], $sformatf(
+          "open at the issue: walk %0d open and walk %0d closed after the answer", wb, wa));
+    try_join(wa, ok);
+    check(!ok, $sformatf("open at the issue: walk %0d refuses a join after the answer", wa));
+    check(find_event(wa, EV_CLOSE, 0) >= 0 && find_event(wb, EV_CLOSE, 0) < 0, $sformatf(
+          "open at the issue: walk %0d named at the issue and walk %0d not", wa, wb));
+    repeat (10) @(negedge clk);
+    try_join(wb, ok);
+    check(ok && we_pb_open[wb],
+          $sformatf("open at the issue: walk %0d still takes joins after the issue", wb));
+
+    // Let the walks finish
+    hold_addr.delete(longint'(a0));
+    hold_addr.delete(longint'(b0));
+    amo_block = 1'b0;
+    amo_ready_pct = 70;
+    wait_idle(2000, "open at the issue");
+    check(find_event(wb, EV_RESTART, 0) < 0 && w_last_kind[wb] == 1'b0,
+          $sformatf("open at the issue: walk %0d answers DONE with no replay", wb));
+    check(w_last_kind[wa] == 1'b0, $sformatf("open at the issue: walk %0d answers DONE", wa));
+
+    // Snoop S's pointer line while the line buffer answers RETRY for its leaf
+    // The leaf never arrives, so S has not checked it and the replay applies in the retry wait.
+    cs = new_ctx(16'(747), SV48, 1'b0, 1'b0);
+    vs = canon(SV48, {$urandom(), $urandom()});
+    void'(map(cs, vs, 0, leaf_pte(0, F_RWX)));
+    s1 = path_addr(cs, vs, 1);
+    s0 = path_addr(cs, vs, 0);
+    retry_addr[longint'(s0)] = 1;
+    start_walk(cs, vs, 2'd0, -1, ws);
+    walks = '{ws};
+    wait_reads(walks, s0[55:6], "open at a snoop");
+    repeat (5) @(negedge clk);
+    check(we_pb_open[ws], $sformatf("open at a snoop: walk %0d open before the snoop", ws));
+    snoop(s1[55:6]);
+
+    // Wait for the replay and the next read of the leaf
+    n  = 0;
+    si = find_event(ws, EV_RESTART, 0);
+    while ((si < 0 || find_read(ws, s0[55:6], w_events[ws][si].cyc) < 0) && n < 200) begin
+      @(negedge clk);
+      n++;
+      si = find_event(ws, EV_RESTART, 0);
+    end
+    check(si >= 0 && w_events[ws][si].point == read_point(1), $sformatf(
+          "open at a snoop: walk %0d replays at point %0d, expected %0d", ws,
+          (si >= 0) ? w_events[ws][si].point : -1, read_point(1)));
+    check(si >= 0 && find_read(ws, s1[55:6], w_events[ws][si].cyc) >= 0 &&
+            find_read(ws, s0[55:6], w_events[ws][si].cyc) >= 0,
+          $sformatf("open at a snoop: walk %0d reads both lines again", ws));
+    n = 0;
+    foreach (w_events[ws][i]) begin
+      if (w_events[ws][i].kind == EV_CHECK && w_events[ws][i].addr[55:6] == s0[55:6]) n++;
+    end
+    check(n == 0, $sformatf("open at a snoop: walk %0d checks no leaf", ws));
+    repeat (2) @(negedge clk);
+    try_join(ws, ok);
+    check(ok && we_pb_open[ws], $sformatf("open at a snoop: walk %0d takes a join after the replay", ws));
+
+    // Let the walk finish
+    retry_addr.delete(longint'(s0));
+    wait_idle(2000, "open at a snoop");
+    check(w_last_kind[ws] == 1'b0, $sformatf("open at a snoop: walk %0d answers DONE", ws));
+    lb_wait_min = wait_min;
+    lb_wait_max = wait_max;
+  endtask
+
   // INVAL turns walks in scope into REDO
   task automatic test_inval();
     ctx_t c[6];
@@ -3363,6 +3523,7 @@ module walk_env #(
       test_close_reread();
       test_close_nested();
       test_close_snoop();
+      test_close_open();
       test_replay_points();
       test_random(600);
       test_nested();
