@@ -154,6 +154,7 @@ Unit tests
        one walk in consecutive cycles, the pins
        kept across a replay from the final sub-walk, every walk context in
        flight,
+       joins taken after another walk's AtomicCompare to an unread line and after a snoop's replay,
        nested walks under every pair of
        stage modes with second-stage faults and the GPA width, a first-stage
        update through a table page with second-stage D clear, INVAL by VMID
