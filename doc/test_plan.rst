@@ -801,8 +801,7 @@ and every client has a limit of 15 and a weight of 1.
        4 + 36) + 512 + 4 x (RLAT + 4 x 32) cycles (3,850 by default), one
        AtomicCompare round for each walk context, the starve limit for the
        read's own walk and a cold walk's four reads, and every write its
-       access fault. Seven of these runs waited past the bound on the RTL
-       that replayed such walks at every issue (DR-64)
+       access fault
    * - ``progress_pending``
      - Listed in ``dv/tests/cases/top_progress_pending.txt`` and in
        ``reduced.txt``. The contexts and rewrites of ``progress_walk_ctx``,
