@@ -170,6 +170,7 @@ module alb_walk_restart (
   reg wk_close;
   reg close_line;
   reg close_dirty;
+  reg close_seen;
   reg [ALB_RP_W-1:0] close_point;
   reg [ALB_PPN_W-1:0] close_table;
   wire st_free;
@@ -424,7 +425,7 @@ module alb_walk_restart (
       end
       if (close_now && !wk_close) begin
         close_line  <= (st_beat || (wk_state == ST_LB_WAIT)) && !close_arrive;
-        close_dirty <= close_read;
+        close_dirty <= close_read || close_seen;
       end else if (wk_close) begin
         if (close_arrive) begin
           close_line <= 1'b0;
@@ -433,6 +434,16 @@ module alb_walk_restart (
           close_dirty <= 1'b1;
         end
       end
+    end
+  end
+
+  // Note a read or an answer one cycle back, since the record names a walk two cycles after the
+  // issue and a read in the cycle between may already return a line written after the update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_seen <= 1'b0;
+    end else begin
+      close_seen <= close_read || close_arrive;
     end
   end
 
