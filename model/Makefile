@@ -8,7 +8,7 @@ OUT ?= ../build/model
 LIMIT ?= 300
 
 # Message model configurations, each a list of NAME=VALUE constant overrides
-MSG_CONFIGS = window atomic credits join sync
+MSG_CONFIGS = window atomic credits join sync final
 window_SET  = NREQ=1 NWALK=1 NWRITE=2 NSNOOP=2 STALL_HI=0 A_LO=1
 atomic_SET  = NREQ=2 NWALK=2 NWRITE=1 NSNOOP=1 WC_REPLACE=false STALL_HI=0 A_HI=0 \
   AMO_ISSUE_WAIT=false
@@ -16,13 +16,17 @@ credits_SET = NREQ=2 NWALK=1 NWRITE=1 NSNOOP=1 WC_REPLACE=false A_LO=1
 join_SET    = NREQ=3 NWALK=2 NWRITE=0 NINVAL=0 WC_REPLACE=false STALL_HI=0 A_LO=1 \
   WRITE_HI=1 AMO_ISSUE_WAIT=false
 sync_SET    = NREQ=2 NWALK=2 NWRITE=0 NID=1 WC_REPLACE=false STALL_HI=0 A_HI=0
+final_SET   = NREQ=2 NWALK=2 NWRITE=1 NSNOOP=1 NINVAL=0 WC_REPLACE=false STALL_HI=0 A_LO=1 \
+  WRITE_HI=1 AMO_ISSUE_WAIT=false S2=true
 
 # Pipeline model configurations
-PIPE_CONFIGS = cycle amo restart close
+PIPE_CONFIGS = cycle amo restart close close2 second
 cycle_SET   =
 amo_SET     = NAMO=1 CRIT_BEAT=true NWRITE=1 NINVAL=0 NREQ=2
 restart_SET = NSNOOP=2 NWRITE=2 NREQ=2 NINVAL=1
 close_SET   = NPEND=2 NAMO=1 CRIT_BEAT=true NWRITE=0 NINVAL=0 NREQ=2
+close2_SET  = NPEND=2 NAMO=1 CRIT_BEAT=true NWRITE=0 NINVAL=0 NREQ=2 S2=true
+second_SET  = S2=true NAMO=1 CRIT_BEAT=true NWRITE=1 NINVAL=0 NREQ=1
 
 # Turn NAME=VALUE into a sed edit of the constant NAME
 override_const = -e 's/^\(  $(word 1,$(subst =, ,$(1))) *:\) *[^;]*;/\1 $(word 2,$(subst =, ,$(1)));/'
@@ -33,10 +37,11 @@ MUTANTS = msg:window:HOLD_READS msg:window:WC_CASCADE msg:window:CR_IN_ORDER \
   msg:credits:SYNC_NO_DRAIN msg:join:AMO_AT_ISSUE msg:join:AMO_CLOSE \
   msg:atomic:STALE_DROP msg:sync:TRACK_AT_CREATE pipe:cycle:APPLY_CURRENT pipe:cycle:DROP_STEP \
   pipe:cycle:DROP_FILL pipe:cycle:CASCADE_LIVE pipe:cycle:INVAL_RESULT \
-  pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE pipe:restart:RESTART_COUNT pipe:close:AMO_CLOSE
+  pipe:cycle:WAKE_ON_INVALID pipe:amo:AMO_INV_AT_ISSUE pipe:restart:RESTART_COUNT pipe:close:AMO_CLOSE \
+  msg:final:CLOSE_RESTART pipe:second:CLOSE_RESTART pipe:second:CLOSE_REPLAY
 
-export window_SET atomic_SET credits_SET join_SET sync_SET cycle_SET amo_SET restart_SET \
-  close_SET
+export window_SET atomic_SET credits_SET join_SET sync_SET final_SET cycle_SET amo_SET \
+  restart_SET close_SET close2_SET second_SET
 
 .PHONY: check check-msg check-pipe mutants clean
 .SECONDARY:

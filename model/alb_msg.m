@@ -2,7 +2,8 @@
 
 -- Sizes
 const
-  NLINE  : 3;   -- line 0 root table, line 1 next table, line 2 leaf table
+  S2     : false; -- walks read line 3, the second-stage leaf of the page, after the leaf
+  NLINE  : S2 ? 4 : 3; -- line 0 root table, line 1 next table, line 2 leaf table
   LEAF   : 2;
   NWALK  : 2;
   NENTRY : 2;   -- walk-cache entry 0 from line 0, entry 1 from line 1 (parent 0)
@@ -21,6 +22,7 @@ const
   AMO_INVAL    : true;   -- AtomicCompare invalidates or poisons its line
   AMO_AT_ISSUE : true;   -- ... when issued, not at its response
   AMO_CLOSE    : true;   -- AtomicCompare issue closes other walks that consumed its line to joins
+  CLOSE_RESTART : true;  -- a walk named by an AtomicCompare restarts at the leaf once it reads again
   STALE_DROP   : true;   -- a response after its walk replayed neither commits nor replays it
   TRACK_AT_CREATE : true; -- SYNC tracks an AtomicCompare from its creation, not its issue
   AMO_ISSUE_WAIT : true;  -- an AtomicCompare can wait after its creation with an ID free
@@ -39,7 +41,7 @@ type
   Req     : 0..NREQ-1;
   Snoop   : 0..NSNOOP-1;
   Ver     : 0..1;
-  Result  : 0..31;       -- versions of lines 0, 1 and 2 on the walk's path, and the leaf's A and D
+  Result  : 0..(S2 ? 63 : 31); -- versions of the lines on the walk's path, and the leaf's A and D
   IdCount : 0..NID;
   Count   : 0..7;
   ValSet  : array [Result] of boolean;
@@ -69,6 +71,7 @@ type
     a     : boolean;                 -- leaf A and D as consumed
     d     : boolean;
     closed : boolean;                -- closed to joins by another walk's AtomicCompare
+    named : boolean;                 -- named by that AtomicCompare and not restarted since
   end;
 
   -- An AtomicCompare waits for an ID after its creation
@@ -139,14 +142,19 @@ var
 
 -- Helpers
 function memResult() : Result;
+var r : Result;
 begin
-  return memVer[0] * 16 + memVer[1] * 8 + memVer[2] * 4 + (memA ? 2 : 0) + (memD ? 1 : 0);
+  r := 0;
+  for l : Line do r := r * 2 + memVer[l]; endfor;
+  return r * 4 + (memA ? 2 : 0) + (memD ? 1 : 0);
 end;
 
 function walkResult(w : Walk) : Result;
+var r : Result;
 begin
-  return walks[w].ver[0] * 16 + walks[w].ver[1] * 8 + walks[w].ver[2] * 4
-         + (walks[w].a ? 2 : 0) + (walks[w].d ? 1 : 0);
+  r := 0;
+  for l : Line do r := r * 2 + walks[w].ver[l]; endfor;
+  return r * 4 + (walks[w].a ? 2 : 0) + (walks[w].d ? 1 : 0);
 end;
 
 function amoOut(w : Walk) : boolean;
@@ -161,7 +169,8 @@ end;
 
 function joinable(w : Walk) : boolean;
 begin
-  return (walks[w].state = W_LOOKUP | walks[w].state = W_STEP | walks[w].state = W_CHECK)
+  return (walks[w].state = W_LOOKUP | walks[w].state = W_STEP & !walks[w].cons[LEAF]
+          | walks[w].state = W_CHECK)
          & !walks[w].closed;
 end;
 
@@ -248,6 +257,7 @@ begin
   undefine walks[w].a;
   undefine walks[w].d;
   undefine walks[w].next;
+  walks[w].named := false;
 end;
 
 -- Replay a walk from its walk-cache lookup
@@ -261,6 +271,7 @@ end;
 -- Replay a walk from the step that reads line l, freeing later records
 procedure replayFrom(w : Walk; l : Line);
 begin
+  walks[w].named := false;
   if amo[w].state != A_IDLE then amo[w].orphan := true; endif;
   for k : Line do
     if k >= l then
@@ -334,33 +345,43 @@ begin
   endswitch;
 end;
 
+-- Read the second-stage leaf of the page, or commit
+procedure leafDone(w : Walk);
+begin
+  if S2 then
+    walks[w].next := LEAF + 1;
+    walks[w].state := W_STEP;
+  else
+    commitWalk(w, walkResult(w));
+  endif;
+end;
+
 procedure checkLeaf(w : Walk);
 begin
   if walks[w].a & (walks[w].d | !writeAttached(w)) then
-    commitWalk(w, walkResult(w));
+    leafDone(w);
   else
     walks[w].state := W_AMO_NEED;
   endif;
 end;
 
 -- In its issue cycle the AtomicCompare drops its line and closes every walk
--- that consumed the line to joins, and such a walk keeps its PTE. A walk that
--- waits for its own live AtomicCompare stays open, because its response
--- decides it.
+-- that consumed the line to joins. Such a walk goes on with its values and
+-- restarts at the leaf if it reads again. A walk that waits for its own live
+-- AtomicCompare stays open, because its response decides it.
 procedure issueAmo(w : Walk);
 begin
   amo[w].state := A_ISSUED;
   idFree := idFree - 1;
   if AMO_AT_ISSUE then
     if AMO_INVAL then dropLine(LEAF); endif;
-    if AMO_CLOSE then
-      for v : Walk do
-        if walks[v].state != W_IDLE & walks[v].cons[LEAF]
-           & !(amo[v].state != A_IDLE & !amo[v].orphan) then
-          walks[v].closed := true;
-        endif;
-      endfor;
-    endif;
+    for v : Walk do
+      if walks[v].state != W_IDLE & walks[v].cons[LEAF]
+         & !(amo[v].state != A_IDLE & !amo[v].orphan) then
+        if AMO_CLOSE then walks[v].closed := true; endif;
+        if CLOSE_RESTART then walks[v].named := true; endif;
+      endif;
+    endfor;
   endif;
 end;
 
@@ -636,7 +657,14 @@ ruleset w : Walk do
     l := walks[w].next;
     walks[w].ver[l] := lb[l].ver;
     walks[w].cons[l] := true;
-    if l < NENTRY then
+    if l > LEAF then
+      -- a walk named by an AtomicCompare has read after it, so it restarts
+      if walks[w].named then
+        replayFrom(w, LEAF);
+      else
+        commitWalk(w, walkResult(w));
+      endif;
+    elsif l < NENTRY then
       -- fill the walk cache, dropped when the parent is gone
       if l = 0 | wc[l - 1].valid then
         wc[l].valid := true;
@@ -743,7 +771,7 @@ ruleset w : Walk do
       if amo[w].ok then
         walks[w].a := true;
         walks[w].d := amo[w].d | amo[w].setD;
-        commitWalk(w, walkResult(w));
+        leafDone(w);
       else
         replayFrom(w, LEAF);
       endif;
@@ -949,6 +977,11 @@ invariant "a valid line equals memory"
 invariant "a valid walk-cache entry equals memory along its path"
   forall e : Entry do
     wc[e].valid -> forall k : Line do k <= e -> wc[e].ver[k] = memVer[k] endforall
+  endforall;
+
+invariant "a walk going on after an AtomicCompare holds the leaf"
+  forall w : Walk do
+    walks[w].named -> walks[w].state != W_IDLE & walks[w].cons[LEAF]
   endforall;
 
 invariant "walk-cache child has its parent"

@@ -2,7 +2,8 @@
 
 -- Sizes and design choices
 const
-  NLINE  : 3;     -- line 0 root table, line 1 next table, line 2 leaf table
+  S2     : false; -- walks read line 3, the second-stage leaf of the page, after the leaf
+  NLINE  : S2 ? 4 : 3; -- line 0 root table, line 1 next table, line 2 leaf table
   LEAF   : 2;
   NENTRY : 2;     -- walk-cache entry e from line e, entry 1 linked below entry 0
   NWRITE : 3;     -- writes by the other agent
@@ -23,6 +24,8 @@ const
   RETRY_AMO_HIT : true;  -- a hit on the line of an AtomicCompare in flight is answered RETRY
   RESTART_COUNT : true;  -- a walk match made before a restart at or before its point is dropped
   AMO_CLOSE     : true;  -- an AtomicCompare's issue closes the walk that consumed its line to joins
+  CLOSE_RESTART : true;  -- a walk named by an AtomicCompare restarts at the leaf once it reads again
+  CLOSE_REPLAY  : true;  -- a named walk that waits for another read replays from the leaf at once
   CLOSE_DELAY   : 3;     -- cycles from the issue until the close reaches the join check
   JOIN_DELAY    : 5;     -- cycles from a request's acceptance until it reaches the join check
   WINDOW_CHECK  : NAMO > 0 | NPEND > 1;   -- check each response against memory's window
@@ -33,8 +36,8 @@ type
   Line   : 0..NLINE-1;
   Entry  : 0..NENTRY-1;
   Ver    : 0..1;
-  Result : 0..7;
-  Image  : 0..15;        -- line versions and the leaf's D bit
+  Result : 0..(S2 ? 15 : 7);
+  Image  : 0..(S2 ? 31 : 15);  -- line versions and the leaf's D bit
   Epoch  : 0..NINVAL;
   LineOpt : 0..NLINE;   -- NLINE is none
   Point  : 0..NLINE+1;  -- restart point: 0 the lookup, l+1 the step of line l, NLINE+1 none
@@ -59,6 +62,9 @@ type
   end;
 
   WalkState : enum { W_IDLE, W_LOOKUP, W_ISSUE, W_WAIT, W_INFLIGHT, W_RETRY, W_CHECK };
+
+  -- A walk named by an AtomicCompare and going on with its values, until a restart
+  Redo : enum { RD_NONE, RD_HELD, RD_READ };
   WalkRec : record
     state : WalkState;
     next  : Line;
@@ -69,6 +75,7 @@ type
     epoch : Epoch;
     restart : Point;    -- lowest restart point of this cycle, read by matches made in it
     close : Close;
+    redo  : Redo;       -- RD_READ once it has looked anything up since it was named
   end;
 
   StepReg : record
@@ -145,8 +152,19 @@ var
   s : State;
 
 function memResult(t : State) : Result;
+var r : Result;
 begin
-  return t.mem[0] * 4 + t.mem[1] * 2 + t.mem[2];
+  r := 0;
+  for l : Line do r := r * 2 + t.mem[l]; endfor;
+  return r;
+end;
+
+function walkResult(w : WalkRec) : Result;
+var r : Result;
+begin
+  r := 0;
+  for l : Line do r := r * 2 + w.ver[l]; endfor;
+  return r;
 end;
 
 function memImage(t : State) : Image;
@@ -167,6 +185,12 @@ end;
 function walkClosed(t : State) : boolean;
 begin
   return t.walk.close = CLOSE_DELAY & CLOSE_DELAY > 0;
+end;
+
+-- A walk reading line 3 has checked its leaf and takes no joins
+function walkChecked(t : State) : boolean;
+begin
+  return t.walk.state != W_LOOKUP & t.walk.state != W_IDLE & t.walk.next > LEAF;
 end;
 
 function held(t : State) : 0..NPEND;
@@ -201,6 +225,7 @@ begin
   for e : Entry do w.used[e] := false; endfor;
   undefine w.next;
   w.close := 0;
+  w.redo := RD_NONE;
 end;
 
 procedure dropStep(var t : State);
@@ -218,8 +243,12 @@ end;
 -- Replay the walk from the step that reads line l. Restarts of one cycle merge
 -- into the lowest point. Without the restart count the table pointers of the
 -- levels above the point stay in their registers, where a late match finds them.
-procedure replayFrom(var t : State; l : Line);
+-- A walk named by an AtomicCompare goes back at least to the leaf.
+procedure replayFrom(var t : State; line : Line);
+var l : Line;
 begin
+  l := line;
+  if t.walk.redo != RD_NONE & l > LEAF then l := LEAF; endif;
   if t.walk.restart <= l + 1 then return; endif;
   t.walk.restart := l + 1;
   for k : Line do
@@ -228,10 +257,11 @@ begin
       if RESTART_COUNT then undefine t.walk.ver[k]; endif;
     endif;
   endfor;
-  if RESTART_COUNT then undefine t.walk.d; endif;
+  if RESTART_COUNT & l <= LEAF then undefine t.walk.d; endif;
   dropStep(t);
   t.walk.next := l;
   t.walk.state := W_ISSUE;
+  t.walk.redo := RD_NONE;
 end;
 
 procedure restartWalk(var t : State);
@@ -246,6 +276,7 @@ begin
   undefine t.walk.next;
   dropStep(t);
   t.walk.state := W_LOOKUP;
+  t.walk.redo := RD_NONE;
 end;
 
 procedure clearSnoop(var r : SnoopRec);
@@ -348,19 +379,35 @@ begin
   endswitch;
 end;
 
--- Commit the walk: its result goes down the result path to every attached request
+-- Commit the walk: its result goes down the result path to every attached request.
+-- A walk named by an AtomicCompare that has read since restarts at the leaf instead.
 procedure commitWalk(o : State; var n : State);
 begin
-  if n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2] != memResult(o) then
+  if n.walk.redo = RD_READ then
+    replayFrom(n, LEAF);
+    return;
+  endif;
+  if walkResult(n.walk) != memResult(o) then
     error "walk committed a PTE that differs from memory";
   endif;
   n.r1.valid := true;
-  n.r1.result := (n.walk.ver[0] * 4 + n.walk.ver[1] * 2 + n.walk.ver[2]) * 2 + (n.walk.d ? 1 : 0);
+  n.r1.result := walkResult(n.walk) * 2 + (n.walk.d ? 1 : 0);
   n.r1.epoch := o.walk.epoch;
   for i : Pend do n.r1.dest[i] := o.pend[i].state = R_WALKING; endfor;
   clearWalk(n.walk);
   n.walk.state := W_IDLE;
   n.walk.restart := 0;
+end;
+
+-- Check the leaf, then read the second-stage leaf of the page or commit
+procedure checkLeaf(o : State; var n : State);
+begin
+  if S2 then
+    n.walk.next := LEAF + 1;
+    n.walk.state := W_ISSUE;
+  else
+    commitWalk(o, n);
+  endif;
 end;
 
 -- One clock cycle of the whole block. Every register is computed from the
@@ -464,9 +511,11 @@ begin
       endif;
       n.walk.next := l + 1;
       n.walk.state := W_ISSUE;
-    elsif NPEND > 1 then
+    elsif l = LEAF & NPEND > 1 then
       -- the leaf waits for its check, and requests can still join
       n.walk.state := W_CHECK;
+    elsif l = LEAF then
+      checkLeaf(o, n);
     else
       commitWalk(o, n);
     endif;
@@ -480,7 +529,10 @@ begin
     undefine n.p1.line;
   endif;
 
-  -- walk control
+  -- walk control, noting a lookup by a named walk
+  if (o.walk.state = W_LOOKUP | o.walk.state = W_ISSUE) & n.walk.redo = RD_HELD then
+    n.walk.redo := RD_READ;
+  endif;
   switch o.walk.state
   case W_LOOKUP:
     -- a hit counts only with its whole path valid
@@ -531,7 +583,7 @@ begin
   case W_RETRY:
     if o.amo.state = A_IDLE & !o.amo.inv then n.walk.state := W_ISSUE; endif;
   case W_CHECK:
-    if check then commitWalk(o, n); endif;
+    if check then checkLeaf(o, n); endif;
   case W_WAIT:
     -- wake on a valid line, and also on an invalidated one so that the walk
     -- misses again instead of waiting for a fill that will never come
@@ -595,7 +647,7 @@ begin
         n.walk.state := W_LOOKUP;
         n.walk.epoch := o.epoch;
       elsif NPEND > 1 & o.walk.state != W_IDLE & !(o.walk.state = W_CHECK & check)
-            & !walkClosed(o) then
+            & !walkChecked(o) & !walkClosed(o) then
         dispatched := true;
         n.pend[i].state := R_WALKING;
         undefine n.pend[i].age;
@@ -650,10 +702,21 @@ begin
        & (n.p1.valid & n.p1.line = LEAF | n.p2.valid & n.p2.line = LEAF) then
       replayFrom(n, LEAF);
     endif;
-    -- close a walk that holds the leaf to joins, and keep its PTE. The close reaches
-    -- the join check CLOSE_DELAY cycles after the issue, this being the first.
+    -- close a walk that holds the leaf to joins. The close reaches the join check
+    -- CLOSE_DELAY cycles after the issue, this being the first.
     if AMO_CLOSE & n.walk.state != W_IDLE & n.walk.cons[LEAF] & n.walk.close = 0 then
       n.walk.close := CLOSE_DELAY < 2 ? CLOSE_DELAY : 2;
+    endif;
+    -- let it go on with its values, or replay it from the leaf if it waits for a read or
+    -- restarted in this cycle
+    if CLOSE_RESTART & n.walk.state != W_IDLE & n.walk.cons[LEAF] then
+      if CLOSE_REPLAY
+         & (n.walk.restart <= NLINE
+            | n.walk.state = W_WAIT | n.walk.state = W_INFLIGHT | n.walk.state = W_RETRY) then
+        replayFrom(n, LEAF);
+      elsif n.walk.redo = RD_NONE then
+        n.walk.redo := RD_HELD;
+      endif;
     endif;
     n.amo.inv := false;
   endif;
@@ -820,6 +883,9 @@ invariant "no walk reads a table that memory no longer points to"
 
 invariant "no copy of the leaf older than an AtomicCompare's response"
   s.amo.state = A_IDLE & !s.amo.inv & s.lb[LEAF].state = LB_VALID -> s.lb[LEAF].d = s.memD;
+
+invariant "a walk going on after an AtomicCompare holds the leaf"
+  s.walk.redo != RD_NONE -> s.walk.state != W_IDLE & s.walk.cons[LEAF];
 
 invariant "walk-cache child has its parent outside a cascade"
   s.wc[1].valid -> s.wc[0].valid | exists i : Slot do s.snoop[i].stage = S_CASCADE endexists;
