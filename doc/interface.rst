@@ -2967,26 +2967,40 @@ AtomicCompare, INVAL and SYNC
 #. In its issue cycle (``m_axi_awvalid`` rising) an AtomicCompare acts on
    its line. The line buffer drops a valid copy and poisons a filling one.
    Every walk that consumed the line, a walk whose leaf waits for its check
-   included, is closed to joins from the third cycle after the issue and
-   keeps the PTEs it holds, except a walk that waits for its own
-   AtomicCompare to a PTE of the line (the sender unless its AtomicCompare
-   is stale, and any walk whose AtomicCompare was created by the issue
-   cycle). A request accepted in the issue cycle or later reaches the join
-   check no earlier than the fifth cycle after its handshake. The step
-   registers that hold a line-buffer answer from the line are dropped. The
-   walk cache is not touched. No read of the line is issued until the
-   AtomicCompare's R and B, and the sender keeps its record. Without the
-   close, a walk that took the leaf before the update and waits for its
-   check can take a read request that joins after the update and answer it
-   with ``D`` clear (test ``amo_join_after_update``). The pipeline model
-   (configuration ``close``) checks with the close that every response,
-   ``D`` included, equals memory at some instant between its request's
-   acceptance and the response, for the request that started the walk and
-   for every request that joined it, and that every request gets exactly
-   one response. Without the close it finds the case above. A replay in
-   place of the close lets the failing AtomicCompares of newer walks to the
-   same PTE replay a walk with joined requests without end (test
-   ``progress_amo_join``).
+   included, is closed to joins from the third cycle after the issue,
+   except a walk that waits for its own AtomicCompare to a PTE of the line
+   (the sender unless its AtomicCompare is stale, and any walk whose
+   AtomicCompare was created by the issue cycle). A request accepted in the
+   issue cycle or later reaches the join check no earlier than the fifth
+   cycle after its handshake. The step registers that hold a line-buffer
+   answer from the line are dropped. The walk cache is not touched. No read
+   of the line is issued until the AtomicCompare's R and B, and the sender
+   keeps its record. Without the close, a walk that took the leaf before
+   the update and waits for its check can take a read request that joins
+   after the update and answer it with ``D`` clear (test
+   ``amo_join_after_update``). The pipeline model (configuration ``close``)
+   checks with the close that every response, ``D`` included, equals memory
+   at some instant between its request's acceptance and the response, for
+   the request that started the walk and for every request that joined it,
+   and that every request gets exactly one response. Without the close it
+   finds the case above. A replay in place of the close lets the failing
+   AtomicCompares of newer walks to the same PTE replay a walk with joined
+   requests without end (test ``progress_amo_join``).
+
+   A closed walk with no restart pending that waits for no read goes on
+   with the values it holds. Once it reads anything else (a line-buffer
+   lookup, a walk-cache lookup or a further line read), it restarts from the
+   earliest point at which it consumed the line before it checks, updates
+   or answers, and every other restart of it goes back at least to that
+   point. A closed walk that waits for another read, or has a restart
+   pending, replays from that point at once. If it went on to its answer
+   instead, a walk closed while it holds a first-stage leaf with ``D``
+   clear could read the second-stage leaf of its page after the other agent
+   has rewritten it, and answer with a translation that memory never held
+   (message model configuration ``final``, pipeline model configuration
+   ``second``). A walk that looks up a later line in the cycle in which it
+   is closed and waits for the read takes the rewritten line in the same
+   way unless it replays (pipeline model configuration ``second``).
 #. A SYNC waits for every AtomicCompare that exists when its INVALs are
    applied. An AtomicCompare exists from the cycle in which its walk creates
    it, before it has an AXI ID, until its R and B. Tracking it only from its
@@ -3036,7 +3050,9 @@ should produce at least the behavior they allow:
 * A match against the record is made one cycle before its application, and
   the restart count is reduced to the lowest point of the restarts made in
   that cycle. A longer compare pipeline needs a count that is wide enough
-  for the restarts that can happen while a match is in it. Second stages, hashed tables, superpages, faults,
-  context fetches and INVAL scopes narrower than the page are not in the
-  models, and the tag and span matching of `INVAL scopes`_ is covered by
-  directed tests only.
+  for the restarts that can happen while a match is in it. Second-stage
+  walks, hashed tables, superpages, faults, context fetches and INVAL
+  scopes narrower than the page are not in the models, and the tag and
+  span matching of `INVAL scopes`_ is covered by directed tests only. The
+  second stage is reduced to one line, read after the first-stage leaf's
+  check, that holds the second-stage leaf of the page.
