@@ -391,16 +391,22 @@ module alb_walk_check (
 
   // Give the parked walks the pick after PARK_WAIT_LAST cycles in a row lost to beats. Beats of
   // walks that keep replaying could otherwise come in every cycle and hold them off without bound.
+  // The loss depends on the beat, so it is registered alone and counted a cycle later: the count
+  // holds the losses in a row before the registered one, and the pick is due when the registered
+  // loss is the last one, which gives the bound of an undelayed count from registers alone.
   localparam PARK_WAIT_W = 3;
   localparam [PARK_WAIT_W-1:0] PARK_WAIT_LAST = 3'd7;
+  reg park_lost_q;
   reg [PARK_WAIT_W-1:0] park_wait_q;
-  reg park_due_q;
+  wire park_due;
+
+  assign park_due = park_lost_q && (park_wait_q == PARK_WAIT_LAST - 1'b1);
 
   assign pick_beat = lb_we_take_s0 & ~wk_hstep;
   assign pick_park = chk_req & ~chk_grant;
   assign pick_beat_any = (pick_beat != {ALB_WALK_N{1'b0}});
   assign pick_park_any = (pick_park != {ALB_WALK_N{1'b0}});
-  assign pick_from_beat = pick_beat_any && !park_due_q;
+  assign pick_from_beat = pick_beat_any && !park_due;
   assign pick_any = pick_from_beat || pick_park_any;
 
   integer p;
@@ -469,17 +475,15 @@ module alb_walk_check (
   assign pick_grant = pick_from_beat ? pick_beat_grant : pick_park_grant;
   assign pick_idx = pick_from_beat ? pick_beat_idx : pick_park_idx;
 
-  // Count the cycles in a row in which a beat won over parked walks, and flag the last one ahead
+  // Register each cycle in which a beat won over parked walks, and count the registered losses in
+  // a row. A due pick never loses, so the count is cleared after it and stays within its width.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      park_lost_q <= 1'b0;
       park_wait_q <= {PARK_WAIT_W{1'b0}};
-      park_due_q  <= 1'b0;
-    end else if (pick_from_beat && pick_park_any) begin
-      park_wait_q <= park_wait_q + 1'b1;
-      park_due_q  <= (park_wait_q == PARK_WAIT_LAST - 1'b1);
     end else begin
-      park_wait_q <= {PARK_WAIT_W{1'b0}};
-      park_due_q  <= 1'b0;
+      park_lost_q <= pick_from_beat && pick_park_any;
+      park_wait_q <= park_lost_q ? park_wait_q + 1'b1 : {PARK_WAIT_W{1'b0}};
     end
   end
 

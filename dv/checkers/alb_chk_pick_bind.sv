@@ -14,7 +14,7 @@ bind alb_walk_engine alb_chk_pick_chk #(
     .lb_we_beat_walks(lb_we_beat_walks),
     .pick_beat(u_check.pick_beat),
     .pick_park(u_check.pick_park),
-    .park_due(u_check.park_due_q),
+    .park_due(u_check.park_due),
     .pick_grant(u_check.pick_grant),
     .pick_any(u_check.pick_any),
     .chk_pick_q(u_check.chk_pick_q),
