@@ -259,6 +259,29 @@ module alb_line_buf (
   assign lb_r_last_s0 = m_axi_rlast;
   assign lb_r_err_s0 = m_axi_rresp[1];
 
+  // Take the waiters of the beat through a decode of the ID of their own, without the ID's owned
+  // and poison flags, which are applied to each ID's waiters from registers ahead of the beat.
+  // The beat's other decisions load the selects of the owned IDs, which keeps that load off the
+  // path from the ID to the walk engine's check pick.
+  wire [ALB_RD_IDS-1:0] lb_r_id_oh;
+  reg [ALB_WALK_N-1:0] lb_id_take_line[0:ALB_RD_IDS-1];
+  reg [ALB_WALK_N-1:0] lb_id_take_beat[0:ALB_RD_IDS-1];
+
+  generate
+    for (gi = 0; gi < ALB_RD_IDS; gi = gi + 1) begin : g_id_take
+      assign lb_r_id_oh[gi] = lb_r_id_hi_oh[gi>>LB_ID_LO_W] && lb_r_id_lo_oh[gi%(1<<LB_ID_LO_W)];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (i = 0; i < ALB_RD_IDS; i = i + 1) begin
+      lb_id_take_line[i] = (lb_id_own[i] && !lb_id_poison[i]) ? lb_id_on_line[i] :
+          {ALB_WALK_N{1'b0}};
+      lb_id_take_beat[i] = (lb_id_own[i] && !lb_id_poison[i]) ? lb_id_on_beat[i] :
+          {ALB_WALK_N{1'b0}};
+    end
+  end
+
   always @(*) begin
     lb_r_line_oh_s0 = {ALB_LB_N{1'b0}};
     lb_r_line_s0 = {ALB_LB_W{1'b0}};
@@ -271,10 +294,8 @@ module alb_line_buf (
       lb_r_line_s0 = lb_r_line_s0 | ({ALB_LB_W{lb_r_sel_s0[i]}} & lb_id_line[i]);
       lb_r_beat_s0 = lb_r_beat_s0 | ({ALB_BEAT_IDX_W{lb_r_sel_s0[i]}} & lb_id_beat[i]);
       lb_r_beat_oh_s0 = lb_r_beat_oh_s0 | ({ALB_BEATS{lb_r_sel_s0[i]}} & lb_id_beat_oh[i]);
-      lb_wait_on_line = lb_wait_on_line |
-          ({ALB_WALK_N{lb_r_sel_s0[i] && !lb_id_poison[i]}} & lb_id_on_line[i]);
-      lb_wait_on_beat = lb_wait_on_beat |
-          ({ALB_WALK_N{lb_r_sel_s0[i] && !lb_id_poison[i]}} & lb_id_on_beat[i]);
+      lb_wait_on_line = lb_wait_on_line | ({ALB_WALK_N{lb_r_id_oh[i]}} & lb_id_take_line[i]);
+      lb_wait_on_beat = lb_wait_on_beat | ({ALB_WALK_N{lb_r_id_oh[i]}} & lb_id_take_beat[i]);
     end
   end
 
