@@ -37,6 +37,7 @@ module alb_hash_ctx (
     hx_chk_count,
     hx_chk_probe,
     hx_chk_hbase,
+    hx_chk_hrun,
     hx_chk_hlog2,
     hx_chk_hbound,
     hx_chk_hnprobe,
@@ -120,6 +121,7 @@ module alb_hash_ctx (
   output reg [COUNT_W-1:0] hx_chk_count;
   output reg [PROBE_W-1:0] hx_chk_probe;
   output reg [ALB_PPN_W-1:0] hx_chk_hbase;
+  output reg [ALB_PPN_W-ALB_HASH_IDX_W+5:0] hx_chk_hrun;
   output reg [LOG2_W-1:0] hx_chk_hlog2;
   output reg [COUNT_W-1:0] hx_chk_hbound;
   output reg [PROBE_W-1:0] hx_chk_hnprobe;
@@ -188,16 +190,43 @@ module alb_hash_ctx (
   integer r;
   genvar g;
 
-  // Address of a bucket, guest-physical under a second stage
-  function [ALB_PA_W-1:0] bucket_addr;
+  // Address of a bucket, guest-physical under a second stage. The index adds to the low 18 bits
+  // of the base, and its carry flips each upper bit of the base whose lower upper bits are all
+  // set. Those runs of set bits are kept in registers beside the base, written with it at the
+  // start, so that a late index reaches each upper bit through one gate, where a run formed from
+  // the base becomes a carry chain from the index once synthesis shares its terms.
+  localparam IDX_HI_W = ALB_HASH_IDX_W - 6;
+  localparam BASE_HI_W = ALB_PPN_W - IDX_HI_W;
+
+  function [BASE_HI_W-1:0] base_run;
     input [ALB_PPN_W-1:0] hbase;
-    input [ALB_HASH_IDX_W-1:0] index;
+    integer b;
     begin
-      bucket_addr = {
-        hbase + {{(ALB_PPN_W - 18) {1'b0}}, index[ALB_HASH_IDX_W-1:6]}, index[5:0], 6'd0
-      };
+      base_run[0] = 1'b1;
+      for (b = 1; b < BASE_HI_W; b = b + 1) begin
+        base_run[b] = base_run[b-1] && hbase[IDX_HI_W+b-1];
+      end
     end
   endfunction
+
+  function [ALB_PA_W-1:0] bucket_addr;
+    input [ALB_PPN_W-1:0] hbase;
+    input [BASE_HI_W-1:0] hrun;
+    input [ALB_HASH_IDX_W-1:0] index;
+    reg [IDX_HI_W:0] low;
+    begin
+      low = {1'b0, hbase[IDX_HI_W-1:0]} + {1'b0, index[ALB_HASH_IDX_W-1:6]};
+      bucket_addr = {hbase[ALB_PPN_W-1:IDX_HI_W] ^ (hrun & {BASE_HI_W{low[IDX_HI_W]}}),
+                     low[IDX_HI_W-1:0], index[5:0], 6'd0};
+    end
+  endfunction
+
+  // Runs of the table base of each walk and of the start
+  wire [BASE_HI_W-1:0] start_hrun;
+  reg [BASE_HI_W-1:0] hx_hrun[0:ALB_WALK_N-1];
+  reg [BASE_HI_W-1:0] sp_hrun_q;
+
+  assign start_hrun = base_run(hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBASE_LO+:ALB_PPN_W]);
 
   // Give the turn at the check stage from registered state only, so that the hashed checks read
   // their walk's state through a registered select. Most turns go to the oldest waiting walk,
@@ -293,6 +322,7 @@ module alb_hash_ctx (
       sp_hlog2_q <= {LOG2_W{1'b0}};
       sp_size_q  <= ALB_SIZE_4K;
       sp_hbase_q <= {ALB_PPN_W{1'b0}};
+      sp_hrun_q  <= {{(BASE_HI_W - 1) {1'b0}}, 1'b1};
     end else begin
       sp_valid_q <= hx_start_valid;
       if (hx_start_valid) begin
@@ -302,6 +332,7 @@ module alb_hash_ctx (
         sp_hlog2_q <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HLOG2_LO+:LOG2_W];
         sp_size_q  <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HORDER_LO+:ALB_SIZE_W];
         sp_hbase_q <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBASE_LO+:ALB_PPN_W];
+        sp_hrun_q  <= start_hrun;
       end
     end
   end
@@ -314,8 +345,7 @@ module alb_hash_ctx (
       .hf_index(sp_index)
   );
 
-  assign sp_addr = {sp_hbase_q + {{(ALB_PPN_W - 18) {1'b0}}, sp_index[ALB_HASH_IDX_W-1:6]},
-                    sp_index[5:0], 6'd0};
+  assign sp_addr = bucket_addr(sp_hbase_q, sp_hrun_q, sp_index);
 
   // Read the index of the bucket to go back to, the current one not yet being in the chain
   generate
@@ -343,6 +373,7 @@ module alb_hash_ctx (
       hx_next_v <= {ALB_WALK_N{1'b0}};
       for (w = 0; w < ALB_WALK_N; w = w + 1) begin
         hx_hbase[w] <= {ALB_PPN_W{1'b0}};
+        hx_hrun[w] <= {{(BASE_HI_W - 1) {1'b0}}, 1'b1};
         hx_hlog2[w] <= {LOG2_W{1'b0}};
         hx_hbound[w] <= {COUNT_W{1'b0}};
         hx_hnprobe[w] <= {PROBE_W{1'b0}};
@@ -364,6 +395,7 @@ module alb_hash_ctx (
         // Keep the table fields of a new walk
         if (hx_start_valid && (hx_start_walk == w[ALB_WALK_W-1:0])) begin
           hx_hbase[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBASE_LO+:ALB_PPN_W];
+          hx_hrun[w] <= start_hrun;
           hx_hlog2[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HLOG2_LO+:LOG2_W];
           hx_hbound[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HBOUND_LO+:COUNT_W];
           hx_hnprobe[w] <= hx_start_ctx[ALB_CTXB_B1+ALB_CTX_HNPROBE_LO+:PROBE_W];
@@ -388,7 +420,8 @@ module alb_hash_ctx (
           hx_probe[w] <= hx_restore_pos[w*ALB_HPOS_W+PLACE_W+:PROBE_W];
           hx_count[w] <= {1'b0, hx_restore_pos[w*ALB_HPOS_W+:PLACE_W]};
           hx_index[w] <= rs_index[w*ALB_HASH_IDX_W+:ALB_HASH_IDX_W];
-          hx_addr[w]  <= bucket_addr(hx_hbase[w], rs_index[w*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]);
+          hx_addr[w]  <= bucket_addr(hx_hbase[w], hx_hrun[w],
+                                     rs_index[w*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]);
           hx_seen[w]  <= rs_seen[w*SEEN_N*ALB_HASH_IDX_W+:SEEN_N*ALB_HASH_IDX_W];
         end else if (hx_chk_valid && (hx_chk_walk == w[ALB_WALK_W-1:0])) begin
           hx_chain[w][{hx_probe[w], hx_count[w][PLACE_W-1:0]}*ALB_HASH_IDX_W+:ALB_HASH_IDX_W] <=
@@ -435,6 +468,7 @@ module alb_hash_ctx (
     hx_chk_count = {COUNT_W{1'b0}};
     hx_chk_probe = {PROBE_W{1'b0}};
     hx_chk_hbase = {ALB_PPN_W{1'b0}};
+    hx_chk_hrun = {BASE_HI_W{1'b0}};
     hx_chk_hlog2 = {LOG2_W{1'b0}};
     hx_chk_hbound = {COUNT_W{1'b0}};
     hx_chk_hnprobe = {PROBE_W{1'b0}};
@@ -451,6 +485,7 @@ module alb_hash_ctx (
       hx_chk_count = hx_chk_count | ({COUNT_W{turn_sel_q[r]}} & hx_count[r]);
       hx_chk_probe = hx_chk_probe | ({PROBE_W{turn_sel_q[r]}} & hx_probe[r]);
       hx_chk_hbase = hx_chk_hbase | ({ALB_PPN_W{turn_sel_q[r]}} & hx_hbase[r]);
+      hx_chk_hrun = hx_chk_hrun | ({BASE_HI_W{turn_sel_q[r]}} & hx_hrun[r]);
       hx_chk_hlog2 = hx_chk_hlog2 | ({LOG2_W{turn_sel_q[r]}} & hx_hlog2[r]);
       hx_chk_hbound = hx_chk_hbound | ({COUNT_W{turn_sel_q[r]}} & hx_hbound[r]);
       hx_chk_hnprobe = hx_chk_hnprobe | ({PROBE_W{turn_sel_q[r]}} & hx_hnprobe[r]);
@@ -468,7 +503,7 @@ module alb_hash_ctx (
     for (g = 0; g < ALB_WALK_N; g = g + 1) begin : gen_first
       assign hx_first_addrs[g*ALB_PA_W+:ALB_PA_W] = hx_first_addr[g];
       assign hx_restore_addrs[g*ALB_PA_W+:ALB_PA_W] = bucket_addr(
-          hx_hbase[g], rs_index[g*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]
+          hx_hbase[g], hx_hrun[g], rs_index[g*ALB_HASH_IDX_W+:ALB_HASH_IDX_W]
       );
       assign hx_positions[g*ALB_HPOS_W+:ALB_HPOS_W] = {hx_probe[g], hx_count[g][PLACE_W-1:0]};
     end

@@ -22,6 +22,7 @@ module alb_hash_step (
     hs_count,
     hs_probe,
     hs_hbase,
+    hs_hrun,
     hs_hlog2,
     hs_hbound,
     hs_hnprobe,
@@ -91,6 +92,7 @@ module alb_hash_step (
   input wire [COUNT_W-1:0] hs_count;
   input wire [PROBE_W-1:0] hs_probe;
   input wire [ALB_PPN_W-1:0] hs_hbase;
+  input wire [ALB_PPN_W-ALB_HASH_IDX_W+5:0] hs_hrun;
   input wire [LOG2_W-1:0] hs_hlog2;
   input wire [COUNT_W-1:0] hs_hbound;
   input wire [PROBE_W-1:0] hs_hnprobe;
@@ -201,9 +203,18 @@ module alb_hash_step (
   assign hs_next = hs_new_probe || (!hs_err && !hs_hit && hs_next_v && !chain_over && !chain_seen);
   assign hs_to_index = hs_new_probe ? probe_index : hs_next_index;
 
-  // Place the bucket at HBASE * 4096 + 64 * index
-  assign hs_to_addr = {hs_hbase + {{(ALB_PPN_W - 18) {1'b0}}, hs_to_index[ALB_HASH_IDX_W-1:6]},
-                       hs_to_index[5:0], 6'd0};
+  // Place the bucket at HBASE * 4096 + 64 * index. The index adds to the low 18 bits of the base,
+  // and its carry flips each upper bit of the base whose lower upper bits are all set, a run that
+  // the walk's registers keep beside the base, so that the late index reaches each upper bit
+  // through one gate rather than a carry chain.
+  localparam IDX_HI_W = ALB_HASH_IDX_W - 6;
+  localparam BASE_HI_W = ALB_PPN_W - IDX_HI_W;
+
+  wire [IDX_HI_W:0] to_low;
+
+  assign to_low = {1'b0, hs_hbase[IDX_HI_W-1:0]} + {1'b0, hs_to_index[ALB_HASH_IDX_W-1:6]};
+  assign hs_to_addr = {hs_hbase[ALB_PPN_W-1:IDX_HI_W] ^ (hs_hrun & {BASE_HI_W{to_low[IDX_HI_W]}}),
+                       to_low[IDX_HI_W-1:0], hs_to_index[5:0], 6'd0};
 
   // Check the hit entry as a leaf
   wire ent_r;

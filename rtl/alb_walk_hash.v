@@ -154,6 +154,7 @@ module alb_walk_hash (
   wire [3:0] hash_chk_count;
   wire [2:0] hash_chk_probe;
   wire [ALB_PPN_W-1:0] hash_chk_hbase;
+  wire [ALB_PPN_W-ALB_HASH_IDX_W+5:0] hash_chk_hrun;
   wire [ALB_CTX_HLOG2_HI-ALB_CTX_HLOG2_LO:0] hash_chk_hlog2;
   wire [3:0] hash_chk_hbound;
   wire [2:0] hash_chk_hnprobe;
@@ -220,6 +221,7 @@ module alb_walk_hash (
       .hx_chk_count     (hash_chk_count),
       .hx_chk_probe     (hash_chk_probe),
       .hx_chk_hbase     (hash_chk_hbase),
+      .hx_chk_hrun      (hash_chk_hrun),
       .hx_chk_hlog2     (hash_chk_hlog2),
       .hx_chk_hbound    (hash_chk_hbound),
       .hx_chk_hnprobe   (hash_chk_hnprobe),
@@ -262,6 +264,7 @@ module alb_walk_hash (
       .hs_count     (hash_chk_count),
       .hs_probe     (hash_chk_probe),
       .hs_hbase     (hash_chk_hbase),
+      .hs_hrun      (hash_chk_hrun),
       .hs_hlog2     (hash_chk_hlog2),
       .hs_hbound    (hash_chk_hbound),
       .hs_hnprobe   (hash_chk_hnprobe),

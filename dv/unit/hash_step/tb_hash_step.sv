@@ -34,6 +34,7 @@ module tb_hash_step;
   logic [3:0] hs_count;
   logic [2:0] hs_probe;
   logic [ALB_PPN_W-1:0] hs_hbase;
+  logic [ALB_PPN_W-ALB_HASH_IDX_W+5:0] hs_hrun;
   logic [4:0] hs_hlog2;
   logic [3:0] hs_hbound;
   logic [2:0] hs_hnprobe;
@@ -77,6 +78,7 @@ module tb_hash_step;
       .hs_count     (hs_count),
       .hs_probe     (hs_probe),
       .hs_hbase     (hs_hbase),
+      .hs_hrun      (hs_hrun),
       .hs_hlog2     (hs_hlog2),
       .hs_hbound    (hs_hbound),
       .hs_hnprobe   (hs_hnprobe),
@@ -114,6 +116,12 @@ module tb_hash_step;
   // Scoreboard
   int passes = 0;
   int fails = 0;
+
+  // Keep the run of set upper base bits beside the base, as the walk's registers do
+  always_comb begin
+    hs_hrun[0] = 1'b1;
+    for (int b = 1; b < $bits(hs_hrun); b++) hs_hrun[b] = hs_hrun[b-1] && hs_hbase[ALB_HASH_IDX_W-6+b-1];
+  end
 
   task automatic check(input bit ok, input string what);
     if (ok) passes++;
@@ -232,6 +240,15 @@ module tb_hash_step;
     fold_case(64'h0000_0012_3456_7000, 2, 16'h0123, 10, 44'h0, 64'h0A5, "example at 2 MiB");
     fold_case(64'h0000_0012_3456_7000, 0, 16'h0123, 10, 44'h8_0000, 64'h087, "example with base");
     check(index_of(64'h0000_0012_3456_7000, 0, 16'h0123, 10) == 64'h087, "reference example");
+    // Bases whose low bits carry into runs of set upper bits, up to the wrap of the base
+    fold_case(64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20, 44'h3_FFFF, index_of(
+              64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20), "carry out of the low base bits");
+    fold_case(64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20, 44'h7FF_FFFF_FFFF, index_of(
+              64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20), "carry through the upper base bits");
+    fold_case(64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20, 44'hFFF_FFFF_FFFF, index_of(
+              64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20), "carry past the top of the base");
+    fold_case(64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20, 44'hF0F_0FFF_FFFF, index_of(
+              64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, 20), "carry into a short run");
     for (int h = 0; h <= ALB_HASH_LOG2_MAX; h++) begin
       fold_case(64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, h, 44'h123, index_of(
                 64'hFFFF_FFFF_FFFF_F000, 0, 16'hFFFF, h), $sformatf("all ones, HLOG2 %0d", h));
