@@ -640,9 +640,12 @@ whether the beat's walks win depends on the beat, so it is applied last. The
 round-robin's grant among the parked walks is formed without the beat, and its
 pointer is moved at the start of the next cycle from a registered flag of
 whether the parked walks won. The PTE half is registered from the lowest walk
-of the beat alone, because it is used only when that walk is picked, and the
-flag that the parked walks are due is a register set by the 7th such pick in a
-row. A PTE that
+of the beat alone, because it is used only when that walk is picked. Whether
+a beat won while such walks waited is registered alone, and the picks in a
+row before it are counted a cycle later from that register (3 bits), so the
+parked walks are due when the registered win is the 7th in a row: a register
+and a count of 6, both flops, which gives the same bound as counting at once
+and keeps the beat off the count. A PTE that
 arrives in a cycle is picked in the next one, except a HIT answer in a cycle
 with nothing picked, whose walk is checked at once from the line buffer's
 answer registers. The check fires only for the picked walk while it still
@@ -950,7 +953,14 @@ walk's mode. For a hashed walk it runs, in one cycle, one of the steps below.
 The indexes read in the probe are kept per walk (7 of them, because the
 eighth read ends the chain). A step to another bucket writes the new index
 and its address, ``HBASE * 4096 + 64 * index``, into the walk's state, and
-the walk issues it from the step arbiter in a later cycle. The step also
+the walk issues it from the step arbiter in a later cycle. The address adds
+the index's upper 18 bits to the low 18 bits of ``HBASE``, and the carry
+flips each upper bit of ``HBASE`` whose lower upper bits are all set. Those
+runs of set bits are kept in registers beside each walk's ``HBASE`` (26 bits
+per walk, and one more set for the first bucket), written with it at the
+start, so that the index, which arrives late, reaches each upper bit of the
+address through one gate rather than a carry chain. The first bucket, the
+next bucket and the bucket of a restart are placed in this way. The step also
 writes the index that it leaves into the walk's chain history, one index for
 each probe and place (40 per walk). A hashed walk
 therefore holds the check stage for one cycle per bucket and never uses the
@@ -1171,9 +1181,13 @@ the cycle that a beat is at the R channel's port (cycle 0), the buffer places
 it from its ID and decides, from its waiter registers as they stand, which
 walks take it. A good beat goes to the PTE waiters of its line and beat, and
 an error beat to every waiter of its line. A poisoned beat goes to no walk.
-The poison is applied to each read ID's waiters before the ID selects them,
-and the error bit of the beat selects last, so the port's ID and response
-only select among sets formed from registers. In the same cycle it decides
+The poison and the ID's owned flag are applied to each read ID's waiters
+before the ID selects them, and the error bit of the beat selects last, so
+the port's ID and response only select among sets formed from registers. The
+walks that take the beat (``lb_we_take_s0``) are selected through a decode of
+the port's ID of their own, apart from the selects of the owned IDs that load
+the beat's other decisions, which keeps that load off the path from the ID to
+the walk engine's check pick. In the same cycle it decides
 poison, the end of the line, a line read again and the bucket deliveries, and
 writes the line state. For each read ID, flags formed from registers before
 the beat arrives tell whether its last beat completes the line and whether
