@@ -478,6 +478,7 @@ module tb;
 `include "tb_tests_progress_soak.svh"
 `include "tb_tests_progress_pending.svh"
 `include "tb_tests_progress_amo.svh"
+`include "tb_tests_amo_close.svh"
 `include "tb_tests_apb.svh"
 
   initial begin
