@@ -339,6 +339,30 @@ point that only the long runs reach.
      - Reads from two contexts over the same leaf line, some joining, around
        the AtomicCompare of a write that sets D, with reads sampled at their
        AR or their beats
+   * - ``amo_close_reread``
+     - Listed in ``dv/tests/cases/top_amo_close.txt`` and in ``reduced.txt``.
+       Sv39 over Sv39x4, Sv48 over Sv48x4 and hashed over ``+HS2MODE``
+       (``+MODE``, or all three with ``mix``), each with a few pages in one
+       leaf line or bucket whose leaves have ``A`` set and ``D`` clear, and
+       ``S1ADUE`` and ``S2ADUE`` set. Clients 0 to ``+WRITERS`` - 1 (3 by
+       default) write the pages and the others read them, so that the
+       AtomicCompares of write walks hit leaf lines that read walks of the
+       same page consumed. Within ``+DLY`` cycles (12) of each
+       AtomicCompare's issue the agent rewrites, with invalidating snoops,
+       the second-stage leaf of the page's final page with a new host PPN,
+       and at times the second-stage leaf of its leaf table or bucket page
+       (a copy naming the other guest pages) and the first-stage pointer to
+       a twin leaf table. 150 to 400 cycles later the leaf is rewritten with
+       ``D`` clear and the other guest page, whose second-stage leaf gets a
+       new host PPN too. A closed walk that went on with the leaf as it was
+       before the update and then read a rewritten line answers with a
+       translation that no instant of memory gives, which the model's window
+       check finds (the design of commit 67853ee fails every run). Rewrite
+       phases of ``+RWON`` cycles alternate with quiet phases, in which every
+       request must be answered within (reads + 1) x (LAT + 4 x 32) + 2 x
+       AMOLATMAX + 512 cycles of the later of its acceptance and the
+       phase's start, reads being a cold walk of the deepest context with
+       the second-stage walks of its leaf table again as a write
    * - ``snoop_unrelated_stream``, ``replay_count``
      - A steady stream of snoops to lines no walk uses. Every walk
        completes, and cold walks make as many reads as without the stream
@@ -793,7 +817,17 @@ and every client has a limit of 15 and a weight of 1.
        AtomicCompare round for each walk context, the starve limit for the
        read's own walk and a cold walk's four reads, and every write its
        access fault. The runs of ``top_progress_amo.txt`` marked
-       ``expect-fail`` show the known issue of DR-64
+       ``expect-fail`` show the known issue of DR-64. ``+MODE=nested`` takes
+       Sv39 over Sv39x4 with the second-stage leaves of the page and of the
+       leaf table with ``A`` and ``D`` set, so that only the first-stage
+       update is needed, or with ``+S2D=1`` that of the leaf table with
+       ``D`` clear, so that its ``D`` update comes first, or with ``+S2D=2``
+       that of the final page. A round then reads ``round_reads`` lines (2
+       with ``+S2D=1``), and the cold walk is the context, three levels each
+       behind a second-stage walk and the final second-stage walk (15 reads,
+       18 with ``+S2D=1``): (16 + 2) x (ALAT + round_reads x (RLAT + 4) +
+       36) + 512 + (cold reads + 1) x (RLAT + 4 x 32) cycles. The run with
+       ``+S2D=1 +WRITERS=7`` hangs on the design without the close to joins
    * - ``progress_pending``
      - Listed in ``dv/tests/cases/top_progress_pending.txt`` and in
        ``reduced.txt``. The contexts and rewrites of ``progress_walk_ctx``,
