@@ -221,19 +221,23 @@ launch earlier than any real one and did not converge.
      - 900
      - 50
 
-The budgets of the line buffer, the walk engine, the intake and the fault
-queue, the units laid out on the RTL of this release, come from ``make
-synth`` on the RTL of commit ``a83e8f8`` (966,874 cells, worst slack
--66 ps). Those of the other units come from ``make synth`` on the RTL of
+The budgets of the line buffer and the walk engine, the units laid out on
+the RTL of this release, come from ``make synth`` on that RTL (commit
+``5e7dc7c``, 971,514 cells, worst slack +20 ps). On that synthesis the fault
+queue gives 1,466.5 ps at its outputs on 4,092 paths into the pending
+buffer, the line buffer 704.4 ps at its inputs on 66 paths from the walk
+cache and the walk engine 699.9 ps on 7, both below the floor, and the walk
+cache 1,450.4 ps at its outputs, so both units keep 900 ps on every port.
+The intake and the fault queue were laid out under the budgets of ``make
+synth`` on the RTL of commit ``b5790f9`` (966,874 cells, worst slack
+-66 ps), on which the fault queue gave 1,444.0 ps at its outputs on 8,450
+paths, hence its 1,450 ps, and their RTL has not changed since. Those of the other units come from ``make synth`` on the RTL of
 commit ``409f903`` merged with ``2eb1ed3`` (985,483 cells, worst slack
 -376 ps), which holds the restructured R-beat cycle and the rewritten fault
-queue, and their layouts were made under them. You can derive them
-again from the netlist of ``make synth`` with the two commands that
-``tools/README.rst`` gives. The figures measured on the earlier synthesis are listed below, with the
-crossing paths behind each. On the synthesis of ``a83e8f8`` the fault queue
-gives 1,444.0 ps on 8,450 paths into the pending buffer, the line buffer
-720.4 ps at its inputs on 67 paths from the walk cache, below the floor, and
-the walk cache 1,487.8 ps at its outputs.
+queue, and their layouts were made under them. You can derive them again
+from the netlist of ``make synth`` with the two commands that
+``tools/README.rst`` gives. The figures measured on that earlier synthesis
+are listed below, with the crossing paths behind each.
 
 .. list-table::
    :header-rows: 1
@@ -276,10 +280,10 @@ a path from one neighbour to another the period less the worst input and
 the worst output of the whole unit, which no path of the block needs. The
 SDC's second table (``port_families``) holds the families, and the unit's
 own row then applies only to ``rst_n``. The figures come from ``make synth``
-on the RTL of commit ``a83e8f8``, measured on the same 20,000 endpoints with
+on the RTL of commit ``5e7dc7c``, measured on the same 20,000 endpoints with
 the same rounding and floor, and the second table that ``unit_budgets.py``
 prints gives them. Among those endpoints no path leaves the walk engine, and
-7 enter it from the walk cache, with 693.2 ps at the border, below the
+7 enter it from the walk cache, with 699.9 ps at the border, below the
 floor, so every family keeps 900 ps. On the synthesis of the RTL of commit
 ``e4a89ed``, 61 paths left the walk engine for the line buffer's request
 stage and needed 1,477.5 ps after the border.
