@@ -504,7 +504,7 @@ density of 0.65 it meets them with 2.3 ps to spare (the RTL of commit
 ``e4a89ed``, 20.1 ps on that of ``f1a3547``).
 
 On the synthesized netlist of the whole block from the RTL of commit
-``e4a89ed`` (957,078 cells with 18 register-file macros, run with the macro
+``5e7dc7c`` (971,514 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
