@@ -369,7 +369,9 @@ module alb_walk_ctx (
   assign ev_hit = wk_rsp && (rsp_status == ALB_LB_HIT) && !wk_redir && !redirect;
   assign ev_beat = beat_valid && !wk_redir && !redirect &&
                    ((wk_state == ST_BEAT) || (wk_rsp && (rsp_status == ALB_LB_WAIT)));
-  assign ev_amo_done = amo_done && (wk_state == ST_AMO_WAIT);
+  // Drop an AtomicCompare's answer in the cycle that a restart is applied from its wait, since
+  // the walk has then left that PTE and a compare failure would restart it from a stale point
+  assign ev_amo_done = amo_done && (wk_state == ST_AMO_WAIT) && !apply;
   assign amo_fail = ev_amo_done && !amo_ok && !amo_err;
 
   // Take the PTE half named by bit 3 of the PTE address
