@@ -849,3 +849,16 @@ message model and the pipeline model run by ``make model``.
        whose 7-cycle hold bounds fail on the old rule, top-level tests
        ``perf_cold_nested``, ``throughput`` and ``hash_rewrite_progress``
        for the cost
+   * - DR-67
+     - A walk waits for its own AtomicCompare and applies a restart from
+       that wait, after a snoop of a line that it consumed, in the cycle in
+       which the AtomicCompare answers with a compare failure. The failure
+       requests a second restart at the point of the PTE that the walk is
+       leaving, which is applied next, so a hashed walk over a second stage
+       reads the wrong bucket and answers a page fault where memory gives a
+       guest-page fault.
+     - high
+     - An AtomicCompare's answer is dropped in the cycle in which a restart
+       is applied from its wait. The walk no longer waits for it, as for an
+       answer that comes later.
+     - top-level run ``hashed_snoop 1`` (long), walk-engine unit test
