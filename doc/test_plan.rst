@@ -148,7 +148,8 @@ Unit tests
        dispatch is starved and in the 512 cycles after, and stays in it
        otherwise,
        a walk replayed while its AtomicCompare is outstanding that sends
-       no second one before the response and ignores that response, pool
+       no second one before the response and ignores that response,
+       a snoop's restart applied from the AtomicCompare wait in the cycle of a failing or successful answer (one restart, at the snoop's point), pool
        exhaustion, pool exhaustion while snoops keep replaying an older walk
        that holds pooled slots (the younger walk must finish), two snoops of
        one walk in consecutive cycles, the pins

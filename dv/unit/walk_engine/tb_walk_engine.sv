@@ -1338,6 +1338,13 @@ module walk_env #(
     end
   end
 
+  // Restart requests that each walk context takes, a cycle before it can apply them
+  logic [WALK_N-1:0] ctx_rq_take;
+  for (genvar g = 0; g < WALK_N; g++) begin : gen_rq
+    assign ctx_rq_take[g] = dut.u_bank.gen_walk[g].u_ctx.u_restart.rq_new &&
+                            dut.u_bank.gen_walk[g].u_ctx.u_restart.rq_accept;
+  end
+
   // Restart point of the read of a first-stage level
   function automatic int read_point(input int level);
     return int'(ALB_RP_FIRST) + 2 * (4 - level) + 1;
@@ -2570,6 +2577,137 @@ module walk_env #(
     lb_wait_max = wait_max;
   endtask
 
+  // A snoop of a consumed pointer's line restarts a walk that waits for its own AtomicCompare,
+  // and the restart is applied from that wait in the cycle of the answer. The answer is dropped,
+  // so the walk restarts once, at the pointer's point, and follows the rewritten pointer to a new
+  // leaf. The answer is a compare failure in the first pass and a success in the second. The
+  // model answers a cycle after its release, so the answer is released in the cycle that the
+  // walk takes the snoop's restart, which it applies in the next cycle.
+  task automatic test_amo_apply();
+    ctx_t c;
+    logic [63:0] va;
+    logic [63:0] new_leaf;
+    logic [55:0] a2;
+    logic [55:0] old_leaf;
+    logic [55:0] leaf;
+    int w;
+    int walks[$];
+    int snap[WALK_N];
+    int amos_before;
+    int n;
+    int ri;
+    int restarts;
+    int first_read;
+    bit released;
+    longint snoop_cyc;
+    string what;
+    $display("[%0t] test: a restart applied from the AtomicCompare wait in the cycle of its answer",
+             $time);
+    lb_hit_pct = 100;
+    lb_wait_pct = 0;
+    amo_ready_pct = 100;
+    for (int kind = 0; kind < 2; kind++) begin
+      what = kind ? "restart at a successful answer" : "restart at a compare failure";
+
+      // Hold the AtomicCompare of a write to a leaf with A and D clear
+      c = new_ctx(16'(750 + kind), SV48, 1'b1, 1'b0);
+      va = canon(SV48, {$urandom(), $urandom()});
+      old_leaf = map(c, va, 0, leaf_pte(0, F_V | F_R | F_W));
+      a2 = path_addr(c, va, 2);
+      if (kind == 0) amo_mutate[longint'(old_leaf)] = leaf_pte(0, F_V | F_R | F_W);
+      amo_block = 1'b1;
+      snap = amo_new_count;
+      start_walk(c, va, 2'd1, -1, w);
+      wait_amo_new(w, snap, what);
+      amos_before = amo_new_count[w];
+      n = 0;
+      while (int'(dut.wk_state_flat[w*ST_W+:ST_W]) != ST_AMO_WAIT && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      repeat (20) @(negedge clk);
+      check(int'(dut.wk_state_flat[w*ST_W+:ST_W]) == ST_AMO_WAIT && !dut.wk_rs_valid[w],
+            $sformatf("%s: walk %0d waits for its AtomicCompare", what, w));
+
+      // Rewrite the level-2 pointer to a new path and snoop its line
+      mem_wr(a2, make_pte(new_page(), F_V));
+      new_leaf = leaf_pte(0, F_V | F_R | F_W);
+      leaf = map(c, va, 0, new_leaf);
+      check(leaf[55:6] != old_leaf[55:6], $sformatf("%s: the new leaf is on another line", what));
+      snoop_cyc = cyc;
+      released = 0;
+      fork
+        snoop(a2[55:6]);
+        begin
+          // Release the answer in the cycle that the walk takes the snoop's restart
+          n = 0;
+          while (!released && n < 40) begin
+            @(negedge clk);
+            n++;
+            if (ctx_rq_take[w] && !dut.wk_rs_valid[w] &&
+                int'(dut.wk_state_flat[w*ST_W+:ST_W]) == ST_AMO_WAIT) begin
+              amo_block = 1'b0;
+              released  = 1;
+            end
+          end
+
+          // Check that the restart is applied in the cycle of the answer
+          @(negedge clk);
+          check(released && dut.wk_apply[w] && ax_we_amo_done && int'(ax_we_amo_done_walk) == w &&
+                  ax_we_amo_done_ok == 1'(kind) && !ax_we_amo_done_err,
+                $sformatf("%s: walk %0d applies the snoop's restart in the cycle of its answer",
+                          what, w));
+        end
+      join
+      walks = '{w};
+      wait_walks(walks, 2000, what);
+
+      // Expect one restart, at the pointer's point, then the pointer's read and the new path
+      restarts = 0;
+      ri = -1;
+      foreach (w_events[w][i]) begin
+        if (w_events[w][i].kind == EV_RESTART && w_events[w][i].cyc >= snoop_cyc) begin
+          restarts++;
+          if (ri < 0) ri = i;
+        end
+      end
+      $display("[%0t] %s: walk %0d restarts %0d times, first at point %0d", $time, what, w,
+               restarts, (ri >= 0) ? w_events[w][ri].point : -1);
+      check(restarts == 1, $sformatf("%s: walk %0d restarts %0d times after the snoop, expected 1",
+                                     what, w, restarts));
+      check(ri >= 0 && w_events[w][ri].point == read_point(2) &&
+              w_events[w][ri].state == ST_AMO_WAIT, $sformatf(
+            "%s: walk %0d restarts at point %0d in state %0d, expected %0d in the AtomicCompare wait",
+            what, w, (ri >= 0) ? w_events[w][ri].point : -1,
+            (ri >= 0) ? w_events[w][ri].state : -1, read_point(2)));
+      if (ri >= 0) begin
+        first_read = -1;
+        foreach (w_events[w][i]) begin
+          if (first_read < 0 && w_events[w][i].kind == EV_READ &&
+              w_events[w][i].cyc >= w_events[w][ri].cyc) begin
+            first_read = i;
+          end
+        end
+        check(first_read >= 0 && w_events[w][first_read].addr == a2, $sformatf(
+              "%s: walk %0d reads %h first after the restart, expected the pointer %h", what, w,
+              (first_read >= 0) ? w_events[w][first_read].addr : 56'd0, a2));
+        check(find_read(w, old_leaf[55:6], w_events[w][ri].cyc) < 0,
+              $sformatf("%s: walk %0d does not read the old leaf again", what, w));
+        check(find_read(w, leaf[55:6], w_events[w][ri].cyc) >= 0,
+              $sformatf("%s: walk %0d reads the new leaf", what, w));
+      end
+      check(amo_new_count[w] == amos_before + 1,
+            $sformatf("%s: walk %0d sends one AtomicCompare to the new leaf (%0d)", what, w,
+                      amo_new_count[w] - amos_before));
+      check(w_last_kind[w] == 1'b0 && w_res_ppn[w] == new_leaf[53:10],
+            $sformatf("%s: walk %0d answers DONE with the new leaf's page", what, w));
+      check((mem_rd(leaf) & 64'(F_A | F_D)) == 64'(F_A | F_D),
+            $sformatf("%s: the new leaf has A and D set", what));
+      if (kind == 0) amo_mutate.delete(longint'(old_leaf));
+    end
+    amo_ready_pct = 70;
+  endtask
+
   // INVAL turns walks in scope into REDO
   task automatic test_inval();
     ctx_t c[6];
@@ -3524,6 +3662,7 @@ module walk_env #(
       test_close_nested();
       test_close_snoop();
       test_close_open();
+      test_amo_apply();
       test_replay_points();
       test_random(600);
       test_nested();
