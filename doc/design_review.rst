@@ -862,3 +862,5 @@ message model and the pipeline model run by ``make model``.
        is applied from its wait. The walk no longer waits for it, as for an
        answer that comes later.
      - top-level run ``hashed_snoop 1`` (long), walk-engine unit test
+       (a snoop's restart applied in the cycle of the answer), which fail on
+       the old rule
