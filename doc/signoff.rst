@@ -221,13 +221,16 @@ launch earlier than any real one and did not converge.
      - 900
      - 50
 
-The budgets of the line buffer and the walk engine, the units laid out on
-the RTL of this release, come from ``make synth`` on that RTL (commit
-``5e7dc7c``, 971,514 cells, worst slack +20 ps). On that synthesis the fault
-queue gives 1,466.5 ps at its outputs on 4,092 paths into the pending
-buffer, the line buffer 704.4 ps at its inputs on 66 paths from the walk
-cache and the walk engine 699.9 ps on 7, both below the floor, and the walk
-cache 1,450.4 ps at its outputs, so both units keep 900 ps on every port.
+The budgets of the walk engine, laid out on the RTL of this release, come
+from ``make synth`` on that RTL (commit ``3f41a48``, 972,961 cells, worst
+slack -14 ps). On that synthesis the fault queue gives 1,473.3 ps at its
+outputs on 8,475 paths into the pending buffer, the walk engine 694.0 ps at
+its inputs on 6 paths from the walk cache and the line buffer 693.0 ps on
+66, both below the floor, and the walk cache 1,430.0 ps at its outputs, so
+the walk engine keeps 900 ps on every port. The line buffer was laid out
+under the same floor from the synthesis of commit ``5e7dc7c`` (971,514
+cells, worst slack +20 ps), whose line buffer is that of this release and
+gave 704.4 ps on 66 paths.
 The intake and the fault queue were laid out under the budgets of ``make
 synth`` on the RTL of commit ``b5790f9`` (966,874 cells, worst slack
 -66 ps), on which the fault queue gave 1,444.0 ps at its outputs on 8,450
@@ -280,10 +283,10 @@ a path from one neighbour to another the period less the worst input and
 the worst output of the whole unit, which no path of the block needs. The
 SDC's second table (``port_families``) holds the families, and the unit's
 own row then applies only to ``rst_n``. The figures come from ``make synth``
-on the RTL of commit ``5e7dc7c``, measured on the same 20,000 endpoints with
+on the RTL of commit ``3f41a48``, measured on the same 20,000 endpoints with
 the same rounding and floor, and the second table that ``unit_budgets.py``
 prints gives them. Among those endpoints no path leaves the walk engine, and
-7 enter it from the walk cache, with 699.9 ps at the border, below the
+6 enter it from the walk cache, with 694.0 ps at the border, below the
 floor, so every family keeps 900 ps. On the synthesis of the RTL of commit
 ``e4a89ed``, 61 paths left the walk engine for the line buffer's request
 stage and needed 1,477.5 ps after the border.
@@ -504,7 +507,7 @@ density of 0.65 it meets them with 2.3 ps to spare (the RTL of commit
 ``e4a89ed``, 20.1 ps on that of ``f1a3547``).
 
 On the synthesized netlist of the whole block from the RTL of commit
-``5e7dc7c`` (971,514 cells with 18 register-file macros, run with the macro
+``3f41a48`` (972,961 cells with 18 register-file macros, run with the macro
 models), ``make gate-sim`` passes ``smoke`` with seed 1 (64 responses
 checked, no error),
 and ``make gate-xstart`` finds every handshake and interrupt output known in
