@@ -452,34 +452,34 @@ The walk cache at the reduced size routes with no violation with the macro
 placed by hand, and its routed netlist is proved equal to its RTL,
 elaborated with the same define.
 
-Every layout is of the RTL of commit ``5e7dc7c``, which is that of this
-release. The walk engine and the line buffer were laid out from commit
-``fdb8052``, which holds that RTL and the budgets above, and the intake and
-the fault queue from commit ``1ea3f4a``. The pending buffer, the memory
-master and the command queue were laid out from ``cab3084``, the context
-cache from ``057916e``, the registers from ``75e6b76`` and the other units
-from ``2eb1ed3``, and each of these holds the unit's RTL as ``5e7dc7c`` has
-it.
+Every layout is of the RTL of commit ``3f41a48``, which is that of this
+release. The walk engine was laid out from commit ``383fa2a``, which holds
+that RTL and the budgets above, the line buffer from ``fdb8052``, and the
+intake and the fault queue from commit ``1ea3f4a``. The pending buffer, the
+memory master and the command queue were laid out from ``cab3084``, the
+context cache from ``057916e``, the registers from ``75e6b76`` and the other
+units from ``2eb1ed3``, and each of these holds the unit's RTL as
+``3f41a48`` has it.
 
 The walk engine at the reduced size routes with no violation, and its
 routed netlist is proved equal to its RTL, but it misses setup at WC. It
-lays out to 223,672 cells and misses by 60.4 ps at WC, with 130 failing
-endpoints and a total negative slack of -5.04 ns. It meets setup at BC with
-522.0 ps to spare, and hold with 65.9 ps at WC and 27.7 ps at BC. The 20
-worst paths that the layout reports all run from an input to an output in
-the same cycle, from the line buffer's answer (``lb_we_rsp_walk``) to the
-walk-cache lookup of the next stage (``we_wc_lk_addr``, ``we_wc_lk_vmid``,
-``we_wc_lk_s2root``), which the budgets leave 1,200 ps for. In the block the
-answer comes from registers of the line buffer and the walk cache registers
-every lookup input (``wc_lk1_*``) as it arrives, and the block's synthesis
-lists no path from the line buffer through the walk engine among its 20,000
-worst endpoints, so the miss comes from the floor of 900 ps at the walk
-engine's ports rather than from its logic. A second layout of the same RTL
-with a setup margin of 40 ps in the timing repair (``SETUP_SLACK_MARGIN``)
-missed by 86.1 ps, so the settings of ``syn/pnr/config.mk`` stay. The RTL of
-commit ``a83e8f8`` missed the same paths by 20.8 ps. The record loads its one
-snoop line register, and nothing else, from the snoop input, and hold is met
-there.
+lays out to 234,188 cells and misses by 16.8 ps at WC, with 49 failing
+endpoints and a total negative slack of -0.31 ns. It meets setup at BC with
+539.0 ps to spare, and hold with 51.5 ps at WC and 25.8 ps at BC. The worst
+paths that the layout reports run from an input to an output in the same
+cycle, from the line buffer's answer (``lb_we_rsp_valid``) to the walk-cache
+lookup of the next stage (``we_wc_lk_vmid``, ``we_wc_lk_s2root``), which the
+budgets leave 1,200 ps for. In the block the answer comes from registers of
+the line buffer and the walk cache registers every lookup input
+(``wc_lk1_*``) as it arrives, and the block's synthesis lists no path from
+the line buffer through the walk engine among its 20,000 worst endpoints, so
+the miss comes from the floor of 900 ps at the walk engine's ports rather
+than from its logic. On the RTL of commit ``5e7dc7c``, which differs in one
+gate, the layout missed the same paths by 60.4 ps, and a second layout of
+that RTL with a setup margin of 40 ps in the timing repair
+(``SETUP_SLACK_MARGIN``) by 86.1 ps, so the settings of ``syn/pnr/config.mk``
+stay. The record loads its one snoop line register, and nothing else, from
+the snoop input, and hold is met there.
 
 The repair during global routing runs in this unit, with a hold margin of
 30 ps. It had been skipped because detailed routing stopped after it when
